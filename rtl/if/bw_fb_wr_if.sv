@@ -6,7 +6,7 @@ interface bw_fb_wr_if;
   // Memory read beat, or a whole line copied from the write-back buffer
   logic valid;
   logic [MSHR_W-1:0] idx;
-  fill_src_e src;
+  fill_src_e source;
   byte_mask_t mask;
   line_data_t data;
   word_mask_t poison;
