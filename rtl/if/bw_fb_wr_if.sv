@@ -17,7 +17,7 @@ interface bw_fb_wr_if;
   modport src(
       output valid,
       output idx,
-      output src,
+      output source,
       output mask,
       output data,
       output poison,
@@ -28,7 +28,7 @@ interface bw_fb_wr_if;
   modport buffer(
       input valid,
       input idx,
-      input src,
+      input source,
       input mask,
       input data,
       input poison,
