@@ -299,16 +299,16 @@ package bw_pkg;
   localparam int unsigned PART_CNT_STRIDE = 32;
   localparam logic [31:0] ID_VALUE = 32'h4257_4C43;
 
+  // Functions take whole integers and use only their low bits
+  /* verilator lint_off UNUSEDSIGNAL */
   // Line to home slice: (fold8(line) * slices) >> 8
   function automatic logic [SLICE_W-1:0] home_slice(line_addr_t line, int unsigned slices);
     logic [7:0] fold;
-    logic [SLICE_W+7:0] product;
     fold = '0;
     for (int unsigned i = 0; i < LINE_ADDR_W; i += 8) begin
       fold ^= 8'(line >> i);
     end
-    product = (SLICE_W + 8)'(fold) * (SLICE_W + 8)'(slices);
-    return product[SLICE_W+7:8];
+    return SLICE_W'(((SLICE_W + 8)'(fold) * (SLICE_W + 8)'(slices)) >> 8);
   endfunction
 
   // Line to history index: XOR of log2(entries)-bit pieces
@@ -325,9 +325,7 @@ package bw_pkg;
 
   // Victim search start way: (lfsr[7:0] * ways) >> 8
   function automatic logic [WAY_W-1:0] lfsr_start_way(logic [LFSR_W-1:0] lfsr, int unsigned ways);
-    logic [WAY_W+8:0] product;
-    product = (WAY_W + 9)'(lfsr[7:0]) * (WAY_W + 9)'(ways);
-    return product[WAY_W+7:8];
+    return WAY_W'(((WAY_W + 9)'(lfsr[7:0]) * (WAY_W + 9)'(ways)) >> 8);
   endfunction
 
   // SECDED check bits for a data width: Hamming bits plus overall parity
@@ -342,6 +340,7 @@ package bw_pkg;
 
   // Check bits flipped to mark a poisoned word, read back as uncorrectable
   localparam logic [WORD_CHECK_W-1:0] POISON_FLIP = 8'h03;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [LFSR_W-1:0] lfsr_next(logic [LFSR_W-1:0] lfsr);
     return {lfsr[LFSR_W-2:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
