@@ -1,0 +1,505 @@
+Basswood-LLC interface specification
+====================================
+
+Basswood-LLC is a shared memory-side last-level cache. It takes requests on
+four AXI4 slave ports, keeps every 64-byte line in one home slice, and reaches
+memory through one AXI4 master port per slice. It holds data but no coherence
+state. Its replacement policy keeps lines whose misses stalled the requesting
+core and gives up lines whose misses the core covered with other work. An
+APB4 port holds the configuration, status and counters.
+
+This document says what you see at the ports and registers. The slice
+pipeline, RAMs and budgets are described in the microarchitecture guide.
+
+Parameters
+----------
+
+The default build is 16 MiB. Every parameter below can be set at
+elaboration. The width of every port is fixed, so a smaller build keeps the
+same slave and APB ports and has ``NUM_SLICES`` memory ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Legal values
+     - Meaning
+   * - ``NUM_SLICES``
+     - 8
+     - 1 to 8
+     - Slices, and memory master ports
+   * - ``NUM_WAYS``
+     - 16
+     - 8 to 16
+     - Ways per set
+   * - ``NUM_SETS``
+     - 2048
+     - power of two, 16 or more
+     - Sets per slice
+   * - ``NUM_MSHRS``
+     - 48
+     - 16 to 64
+     - Misses in flight per slice
+   * - ``NUM_PARTS``
+     - 16
+     - 1 to 16
+     - Partitions
+   * - ``HIST_ENTRIES``
+     - 16384
+     - 4096 to 65536, power of two
+     - History-table counters per slice
+
+The capacity is ``NUM_SLICES * NUM_SETS * NUM_WAYS * 64`` bytes. Fixed sizes:
+four slave ports, 32 cores, 128 read and 64 write reorder entries per slave
+port, 16 write-back entries per slice and four read targets per miss.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. Vector ports carry one element per slave
+port (index ``p``) or per slice (index ``s``).
+
+.. list-table:: Clock, reset, interrupt and sideband
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 450 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``core_issued_count``
+     - in
+     - 32 x 16
+     - Free-running issued-instruction count of each core, element ``c`` for
+       requester ``c``
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero
+
+.. list-table:: Slave ports ``s_axi_*`` (4 ports)
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+     - Notes
+   * - AW
+     - ``awvalid awready awid[7:0] awaddr[47:0] awlen[7:0] awsize[2:0]
+       awburst[1:0] awlock awcache[3:0] awprot[2:0] awqos[3:0]
+       awregion[3:0] awuser[5:0]``
+     - ``awlock``, ``awcache``, ``awprot``, ``awqos`` and ``awregion`` are
+       ignored
+   * - W
+     - ``wvalid wready wdata[255:0] wstrb[31:0] wlast``
+     - ``wlast`` is not checked; the beat count comes from ``awlen``
+   * - B
+     - ``bvalid bready bid[7:0] bresp[1:0]``
+     - OKAY or SLVERR
+   * - AR
+     - ``arvalid arready arid[7:0] araddr[47:0] arlen[7:0] arsize[2:0]
+       arburst[1:0] arlock arcache[3:0] arprot[2:0] arqos[3:0]
+       arregion[3:0] aruser[5:0]``
+     - as AW
+   * - R
+     - ``rvalid rready rid[7:0] rdata[255:0] rresp[1:0] rlast``
+     - OKAY or SLVERR
+
+.. list-table:: Memory ports ``m_axi_*`` (one per slice)
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+     - Driven values
+   * - AW
+     - ``awvalid awready awid[5:0] awaddr[47:0] awlen[7:0] awsize[2:0]
+       awburst[1:0] awlock awcache[3:0] awprot[2:0] awqos[3:0]
+       awregion[3:0]``
+     - ``awid`` is the write-back entry (0 to 15), ``awlen`` 1, ``awsize``
+       5, ``awburst`` INCR, ``awlock`` 0, ``awcache`` 4'b0011, ``awprot``
+       0, ``awqos`` 0, ``awregion`` 0
+   * - W
+     - ``wvalid wready wdata[255:0] wstrb[31:0] wlast``
+     - two beats per line, ``wlast`` on the second
+   * - B
+     - ``bvalid bready bid[5:0] bresp[1:0]``
+     - ``bready`` is always high
+   * - AR
+     - ``arvalid arready arid[5:0] araddr[47:0] arlen[7:0] arsize[2:0]
+       arburst[1:0] arlock arcache[3:0] arprot[2:0] arqos[3:0]
+       arregion[3:0]``
+     - ``arid`` is the miss entry (0 to ``NUM_MSHRS``-1), ``arlen`` 1,
+       ``arsize`` 5, ``arburst`` INCR, the other fields as AW
+   * - R
+     - ``rvalid rready rid[5:0] rdata[255:0] rresp[1:0] rlast``
+     - ``rready`` is always high
+
+.. list-table:: APB4 port
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``paddr``
+     - in
+     - 16
+     - Byte address, word aligned
+   * - ``psel penable pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``pwdata``, ``pstrb``
+     - in
+     - 32, 4
+     - Write data and byte strobes
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``prdata``
+     - out
+     - 32
+     - Read data
+   * - ``pready``, ``pslverr``
+     - out
+     - 1 each
+     - Completion and error
+
+Requests on the slave ports
+---------------------------
+
+Every address names one byte. The line address is ``addr[47:6]``. The
+requester is ``AxUSER[4:0]`` and ``AxUSER[5]`` marks an I/O requester. Cores
+are requesters 0 to 31 with ``AxUSER[5]`` low.
+
+Each port can accept one AR and one AW in every cycle. A port accepts nothing
+while the block is in reset or initializing (``INIT_STATUS``), while it has no
+free reorder entry of the needed kind, or while the slice input that the
+request needs is full.
+
+Supported bursts
+~~~~~~~~~~~~~~~~
+
+A burst is supported when every byte of its address sequence lies in one
+64-byte line and ``AxSIZE`` is 5 or less. INCR bursts of any length, WRAP
+bursts of 2, 4, 8 or 16 beats with an address aligned to the size, and FIXED
+bursts of one beat (treated as INCR) qualify. Narrow and unaligned INCR
+bursts follow the AXI4 rules for byte lanes. Exclusive accesses are normal
+accesses and are answered OKAY, which AXI defines as a failed exclusive
+access. ``AxCACHE`` and the other attributes do not change how the cache
+treats a request, and every access may allocate.
+
+Any other burst is unsupported. It is answered with SLVERR and never reaches
+the cache: every W beat of a write is taken and one B with SLVERR follows,
+and a read returns ``ARLEN + 1`` beats with SLVERR and zero data. An
+unsupported burst still takes a reorder entry and keeps its place in the
+order of its ID.
+
+A write carries the bytes whose ``WSTRB`` bits are high and whose lanes belong
+to its address sequence. A write whose strobes are all low is still a write
+and is answered, but it changes no data.
+
+Ordering
+~~~~~~~~
+
+Responses with one ID leave each port in the order the port accepted the
+requests, separately for reads (R) and writes (B). Responses with different
+IDs may leave in any order. R bursts are never interleaved. A stalled R or B
+channel on one port never stops another port.
+
+Requests that meet on one line are ordered by their commit in the home slice
+(see `Commit record`_). The following pairs are ordered:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pair
+     - Order
+   * - Two requests with one ID on one port, to one line
+     - Acceptance order, for reads and writes alike
+   * - A read accepted after the B of a write to its line
+     - The read sees the write
+   * - A read or write accepted after the R or B of another request to its
+       line
+     - After that request
+   * - Requests to one line from different ports, or with different IDs,
+       that overlap in time
+     - Free; each read returns the data of every write committed before it
+       and none after it
+
+A read returns, for each byte, the value of the last write committed to that
+byte before the read committed, or the memory value if there was none. A read
+that merges into a miss is the exception: it is answered with the line as the
+fill leaves it, so it also sees every write merged into that miss after the
+read and before the fill committed. AXI4 sets no order between a read and a
+write, so this is legal, and a read accepted after the write's B always sees
+the write. There is no other visible effect of the order, because the block
+holds no coherence state.
+
+Address mapping
+---------------
+
+The home slice of a line is ``(fold8(line) * NUM_SLICES) >> 8``, where
+``fold8`` XORs the six 8-bit pieces of the 42-bit line address (the last piece
+has two bits). The set is ``line[log2(NUM_SETS)-1:0]`` and the tag is the rest
+of the line address, so the slice bits are not removed from the tag.
+
+Cache behaviour
+---------------
+
+Each slice processes one operation per cycle at its decision stage, the
+commit point. The outcome of an operation is decided there from the slice's
+state at that moment.
+
+.. list-table:: Outcomes at the commit point
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - The line has a live miss entry (MSHR)
+     - Merge. A read becomes a target of the entry, up to four; a fifth read
+       replays. A write merges its bytes into the line being filled and is
+       answered.
+   * - The line is valid in an eligible or any other way (hit)
+     - A read is answered from the line. A write whose bytes form whole
+       64-bit words writes them. A write with a partial 64-bit word starts a
+       self-fill (below). Every hit raises the way's cost by one, saturating
+       at 3.
+   * - Neither (miss)
+     - A victim way is chosen, a miss entry is allocated, and the victim's
+       line is written back if it is dirty. A read is answered when the line
+       arrives. A write is answered now.
+
+A miss fetches the line from the newest write-back entry that holds it (see
+`Write-back buffer`_), otherwise from memory. A write that covers all 64
+bytes of its line needs no fetch. When the line arrives, the fill writes it
+into the victim way with its merged writes and answers every read target.
+
+A self-fill handles a write hit that covers part of a 64-bit word, because
+each word carries its own check bits. The write is answered at once. The way
+is marked pending, so no other miss can take it, and the line is read,
+merged with the write and written back. The self-fill writes back only the
+words that the write touched, and it keeps the way's cost and partition.
+
+An operation that cannot complete is replayed and changes nothing. The
+causes are a fifth read target, no eligible way (every way of the mask is
+pending), an older operation to the same line waiting for replay, and a
+corrected tag error. Replays are not visible at the ports except as latency.
+
+Replacement
+~~~~~~~~~~~
+
+The eligible ways of a miss are the ways of the requester's partition mask
+(``WAY_MASK``) that are not pending. The candidates are the eligible invalid
+ways if there are any, otherwise the eligible ways of cost 0. When no
+eligible way is at cost 0, every eligible way is first decremented by the
+smallest eligible cost, in the same operation, and the ways now at 0 are the
+candidates. The victim is the first candidate at or after way
+``(lfsr[7:0] * NUM_WAYS) >> 8``, counting upward and wrapping.
+
+Each slice has a 16-bit LFSR with feedback polynomial
+x\ :sup:`16` + x\ :sup:`14` + x\ :sup:`13` + x\ :sup:`11` + 1. It shifts left
+and takes ``lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]`` into bit 0. Its reset
+value is ``16'hACE1 + s`` in slice ``s``. The choice uses the current value,
+and the LFSR advances once for every allocation (a miss or a full-line write
+miss), never for a hit, merge, replay or self-fill.
+
+A fill sets the way's cost from cost learning. A line stays resident, and can
+hit, when a mask shrinks below its way. Masks only limit which ways a miss may
+take.
+
+Cost learning
+~~~~~~~~~~~~~
+
+Each slice learns on its own, from the misses it fetches from memory. The
+method follows "LACS: A Locality-Aware Cost-Sensitive Cache Replacement
+Algorithm", Section IV.
+
+* The top registers ``core_issued_count`` once, so the count used in cycle
+  ``t`` is the port value sampled at the rising edge that starts cycle ``t``.
+* The snapshot of a read is the count of its requester in the cycle of its AR
+  handshake. The current count of a fill is the count of the same requester in
+  the cycle its last R beat is accepted on the memory port.
+* The miss is high cost when ``(current - snapshot) mod 2^16`` is below the
+  slice's live threshold in the fill's commit cycle, and low cost otherwise.
+* The history table holds ``HIST_ENTRIES`` two-bit saturating counters, all 1
+  after reset. The index is the XOR of the ``log2(HIST_ENTRIES)``-bit pieces of
+  the line address (the last piece zero-extended).
+
+.. list-table:: Fill kinds
+   :header-rows: 1
+
+   * - Fill
+     - History counter
+     - Period, high-cost count, issued sum
+     - Cost written to the way
+   * - Core read miss from memory
+     - +1 high, -1 low
+     - counted
+     - counter after the update
+   * - I/O read miss from memory
+     - +1 or -1 by ``IO_COST``
+     - not counted
+     - counter after the update
+   * - Write miss, full-line write, fill from the write-back buffer
+     - read, unchanged
+     - not counted
+     - counter as read
+   * - Self-fill
+     - not read
+     - not counted
+     - unchanged
+   * - Any fill while CS is off
+     - as above
+     - as above
+     - 1
+
+The kind of a fill is set by the operation that allocated its miss entry. A
+read that merges into a write miss does not make it a read miss.
+
+A period is ``2^PERIOD`` counted misses. The counted miss that completes a
+period ends it, and the end takes effect in the second cycle after that
+miss's commit. A fill that commits in the cycle between uses the old
+threshold and counts toward the new period. At the end of a period:
+
+#. The threshold moves up by 8 when the high-cost count is below the band's
+   low edge, and down by 8 when it is above the high edge. The step is
+   computed one bit wider and clamped to the limits.
+#. The average is the issued sum shifted right by ``PERIOD``. In automatic
+   mode, CS turns on when this average and the previous period's differ by at
+   most ``TOLERANCE``, and off otherwise.
+#. The counts and the sum are cleared, and the average is kept as the previous
+   one.
+
+The live threshold is ``min(max(T, lower), upper)`` in every cycle, where
+``T`` is the stored threshold. A write to the limits therefore takes effect at
+once, and the threshold readback always lies within them. Writing
+``THRESH_INIT`` sets ``T`` in every slice. After reset ``T`` is 128, the
+limits are 16 and 1024, the band is 512 to 1024, ``PERIOD`` is 14, the
+tolerance is 1, the automatic CS state is on and the previous average is 0.
+Forced modes override the CS state that the fills use. Learning, the
+threshold steps and the automatic CS state go on in every mode, so leaving a
+forced mode returns to the automatic state as it stands.
+
+Write-back buffer
+~~~~~~~~~~~~~~~~~
+
+A dirty victim, or a line that maintenance cleans, goes to one of the slice's
+16 write-back entries. The entry writes the line to memory as two beats with
+``awid`` equal to its index and is freed when its B arrives. An entry does not
+start its write while an older entry for the same line still waits for its B,
+so writes of one line reach memory in eviction order.
+
+A miss finds an entry for its line when its decision is made at least one
+cycle after the eviction's commit and no later than one cycle after the
+entry's B handshake. It then takes the line from the newest such entry and
+never reads memory. Outside that window the miss reads memory, which by then
+holds the written line.
+
+Memory errors and ECC
+~~~~~~~~~~~~~~~~~~~~~
+
+Tags and data carry SECDED. A single-bit error is corrected on use. Data words
+are not rewritten when corrected. A 64-bit word with an uncorrectable error,
+or one that memory returned with an error response, is poisoned:
+
+* A read that covers a poisoned word is answered with SLVERR on every beat.
+* A fill writes a poisoned word back with a check pattern that reads as
+  uncorrectable, unless writes merged into the miss covered the whole word.
+* A write-back drives ``wstrb`` low for every poisoned word, so memory keeps
+  its own data for it. The write-back is logged with its line address and
+  raises the interrupt.
+* An error response to a write-back is logged and raises the interrupt.
+
+Partitions
+~~~~~~~~~~
+
+``PART_MAP`` maps each of the 64 ``AxUSER`` values to a partition. The
+partition of a request is looked up when the request is accepted. A fill
+records the partition of the request that allocated the miss, and a self-fill
+keeps the partition already recorded.
+
+Maintenance
+~~~~~~~~~~~
+
+The maintenance engine is not built yet, and its registers answer PSLVERR.
+When it is, a maintenance operation that meets a line with a live miss entry
+will wait until that entry retires.
+
+Registers
+---------
+
+The register map is in the register section below. Every register is 32 bits
+wide at a word-aligned offset. A write whose value is refused, a write to a
+read-only register and an access to an unmapped offset complete with PSLVERR
+and change nothing. A write takes effect in the second cycle after the cycle
+in which ``psel``, ``penable`` and ``pready`` are all high.
+
+.. include:: registers.rst
+
+Reset and initialization
+------------------------
+
+Reset clears every control state. Every transaction in flight is abandoned, so
+the testbench resets its memory model with the block. After reset each slice
+writes every state row invalid and every history counter to 1. The slave ports
+accept nothing until every slice has finished (``INIT_STATUS``); this takes
+``max(NUM_SETS, HIST_ENTRIES / 32)`` cycles plus a few. The APB port is usable
+in the first cycle after reset.
+
+Commit record
+-------------
+
+Each slice exposes the record of the operation that leaves its decision stage
+in every cycle. It is the testbench's observation point and has no port. The
+signals are ``commit_valid`` and ``commit`` in instance
+``g_slice[s].u_slice`` of ``bw_llc``. ``commit`` is a packed
+``bw_pkg::commit_t``, most significant field first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``kind``
+     - 3
+     - 0 read, 1 write, 2 fill, 3 maintenance
+   * - ``outcome``
+     - 3
+     - 0 hit, 1 merge, 2 miss, 3 self-fill, 4 replay, 5 fill, 6 maintenance
+   * - ``src``
+     - 2
+     - For a miss and a fill, where the line comes from: 0 memory, 1
+       write-back buffer, 2 self-fill, 3 full-line write
+   * - ``evict``
+     - 1
+     - A dirty victim was sent to the write-back buffer
+   * - ``line``
+     - 42
+     - Line address
+   * - ``tag``
+     - 10
+     - Response tag: port (2), write (1), reorder entry (7)
+   * - ``seq``
+     - 12
+     - Acceptance number of the request on its port and direction, counted
+       from 0 after reset, AR and AW separately, wrapping
+   * - ``way``
+     - 4
+     - Way hit, chosen or filled
+   * - ``mshr``
+     - 6
+     - Miss entry allocated, merged into or filled
+
+A replayed operation appears with outcome replay every time it reaches the
+decision stage. Every accepted supported request appears exactly once with
+another outcome. A fill appears once with kind fill.

@@ -1,0 +1,304 @@
+The register block is an APB4 slave with no wait states. ``pready`` is high
+in every cycle, so each transfer takes one setup and one access cycle. The
+block decodes the address and samples the read data in the setup phase, and
+returns them, with ``pslverr``, in the access phase. A read therefore returns
+the register contents of the setup-phase cycle. ``pprot`` is not checked.
+
+A write with some ``pstrb`` bits low keeps the unselected bytes of the
+register, and the checks below apply to the merged value. Reserved bits read
+as zero and ignore writes. A write is refused with PSLVERR, and the register
+keeps its value, when:
+
+* the offset is unmapped or not word aligned (reads answer PSLVERR too),
+* the register is read-only,
+* the merged value breaks a rule given in the tables below.
+
+An accepted write takes effect in the second cycle after the access phase,
+when the new configuration reaches the slices.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 10 16 40
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4257_4C43
+     - Block identifier ("BWLC")
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - by build
+     - Build parameters, see below
+   * - 0x008
+     - ``INIT_STATUS``
+     - RO
+     - 0
+     - Bit 0: every slice has finished its reset walk. Bits 8 + s: slice s
+       has finished.
+   * - 0x010
+     - ``POLICY_MODE``
+     - RW
+     - 0
+     - Bits 1:0: 0 automatic, 1 CS forced on, 2 CS forced off. 3 is refused.
+   * - 0x014
+     - ``THRESH_INIT``
+     - RW
+     - 128
+     - Bits 15:0. Every accepted write loads the value into the stored
+       threshold of every slice, also when the value is unchanged.
+   * - 0x018
+     - ``THRESH_LIMITS``
+     - RW
+     - 0x0400_0010
+     - Bits 15:0 lower limit (16), bits 31:16 upper limit (1024). A lower
+       limit above the upper one is refused.
+   * - 0x01C
+     - ``BAND``
+     - RW
+     - 0x0400_0200
+     - Bits 15:0 low edge (512), bits 31:16 high edge (1024) of the
+       high-cost count. A low edge above the high edge is refused.
+   * - 0x020
+     - ``PERIOD``
+     - RW
+     - 14
+     - Bits 4:0, log2 of the period in counted misses. Values outside 4 to 16
+       are refused.
+   * - 0x024
+     - ``TOLERANCE``
+     - RW
+     - 1
+     - Bits 15:0, largest difference of two period averages that leaves CS on
+       in automatic mode
+   * - 0x028
+     - ``IO_COST``
+     - RW
+     - 0
+     - Bit 0: I/O read misses are high cost (1) or low cost (0)
+   * - 0x030
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Interrupt causes, see below. Writing 1 clears a bit.
+   * - 0x034
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - One enable per ``IRQ_STATUS`` bit
+   * - 0x040 + 4p
+     - ``WAY_MASK[p]``
+     - RW
+     - all ways
+     - Bits ``NUM_WAYS``-1:0, ways that misses of partition p may take.
+       Higher bits read as zero. A mask without any implemented way is
+       refused. For p at or above ``NUM_PARTS`` the register reads as zero
+       and every write is refused.
+   * - 0x080 + 4r
+     - ``PART_MAP[r]``
+     - RW
+     - 0
+     - r = 0 to 7. Bits 4f+3:4f hold the partition of ``AxUSER`` value
+       8r + f. A write with any field at or above ``NUM_PARTS`` is refused.
+   * - 0x0C0 + 4s
+     - ``SLICE_STATUS[s]``
+     - RO
+     - 0
+     - s = 0 to 7. Bits 15:0 live threshold, bit 16 CS on, bit 17 reset walk
+       finished. Slices at or above ``NUM_SLICES`` read as zero.
+   * - 0x100 to 0x114
+     - maintenance
+     - none
+     - none
+     - ``MAINT_CMD``, ``MAINT_ADDR_LO``, ``MAINT_ADDR_HI``,
+       ``MAINT_END_LO``, ``MAINT_END_HI``, ``MAINT_STATUS``. The maintenance
+       engine is not built yet, and every read or write of these offsets
+       answers PSLVERR.
+   * - 0x140
+     - ``ERR_CORR_COUNT``
+     - RW
+     - 0
+     - Corrected data errors, saturating. A write clears the count.
+   * - 0x144
+     - ``ERR_UNCORR_COUNT``
+     - RW
+     - 0
+     - Uncorrectable data errors, saturating. A write clears the count.
+   * - 0x148
+     - ``ERR_FIRST_LOC``
+     - RO
+     - 0
+     - First uncorrectable error: bits 15:0 set, 19:16 way, 22:20 word,
+       26:24 slice
+   * - 0x14C
+     - ``ERR_FIRST_SYND``
+     - RO
+     - 0
+     - Bits 7:0, syndrome of the first uncorrectable error
+   * - 0x150
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - Error log flags, see below
+   * - 0x154
+     - ``WB_ERR_ADDR_LO``
+     - RO
+     - 0
+     - Byte address bits 31:0 of the first logged write-back error (bits 5:0
+       read as zero)
+   * - 0x158
+     - ``WB_ERR_ADDR_HI``
+     - RO
+     - 0
+     - Bits 15:0 hold address bits 47:32
+   * - 0x1000 + 32p
+     - partition counters
+     - RO
+     - 0
+     - See below
+
+Any offset not listed answers PSLVERR.
+
+.. list-table:: ``BUILD`` fields
+   :header-rows: 1
+
+   * - Bits
+     - Value
+   * - 3:0
+     - ``NUM_SLICES``
+   * - 8:4
+     - ``NUM_WAYS``
+   * - 13:9
+     - log2(``NUM_SETS``)
+   * - 20:14
+     - ``NUM_MSHRS``
+   * - 25:21
+     - ``NUM_PARTS``
+   * - 30:26
+     - log2(``HIST_ENTRIES``)
+
+Cost learning settings
+~~~~~~~~~~~~~~~~~~~~~~
+
+``POLICY_MODE``, ``THRESH_LIMITS``, ``BAND``, ``PERIOD``, ``TOLERANCE`` and
+``IO_COST`` act in every slice from the second cycle after the access phase,
+and so does the stored threshold written through ``THRESH_INIT``.
+
+A period ends at the counted miss that brings the count to ``2^PERIOD`` or
+beyond, with ``PERIOD`` as it is in that miss's commit cycle. When you lower
+``PERIOD`` so that ``2^PERIOD`` is at most one above the count already
+reached, the next counted miss ends the period.
+The period end is computed from the values of that commit cycle: the live
+threshold, the limits and the band for the step, ``PERIOD`` for the average
+and ``TOLERANCE`` for the comparison. The new stored threshold and the new
+automatic CS state take effect in the second cycle after the commit. A
+``THRESH_INIT`` write that takes effect in the first or second cycle after the
+commit replaces the stepped threshold. One that takes effect in the commit
+cycle itself gives the live threshold from which the step is taken. The
+automatic CS state is decided at every period end, also while a forced mode is
+selected, so it is current when you return to automatic mode.
+
+``SLICE_STATUS`` and ``INIT_STATUS`` show each slice's state as the register
+block registered it in the cycle before the setup phase.
+
+Interrupts
+~~~~~~~~~~
+
+The ``irq`` output is high while any bit of ``IRQ_STATUS`` and the same bit of
+``IRQ_ENABLE`` are both set. A status bit is set in the second cycle after the
+event that a slice reports. When an event and a write that clears its bit meet
+in one cycle, the bit stays set.
+
+.. list-table:: ``IRQ_STATUS`` and ``IRQ_ENABLE`` bits
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+   * - 0
+     - A write-back carried poisoned words or received an error response
+   * - 1
+     - An uncorrectable data error was found
+   * - 2
+     - Reserved for maintenance done, reads as zero
+
+Error log
+~~~~~~~~~
+
+The log keeps the first uncorrectable data error and the first write-back
+error until you clear their valid bits. When several slices report in one
+cycle, the lowest slice is logged and the overflow bit is set. An error that
+arrives while the valid bit is set only sets the overflow bit. The log fields
+change in the second cycle after the report, and the counts in the third.
+
+.. list-table:: ``ERR_STATUS`` bits
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Access
+     - Meaning
+   * - 0
+     - ``UNCORR_VALID``
+     - W1C
+     - ``ERR_FIRST_LOC`` and ``ERR_FIRST_SYND`` hold an error. Clearing it
+       lets the next error be logged.
+   * - 1
+     - ``UNCORR_OVERFLOW``
+     - W1C
+     - An uncorrectable error was not logged
+   * - 8
+     - ``WB_VALID``
+     - W1C
+     - ``WB_ERR_ADDR_LO`` and ``WB_ERR_ADDR_HI`` hold an error
+   * - 9
+     - ``WB_OVERFLOW``
+     - W1C
+     - A write-back error was not logged
+   * - 10
+     - ``WB_POISON``
+     - RO
+     - The logged write-back carried poisoned words
+   * - 11
+     - ``WB_RESP_ERR``
+     - RO
+     - The logged write-back received an error response
+
+Partition counters
+~~~~~~~~~~~~~~~~~~
+
+Each partition p has a block of eight words at 0x1000 + 32p. Hits and misses
+count the requests that a slice decides as a hit or a miss, by the partition
+of the request. High-cost fills count fills classified high cost (core and I/O
+read misses from memory), by the partition of the miss. These three counters
+are 48 bits wide and wrap. Reading a low half latches the high half of the
+same counter, and a read of the high half returns the latched value, so you
+read the low half first. Occupancy is the number of valid lines allocated by
+the partition, summed over slices (32 bits). Blocks of partitions at or above
+``NUM_PARTS`` read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset in block
+     - Name
+   * - 0x00, 0x04
+     - ``HIT_LO``, ``HIT_HI`` (bits 15:0)
+   * - 0x08, 0x0C
+     - ``MISS_LO``, ``MISS_HI``
+   * - 0x10, 0x14
+     - ``HCF_LO``, ``HCF_HI``
+   * - 0x18
+     - ``OCCUPANCY``
+   * - 0x1C
+     - unmapped
+
+An event that a slice reports in cycle ``t`` is included in reads whose setup
+phase is in cycle ``t + 3`` or later.

@@ -1,0 +1,143 @@
+// Cost learning checker
+
+module bw_cost_chk
+  import bw_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 4,
+    parameter int unsigned QUEUE_COUNT_W = 3,
+    parameter int unsigned PERIOD_COUNT_W = PERIOD_LOG2_MAX + 1
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input count_t                            thresh_lo,
+    input count_t                            thresh_hi,
+    input logic         [ PERIOD_LOG2_W-1:0] period_log2,
+    input policy_mode_e                      mode,
+    input logic                              lookup_valid,
+    input line_addr_t                        lookup_line,
+    input logic                              commit_valid,
+    input fill_kind_e                        commit_kind,
+    input line_addr_t                        commit_line,
+    input cost_t                             cost,
+    input logic                              init_done,
+    input count_t                            thresh,
+    input logic                              high_cost_fill,
+    input logic         [ QUEUE_COUNT_W-1:0] queue_count,
+    input logic                              head_pending,
+    input logic         [PERIOD_COUNT_W-1:0] period_count,
+    input logic         [PERIOD_COUNT_W-1:0] high_count
+);
+
+  localparam int unsigned ORDER_DEPTH = 8;
+  localparam logic [PERIOD_COUNT_W-1:0] PERIOD_COUNT_MAX = PERIOD_COUNT_W'(1) << PERIOD_LOG2_MAX;
+
+  // Check the limits the register block guarantees
+  a_limits_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) thresh_lo <= thresh_hi);
+
+  a_period_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(period_log2) >= PERIOD_LOG2_MIN && 32'(period_log2) <= PERIOD_LOG2_MAX);
+
+  // Keep the threshold within its limits
+  a_thresh_within_limits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      thresh_lo <= thresh_hi |-> thresh >= thresh_lo && thresh <= thresh_hi);
+
+  // Bound the period counters
+  a_period_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) period_count <= PERIOD_COUNT_MAX);
+
+  a_high_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) high_count <= period_count);
+
+  // Refuse traffic during the reset walk
+  a_no_lookup_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> init_done);
+
+  a_no_commit_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> init_done);
+
+  // Match one commit to each lookup
+  a_commit_has_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> queue_count != '0);
+
+  a_lookup_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid && !commit_valid |-> queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH));
+
+  a_head_read_back :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> !head_pending);
+
+  // Check commits in lookup order
+  line_addr_t order_lines[ORDER_DEPTH];
+  logic [$clog2(ORDER_DEPTH)-1:0] order_head;
+  logic [$clog2(ORDER_DEPTH)-1:0] order_tail;
+  logic [$clog2(ORDER_DEPTH):0] order_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_head  <= '0;
+      order_tail  <= '0;
+      order_count <= '0;
+    end else begin
+      if (lookup_valid) begin
+        order_lines[order_tail] <= lookup_line;
+        order_tail <= order_tail + 1'b1;
+      end
+      if (commit_valid && order_count != '0) begin
+        order_head <= order_head + 1'b1;
+      end
+      order_count <= order_count + ($clog2(
+          ORDER_DEPTH
+      ) + 1)'(lookup_valid) - ($clog2(
+          ORDER_DEPTH
+      ) + 1)'(commit_valid && order_count != '0);
+    end
+  end
+
+  a_commit_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && order_count != '0 |-> commit_line == order_lines[order_head]);
+
+  // Hold the cost between commits
+  a_cost_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !commit_valid |=> $stable(cost));
+
+  // Raise the high-cost event only after a trained or I/O commit
+  a_high_cost_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) high_cost_fill |-> $past(
+      commit_valid && (commit_kind == FK_TRAIN || commit_kind == FK_IO)
+  ));
+
+  // Give cost 1 while forced off
+  a_cost_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && mode == MODE_FORCE_OFF |=> cost == 2'd1);
+
+endmodule
+
+bind bw_cost bw_cost_chk #(
+    .QUEUE_DEPTH  (QUEUE_DEPTH),
+    .QUEUE_COUNT_W(QUEUE_COUNT_W)
+) u_bw_cost_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .thresh_lo     (cfg.thresh_lo),
+    .thresh_hi     (cfg.thresh_hi),
+    .period_log2   (cfg.period_log2),
+    .mode          (cfg.mode),
+    .lookup_valid  (cls.lookup_valid),
+    .lookup_line   (cls.lookup_line),
+    .commit_valid  (cls.commit_valid),
+    .commit_kind   (cls.commit.kind),
+    .commit_line   (cls.commit.line),
+    .cost          (cls.cost),
+    .init_done     (init_done),
+    .thresh        (thresh),
+    .high_cost_fill(high_cost_fill),
+    .queue_count   (queue_count_q),
+    .head_pending  (queue_q[0].pending),
+    .period_count  (u_period.period_count_q),
+    .high_count    (u_period.high_count_q)
+);

@@ -1,0 +1,150 @@
+// Register block checker
+
+module bw_regs_chk
+  import bw_pkg::*;
+#(
+    parameter int unsigned NUM_WAYS  = 16,
+    parameter int unsigned NUM_PARTS = 16,
+    parameter int unsigned IRQ_BITS  = 2
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic [        15:0] paddr,
+    input logic                psel,
+    input logic                penable,
+    input logic                pwrite,
+    input logic [        31:0] pwdata,
+    input logic [         3:0] pstrb,
+    input logic                pready,
+    input logic                pslverr,
+    input cfg_t                cfg,
+    input logic                irq,
+    input logic [IRQ_BITS-1:0] irq_status,
+    input logic [IRQ_BITS-1:0] irq_enable
+);
+
+  localparam logic [MAX_WAYS-1:0] WAYS_IMPLEMENTED = MAX_WAYS'((1 << NUM_WAYS) - 1);
+
+  logic access;
+  logic refused_write;
+  logic accepted_write;
+  cfg_t cfg_settled;
+
+  assign access = psel && penable;
+  assign refused_write = access && pwrite && pslverr;
+  assign accepted_write = access && pwrite && !pslverr;
+
+  // Mask the load pulse out of the configuration
+  always_comb begin
+    cfg_settled = cfg;
+    cfg_settled.thresh_load = 1'b0;
+  end
+
+  // Check the APB transfer shape
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> $past(psel && !penable));
+
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
+
+  a_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+
+  a_no_wait_states :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> pready);
+
+  a_error_only_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !access |-> !pslverr);
+
+  // Check configuration invariants
+  a_limits_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg.thresh_lo <= cfg.thresh_hi);
+
+  a_band_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg.band_lo <= cfg.band_hi);
+
+  a_period_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(cfg.period_log2) >= PERIOD_LOG2_MIN && 32'(cfg.period_log2) <= PERIOD_LOG2_MAX);
+
+  a_mode_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg.mode != 2'd3);
+
+  for (genvar p = 0; p < MAX_PARTS; p++) begin : g_part
+    if (p < NUM_PARTS) begin : g_implemented
+      a_mask_has_way :
+      assert property (@(posedge clk) disable iff (!rst_n) (cfg.way_mask[p] & WAYS_IMPLEMENTED) != '0);
+    end else begin : g_absent
+      a_mask_empty :
+      assert property (@(posedge clk) disable iff (!rst_n) cfg.way_mask[p] == '0);
+    end
+    a_mask_implemented_ways :
+    assert property (@(posedge clk) disable iff (!rst_n) (cfg.way_mask[p] & ~WAYS_IMPLEMENTED) == '0);
+  end
+
+  for (genvar r = 0; r < NUM_REQUESTERS; r++) begin : g_requester
+    a_partition_exists :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(cfg.part_map[r]) < NUM_PARTS);
+  end
+
+  // Pulse the load for one cycle
+  a_load_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg.thresh_load |=> !cfg.thresh_load);
+
+  // Check write effects two cycles after the access phase
+  a_refused_write_keeps_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n) refused_write |=> ##1 cfg_settled == $past(
+      cfg_settled
+  ));
+
+  a_mode_write_effect :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accepted_write && paddr == REG_POLICY_MODE && pstrb[0] |-> ##2 cfg.mode == $past(
+      pwdata[1:0], 2
+  ));
+
+  a_limits_write_effect :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accepted_write && paddr == REG_THRESH_LIMITS && pstrb == 4'hF |-> ##2
+      {cfg.thresh_hi, cfg.thresh_lo} == $past(
+      pwdata, 2
+  ));
+
+  a_thresh_init_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accepted_write && paddr == REG_THRESH_INIT |-> ##2 cfg.thresh_load);
+
+  // Check the interrupt level
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
+
+endmodule
+
+bind bw_regs bw_regs_chk #(
+    .NUM_WAYS (NUM_WAYS),
+    .NUM_PARTS(NUM_PARTS),
+    .IRQ_BITS (IRQ_BITS)
+) u_bw_regs_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .paddr     (paddr),
+    .psel      (psel),
+    .penable   (penable),
+    .pwrite    (pwrite),
+    .pwdata    (pwdata),
+    .pstrb     (pstrb),
+    .pready    (pready),
+    .pslverr   (pslverr),
+    .cfg       (cfg),
+    .irq       (irq),
+    .irq_status(irq_status_q),
+    .irq_enable(irq_enable_q)
+);

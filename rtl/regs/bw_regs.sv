@@ -1,0 +1,481 @@
+// APB register block
+
+module bw_regs #(
+    parameter int unsigned NUM_SLICES = 8,
+    parameter int unsigned NUM_WAYS = 16,
+    parameter int unsigned NUM_SETS = 2048,
+    parameter int unsigned NUM_MSHRS = 48,
+    parameter int unsigned NUM_PARTS = 16,
+    parameter int unsigned HIST_ENTRIES = 16384
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [15:0] paddr,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [31:0] pwdata,
+    input logic [3:0] pstrb,
+    input logic [2:0] pprot,
+    output logic [31:0] prdata,
+    output logic pready,
+    output logic pslverr,
+    output bw_pkg::cfg_t cfg,
+    input bw_pkg::slice_status_t [NUM_SLICES-1:0] slice_status,
+    input bw_pkg::slice_evt_t [NUM_SLICES-1:0] slice_evt,
+    input bw_pkg::ecc_evt_t [NUM_SLICES-1:0] ecc_evt,
+    input bw_pkg::wb_err_t [NUM_SLICES-1:0] wb_err,
+    output logic init_done,
+    output logic irq
+);
+
+  import bw_pkg::*;
+
+  localparam int unsigned IRQ_BITS = 2;
+  localparam int unsigned IRQ_WB_ERR = 0;
+  localparam int unsigned IRQ_ECC_UNCORR = 1;
+  localparam logic [NUM_WAYS-1:0] WAYS_ALL = '1;
+  localparam logic [MAX_WAYS-1:0] WAYS_IMPLEMENTED = MAX_WAYS'(WAYS_ALL);
+  localparam logic [31:0] BUILD_VALUE = {
+    1'b0,
+    5'($clog2(HIST_ENTRIES)),
+    5'(NUM_PARTS),
+    7'(NUM_MSHRS),
+    5'($clog2(NUM_SETS)),
+    5'(NUM_WAYS),
+    4'(NUM_SLICES)
+  };
+
+  if (NUM_SLICES < 1 || NUM_SLICES > MAX_SLICES || NUM_WAYS < 1 || NUM_WAYS > MAX_WAYS ||
+      NUM_PARTS < 1 || NUM_PARTS > MAX_PARTS) begin : g_bad_params
+    $error("bw_regs: parameters outside the supported range");
+  end
+
+  typedef enum logic [3:0] {
+    TARGET_NONE,
+    TARGET_MODE,
+    TARGET_THRESH_INIT,
+    TARGET_LIMITS,
+    TARGET_BAND,
+    TARGET_PERIOD,
+    TARGET_TOLERANCE,
+    TARGET_IO_COST,
+    TARGET_IRQ_STATUS,
+    TARGET_IRQ_ENABLE,
+    TARGET_WAY_MASK,
+    TARGET_PART_MAP,
+    TARGET_ERR_CORR,
+    TARGET_ERR_UNCORR,
+    TARGET_ERR_STATUS
+  } target_e;
+
+  // Hold the stored registers
+  policy_mode_e mode_q;
+  count_t thresh_init_q;
+  count_t thresh_lo_q;
+  count_t thresh_hi_q;
+  count_t band_lo_q;
+  count_t band_hi_q;
+  logic [PERIOD_LOG2_W-1:0] period_log2_q;
+  count_t tolerance_q;
+  logic io_high_q;
+  logic [IRQ_BITS-1:0] irq_status_q;
+  logic [IRQ_BITS-1:0] irq_enable_q;
+  logic [MAX_PARTS-1:0][MAX_WAYS-1:0] way_mask_q;
+  logic [NUM_REQUESTERS-1:0][PART_W-1:0] part_map_q;
+  logic thresh_load_q;
+
+  // Register slice status at the block edge
+  slice_status_t [NUM_SLICES-1:0] status_q;
+  logic all_done;
+  logic init_done_q;
+
+  always_comb begin
+    all_done = 1'b1;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      all_done &= status_q[s].init_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status_q <= '0;
+      init_done_q <= 1'b0;
+    end else begin
+      status_q <= slice_status;
+      init_done_q <= all_done;
+    end
+  end
+
+  assign init_done = init_done_q;
+
+  // Attach counters and error log
+  logic counter_sample;
+  logic [31:0] counter_data;
+  logic counter_mapped;
+  logic clear_corrected;
+  logic clear_uncorrectable;
+  logic [31:0] err_status_clear;
+  logic [31:0] err_corrected;
+  logic [31:0] err_uncorrectable;
+  logic [31:0] err_location;
+  logic [31:0] err_syndrome;
+  logic [31:0] err_status;
+  logic [31:0] err_wb_lo;
+  logic [31:0] err_wb_hi;
+  logic uncorrectable_event;
+  logic wb_event;
+
+  bw_regs_counters #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_PARTS (NUM_PARTS)
+  ) u_counters (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .slice_evt  (slice_evt),
+      .read_sample(counter_sample),
+      .read_part  (paddr[8:5]),
+      .read_word  (paddr[4:2]),
+      .read_data  (counter_data),
+      .read_mapped(counter_mapped)
+  );
+
+  bw_regs_errlog #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_errlog (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ecc_evt            (ecc_evt),
+      .wb_err             (wb_err),
+      .clear_corrected    (clear_corrected),
+      .clear_uncorrectable(clear_uncorrectable),
+      .status_clear       (err_status_clear),
+      .corrected_count    (err_corrected),
+      .uncorrectable_count(err_uncorrectable),
+      .first_location     (err_location),
+      .first_syndrome     (err_syndrome),
+      .status             (err_status),
+      .wb_address_lo      (err_wb_lo),
+      .wb_address_hi      (err_wb_hi),
+      .uncorrectable_event(uncorrectable_event),
+      .wb_event           (wb_event)
+  );
+
+  // Decode the setup phase
+  logic setup;
+  logic access;
+  logic [31:0] byte_mask;
+  logic [3:0] index;
+
+  assign setup = psel && !penable;
+  assign access = psel && penable;
+  assign byte_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  assign index = paddr[5:2];
+
+  function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] data,
+                                        logic [31:0] mask);
+    return (old_value & ~mask) | (data & mask);
+  endfunction
+
+  function automatic logic part_map_ok(logic [31:0] value);
+    for (int unsigned f = 0; f < 8; f++) begin
+      if (32'(value[f*PART_W+:PART_W]) >= NUM_PARTS) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  logic [31:0] read_value;
+  logic mapped;
+  logic writable;
+  logic refused;
+  target_e target;
+  logic [31:0] write_value;
+  logic [31:0] merged;
+  logic [31:0] map_value;
+
+  assign map_value = part_map_q[index[2:0]*8+:8];
+  assign counter_sample = setup && !pwrite && paddr[15:9] == REG_PART_CNT_BASE[15:9];
+
+  always_comb begin
+    read_value = '0;
+    mapped = 1'b1;
+    writable = 1'b0;
+    refused = 1'b0;
+    target = TARGET_NONE;
+    merged = '0;
+    write_value = '0;
+
+    if (paddr[1:0] != 2'b00) begin
+      mapped = 1'b0;
+    end else if (paddr[15:9] == REG_PART_CNT_BASE[15:9]) begin
+      read_value = counter_data;
+      mapped = counter_mapped;
+    end else if (paddr[15:6] == REG_WAY_MASK_BASE[15:6]) begin
+      writable = 1'b1;
+      target   = TARGET_WAY_MASK;
+      if (32'(index) < NUM_PARTS) begin
+        read_value = 32'(way_mask_q[index]);
+        merged = merge(read_value, pwdata, byte_mask) & 32'(WAYS_IMPLEMENTED);
+        refused = merged == '0;
+      end else begin
+        refused = 1'b1;
+      end
+      write_value = merged;
+    end else if (paddr[15:5] == REG_PART_MAP_BASE[15:5]) begin
+      writable = 1'b1;
+      target = TARGET_PART_MAP;
+      read_value = map_value;
+      merged = merge(read_value, pwdata, byte_mask);
+      refused = !part_map_ok(merged);
+      write_value = merged;
+    end else if (paddr[15:5] == REG_SLICE_STATUS_BASE[15:5]) begin
+      if (32'(index[2:0]) < NUM_SLICES) begin
+        read_value = 32'(status_q[index[2:0]]);
+      end
+    end else begin
+      case (paddr)
+        REG_ID: read_value = ID_VALUE;
+        REG_BUILD: read_value = BUILD_VALUE;
+        REG_INIT_STATUS: begin
+          read_value[0] = all_done;
+          for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+            read_value[8+s] = status_q[s].init_done;
+          end
+        end
+        REG_POLICY_MODE: begin
+          writable = 1'b1;
+          target = TARGET_MODE;
+          read_value = 32'(mode_q);
+          merged = merge(read_value, pwdata, byte_mask);
+          refused = merged[1:0] == 2'd3;
+          write_value = 32'(merged[1:0]);
+        end
+        REG_THRESH_INIT: begin
+          writable = 1'b1;
+          target = TARGET_THRESH_INIT;
+          read_value = 32'(thresh_init_q);
+          write_value = merge(read_value, pwdata, byte_mask);
+        end
+        REG_THRESH_LIMITS: begin
+          writable = 1'b1;
+          target = TARGET_LIMITS;
+          read_value = {thresh_hi_q, thresh_lo_q};
+          merged = merge(read_value, pwdata, byte_mask);
+          refused = merged[15:0] > merged[31:16];
+          write_value = merged;
+        end
+        REG_BAND: begin
+          writable = 1'b1;
+          target = TARGET_BAND;
+          read_value = {band_hi_q, band_lo_q};
+          merged = merge(read_value, pwdata, byte_mask);
+          refused = merged[15:0] > merged[31:16];
+          write_value = merged;
+        end
+        REG_PERIOD: begin
+          writable = 1'b1;
+          target = TARGET_PERIOD;
+          read_value = 32'(period_log2_q);
+          merged = merge(read_value, pwdata, byte_mask);
+          refused = merged[PERIOD_LOG2_W-1:0] < PERIOD_LOG2_W'(PERIOD_LOG2_MIN) ||
+              merged[PERIOD_LOG2_W-1:0] > PERIOD_LOG2_W'(PERIOD_LOG2_MAX);
+          write_value = merged;
+        end
+        REG_TOLERANCE: begin
+          writable = 1'b1;
+          target = TARGET_TOLERANCE;
+          read_value = 32'(tolerance_q);
+          write_value = merge(read_value, pwdata, byte_mask);
+        end
+        REG_IO_COST: begin
+          writable = 1'b1;
+          target = TARGET_IO_COST;
+          read_value = 32'(io_high_q);
+          write_value = merge(read_value, pwdata, byte_mask);
+        end
+        REG_IRQ_STATUS: begin
+          writable = 1'b1;
+          target = TARGET_IRQ_STATUS;
+          read_value = 32'(irq_status_q);
+          write_value = pwdata & byte_mask;
+        end
+        REG_IRQ_ENABLE: begin
+          writable = 1'b1;
+          target = TARGET_IRQ_ENABLE;
+          read_value = 32'(irq_enable_q);
+          write_value = merge(read_value, pwdata, byte_mask);
+        end
+        REG_ERR_CORR_COUNT: begin
+          writable = 1'b1;
+          target = TARGET_ERR_CORR;
+          read_value = err_corrected;
+        end
+        REG_ERR_UNCORR_COUNT: begin
+          writable = 1'b1;
+          target = TARGET_ERR_UNCORR;
+          read_value = err_uncorrectable;
+        end
+        REG_ERR_FIRST_LOC: read_value = err_location;
+        REG_ERR_FIRST_SYND: read_value = err_syndrome;
+        REG_ERR_STATUS: begin
+          writable = 1'b1;
+          target = TARGET_ERR_STATUS;
+          read_value = err_status;
+          write_value = pwdata & byte_mask;
+        end
+        REG_WB_ERR_ADDR_LO: read_value = err_wb_lo;
+        REG_WB_ERR_ADDR_HI: read_value = err_wb_hi;
+        default: mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // Register the decision for the access phase
+  logic error_q;
+  logic write_q;
+  target_e target_q;
+  logic [3:0] index_q;
+  logic [31:0] write_value_q;
+  logic [31:0] prdata_q;
+  logic write_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_q <= 1'b0;
+      write_q <= 1'b0;
+      target_q <= TARGET_NONE;
+      index_q <= '0;
+      write_value_q <= '0;
+      prdata_q <= '0;
+    end else if (setup) begin
+      error_q <= !mapped || (pwrite && (!writable || refused));
+      write_q <= pwrite && mapped && writable && !refused;
+      target_q <= target;
+      index_q <= index;
+      write_value_q <= write_value;
+      prdata_q <= pwrite || !mapped ? '0 : read_value;
+    end else if (access) begin
+      error_q <= 1'b0;
+      write_q <= 1'b0;
+    end
+  end
+
+  assign write_done = access && write_q;
+  assign prdata = prdata_q;
+  assign pready = 1'b1;
+  assign pslverr = error_q;
+
+  // Apply accepted writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode_q <= MODE_AUTO;
+      thresh_init_q <= THRESH_RESET;
+      thresh_lo_q <= THRESH_LO_RESET;
+      thresh_hi_q <= THRESH_HI_RESET;
+      band_lo_q <= BAND_LO_RESET;
+      band_hi_q <= BAND_HI_RESET;
+      period_log2_q <= PERIOD_LOG2_RESET;
+      tolerance_q <= TOLERANCE_RESET;
+      io_high_q <= 1'b0;
+      irq_enable_q <= '0;
+      thresh_load_q <= 1'b0;
+    end else begin
+      thresh_load_q <= write_done && target_q == TARGET_THRESH_INIT;
+      if (write_done) begin
+        case (target_q)
+          TARGET_MODE: mode_q <= policy_mode_e'(write_value_q[1:0]);
+          TARGET_THRESH_INIT: thresh_init_q <= write_value_q[15:0];
+          TARGET_LIMITS: {thresh_hi_q, thresh_lo_q} <= write_value_q;
+          TARGET_BAND: {band_hi_q, band_lo_q} <= write_value_q;
+          TARGET_PERIOD: period_log2_q <= write_value_q[PERIOD_LOG2_W-1:0];
+          TARGET_TOLERANCE: tolerance_q <= write_value_q[15:0];
+          TARGET_IO_COST: io_high_q <= write_value_q[0];
+          TARGET_IRQ_ENABLE: irq_enable_q <= write_value_q[IRQ_BITS-1:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Write way masks and requester map
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned p = 0; p < MAX_PARTS; p++) begin
+        way_mask_q[p] <= p < NUM_PARTS ? WAYS_IMPLEMENTED : '0;
+      end
+      part_map_q <= '0;
+    end else if (write_done && target_q == TARGET_WAY_MASK) begin
+      way_mask_q[index_q] <= write_value_q[MAX_WAYS-1:0];
+    end else if (write_done && target_q == TARGET_PART_MAP) begin
+      part_map_q[index_q[2:0]*8+:8] <= write_value_q;
+    end
+  end
+
+  // Clear the error log
+  assign clear_corrected = write_done && target_q == TARGET_ERR_CORR;
+  assign clear_uncorrectable = write_done && target_q == TARGET_ERR_UNCORR;
+  assign err_status_clear = write_done && target_q == TARGET_ERR_STATUS ? write_value_q : '0;
+
+  // Set interrupt status, a set wins over a clear in the same cycle
+  logic [IRQ_BITS-1:0] irq_set;
+  logic [IRQ_BITS-1:0] irq_clear;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_WB_ERR] = wb_event;
+    irq_set[IRQ_ECC_UNCORR] = uncorrectable_event;
+    irq_clear = write_done && target_q == TARGET_IRQ_STATUS ? write_value_q[IRQ_BITS-1:0] : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+    end
+  end
+
+  assign irq = |(irq_status_q & irq_enable_q);
+
+  // Distribute the configuration one stage later
+  cfg_t cfg_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_q <= '0;
+      cfg_q.mode <= MODE_AUTO;
+      cfg_q.thresh_init <= THRESH_RESET;
+      cfg_q.thresh_lo <= THRESH_LO_RESET;
+      cfg_q.thresh_hi <= THRESH_HI_RESET;
+      cfg_q.band_lo <= BAND_LO_RESET;
+      cfg_q.band_hi <= BAND_HI_RESET;
+      cfg_q.period_log2 <= PERIOD_LOG2_RESET;
+      cfg_q.tolerance <= TOLERANCE_RESET;
+      for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+        cfg_q.way_mask[p] <= WAYS_IMPLEMENTED;
+      end
+    end else begin
+      cfg_q.mode <= mode_q;
+      cfg_q.thresh_load <= thresh_load_q;
+      cfg_q.thresh_init <= thresh_init_q;
+      cfg_q.thresh_lo <= thresh_lo_q;
+      cfg_q.thresh_hi <= thresh_hi_q;
+      cfg_q.band_lo <= band_lo_q;
+      cfg_q.band_hi <= band_hi_q;
+      cfg_q.period_log2 <= period_log2_q;
+      cfg_q.tolerance <= tolerance_q;
+      cfg_q.io_high <= io_high_q;
+      cfg_q.way_mask <= way_mask_q;
+      cfg_q.part_map <= part_map_q;
+    end
+  end
+
+  assign cfg = cfg_q;
+
+  // Ignore PPROT
+  logic unused_inputs;
+  assign unused_inputs = ^pprot;
+
+endmodule

@@ -1,0 +1,230 @@
+// Error log
+
+module bw_regs_errlog
+  import bw_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = 8
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  ecc_evt_t [NUM_SLICES-1:0] ecc_evt,
+    input  wb_err_t  [NUM_SLICES-1:0] wb_err,
+    input  logic                      clear_corrected,
+    input  logic                      clear_uncorrectable,
+    input  logic     [          31:0] status_clear,
+    output logic     [          31:0] corrected_count,
+    output logic     [          31:0] uncorrectable_count,
+    output logic     [          31:0] first_location,
+    output logic     [          31:0] first_syndrome,
+    output logic     [          31:0] status,
+    output logic     [          31:0] wb_address_lo,
+    output logic     [          31:0] wb_address_hi,
+    output logic                      uncorrectable_event,
+    output logic                      wb_event
+);
+
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned INC_W = $clog2(NUM_SLICES + 1);
+  localparam int unsigned STATUS_UNCORR_VALID = 0;
+  localparam int unsigned STATUS_UNCORR_OVERFLOW = 1;
+  localparam int unsigned STATUS_WB_VALID = 8;
+  localparam int unsigned STATUS_WB_OVERFLOW = 9;
+  localparam int unsigned STATUS_WB_POISON = 10;
+  localparam int unsigned STATUS_WB_RESP = 11;
+
+  typedef logic [INC_W-1:0] increment_t;
+
+  // Register reports at the block edge
+  ecc_evt_t [NUM_SLICES-1:0] ecc_q;
+  wb_err_t  [NUM_SLICES-1:0] wb_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_q <= '0;
+      wb_q  <= '0;
+    end else begin
+      ecc_q <= ecc_evt;
+      wb_q  <= wb_err;
+    end
+  end
+
+  // Count and pick the lowest reporting slice
+  increment_t corrected_seen;
+  increment_t uncorrectable_seen;
+  increment_t wb_seen;
+  logic [SLICE_W-1:0] uncorrectable_slice;
+  logic [15:0] pick_set;
+  logic [WAY_W-1:0] pick_way;
+  logic [WORD_IDX_W-1:0] pick_word;
+  logic [WORD_CHECK_W-1:0] pick_syndrome;
+  line_addr_t wb_line;
+  logic wb_poison;
+  logic wb_resp;
+
+  always_comb begin
+    corrected_seen = '0;
+    uncorrectable_seen = '0;
+    wb_seen = '0;
+    uncorrectable_slice = '0;
+    pick_set = '0;
+    pick_way = '0;
+    pick_word = '0;
+    pick_syndrome = '0;
+    wb_line = '0;
+    wb_poison = 1'b0;
+    wb_resp = 1'b0;
+    for (int s = NUM_SLICES - 1; s >= 0; s--) begin
+      corrected_seen += increment_t'(ecc_q[s].corrected);
+      uncorrectable_seen += increment_t'(ecc_q[s].uncorrectable);
+      wb_seen += increment_t'(wb_q[s].valid);
+      if (ecc_q[s].uncorrectable) begin
+        uncorrectable_slice = SLICE_W'(s);
+        pick_set = ecc_q[s].set;
+        pick_way = ecc_q[s].way;
+        pick_word = ecc_q[s].word;
+        pick_syndrome = ecc_q[s].syndrome;
+      end
+      if (wb_q[s].valid) begin
+        wb_line   = wb_q[s].line;
+        wb_poison = wb_q[s].poison;
+        wb_resp   = wb_q[s].resp_err;
+      end
+    end
+  end
+
+  // Flag several reports in one cycle
+  logic uncorrectable_several;
+  logic wb_several;
+
+  if (NUM_SLICES > 1) begin : g_several
+    assign uncorrectable_several = uncorrectable_seen > increment_t'(1);
+    assign wb_several = wb_seen > increment_t'(1);
+  end else begin : g_single
+    assign uncorrectable_several = 1'b0;
+    assign wb_several = 1'b0;
+  end
+
+  // Hold increments for the adder stage
+  increment_t corrected_inc_q;
+  increment_t uncorrectable_inc_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corrected_inc_q <= '0;
+      uncorrectable_inc_q <= '0;
+    end else begin
+      corrected_inc_q <= corrected_seen;
+      uncorrectable_inc_q <= uncorrectable_seen;
+    end
+  end
+
+  // Saturate the counts, a clear keeps the increment of its cycle
+  function automatic logic [COUNT_W-1:0] count_next(logic [COUNT_W-1:0] count, logic clear,
+                                                    increment_t increment);
+    logic [COUNT_W:0] sum;
+    sum = (COUNT_W + 1)'(clear ? '0 : count) + (COUNT_W + 1)'(increment);
+    return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+  endfunction
+
+  logic [COUNT_W-1:0] corrected_q;
+  logic [COUNT_W-1:0] uncorrectable_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corrected_q <= '0;
+      uncorrectable_q <= '0;
+    end else begin
+      corrected_q <= count_next(corrected_q, clear_corrected, corrected_inc_q);
+      uncorrectable_q <= count_next(uncorrectable_q, clear_uncorrectable, uncorrectable_inc_q);
+    end
+  end
+
+  // Log the first uncorrectable error
+  logic uncorr_valid_q;
+  logic uncorr_overflow_q;
+  logic uncorr_valid_kept;
+  logic [15:0] first_set_q;
+  logic [WAY_W-1:0] first_way_q;
+  logic [WORD_IDX_W-1:0] first_word_q;
+  logic [WORD_CHECK_W-1:0] first_syndrome_q;
+  logic [SLICE_W-1:0] first_slice_q;
+
+  assign uncorr_valid_kept = uncorr_valid_q && !status_clear[STATUS_UNCORR_VALID];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      uncorr_valid_q <= 1'b0;
+      uncorr_overflow_q <= 1'b0;
+      first_set_q <= '0;
+      first_way_q <= '0;
+      first_word_q <= '0;
+      first_syndrome_q <= '0;
+      first_slice_q <= '0;
+    end else begin
+      uncorr_valid_q <= uncorr_valid_kept || uncorrectable_seen != '0;
+      uncorr_overflow_q <= (uncorr_overflow_q && !status_clear[STATUS_UNCORR_OVERFLOW]) ||
+          (uncorr_valid_kept && uncorrectable_seen != '0) || uncorrectable_several;
+      if (!uncorr_valid_kept && uncorrectable_seen != '0) begin
+        first_set_q <= pick_set;
+        first_way_q <= pick_way;
+        first_word_q <= pick_word;
+        first_syndrome_q <= pick_syndrome;
+        first_slice_q <= uncorrectable_slice;
+      end
+    end
+  end
+
+  // Log the first write-back error
+  logic wb_valid_q;
+  logic wb_overflow_q;
+  logic wb_valid_kept;
+  line_addr_t wb_line_q;
+  logic wb_poison_q;
+  logic wb_resp_q;
+
+  assign wb_valid_kept = wb_valid_q && !status_clear[STATUS_WB_VALID];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_valid_q <= 1'b0;
+      wb_overflow_q <= 1'b0;
+      wb_line_q <= '0;
+      wb_poison_q <= 1'b0;
+      wb_resp_q <= 1'b0;
+    end else begin
+      wb_valid_q <= wb_valid_kept || wb_seen != '0;
+      wb_overflow_q <= (wb_overflow_q && !status_clear[STATUS_WB_OVERFLOW]) ||
+          (wb_valid_kept && wb_seen != '0) || wb_several;
+      if (!wb_valid_kept && wb_seen != '0) begin
+        wb_line_q   <= wb_line;
+        wb_poison_q <= wb_poison;
+        wb_resp_q   <= wb_resp;
+      end
+    end
+  end
+
+  // Pack the register views
+  logic [ADDR_W-1:0] wb_address;
+
+  assign wb_address = {wb_line_q, OFFSET_W'(0)};
+  assign corrected_count = corrected_q;
+  assign uncorrectable_count = uncorrectable_q;
+  assign first_location = {5'd0, first_slice_q, 1'b0, first_word_q, first_way_q, first_set_q};
+  assign first_syndrome = 32'(first_syndrome_q);
+  assign wb_address_lo = wb_address[31:0];
+  assign wb_address_hi = 32'(wb_address[ADDR_W-1:32]);
+
+  always_comb begin
+    status = '0;
+    status[STATUS_UNCORR_VALID] = uncorr_valid_q;
+    status[STATUS_UNCORR_OVERFLOW] = uncorr_overflow_q;
+    status[STATUS_WB_VALID] = wb_valid_q;
+    status[STATUS_WB_OVERFLOW] = wb_overflow_q;
+    status[STATUS_WB_POISON] = wb_poison_q;
+    status[STATUS_WB_RESP] = wb_resp_q;
+  end
+
+  assign uncorrectable_event = uncorrectable_seen != '0;
+  assign wb_event = wb_seen != '0;
+
+endmodule
