@@ -1,0 +1,81 @@
+// Response unit assertions
+
+module bw_resp_chk
+  import bw_pkg::*;
+#(
+    parameter int unsigned PORT_INDEX = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic rvalid,
+    input logic rready,
+    input logic [AXI_ID_W-1:0] rid,
+    input logic [DATA_W-1:0] rdata,
+    input logic [AXI_RESP_W-1:0] rresp,
+    input logic rlast,
+    input logic bvalid,
+    input logic bready,
+    input logic [AXI_ID_W-1:0] bid,
+    input logic [AXI_RESP_W-1:0] bresp,
+    input logic rsp_valid,
+    input logic [PORT_W-1:0] rsp_port,
+    input logic ram_rd_en,
+    input logic [$clog2(RD_ROB_ENTRIES)-1:0] ram_rd_addr,
+    input logic ram_wr_en,
+    input logic [$clog2(RD_ROB_ENTRIES)-1:0] ram_wr_addr,
+    input logic stage_valid,
+    input logic cur_load
+);
+
+  // Read and write response channels
+  a_r_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid);
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> $stable(
+      {rid, rdata, rresp, rlast}
+  ));
+  a_b_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid);
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> $stable({bid, bresp}));
+  a_r_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !rvalid && !bvalid);
+
+  // Answers arrive for this port only
+  a_rsp_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid |-> rsp_port == PORT_W'(PORT_INDEX));
+
+  // Reorder RAM hazards: never read an address being written, never read past an unloaded line
+  a_ram_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_rd_en && ram_wr_en |-> ram_rd_addr != ram_wr_addr);
+  a_ram_read_consumed :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_rd_en && stage_valid |-> cur_load);
+
+endmodule
+
+bind bw_resp bw_resp_chk #(
+    .PORT_INDEX(PORT_INDEX)
+) u_resp_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rvalid(axi.rvalid),
+    .rready(axi.rready),
+    .rid(axi.rid),
+    .rdata(axi.rdata),
+    .rresp(axi.rresp),
+    .rlast(axi.rlast),
+    .bvalid(axi.bvalid),
+    .bready(axi.bready),
+    .bid(axi.bid),
+    .bresp(axi.bresp),
+    .rsp_valid(rsp.valid),
+    .rsp_port(rsp.rsp.tag.port),
+    .ram_rd_en(u_rd_data.rd_en),
+    .ram_rd_addr(u_rd_data.rd_addr),
+    .ram_wr_en(u_rd_data.wr_en),
+    .ram_wr_addr(u_rd_data.wr_addr),
+    .stage_valid(stage_valid_q),
+    .cur_load(cur_load)
+);

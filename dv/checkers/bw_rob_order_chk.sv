@@ -1,0 +1,149 @@
+// Reorder entry assertions
+
+module bw_rob_order_chk
+  import bw_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 128
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic avail,
+    input logic [ROB_W-1:0] entry,
+    input logic alloc,
+    input logic [AXI_ID_W-1:0] alloc_id,
+    input logic alloc_err,
+    input logic complete,
+    input logic [ROB_W-1:0] complete_entry,
+    input logic [ROB_W-1:0] query_entry,
+    input logic bypass,
+    input logic select_valid,
+    input logic [ROB_W-1:0] select_entry,
+    input logic take,
+    input logic [ENTRIES-1:0] linked,
+    input logic [ENTRIES-1:0] waiting,
+    input logic [ENTRIES-1:0][$clog2(ENTRIES)-1:0] prev
+);
+
+  localparam int unsigned AGE_W = 32;
+
+  logic [ENTRIES-1:0] live_q;
+  logic [ENTRIES-1:0] done_q;
+  logic [ENTRIES-1:0][AXI_ID_W-1:0] id_q;
+  logic [ENTRIES-1:0][AGE_W-1:0] age_q;
+  logic [AGE_W-1:0] clock_q;
+  logic select_leave;
+
+  assign select_leave = select_valid && take;
+
+  a_alloc_avail :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> avail);
+  a_offer_range :
+  assert property (@(posedge clk) disable iff (!rst_n) avail |-> 32'(entry) < ENTRIES);
+  a_two_leaves_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      select_leave && bypass |-> select_entry != query_entry);
+
+  // Shadow each entry from allocation to its single leave and check same-ID order
+  // A waiting entry must wait on an older live entry of its ID, or it would never leave.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_q  <= '0;
+      done_q  <= '0;
+      clock_q <= '0;
+    end else begin
+      clock_q <= clock_q + 1;
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (linked[e] && waiting[e]) begin
+          a_wait_on_live :
+          assert (live_q[prev[e]] && id_q[prev[e]] == id_q[e] && age_q[prev[e]] < age_q[e])
+          else
+            $error(
+                "entry %0d waits on entry %0d, which is not an older live entry of its ID",
+                e,
+                prev[e]
+            );
+        end
+      end
+      if (alloc && avail) begin
+        a_alloc_free :
+        assert (!live_q[entry[$clog2(ENTRIES)-1:0]])
+        else $error("entry %0d allocated while live", entry);
+        live_q[entry[$clog2(ENTRIES)-1:0]] <= 1'b1;
+        done_q[entry[$clog2(ENTRIES)-1:0]] <= alloc_err;
+        id_q[entry[$clog2(ENTRIES)-1:0]]   <= alloc_id;
+        age_q[entry[$clog2(ENTRIES)-1:0]]  <= clock_q;
+      end
+      if (complete) begin
+        a_complete_live :
+        assert (live_q[complete_entry[$clog2(
+            ENTRIES
+        )-1:0]] && !done_q[complete_entry[$clog2(
+            ENTRIES
+        )-1:0]])
+        else $error("answer for entry %0d that is free or already answered", complete_entry);
+        done_q[complete_entry[$clog2(ENTRIES)-1:0]] <= 1'b1;
+      end
+      if (select_leave) begin
+        a_select_live :
+        assert (live_q[select_entry[$clog2(
+            ENTRIES
+        )-1:0]] && done_q[select_entry[$clog2(
+            ENTRIES
+        )-1:0]])
+        else $error("entry %0d left while free or incomplete", select_entry);
+        for (int unsigned e = 0; e < ENTRIES; e++) begin
+          a_select_order :
+          assert (!(live_q[e] && id_q[e] == id_q[select_entry[$clog2(
+              ENTRIES
+          )-1:0]] && age_q[e] < age_q[select_entry[$clog2(
+              ENTRIES
+          )-1:0]]))
+          else $error("entry %0d left ahead of older entry %0d of its ID", select_entry, e);
+        end
+        live_q[select_entry[$clog2(ENTRIES)-1:0]] <= 1'b0;
+      end
+      if (bypass) begin
+        a_bypass_live :
+        assert (live_q[query_entry[$clog2(
+            ENTRIES
+        )-1:0]] && !done_q[query_entry[$clog2(
+            ENTRIES
+        )-1:0]])
+        else $error("entry %0d bypassed while free or already answered", query_entry);
+        for (int unsigned e = 0; e < ENTRIES; e++) begin
+          a_bypass_order :
+          assert (!(live_q[e] && id_q[e] == id_q[query_entry[$clog2(
+              ENTRIES
+          )-1:0]] && age_q[e] < age_q[query_entry[$clog2(
+              ENTRIES
+          )-1:0]] && !(select_leave && 32'(select_entry) == e)))
+          else $error("entry %0d bypassed ahead of older entry %0d of its ID", query_entry, e);
+        end
+        live_q[query_entry[$clog2(ENTRIES)-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+endmodule
+
+bind bw_rob_order bw_rob_order_chk #(
+    .ENTRIES(ENTRIES)
+) u_rob_order_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .avail(avail),
+    .entry(entry),
+    .alloc(alloc),
+    .alloc_id(alloc_info.id),
+    .alloc_err(alloc_info.err),
+    .complete(complete),
+    .complete_entry(complete_entry),
+    .query_entry(query_entry),
+    .bypass(bypass),
+    .select_valid(select_valid),
+    .select_entry(select_entry),
+    .take(take),
+    .linked(linked_q),
+    .waiting(wait_q),
+    .prev(prev_q)
+);

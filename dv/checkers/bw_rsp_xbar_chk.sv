@@ -1,0 +1,45 @@
+// Response crossbar assertions
+
+module bw_rsp_xbar_chk
+  import bw_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_SLICES-1:0] request,
+    input logic [NUM_SLICES-1:0] grant,
+    input logic load,
+    input logic out_valid,
+    input logic out_ready,
+    input rsp_t out_rsp
+);
+
+  a_out_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid);
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> $stable(
+      out_rsp
+  ));
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> $onehot(
+      grant
+  ) && (grant & request) != '0);
+  a_no_idle_input :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|request) && (!out_valid || out_ready) |-> load);
+
+endmodule
+
+bind bw_rsp_xbar bw_rsp_xbar_chk #(
+    .NUM_SLICES(NUM_SLICES)
+) u_rsp_xbar_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .request(request),
+    .grant(grant),
+    .load(load),
+    .out_valid(out.valid),
+    .out_ready(out.ready),
+    .out_rsp(out.rsp)
+);

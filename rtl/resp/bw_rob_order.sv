@@ -1,0 +1,217 @@
+// Reorder entry allocation and same-ID order
+
+module bw_rob_order
+  import bw_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 128
+) (
+    input logic clk,
+    input logic rst_n,
+
+    output logic avail,
+    output logic [ROB_W-1:0] entry,
+    input logic alloc,
+    input rob_info_t alloc_info,
+
+    input logic complete,
+    input logic [ROB_W-1:0] complete_entry,
+    input logic complete_err,
+
+    input logic [ROB_W-1:0] query_entry,
+    output logic query_head,
+    output rob_info_t query_info,
+    input logic bypass,
+
+    output logic select_valid,
+    output logic [ROB_W-1:0] select_entry,
+    output rob_info_t select_info,
+    input logic take
+);
+
+  localparam int unsigned INDEX_W = $clog2(ENTRIES);
+  localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
+
+  logic [ENTRIES-1:0] busy_q;
+  logic [ENTRIES-1:0] linked_q;
+  logic [ENTRIES-1:0] done_q;
+  logic [ENTRIES-1:0] wait_q;
+  logic [ENTRIES-1:0][INDEX_W-1:0] prev_q;
+  rob_info_t [ENTRIES-1:0] info_q;
+  logic [NUM_IDS-1:0] tail_valid_q;
+  logic [NUM_IDS-1:0][INDEX_W-1:0] tail_q;
+
+  logic offer_valid_q;
+  logic [INDEX_W-1:0] offer_q;
+  logic [ENTRIES-1:0] offer_hot;
+  logic candidate_found;
+  logic [INDEX_W-1:0] candidate;
+
+  logic link_valid_q;
+  logic [INDEX_W-1:0] link_entry_q;
+  rob_info_t link_info_q;
+  logic [INDEX_W-1:0] link_tail;
+  logic link_behind;
+
+  logic [ENTRIES-1:0] ready;
+  logic [ENTRIES-1:0] unused_grant;
+  logic [INDEX_W-1:0] select_index;
+  logic select_leave;
+  logic [INDEX_W-1:0] query_index;
+  logic bypass_leave;
+
+  logic [INDEX_W-1:0] complete_index;
+
+  assign query_index = query_entry[INDEX_W-1:0];
+  assign complete_index = complete_entry[INDEX_W-1:0];
+
+  if (INDEX_W < ROB_W) begin : g_narrow
+    logic unused_upper;
+    assign unused_upper = ^{query_entry[ROB_W-1:INDEX_W], complete_entry[ROB_W-1:INDEX_W]};
+  end
+
+  assign select_leave = select_valid && take;
+  assign bypass_leave = bypass;
+
+  // Offer the next free entry, chosen a cycle ahead
+  always_comb begin
+    offer_hot = '0;
+    offer_hot[offer_q] = offer_valid_q;
+  end
+
+  bw_pick_from #(
+      .N(ENTRIES)
+  ) u_free_pick (
+      .req  (~busy_q & ~offer_hot),
+      .start('0),
+      .found(candidate_found),
+      .idx  (candidate)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_valid_q <= 1'b0;
+      offer_q <= '0;
+    end else if (alloc || !offer_valid_q) begin
+      offer_valid_q <= candidate_found;
+      offer_q <= candidate;
+    end
+  end
+
+  assign avail = offer_valid_q;
+  assign entry = ROB_W'(offer_q);
+
+  // Link a new entry a cycle after allocation, behind the youngest live entry of its ID
+  // A tail that leaves in the linking cycle does not count, because its successor would miss
+  // the leave.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_valid_q <= 1'b0;
+      link_entry_q <= '0;
+    end else begin
+      link_valid_q <= alloc && offer_valid_q;
+      link_entry_q <= offer_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      link_info_q <= alloc_info;
+    end
+  end
+
+  assign link_tail = tail_q[link_info_q.id];
+  assign link_behind = tail_valid_q[link_info_q.id] && linked_q[link_tail]
+      && info_q[link_tail].id == link_info_q.id
+      && !(select_leave && select_index == link_tail)
+      && !(bypass_leave && query_index == link_tail);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_valid_q <= '0;
+    end else if (link_valid_q) begin
+      tail_valid_q[link_info_q.id] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_valid_q) begin
+      tail_q[link_info_q.id] <= link_entry_q;
+    end
+  end
+
+  // Entry state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q   <= '0;
+      linked_q <= '0;
+      done_q   <= '0;
+      wait_q   <= '0;
+    end else begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (wait_q[e] && ((select_leave && prev_q[e] == select_index)
+            || (bypass_leave && prev_q[e] == query_index))) begin
+          wait_q[e] <= 1'b0;
+        end
+      end
+
+      if (complete) begin
+        done_q[complete_index] <= 1'b1;
+      end
+
+      if (link_valid_q) begin
+        linked_q[link_entry_q] <= 1'b1;
+        done_q[link_entry_q]   <= link_info_q.err;
+        wait_q[link_entry_q]   <= link_behind;
+      end
+
+      if (alloc && offer_valid_q) begin
+        busy_q[offer_q] <= 1'b1;
+      end
+
+      if (select_leave) begin
+        busy_q[select_index]   <= 1'b0;
+        linked_q[select_index] <= 1'b0;
+        done_q[select_index]   <= 1'b0;
+      end
+      if (bypass_leave) begin
+        busy_q[query_index]   <= 1'b0;
+        linked_q[query_index] <= 1'b0;
+        done_q[query_index]   <= 1'b0;
+      end
+    end
+  end
+
+  // Keep the burst record and predecessor of each entry
+  always_ff @(posedge clk) begin
+    if (complete) begin
+      info_q[complete_index].err <= info_q[complete_index].err | complete_err;
+    end
+    if (link_valid_q) begin
+      prev_q[link_entry_q] <= link_tail;
+      info_q[link_entry_q] <= link_info_q;
+    end
+  end
+
+  // Pick among complete entries at the head of their ID
+  assign ready = linked_q & done_q & ~wait_q;
+
+  bw_rr_arb #(
+      .N(ENTRIES)
+  ) u_select (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(ready),
+      .take(select_leave),
+      .grant(unused_grant),
+      .grant_idx(select_index)
+  );
+
+  assign select_valid = |ready;
+  assign select_entry = ROB_W'(select_index);
+  assign select_info  = info_q[select_index];
+
+  // Report whether an arriving line may go straight out
+  assign query_head   = linked_q[query_index] && !wait_q[query_index];
+  assign query_info   = info_q[query_index];
+
+endmodule
