@@ -1,0 +1,71 @@
+// Single-port RAM wrapper
+
+module bw_ram_1rw #(
+    parameter int unsigned DEPTH  = 64,
+    parameter int unsigned WIDTH  = 32,
+    parameter int unsigned GROUPS = 1
+) (
+    input  logic                     clk,
+    input  logic                     req,
+    input  logic                     we,
+    input  logic [       GROUPS-1:0] wmask,
+    input  logic [$clog2(DEPTH)-1:0] addr,
+    input  logic [        WIDTH-1:0] wdata,
+    output logic [        WIDTH-1:0] rdata
+);
+
+  localparam int unsigned GROUP_W = WIDTH / GROUPS;
+
+  // Arrays above this size go to macros in a mapped build
+  localparam int unsigned MACRO_MIN_BITS = 4096;
+
+  if (DEPTH < 2 || GROUPS < 1 || GROUP_W * GROUPS != WIDTH) begin : g_bad_shape
+    $error("bw_ram_1rw: DEPTH must be 2 or more and WIDTH a multiple of GROUPS");
+  end
+
+`ifdef BW_ASAP7_MACROS
+  localparam bit USE_MACROS = 1'b1;
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
+  localparam bit MAPPED = USE_MACROS && DEPTH * WIDTH > MACRO_MIN_BITS;
+
+  if (MAPPED) begin : g_macro
+`ifdef BW_ASAP7_MACROS
+    bw_ram_1rw_asap7 #(
+        .DEPTH (DEPTH),
+        .WIDTH (WIDTH),
+        .GROUPS(GROUPS)
+    ) u_asap7 (
+        .clk  (clk),
+        .req  (req),
+        .we   (we),
+        .wmask(wmask),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
+    );
+`endif
+  end else begin : g_array
+    logic [WIDTH-1:0] memory[DEPTH];
+
+    // Write enabled groups
+    always_ff @(posedge clk) begin
+      if (req && we) begin
+        for (int unsigned g = 0; g < GROUPS; g++) begin
+          if (wmask[g]) begin
+            memory[addr][g*GROUP_W+:GROUP_W] <= wdata[g*GROUP_W+:GROUP_W];
+          end
+        end
+      end
+    end
+
+    // Read, held until the next read
+    always_ff @(posedge clk) begin
+      if (req && !we) begin
+        rdata <= memory[addr];
+      end
+    end
+  end
+
+endmodule
