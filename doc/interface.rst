@@ -181,9 +181,12 @@ requester is ``AxUSER[4:0]`` and ``AxUSER[5]`` marks an I/O requester. Cores
 are requesters 0 to 31 with ``AxUSER[5]`` low.
 
 Each port can accept one AR and one AW in every cycle. A port accepts nothing
-while the block is in reset or initializing (``INIT_STATUS``), while it has no
-free reorder entry of the needed kind, or while the slice input that the
-request needs is full.
+while the block is in reset or initializing (``INIT_STATUS``). An AR also
+waits for a free read reorder entry. An AW waits for room in the port's
+four-entry write address queue, and the write takes its reorder entry when its
+last W beat has arrived, in AW order. W beats are accepted only for a write
+whose AW has been accepted. The beat count comes from ``AWLEN``. A port stalls
+while the slice input that its oldest request needs is full.
 
 Supported bursts
 ~~~~~~~~~~~~~~~~
@@ -204,8 +207,9 @@ unsupported burst still takes a reorder entry and keeps its place in the
 order of its ID.
 
 A write carries the bytes whose ``WSTRB`` bits are high and whose lanes belong
-to its address sequence. A write whose strobes are all low is still a write
-and is answered, but it changes no data.
+to its address sequence. A write whose strobes are all low is treated like any
+other write. It allocates on a miss and marks the line dirty, but it changes no
+byte.
 
 Ordering
 ~~~~~~~~
@@ -291,8 +295,12 @@ words that the write touched, and it keeps the way's cost and partition.
 
 An operation that cannot complete is replayed and changes nothing. The
 causes are a fifth read target, no eligible way (every way of the mask is
-pending), an older operation to the same line waiting for replay, and a
-corrected tag error. Replays are not visible at the ports except as latency.
+pending), line order and a corrected tag error. Line order means that another
+operation to the same line replayed at an earlier decision and had not yet
+committed with another outcome two or more cycles before this decision, so an
+operation that commits in the cycle just ahead still counts. Replayed
+operations of one line commit in the order of their first replay. Replays are
+not visible at the ports except as latency and in the commit record.
 
 Replacement
 ~~~~~~~~~~~
@@ -402,7 +410,8 @@ A miss finds an entry for its line when its decision is made at least one
 cycle after the eviction's commit and no later than one cycle after the
 entry's B handshake. It then takes the line from the newest such entry and
 never reads memory. Outside that window the miss reads memory, which by then
-holds the written line.
+holds the written line. An entry, and so its ``awid``, is reused only after its
+B has arrived and every fill that takes the line from it has read it.
 
 Memory errors and ECC
 ~~~~~~~~~~~~~~~~~~~~~
