@@ -1,0 +1,296 @@
+Protocol model guide
+====================
+
+The slice keeps its own order. Every operation is decided at stage D, and the
+miss entries (MSHRs), the write-back buffer and the replay queue decide what a
+later operation to the same line sees. Two Murphi models check these rules at
+the smallest size at which requests collide. The message model treats each
+decision as one atomic step and lets every other event happen in any order.
+The pipeline model steps stages A, T, C, D and M one clock at a time, so the
+one-cycle gaps between a match in C and a decision in D are visible.
+
+Both models use two requesters, two lines in one set, two ways, two MSHRs,
+two write-back entries and a replay queue of two entries. Requester 0 has a
+partition mask of way 0 only and may keep two requests in flight. Requester 1
+may use both ways and keeps one request in flight. One maintenance op (clean
+or invalidate of one line) can be in flight. A read target limit of one
+stands in for the limit of four, so the second read to a missing line takes
+the fifth-target replay.
+
+Running the models
+------------------
+
+You run both models with ``make model``. The make fragment copies each model
+into ``build/protocol``, generates a verifier with rumur, compiles it with
+``cc -O2 -mcx16`` and runs it with a limit of 300 seconds. A model fails on
+any error, on a time-out and on a log without rumur's final "No error found"
+line. Set ``MODEL_THREADS`` to use more threads (the default is 2).
+
+``make model-variants`` switches the earlier rules back on, one at a time, in
+a copy of the model, and passes only when each copy fails with the expected
+property. These copies are deliberate test bugs. They are never part of the
+product.
+
+.. list-table:: Results of ``make model``
+   :header-rows: 1
+
+   * - Model
+     - Scope explored
+     - States
+     - Result
+   * - ``slice_message.m``
+     - every order of 4 requests (at most 3 in flight) and 1 maintenance op
+       from reset
+     - 1,340,500
+     - no error
+   * - ``slice_pipeline.m``
+     - every order and timing of 3 requests and 1 maintenance op from reset
+     - 2,057,096
+     - no error
+
+Each model took between 80 and 100 seconds on the shared build machine with
+two threads. The state counts do not depend on the machine.
+
+Properties
+----------
+
+Data is kept as one flag per byte group that is set while a copy holds the
+latest committed value. A write clears the flag in every other copy of its
+bytes (cache way, fill buffer, write-back entry, memory), so a stale copy
+can never pass for the latest one. Two byte groups are modelled. The partial
+write touches group 0 only and the full-line write touches both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - one MSHR per line
+     - No two live MSHRs hold the same line.
+   * - one MSHR per way
+     - No two MSHRs reserve the same way.
+   * - one copy per set
+     - No two valid ways hold the same line.
+   * - read value
+     - Every read returns the latest committed write. A hit is checked when
+       it reads its way, a read target when its fill op writes the line.
+   * - order
+     - Requests of one requester to one line commit in issue order.
+   * - no dirty data lost
+     - A line without a live MSHR holds its latest value in its way, and
+       a clean or uncached line also holds it in memory or the newest
+       write-back entry. The pipeline model checks this when stages T to M
+       are empty.
+   * - every request answered
+     - Once the request budget is spent, every request is answered and every
+       MSHR and write-back entry is freed (rumur liveness, checked from every
+       reachable state).
+
+Every event also checks that the state it meets expects it. A fill op into a
+way that is not reserved for its line, a copy from a freed or reused
+write-back entry, a target or merge on a retired MSHR, an allocation without
+a free MSHR or write-back entry and a replay-queue overflow are all errors.
+
+Message model
+-------------
+
+``dv/protocol/slice_message.m`` contains the input FIFOs, the replay queue,
+the MSHR file with targets and merge masks, the ways with valid, dirty and
+pending bits, the write-back entries with their age order and the memory.
+A decision takes the outcome order of the specification: line order, live
+MSHR (target, merge, or replay for a maintenance op), tag hit (hit, or
+self-fill for a partial write), miss (victim, MSHR, write-back entry for a
+dirty victim, fetch from the newest write-back entry, from memory or none for
+a full-line write), and replay when no way is eligible. Admission holds back
+every op that cannot reserve an MSHR, a write-back entry and a queue slot.
+
+Memory reads, write-back issue, memory writes with their B, copies out of the
+write-back buffer and the arrival of self-fill and full-line data are
+separate events in any order. No priority between fills, replays and new
+requests is modelled, because ops already between A and D are decided after a
+fill or replay becomes ready. This allows more orders than the slice has.
+
+The message model leaves out the following:
+
+- cost, partition and LFSR (any eligible way may be the victim, invalid ways
+  first), so the self-fill's cost and partition (design review, second
+  reading of the plan) are not checked
+- poison, error responses and ECC, so the write-back of poisoned words
+  (design review, second reading of the plan) is not checked, and neither is
+  the tag-syndrome replay
+- the output queues and the hold from stage O
+- the set walks of maintenance (only clean and invalidate of one line)
+- more than four requests, a third line and read target limits above one
+
+Pipeline model
+--------------
+
+``dv/protocol/slice_pipeline.m`` has one register per stage from A to M.
+Stage E and O are not modelled, so responses are taken in M. A takes a fill
+first, then a ready replay, then a new op from any input, and every op but a
+fill must pass admission, counting the ops between A and D. C records the
+MSHR match, the newest matchable write-back entry and any queued op to its
+line as they stand at the start of the cycle. D rechecks these against what
+the op one ahead allocated, freed, evicted or sent to the replay queue.
+
+State forwarding from C to M is taken as exact, so D sees the state row that
+every older op left. The data RAM and the fill buffer are written in M. A
+merge writes its bytes and its mask bits in M, and memory beats, write-back
+copies and the self-fill's line read write only bytes outside the mask. A
+memory beat and a merge in the same cycle are modelled with the merge winning.
+The MSHR stops matching when its fill op leaves D, and the fill op reads the
+fill buffer in M. A self-fill marks its way pending in D. A fill op may enter
+A in the cycle its last beat arrives, or in the cycle after the self-fill's
+line is read in M.
+
+A line-order replay is ready when no op to its line is ahead of it in the
+queue or between A and D. Other replays wake when a fill op leaves D. A
+replayed op keeps its queue entry until it commits.
+
+The pipeline model leaves out everything the message model leaves out, and
+also:
+
+- the global hold, since output queues are not modelled
+- more than three requests
+- memory latency as a number (beats, B responses and copies may come after
+  any number of cycles, including none)
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Case
+     - What the models showed
+     - Rule now in the specification
+   * - A partial-write self-fill leaves its way free
+     - Both models. A miss of another line by a requester whose mask holds
+       only that way takes it as the victim before the self-fill's fill op,
+       so two MSHRs own one way and the answered write has no place to land.
+     - A self-fill marks its way pending until its fill op commits.
+   * - A line-order replay waits for a fill
+     - Both models. An op that replays for line order after the last fill of
+       the slice is never woken (liveness fails).
+     - A line-order replay is ready when no older op to its line remains in
+       the queue or between A and D.
+   * - A maintenance op meets a live MSHR
+     - Both models. An invalidate that drops a line under self-fill lets the
+       fill op revalidate the way with stale words.
+     - A maintenance op replays while its line has a live MSHR and wakes
+       when an MSHR retires.
+   * - No recheck in D
+     - Pipeline model. A miss one op behind an allocation of its line opens a
+       second MSHR, and a read one op behind a fill op becomes a target of a
+       retired MSHR.
+     - D rechecks its matches against the op one ahead.
+   * - A write-back entry is freed at its B while a copy from it is still to
+       be read
+     - Message model. The copy reads a freed entry.
+     - An entry is reused only after its B and after every fill that takes
+       the line from it has read it.
+   * - A miss whose C runs in the cycle of an entry's B handshake
+     - Pipeline model. C may match the entry, but the copy is ordered in D one
+       cycle later. An entry freed at the end of its B cycle, with no copy
+       ordered yet, is free when D orders the copy. By reasoning, that same D
+       could also allocate the entry to its own dirty victim.
+     - The entry stays allocated through the cycle after its B handshake, so
+       the D of every op that matched it in C can order its copy. The model
+       uses this rule.
+   * - A read target and a later merged write
+     - Message model. A read that becomes a target and a write that merges
+       after it both commit, and the fill answers the read with the write's
+       bytes.
+     - A read target is answered with the line as its fill leaves it. The
+       reference model evaluates targets at the fill's commit.
+   * - An op that replays twice
+     - Found by reasoning, not by the models. If a replayed op re-entered the
+       queue at its tail, a younger op of the same requester and line would be
+       ahead of it and could commit first. It needs a third line (or MSHRs on
+       other lines to wake the first op), which the models do not have.
+     - A replayed op keeps its place in line order until it commits.
+
+Decisions taken in the models
+-----------------------------
+
+Where the specification left a choice open, the models take the rules below.
+The RTL must follow them, or the models no longer describe it.
+
+- A replayed op keeps its replay-queue entry until it commits. An op that
+  replays again stays ahead of younger ops to its line.
+- A line-order replay waits while any op to its line, a fill op included, is
+  between A and D.
+- A merge and a memory beat in the same cycle leave the merged bytes.
+- A write-back entry stays allocated through the cycle after its B handshake
+  and until every copy ordered from it has read its data.
+- An invalidate that drops a dirty line makes the newest write-back entry for
+  the line, or memory, the latest value. A later read returns that value.
+
+Earlier rules
+-------------
+
+``make model-variants`` runs these deliberate test bugs. Each is an earlier
+rule, switched on by a constant in a copy of the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Constant
+     - Expected failure
+   * - message, pipeline
+     - ``SELF_FILL_WAY_NOT_PENDING``
+     - one MSHR per way
+   * - message, pipeline
+     - ``LINE_REPLAY_WAITS_FOR_FILL``
+     - every request answered
+   * - message, pipeline
+     - ``MAINT_IGNORES_MSHR``
+     - no dirty data lost
+   * - message
+     - ``WB_FREED_AT_B``
+     - write-back entry freed before its copy was read
+   * - message
+     - ``READ_VALUE_AT_OWN_COMMIT``
+     - read target returned a write that committed after the read
+   * - pipeline
+     - ``NO_RECHECK_IN_D``
+     - one MSHR per line
+   * - pipeline
+     - ``WB_FREED_IN_B_CYCLE``
+     - copy ordered from a free write-back entry
+
+Counterexamples as tests
+------------------------
+
+Each counterexample gives a directed test. Lines A and B share a set,
+requester 0 has a partition mask of one way, and requester 1 may use both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+   * - Self-fill way
+     - Requester 1 writes part of a word of A (A fills into the way of
+       requester 0's mask). Requester 0 writes part of a word of A (self-fill)
+       and reads B right behind it, before the self-fill's fill op.
+   * - Line-order wake
+     - Invalidate A while A's miss is outstanding, so it replays. When A's
+       fill wakes it, send a read of A that reaches C while the invalidate is
+       still queued, with no other miss outstanding. The read must be
+       answered.
+   * - Maintenance and self-fill
+     - Write all of A and B, write part of a word of A (self-fill), then
+       invalidate A before the self-fill's fill op. Read A afterwards.
+   * - Recheck in D
+     - A miss on A followed in the next cycle by a read of A, and a read of A
+       one op behind A's fill op.
+   * - Copy in the B cycle
+     - Requester 1 writes all of B into the shared way. Requester 0 writes A
+       and evicts dirty B. Requester 1 reads B so that its C stage falls in
+       the cycle of the write-back's B handshake.
+   * - Read target and merge
+     - Read A (miss), then write A before the fill. The read returns the
+       written bytes.
