@@ -1,0 +1,616 @@
+"""LLC transaction-level reference model."""
+
+from __future__ import annotations
+
+import heapq
+from dataclasses import dataclass, field, replace
+
+from model_defs import (
+    BAND_HI_RESET,
+    BAND_LO_RESET,
+    COST_MAX,
+    COUNT_MASK,
+    FK_IO,
+    FK_KEEP,
+    FK_LOOKUP,
+    FK_TRAIN,
+    HIST_RESET,
+    LFSR_SEED_BASE,
+    LINE_ALL,
+    MAX_TARGETS,
+    MODE_AUTO,
+    MODE_FORCE_ON,
+    NUM_REQUESTERS,
+    OUT_HIT,
+    OUT_MERGE,
+    OUT_MISS,
+    OUT_REPLAY,
+    OUT_SELF_FILL,
+    PERIOD_LOG2_RESET,
+    SRC_FULL,
+    SRC_MEM,
+    SRC_SELF,
+    SRC_WBUF,
+    THRESH_HI_RESET,
+    THRESH_LO_RESET,
+    THRESH_RESET,
+    THRESH_STEP,
+    TOLERANCE_RESET,
+    WB_ENTRIES,
+    byte_mask_bits,
+    hist_index,
+    home_slice,
+    lfsr_next,
+    lfsr_start_way,
+    make_build,
+    words_covered,
+    words_touched,
+)
+
+
+class ModelError(AssertionError):
+    """The design did something the model can tell is wrong."""
+
+
+@dataclass
+class Config:
+    """Register values as the slices and the ingress see them."""
+
+    mode: int = MODE_AUTO
+    thresh_lo: int = THRESH_LO_RESET
+    thresh_hi: int = THRESH_HI_RESET
+    band_lo: int = BAND_LO_RESET
+    band_hi: int = BAND_HI_RESET
+    period_log2: int = PERIOD_LOG2_RESET
+    tolerance: int = TOLERANCE_RESET
+    io_high: int = 0
+    way_mask: list = field(default_factory=list)
+    part_map: list = field(default_factory=lambda: [0] * NUM_REQUESTERS)
+
+    def cs_on(self, auto_state):
+        if self.mode == MODE_AUTO:
+            return auto_state
+        return self.mode == MODE_FORCE_ON
+
+    def live_threshold(self, threshold):
+        return min(max(threshold, self.thresh_lo), self.thresh_hi)
+
+
+class Way:
+    __slots__ = ("line", "valid", "dirty", "pending", "cost", "part")
+
+    def __init__(self):
+        self.line = None
+        self.valid = False
+        self.dirty = False
+        self.pending = False
+        self.cost = 0
+        self.part = 0
+
+
+class Mshr:
+    __slots__ = (
+        "index",
+        "line",
+        "way",
+        "src",
+        "kind",
+        "requester",
+        "io",
+        "snapshot",
+        "part",
+        "targets",
+        "merge_mask",
+        "merge_data",
+        "dirty",
+        "base_data",
+        "base_poison",
+        "beats",
+        "fetched",
+        "last_cycle",
+        "now",
+        "alloc_cycle",
+    )
+
+    def __init__(self, index, line, way, src, kind, request, cycle):
+        self.index = index
+        self.line = line
+        self.way = way
+        self.src = src
+        self.kind = kind
+        self.requester = request.requester
+        self.io = request.io
+        self.snapshot = request.snapshot
+        self.part = request.part
+        self.targets = []
+        self.merge_mask = 0
+        self.merge_data = 0
+        self.dirty = False
+        self.base_data = 0
+        self.base_poison = 0
+        self.beats = {}
+        self.fetched = False
+        self.last_cycle = None
+        self.now = None
+        self.alloc_cycle = cycle
+
+    def merge_write(self, mask, data):
+        bits = byte_mask_bits(mask)
+        self.merge_data = (self.merge_data & ~bits) | (data & bits)
+        self.merge_mask |= mask
+        # Reading: a write with all strobes low changes no data but still makes the line dirty, like any write.
+        self.dirty = True
+
+    def add_target(self, request):
+        # Keep the merges seen so far, because a read returns only writes committed before it
+        self.targets.append((request, self.merge_mask, self.merge_data))
+
+
+class WriteBack:
+    __slots__ = ("line", "data", "poison", "evict_cycle", "awid", "aw_cycle", "b_cycle", "written")
+
+    def __init__(self, line, data, poison, cycle):
+        self.line = line
+        self.data = data
+        self.poison = poison
+        self.evict_cycle = cycle
+        self.awid = None
+        self.aw_cycle = None
+        self.b_cycle = None
+        self.written = False
+
+
+@dataclass
+class Decision:
+    """What the model expects a committing request to do."""
+
+    outcome: int
+    src: int = None
+    way: int = None
+    evict: int = 0
+    reason: str = ""
+    mshr: Mshr = None
+    victim_line: int = None
+    decrement: int = 0
+    wb_entry: WriteBack = None
+
+
+class CostLearning:
+    """History table, period counters, threshold and CS state of one slice."""
+
+    def __init__(self, hist_bits):
+        self.hist_bits = hist_bits
+        self.history = {}
+        self.threshold = THRESH_RESET
+        self.period_count = 0
+        self.high_count = 0
+        self.issued_sum = 0
+        self.old_avg = 0
+        self.cs_auto = True
+        self.period_ends = 0
+
+    def counter(self, line):
+        return self.history.get(hist_index(line, self.hist_bits), HIST_RESET)
+
+    def train(self, line, high):
+        index = hist_index(line, self.hist_bits)
+        value = self.history.get(index, HIST_RESET)
+        value = min(value + 1, COST_MAX) if high else max(value - 1, 0)
+        self.history[index] = value
+        return value
+
+    def end_period(self, config):
+        """Close the period with the settings of the commit cycle.
+
+        Returns the new stored threshold and automatic CS state, which take
+        effect two cycles later.
+        """
+        # Step from the live threshold in a signed, wider sum, then clamp
+        live = config.live_threshold(self.threshold)
+        step = live
+        if self.high_count < config.band_lo:
+            step = live + THRESH_STEP
+        elif self.high_count > config.band_hi:
+            step = live - THRESH_STEP
+        threshold = min(max(step, config.thresh_lo), config.thresh_hi)
+
+        # Compare period averages
+        average = self.issued_sum >> config.period_log2
+        # Reading: the automatic decision is made at every period end whatever the mode, so it is current when the mode returns to automatic.
+        cs_auto = abs(average - self.old_avg) <= config.tolerance
+        self.old_avg = average
+        self.period_ends += 1
+        self.period_count = 0
+        self.high_count = 0
+        self.issued_sum = 0
+        return threshold, cs_auto
+
+
+class SliceModel:
+    def __init__(self, index, model):
+        self.index = index
+        self.model = model
+        self.build = model.build
+        self.config = model.config
+        self.sets = {}
+        self.data = {}
+        self.mshr_by_index = {}
+        self.mshr_by_line = {}
+        self.write_backs = {}
+        self.live_write_backs = 0
+        self.lfsr = (LFSR_SEED_BASE + index) & 0xFFFF
+        self.cost = CostLearning(self.build.hist_bits)
+        self.threshold_load_cycle = None
+        self.status_log = [(-(1 << 62), THRESH_RESET, True)]
+        self.occupancy = [0] * 16
+
+    def set_ways(self, line):
+        set_index = line & (self.build.sets - 1)
+        ways = self.sets.get(set_index)
+        if ways is None:
+            ways = [Way() for _ in range(self.build.ways)]
+            self.sets[set_index] = ways
+        return ways
+
+    def find_way(self, line):
+        for number, way in enumerate(self.set_ways(line)):
+            if way.valid and way.line == line:
+                return number
+        return None
+
+    def matching_write_back(self, line, cycle):
+        """Newest write-back entry that a miss committing in ``cycle`` sees."""
+        entries = self.write_backs.get(line)
+        if not entries:
+            return None
+        # Drop entries whose window has closed
+        entries[:] = [entry for entry in entries if entry.b_cycle is None or entry.b_cycle >= cycle - 1]
+        if not entries:
+            del self.write_backs[line]
+            return None
+        for entry in reversed(entries):
+            if entry.evict_cycle < cycle:
+                return entry
+        return None
+
+    # Decide a request
+
+    def decide(self, request, cycle):
+        line = request.line
+        mshr = self.mshr_by_line.get(line)
+        if mshr is not None:
+            # Reading: the read that allocated the entry is one of its four targets.
+            if not request.write and len(mshr.targets) >= MAX_TARGETS:
+                return Decision(OUT_REPLAY, reason="fifth read target", mshr=mshr)
+            return Decision(OUT_MERGE, mshr=mshr)
+
+        ways = self.set_ways(line)
+        hit = self.find_way(line)
+        if hit is not None:
+            if request.write and not _whole_words(request.mask):
+                return Decision(OUT_SELF_FILL, src=SRC_SELF, way=hit)
+            return Decision(OUT_HIT, way=hit)
+
+        # Find the eligible ways
+        mask = self.config.way_mask[request.part] if request.part < len(self.config.way_mask) else 0
+        eligible = [number for number in range(self.build.ways) if mask >> number & 1 and not ways[number].pending]
+        if not eligible:
+            return Decision(OUT_REPLAY, reason="no eligible way")
+        candidates = [number for number in eligible if not ways[number].valid]
+        decrement = 0
+        if not candidates:
+            decrement = min(ways[number].cost for number in eligible)
+            candidates = [number for number in eligible if ways[number].cost == decrement]
+
+        # Pick the first candidate at or after the LFSR start way
+        start = lfsr_start_way(self.lfsr, self.build.ways)
+        victim = None
+        for step in range(self.build.ways):
+            number = (start + step) % self.build.ways
+            if number in candidates:
+                victim = number
+                break
+
+        # Choose the fill source
+        victim_way = ways[victim]
+        evict = int(victim_way.valid and victim_way.dirty)
+        entry = None
+        if request.write and request.mask == LINE_ALL:
+            # Reading: a full-line write needs no fetch even when a write-back of the line is still matchable.
+            src = SRC_FULL
+        else:
+            entry = self.matching_write_back(line, cycle)
+            src = SRC_WBUF if entry is not None else SRC_MEM
+        return Decision(
+            OUT_MISS,
+            src=src,
+            way=victim,
+            evict=evict,
+            victim_line=victim_way.line if victim_way.valid else None,
+            decrement=decrement,
+            wb_entry=entry,
+        )
+
+    # Apply a decision
+
+    def apply(self, decision, request, cycle, mshr_index):
+        outcome = decision.outcome
+        stats = self.model.stats
+        if outcome == OUT_REPLAY:
+            return
+
+        if outcome == OUT_MERGE:
+            mshr = decision.mshr
+            if request.write:
+                mshr.merge_write(request.mask, request.data)
+                request.answer(None, False, cycle)
+            else:
+                mshr.add_target(request)
+            # Reading: a merge counts as a miss of the request's partition, since the line was not present.
+            self.model.part_misses[request.part] += 1
+            stats["merges"] += 1
+            return
+
+        ways = self.set_ways(request.line)
+        if outcome == OUT_HIT:
+            way = ways[decision.way]
+            line_data = self.data[request.line]
+            if request.write:
+                bits = byte_mask_bits(request.mask)
+                line_data[0] = (line_data[0] & ~bits) | (request.data & bits)
+                line_data[1] &= ~words_covered(request.mask)
+                way.dirty = True
+                request.answer(None, False, cycle)
+            else:
+                request.answer(line_data[0], bool(line_data[1] & words_touched(request.mask)), cycle)
+            way.cost = min(way.cost + 1, COST_MAX)
+            self.model.part_hits[request.part] += 1
+            stats["hits"] += 1
+            return
+
+        if outcome == OUT_SELF_FILL:
+            way = ways[decision.way]
+            mshr = self._new_mshr(mshr_index, request, decision.way, SRC_SELF, FK_KEEP, cycle)
+            line_data = self.data[request.line]
+            mshr.base_data = line_data[0]
+            mshr.base_poison = line_data[1]
+            mshr.merge_write(request.mask, request.data)
+            way.pending = True
+            way.cost = min(way.cost + 1, COST_MAX)
+            request.answer(None, False, cycle)
+            self.model.part_hits[request.part] += 1
+            stats["self_fills"] += 1
+            return
+
+        # Age the eligible ways, evict and allocate
+        if decision.decrement:
+            mask = self.config.way_mask[request.part]
+            for number, way in enumerate(ways):
+                if mask >> number & 1 and not way.pending:
+                    way.cost -= decision.decrement
+        victim = ways[decision.way]
+        if victim.valid:
+            old = self.data.pop(victim.line)
+            self.occupancy[victim.part] -= 1
+            if victim.dirty:
+                self._evict(victim.line, old, cycle)
+        victim.valid = False
+        victim.dirty = False
+        victim.pending = True
+        victim.line = None
+        self.lfsr = lfsr_next(self.lfsr)
+
+        if decision.src == SRC_MEM:
+            kind = FK_LOOKUP if request.write else (FK_IO if request.io else FK_TRAIN)
+        else:
+            kind = FK_LOOKUP
+        mshr = self._new_mshr(mshr_index, request, decision.way, decision.src, kind, cycle)
+        if decision.src == SRC_WBUF:
+            mshr.base_data = decision.wb_entry.data
+            mshr.base_poison = decision.wb_entry.poison
+        if request.write:
+            mshr.merge_write(request.mask, request.data)
+            request.answer(None, False, cycle)
+        else:
+            mshr.add_target(request)
+        self.model.part_misses[request.part] += 1
+        stats["misses"] += 1
+
+    def _new_mshr(self, index, request, way, src, kind, cycle):
+        if index in self.mshr_by_index:
+            raise ModelError(f"slice {self.index}: MSHR {index} allocated while still live for line {self.mshr_by_index[index].line:#x}")
+        if index >= self.build.mshrs:
+            raise ModelError(f"slice {self.index}: MSHR index {index} is beyond the {self.build.mshrs} MSHRs of this build")
+        mshr = Mshr(index, request.line, way, src, kind, request, cycle)
+        self.mshr_by_index[index] = mshr
+        self.mshr_by_line[request.line] = mshr
+        return mshr
+
+    def _evict(self, line, line_data, cycle):
+        entry = WriteBack(line, line_data[0], line_data[1], cycle)
+        self.write_backs.setdefault(line, []).append(entry)
+        self.live_write_backs += 1
+        if self.live_write_backs > WB_ENTRIES:
+            raise ModelError(f"slice {self.index}: eviction of line {line:#x} makes {self.live_write_backs} write-backs live, more than {WB_ENTRIES}")
+        self.model.evictions[self.index].append(entry)
+        self.model.stats["evictions"] += 1
+
+    # Fill
+
+    def fill(self, mshr, cycle):
+        """Commit the fill of ``mshr``. Returns (cost, high) for the record."""
+        config = self.config
+
+        # Assemble the line
+        if mshr.src == SRC_MEM:
+            base = mshr.beats.get(0, (0, 0))[0] | (mshr.beats.get(1, (0, 0))[0] << 256)
+            poison = (0x0F if mshr.beats.get(0, (0, 0))[1] else 0) | (0xF0 if mshr.beats.get(1, (0, 0))[1] else 0)
+        else:
+            base = mshr.base_data
+            poison = mshr.base_poison
+        base_poison = poison
+        bits = byte_mask_bits(mshr.merge_mask)
+        line_data = (base & ~bits) | (mshr.merge_data & bits)
+        poison &= ~words_covered(mshr.merge_mask)
+
+        # Learn the cost
+        cost_unit = self.cost
+        high = None
+        if mshr.kind == FK_TRAIN:
+            issued = (mshr.now - mshr.snapshot) & COUNT_MASK
+            high = issued < config.live_threshold(cost_unit.threshold)
+            counter = cost_unit.train(mshr.line, high)
+            cost_unit.period_count += 1
+            cost_unit.high_count += int(high)
+            cost_unit.issued_sum += issued
+            if cost_unit.period_count >= 1 << config.period_log2:
+                threshold, cs_auto = cost_unit.end_period(config)
+                self.model.schedule(cycle + 2, 0, self._period_end, (cycle, threshold, cs_auto))
+        elif mshr.kind == FK_IO:
+            high = bool(config.io_high)
+            counter = cost_unit.train(mshr.line, high)
+        else:
+            counter = cost_unit.counter(mshr.line)
+        cost = counter if config.cs_on(cost_unit.cs_auto) else 1
+        if high:
+            self.model.part_high_fills[mshr.part] += 1
+
+        # Write the state row
+        way = self.set_ways(mshr.line)[mshr.way]
+        if mshr.kind == FK_KEEP:
+            way.dirty = way.dirty or mshr.dirty
+            way.pending = False
+        else:
+            way.line = mshr.line
+            way.valid = True
+            way.dirty = mshr.dirty
+            way.pending = False
+            way.cost = cost
+            way.part = mshr.part
+            self.occupancy[mshr.part] += 1
+        self.data[mshr.line] = [line_data, poison]
+
+        # Answer the read targets with the writes merged before each of them
+        for target, merge_mask, merge_data in mshr.targets:
+            bits = byte_mask_bits(merge_mask)
+            target_data = (base & ~bits) | (merge_data & bits)
+            target_poison = base_poison & ~words_covered(merge_mask)
+            target.answer(target_data, bool(target_poison & words_touched(target.mask)), cycle, line_data)
+        del self.mshr_by_index[mshr.index]
+        del self.mshr_by_line[mshr.line]
+        self.model.stats["fills"] += 1
+        return cost, high
+
+    def _period_end(self, result):
+        commit_cycle, threshold, cs_auto = result
+        # A threshold write that took effect after the commit replaces the step
+        loaded = self.threshold_load_cycle
+        if loaded is None or not commit_cycle < loaded <= commit_cycle + 2:
+            self.cost.threshold = threshold
+        self.cost.cs_auto = cs_auto
+        self._log_status()
+
+    def threshold_load(self, value):
+        self.cost.threshold = value
+        self.threshold_load_cycle = self.model.now
+        self._log_status()
+
+    def _log_status(self):
+        self.status_log.append((self.model.now, self.cost.threshold, self.cost.cs_auto))
+        if len(self.status_log) > 64:
+            del self.status_log[:32]
+
+    def status_at(self, cycle):
+        """Live threshold and CS state in ``cycle`` (recent cycles only)."""
+        threshold, cs_auto = None, None
+        for when, stored, auto in self.status_log:
+            if when > cycle:
+                break
+            threshold, cs_auto = stored, auto
+        config = self.model.config_at(cycle)
+        return config.live_threshold(threshold), bool(config.cs_on(cs_auto))
+
+
+def _whole_words(mask):
+    return words_touched(mask) == words_covered(mask)
+
+
+class LlcModel:
+    """The whole cache: slices, effective configuration and timed events."""
+
+    def __init__(self, build="default"):
+        self.build = make_build(build)
+        self.reset()
+
+    def reset(self):
+        self.config = Config(way_mask=[(1 << self.build.ways) - 1] * 16)
+        self.config_log = [(-(1 << 62), replace(self.config))]
+        self.now = -(1 << 62)
+        self.events = []
+        self.event_order = 0
+        self.stats = {
+            "hits": 0,
+            "merges": 0,
+            "misses": 0,
+            "self_fills": 0,
+            "fills": 0,
+            "evictions": 0,
+        }
+        self.part_hits = [0] * 16
+        self.part_misses = [0] * 16
+        self.part_high_fills = [0] * 16
+        self.evictions = [[] for _ in range(self.build.slices)]
+        self.slices = [SliceModel(index, self) for index in range(self.build.slices)]
+
+    def home(self, line):
+        return home_slice(line, self.build.slices)
+
+    def schedule(self, cycle, priority, action, argument):
+        """Run ``action(argument)`` before anything else of ``cycle``.
+
+        Priority 0 runs before priority 1 in the same cycle, so a period end
+        sees the configuration of the cycle before it takes effect.
+        """
+        self.event_order += 1
+        heapq.heappush(self.events, (cycle, priority, self.event_order, action, argument))
+
+    def advance(self, cycle):
+        events = self.events
+        while events and events[0][0] <= cycle:
+            when, _, _, action, argument = heapq.heappop(events)
+            self.now = when
+            action(argument)
+        self.now = max(self.now, cycle)
+
+    def config_at(self, cycle):
+        """Configuration in effect in ``cycle`` (recent cycles only)."""
+        result = self.config_log[0][1]
+        for when, config in self.config_log:
+            if when > cycle:
+                break
+            result = config
+        return result
+
+    def set_config(self, changes):
+        for name, value in changes.items():
+            if name == "way_mask":
+                part, mask = value
+                self.config.way_mask[part] = mask
+            elif name == "part_map":
+                for requester, part in value.items():
+                    self.config.part_map[requester] = part
+            elif name == "thresh_init":
+                for slice_model in self.slices:
+                    slice_model.threshold_load(value)
+            else:
+                setattr(self.config, name, value)
+        self.config_log.append((self.now, replace(self.config, way_mask=list(self.config.way_mask), part_map=list(self.config.part_map))))
+        if len(self.config_log) > 64:
+            del self.config_log[:32]
+
+    def occupancy(self):
+        totals = [0] * 16
+        for slice_model in self.slices:
+            for part, count in enumerate(slice_model.occupancy):
+                totals[part] += count
+        return totals
