@@ -269,9 +269,9 @@ state at that moment.
    * - Case
      - Outcome
    * - The line has a live miss entry (MSHR)
-     - Merge. A read becomes a target of the entry, up to four; a fifth read
-       replays. A write merges its bytes into the line being filled and is
-       answered.
+     - Merge. A read becomes a target of the entry. An entry holds four read
+       targets, counting the read that allocated it, and a fifth read replays.
+       A write merges its bytes into the line being filled and is answered.
    * - The line is valid in an eligible or any other way (hit)
      - A read is answered from the line. A write whose bytes form whole
        64-bit words writes them. A write with a partial 64-bit word starts a
@@ -284,7 +284,8 @@ state at that moment.
 
 A miss fetches the line from the newest write-back entry that holds it (see
 `Write-back buffer`_), otherwise from memory. A write that covers all 64
-bytes of its line needs no fetch. When the line arrives, the fill writes it
+bytes of its line needs no fetch, even when a write-back entry holds the line.
+When the line arrives, the fill writes it
 into the victim way with its merged writes and answers every read target.
 
 A self-fill handles a write hit that covers part of a 64-bit word, because
@@ -509,6 +510,8 @@ signals are ``commit_valid`` and ``commit`` in instance
      - 6
      - Miss entry allocated, merged into or filled
 
+``way`` and ``src`` are defined for hits, misses, self-fills and fills. For a
+merge, ``mshr`` names the entry and the other two fields carry no meaning.
 A replayed operation appears with outcome replay every time it reaches the
 decision stage. Every accepted supported request appears exactly once with
 another outcome. A fill appears once with kind fill.

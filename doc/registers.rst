@@ -276,7 +276,8 @@ Partition counters
 
 Each partition p has a block of eight words at 0x1000 + 32p. Hits and misses
 count the requests that a slice decides as a hit or a miss, by the partition
-of the request. High-cost fills count fills classified high cost (core and I/O
+of the request. A self-fill counts as a hit, a merge into a miss entry counts
+as a miss, and replays are not counted. High-cost fills count fills classified high cost (core and I/O
 read misses from memory), by the partition of the miss. These three counters
 are 48 bits wide and wrap. Reading a low half latches the high half of the
 same counter, and a read of the high half returns the latched value, so you
