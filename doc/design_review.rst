@@ -1,0 +1,193 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each fault below was shown with a concrete case,
+and the plan was fixed before the RTL was written. A second reading of the
+plan, and the protocol models of the slice (see the protocol model guide),
+added further cases. The last column names the test or run that would fail on
+the original plan. Tests are named as ``file::test``; top-level tests run
+through ``dv/tests/test_top.py`` on every build unless noted.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A miss allocates an MSHR in D while a read of the same line is in C.
+       The read misses the new MSHR and allocates a second one and a second
+       way. A read behind the eviction of its own dirty line fetches stale
+       data from memory.
+     - high
+     - D compares its line with what the op one ahead allocated, freed or sent
+       to the replay queue, and takes that outcome.
+     - ``tag_pipe::same_line_back_to_back``, protocol pipeline model
+   * - A write merges into an MSHR in D and writes the fill buffer in O, while
+       the fill op one cycle behind reads the buffer in M. The answered write
+       is lost.
+     - high
+     - Merges write the fill buffer in M, memory and self-fill data write only
+       bytes outside the merge mask, and the fill op sees every merge ahead of
+       it.
+     - ``tag_pipe::merge_before_fill``, protocol pipeline model
+   * - A fill passes D while its MSHR still answers targets. A partial write
+       then self-fills and opens a second MSHR for the line.
+     - high
+     - The MSHR stops matching and is freed when its fill passes D. The fill
+       op carries the line and its targets to O.
+     - ``tag_pipe::four_targets_then_write``, MSHR uniqueness checker
+   * - A replay that needs an MSHR re-enters without a reservation while new
+       misses hold every MSHR. D overwrites a live MSHR or the pipeline hangs.
+     - high
+     - Replays pass the same admission check as new requests.
+     - ``tag_pipe::mshrs_busy_one_way`` (16 MSHRs, one-way mask)
+   * - A partial write to a line with an uncorrectable word self-fills and
+       re-encodes the bad word as good. A later read returns corrupt data with
+       OKAY.
+     - high
+     - Poison bits per word in fill buffers and write-back entries. Poisoned
+       words are written with the poison pattern, self-fills write only the
+       touched words, and poisoned write-backs are logged.
+     - not yet covered: the ECC error-injection test is not built (known
+       issue)
+   * - A clean of a range reports done while a dirty line it covers, evicted
+       by traffic during the walk, waits in the write-back buffer.
+     - high
+     - Done waits for the B of every write-back entry busy when the last op
+       commits.
+     - not built: the maintenance engine is not built yet (known issue)
+   * - Maintenance starts right after reset, during the state RAM walk, and
+       writes back lines with random tags.
+     - high
+     - Start is refused until initialization has finished.
+     - not built: the maintenance engine is not built yet (known issue)
+   * - Software raises the lower threshold limit above the live threshold in
+       mid-period, so the threshold stays outside its limits. A threshold below
+       8 that steps down wraps.
+     - medium
+     - The live threshold is clamped in every cycle, the step is computed one
+       bit wider, and a lower limit above the upper is refused.
+     - ``top_cost::limit_write_in_mid_period``, threshold checker in
+       ``bw_cost_chk``
+   * - The model takes its order from the commit records, so two same-ID
+       writes to one line that commit swapped still pass.
+     - high
+     - The scoreboard checks the commit order against port facts.
+     - ``dv/model/test_order_bug.py`` (deliberate test bug on a copy of the
+       stream)
+   * - Idle read-hit latency walked cycle by cycle is 13 to 14 cycles against
+       a 12-cycle target.
+     - high
+     - Slice input FIFOs fall through when empty, and a complete line at the
+       head of its ID loads the R register directly.
+     - ``top_perf::idle_read_hit_latency``
+   * - Streaming misses return an MSHR after 114 cycles, 84.2% of the memory
+       R peak against 85%.
+     - high
+     - MSHR freed at the fill's D, fill op arbitrates on its last beat,
+       classification finished before M.
+     - ``top_perf::streaming_misses_every_slice``,
+       ``tag_pipe::streaming_misses``
+   * - Stages C and D each need about 2.2 ns of a 2.22 ns cycle.
+     - medium
+     - Raw tag compare with syndromes alongside and replay on a nonzero
+       syndrome. Victim eligibility starts in C.
+     - not yet run: the synthesis and timing run of the full design
+       (``make synth``) is not built (known issue)
+   * - Single-beat read hits saturate near 76% per port because one slice
+       output register blocks the response crossbar.
+     - medium
+     - One output queue per destination port in each slice.
+     - ``top_perf::read_hit_throughput_single_beat``
+   * - A partition counter fed by eight slices in one cycle needs a popcount
+       and a 48-bit add in one stage.
+     - medium
+     - Events are registered and counted a stage later, counters are split
+       with a registered carry, occupancy is a running total.
+     - ``top_partition::counters_with_every_slice_hitting_one_partition``;
+       timing run not yet done
+
+Second reading of the plan
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A clean line under a partial-write self-fill is chosen as the victim of
+       another miss before the self-fill's fill op. The answered write is lost,
+       or the line's tag lands over the other line's data.
+     - high
+     - A self-fill marks its way pending in the same state write and the fill
+       op clears it.
+     - ``tag_pipe::self_fill_pending``
+   * - An op replayed for line order misses its only wake-up event (the fill
+       that freed the MSHR passed D while the op was still in C) and sleeps for
+       ever when no other miss is outstanding.
+     - high
+     - A line-order replay is ready as soon as no older op to its line remains
+       in the replay queue or between A and D.
+     - ``tag_pipe::fifth_target_wakeup``
+   * - A maintenance op meets a line with a live self-fill MSHR. Skipping the
+       line loses dirty data from the walk, and freeing the way lets the
+       self-fill write into another line.
+     - high
+     - A maintenance op replays while its line, or for a set walk any way of
+       its set, has a live MSHR, and wakes when that MSHR retires.
+     - rule in the specification; the maintenance engine is not built yet
+       (known issue)
+   * - A write-back of a line whose memory read failed writes seven undefined
+       words over memory data nobody wrote.
+     - high
+     - A write-back drives WSTRB low for every poisoned word and keeps the log
+       entry and interrupt.
+     - not yet covered: the memory-error injection test is not built (known
+       issue)
+   * - A partial-word write hit replaces the line's cost with the history
+       value and its partition with the writer's, although a whole-word write
+       would have left both.
+     - medium
+     - A self-fill's fill op keeps the cost and partition of the state row.
+     - ``tag_pipe::self_fill_keeps_row``
+
+Protocol models
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A read becomes a target of a miss, and a write to the same line merges
+       into that miss afterwards. The fill answers the read with the write's
+       bytes, which a model that evaluates reads at their own commit rejects.
+     - low
+     - Specification rule: a read target is answered with the line as the fill
+       leaves it. The reference model evaluates targets at the fill's commit.
+     - protocol message model; reference model
+   * - An op replays a second time and re-enters the replay queue behind a
+       younger op of the same line, which then commits first.
+     - high
+     - A replayed op keeps its place in line order until it commits.
+     - ``tag_pipe::replay_keeps_line_order``; the protocol models cannot
+       reach this case at two lines
+   * - A miss runs stage C in the cycle of a write-back entry's B handshake
+       and orders its copy one cycle later, from D. The entry has already
+       been freed and can even be taken by that same op's dirty victim.
+     - high
+     - An entry is freed no earlier than the end of the cycle after its B and
+       not before every copy ordered from it has read it.
+     - protocol pipeline model; ``bw_writeback_chk``

@@ -1,0 +1,743 @@
+Basswood-LLC microarchitecture guide
+====================================
+
+Basswood-LLC is built from four port edges and ``NUM_SLICES`` slices on one
+clock (``clk``) and one synchronous active-low reset (``rst_n``). A request
+enters at its port's ingress, crosses the request crossbar to its home slice
+and is decided in that slice's tag pipeline. The answer leaves the slice as a
+whole line, crosses the response crossbar to its port and is put back into
+AXI order by the port's response unit. Each slice owns its tags, state, data,
+misses, write-backs, history table and memory master, and slices do not
+exchange data with each other. The register block sends one configuration
+(``bw_pkg::cfg_t``) to every unit and collects status, events and error
+reports.
+
+What you see at the ports and registers is defined in the interface
+specification. This guide describes how the RTL produces it. Names in
+``code`` are RTL identifiers, and file names are relative to ``rtl/``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 34 38
+
+   * - Unit
+     - Instances
+     - Files
+     - Interfaces (modport)
+   * - Ingress
+     - 1 per slave port
+     - ``ingress/bw_ingress.sv``, ``ingress/bw_wr_collect.sv``,
+       ``ingress/bw_burst_decode.sv``
+     - ``bw_axi_slave_if`` (ingress), ``bw_rob_alloc_if`` (ingress),
+       ``bw_req_if`` (src)
+   * - Request crossbar
+     - 1 per slave port
+     - ``ingress/bw_req_xbar.sv``
+     - ``bw_req_if`` (dst in, src out per slice)
+   * - Slice
+     - 1 per slice
+     - ``slice/bw_slice.sv``, with two-entry input FIFOs per port
+       (``common/bw_fifo.sv``)
+     - ``bw_req_if`` (dst) and ``bw_rsp_if`` (src) per port,
+       ``bw_axi_mem_if`` (master)
+   * - Tag pipeline
+     - 1 per slice
+     - ``slice/bw_tag_pipe.sv``, ``bw_tag_pipe_tags.sv``,
+       ``bw_tag_pipe_state.sv``, ``bw_tag_pipe_decide.sv``,
+       ``bw_tag_pipe_back.sv``, ``bw_tag_pipe_pkg.sv``
+     - ``bw_fill_if`` (dst), ``bw_data_if`` (pipe), ``bw_fb_if`` (pipe),
+       ``bw_wb_if`` (pipe), ``bw_fetch_if`` (src), ``bw_classify_if`` (pipe)
+   * - MSHR file
+     - 1 per slice
+     - ``slice/bw_mshr.sv``
+     - ports of the tag pipeline
+   * - Replay queue
+     - 1 per slice
+     - ``slice/bw_replay_q.sv``
+     - ports of the tag pipeline
+   * - Replacement
+     - 1 per slice
+     - ``slice/bw_repl.sv``, ``common/bw_lfsr.sv``, ``common/bw_pick_from.sv``
+     - ports of the slice
+   * - Cost learning
+     - 1 per slice
+     - ``cost/bw_cost.sv``, ``cost/bw_cost_period.sv``
+     - ``bw_classify_if`` (cost_unit)
+   * - Data array
+     - 1 per slice
+     - ``slice/bw_data_array.sv``
+     - ``bw_data_if`` (array)
+   * - Fill buffers
+     - 1 per slice
+     - ``slice/bw_fill_buf.sv``
+     - ``bw_fb_if`` (buffer), ``bw_fb_wr_if`` (buffer), ``bw_fill_if`` (src)
+   * - Write-back buffer and memory master
+     - 1 per slice
+     - ``slice/bw_writeback.sv``
+     - ``bw_wb_if`` (wbuf), ``bw_fetch_if`` (dst), ``bw_fb_wr_if`` (src),
+       ``bw_axi_mem_if`` (master)
+   * - Output queues
+     - 4 per slice
+     - ``slice/bw_out_q.sv``
+     - ``bw_rsp_if`` (src)
+   * - Response crossbar
+     - 1 per slave port
+     - ``resp/bw_rsp_xbar.sv``
+     - ``bw_rsp_if`` (dst per slice, src out)
+   * - Response unit
+     - 1 per slave port
+     - ``resp/bw_resp.sv``, ``resp/bw_rob_order.sv``
+     - ``bw_axi_slave_if`` (resp), ``bw_rob_alloc_if`` (resp), ``bw_rsp_if``
+       (dst)
+   * - Register block
+     - 1
+     - ``regs/bw_regs.sv``, ``regs/bw_regs_counters.sv``,
+       ``regs/bw_regs_errlog.sv``
+     - APB4 ports, ``cfg_t``, ``slice_status_t``, ``slice_evt_t``,
+       ``ecc_evt_t``, ``wb_err_t``
+   * - Top level
+     - 1
+     - ``top/bw_llc.sv``
+     - flat ports
+   * - Shared
+     -
+     - ``pkg/bw_pkg.sv``, ``common/`` (RAM wrappers, SECDED encoder and
+       decoder, FIFO, round-robin arbiter, LFSR, rotating priority pick),
+       ``macros/`` (PDK macro tiling)
+     -
+
+The maintenance engine is not built. Stage A keeps an arbitration slot for
+it that stays idle.
+
+The top registers ``core_issued_count`` once (``issued_q``). The ingress takes
+the snapshot from it, and each slice's write-back unit takes the current count
+of a fill from it. The ingress is enabled by ``init_done`` from the register
+block, so no slave port accepts a request while a slice still walks its state
+RAM or history table. The request crossbar decodes the home slice
+combinationally. The response crossbar has an output register and takes one
+line per cycle, round-robin over the slices.
+
+Ingress
+~~~~~~~
+
+An AR is decoded in its handshake cycle (line, home slice, byte mask, burst
+legality), and the partition and snapshot are looked up in the same cycle.
+An AW is decoded and stored in a four-entry address queue, and its W beats are
+gathered into one line of data with a 64-bit byte mask. A read and a finished
+write share one request register. When both are ready, the port alternates
+between them, so it sends at most one request per cycle to the slices. An
+unsupported burst takes its reorder entry marked in error and is not sent
+to a slice. Each slice has a two-entry input FIFO per port that falls through
+when empty. The slice refuses requests in the first cycle after reset.
+
+Slice pipeline
+--------------
+
+The tag pipeline takes one operation (op) per cycle. Its decision stage D is
+the only place where the slice's state changes, and the commit record is
+taken there. The stages are A, T, C, D, M, E and O.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 64 30
+
+   * - Stage
+     - Work
+     - RAM access
+   * - A
+     - Picks a fill if one is ready, otherwise the oldest ready replay,
+       otherwise a new request (round-robin over the four port FIFOs).
+       Checks the reservations. A fill reads its MSHR's fixed fields and
+       starts its history lookup.
+     - history table read (fills)
+   * - T
+     - Reads the tags of all ways and the state row. A fill reads no tags and
+       writes its tag into its way. A waiting tag correction uses an
+       empty T slot.
+     - tag RAMs (read all, or write one way), state RAM read
+   * - C
+     - Compares the stored tags raw with the op's tag while the SECDED
+       syndromes are decoded alongside. Matches the line against the MSHR
+       file, the write-back buffer and older replay-queue entries. Notes
+       whether the op ahead has the same line or set.
+     -
+   * - D
+     - Forwards the state row, rechecks against the op one ahead, decides the
+       outcome, chooses the victim, allocates the MSHR and write-back entry,
+       sends the fetch order and the fill classification, and emits the
+       commit record. The LFSR steps when a miss leaves D.
+     -
+   * - M
+     - Writes the new state row, with the fill cost from cost learning
+       inserted. Makes at most one data RAM access. Merges write bytes into a
+       fill buffer. A fill reads its fill buffer here.
+     - state RAM write, data RAM read or write
+   * - E
+     - Decodes and corrects the data words. A self-fill writes the corrected
+       line into its fill buffer (only bytes that no write merged) and marks
+       uncorrectable words as poisoned. Reports data errors.
+     -
+   * - O
+     - Pushes answers into the output queue of each destination port. Sends
+       the data of a dirty victim to its write-back entry.
+     -
+
+The outcomes are those of the interface specification, section "Cache
+behaviour". The RAM work of each outcome is as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Outcome
+     - Data path
+   * - Read hit
+     - Line read in M, corrected in E, answered in O.
+   * - Write hit of whole 64-bit words
+     - Enabled words written in M with fresh check bits, B answer in O.
+   * - Write hit with a partial word (self-fill)
+     - MSHR allocated for the line, way marked pending, line read in M into
+       the fill buffer in E, write bytes merged in M, B answer in O. The fill
+       op writes back only the words that merges touched.
+   * - Merge into a live MSHR
+     - A read is added as a target. A write merges its bytes into the fill
+       buffer in M and is answered in O.
+   * - Miss
+     - MSHR allocated, victim state set invalid and pending. A dirty victim
+       gets a write-back entry in the same decision, and its line is read in M
+       and handed over in O. A full-line write puts its bytes into the fill
+       buffer and needs no fetch. A write miss is answered in O.
+   * - Fill
+     - Tag written in T, state written in M, data written in M from the fill
+       buffer, read targets answered in O from the fill-buffer copy held in
+       E.
+
+Fills
+~~~~~
+
+A fill is ready when its line is complete in the fill buffer. The fill
+buffer queues ready events in order (memory last beats, self-fill lines and
+full-line writes, up to three in one cycle) in a queue of ``NUM_MSHRS``
+entries that falls through when empty. Because an MSHR has at most one
+pending event, the queue cannot overflow. The fill op sets the way valid,
+clears pending, and sets dirty when the miss was a write or any write merged
+into it. It writes the cost from cost learning and the MSHR's partition,
+except that a self-fill keeps both. A fill writes all eight words, and a
+self-fill only the words that merges touched. A poisoned word is written with
+its check bits inverted by ``POISON_FLIP`` (``8'h03``), which reads back as
+uncorrectable, unless merges covered the whole word.
+
+Hazards and ordering
+--------------------
+
+State row forwarding
+~~~~~~~~~~~~~~~~~~~~
+
+The state RAM is read in T and written in M, and it returns the old row when
+one address is read and written in the same cycle. D therefore replaces the
+row read in T with the newest row written to the same set since that read.
+The candidates are the ops now in O (which wrote in the cycle of the read),
+E (wrote one cycle later) and M (writes in this cycle), and the youngest
+wins. Tags need no forwarding, because only a fill or a tag correction
+writes a tag, and both do so in T.
+
+Recheck in D
+~~~~~~~~~~~~
+
+Stage C matched the MSHR file, the write-back buffer and the replay queue as
+they stood at the start of its cycle. The op one ahead, which was in D during
+that cycle and is in M now, may have changed them. D compares its op with
+that op's result (``m_res``):
+
+* If the op ahead allocated an MSHR for the same line, the op sees a live
+  MSHR and uses that index.
+* If the op ahead replayed on the same line, a new op replays for line order.
+* If the op ahead sent a dirty victim to the write-back buffer and this op's
+  raw tag matched that way, a miss takes the line from that entry.
+* If the op ahead was the fill that freed the matched MSHR, the live-entry
+  check in D fails and the op goes on to the tag check, where it finds the
+  fill's row through forwarding.
+
+Admission and reservations
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every op except a fill enters T only when the free MSHR count and the free
+write-back entry count are both larger than the number of non-fill ops in T,
+C and D. A new request also needs a free replay-queue slot beyond the new ops
+in T, C and D. A replay keeps its queue entry and needs no new slot. A
+miss therefore does not wait for an MSHR or a write-back entry, and an op that
+replays always finds room in the queue. The free counts drop in the cycle
+after an allocation, which is also the cycle in which the allocating op
+leaves the count of ops in flight. Stage A also stops while the reset walks
+run and while a tag correction waits for its T slot.
+
+Replay causes and wake-up
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The replay queue holds ``RQ_DEPTH`` (8) ops with an age matrix and a
+same-line matrix. The oldest ready entry is issued to stage A. An issued
+entry stays in the queue until its op leaves D with another outcome, so an op
+that replays again keeps its place among the ops of its line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Wait state
+     - Ready when
+   * - Line order (an older op of the line is in the queue, or the op ahead
+       replayed on the line)
+     - ``WAIT_LINE``
+     - no older entry of the same line is left in the queue
+   * - Fifth read target of an MSHR
+     - ``WAIT_FILL``
+     - any fill op leaves D in this slice
+   * - No eligible way
+     - ``WAIT_FILL``
+     - any fill op leaves D in this slice
+   * - Correctable error in the tag of a valid way
+     - ``WAIT_TAG``
+     - the corrected tag has been written
+
+For line order, stage C matches the op's line against the valid queue
+entries, or for a replayed op against the entries older than its own. An
+entry is released at the end of the cycle in which its op commits, so an op
+whose C runs in that cycle still replays. The interface specification states
+the resulting rule in section "Cache behaviour".
+
+MSHR lifetime
+~~~~~~~~~~~~~
+
+D allocates the lowest free MSHR for a miss or a self-fill and writes its
+fixed fields (line, requester, I/O flag, snapshot, partition, way, fill kind,
+source, write flag). A read miss is its first target, later reads add
+targets up to four, and a write merge sets the entry's merged flag. C matches
+the line against all valid entries. The entry is freed when its fill op
+leaves D, because the fill op carries the targets on to O. A younger op of
+the line then hits, so a line cannot have two live MSHRs. The MSHR index is
+the memory read's ``arid`` and the fill buffer index.
+
+Write-back entry lifetime
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Entered when
+     - Matchable
+   * - ``ENTRY_FILLING``
+     - a dirty victim is allocated in D
+     - yes
+   * - ``ENTRY_QUEUED``
+     - the victim data arrives from O
+     - yes
+   * - ``ENTRY_WRITING``
+     - its AW is loaded
+     - yes
+   * - ``ENTRY_DRAINING``
+     - its B arrives
+     - no
+   * - ``ENTRY_FREE``
+     - it may be released (below)
+     -
+
+Only the newest entry of a line matches. Stage C sees it from the cycle after
+the eviction's decision through the cycle of its B handshake, and the op
+directly behind the eviction sees it through the recheck in D. At D this is
+the window given in the interface specification, section "Write-back
+buffer". A draining entry is released only when no copy ordered from it is
+unread, no copy is being ordered in the same cycle, and no op in C or D can
+still name it. The last rule is kept by marking an entry that the line in C
+hits, or that is allocated for that line, and keeping the mark until the line
+in C has changed twice. An idle pipeline can therefore keep about two
+drained entries out of the free count.
+
+An entry does not load its AW while an older entry of the same line waits for
+its B. Ready entries load AW round-robin, and the W beats follow in AW order
+from a 16-entry order queue. A copy to a fill buffer waits for the victim
+data and for a cycle without a memory read beat.
+
+Hold from stage O
+~~~~~~~~~~~~~~~~~
+
+Stage O raises ``hold`` when an answer cannot be pushed, either because its
+output queue is full or because a fill has two targets for one port and sends
+one per port per cycle. The hold freezes all stage registers from A to O.
+RAM enables, MSHR and replay-queue updates, fill-buffer merges, write-back
+allocation, the fetch order, the classification and the LFSR step are all
+qualified with ``advance``, so no stage repeats a RAM access or a state change
+while held. The RAM wrappers keep their read data until the next read, so E
+and O find their data intact afterwards. Memory beats keep arriving during a
+hold, and their fill events wait in the fill-ready queue.
+
+Tag errors
+~~~~~~~~~~
+
+A correctable error in the tag of a valid way makes the op replay, unless the
+op merges into a live MSHR or replays for line order. D stores the corrected
+tag, stage A stops issuing, and the tag is written in the next empty
+T slot, which wakes the op. An uncorrectable tag makes its way invalid in the
+op's state write and is reported. The line's data is lost with it, dirty or
+not. Tag errors are reported on the slice's ``ecc_evt`` port together with
+data errors, so they are counted and logged like data errors with word
+field 0.
+
+Replacement and cost learning
+-----------------------------
+
+The rules are in the interface specification, sections "Replacement" and
+"Cost learning". This section gives where and when the RTL applies them.
+
+Replacement
+~~~~~~~~~~~
+
+``bw_repl`` is combinational in D, apart from the LFSR. Its inputs come from
+the forwarded row. A way is valid when its state says so and its tag is not
+uncorrectable, and eligible when it is in the requester's ``WAY_MASK``, below
+``NUM_WAYS`` and not pending. The unit sorts the eligible valid ways into the
+four cost levels and finds the lowest level present. The candidates are the
+eligible invalid ways if any, otherwise the eligible ways at that lowest
+level, which are exactly the ways that reach zero after the decrement. The
+pick therefore needs no subtraction. The decrement is applied to the row
+(``cost_after``) only when no eligible way is invalid or at zero. The victim
+is the first candidate at or after the start way, found by ``bw_pick_from``.
+No candidate means the op replays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - RTL
+   * - LFSR
+     - ``bw_lfsr``, 16 bits, next value ``bw_pkg::lfsr_next`` (shift left,
+       bit 0 takes ``lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]``)
+   * - Seed
+     - ``LFSR_SEED_BASE + SLICE_INDEX`` (``16'hACE1 + s`` in slice ``s``)
+   * - Step
+     - once in each cycle in which an op leaves D with outcome miss
+   * - Start way
+     - ``bw_pkg::lfsr_start_way``, ``(lfsr[7:0] * NUM_WAYS) >> 8``, a
+       constant multiply
+   * - Occupancy
+     - decrement at a miss with a valid victim (victim's recorded partition),
+       increment at each fill except a self-fill
+
+Cost learning
+~~~~~~~~~~~~~
+
+The history table packs 32 two-bit counters into each 64-bit word
+(``HIST_LANES``) of a 1R1W RAM with ``HIST_ENTRIES / 32`` words. The index is
+``bw_pkg::hist_index``. Its upper bits address the word and its low five bits
+select the lane.
+
+A fill reads its word when it is picked in stage A and commits in D three
+cycles later. The updated word is written one cycle after the commit. A
+four-entry lookup queue holds the words read and forwards each commit to the
+younger lookups of the same word, and a lookup of a word whose write is in
+flight takes the write data. Back-to-back fills to one word therefore see
+each other's updates. At most four fills sit between A and D, which the queue
+depth matches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - RTL
+   * - Fill kind
+     - set in D when the MSHR is allocated (``FK_TRAIN`` core read from
+       memory, ``FK_IO`` I/O read from memory, ``FK_LOOKUP`` write miss,
+       full-line write or fill from the write-back buffer, ``FK_KEEP``
+       self-fill)
+   * - Snapshot
+     - ``issued_q`` of the requester in the AR handshake cycle, zero for I/O
+       requesters
+   * - Current count
+     - ``issued_q`` of the requester in the cycle the last R beat is accepted,
+       registered with the beat in ``bw_writeback``
+   * - Classification
+     - in the fill's commit cycle, ``now - snapshot`` compared with the lower
+       limit, the stored threshold and the upper limit separately, which
+       equals a compare with the clamped threshold
+   * - Fill cost
+     - registered at the commit (``cls.cost``), inserted into the row in M
+   * - Period end
+     - detected at the commit of the counted fill that reaches
+       ``2^PERIOD``, with the live threshold, limits, band and ``PERIOD`` of
+       that cycle captured. The step is computed 17 bits wide, clamped and
+       stored at the end of the next cycle, so the new threshold is live in
+       the second cycle after the commit. A ``THRESH_INIT`` load in the same
+       cycle wins.
+   * - CS state
+     - the averaging window is kept as two sum bounds, the previous average
+       minus ``TOLERANCE`` and the previous average plus ``TOLERANCE`` plus
+       one, each shifted left by ``PERIOD`` and recomputed every cycle. The
+       period end compares the closing sum with each bound through one
+       carry-save row and one carry chain. Forced modes select the output
+       only.
+   * - Reset values
+     - ``THRESH_RESET`` (128), ``THRESH_LO_RESET`` (16),
+       ``THRESH_HI_RESET`` (1024), ``BAND_LO_RESET`` (512),
+       ``BAND_HI_RESET`` (1024), ``PERIOD_LOG2_RESET`` (14),
+       ``TOLERANCE_RESET`` (1), automatic CS state on, every history
+       counter 1
+
+The high-cost event for the partition counters pulses in the cycle after the
+commit.
+
+Response path
+-------------
+
+Every answer has a reorder entry reserved at acceptance, so the response unit
+takes each line its crossbar offers (``rsp.ready`` is tied high). A stalled
+R or B channel fills only that port's reorder buffer and does not back up
+into the slices.
+
+``bw_rob_order`` is used twice per port, with 128 read and 64 write entries.
+It offers the next free entry one cycle ahead, so allocation costs no search
+in the handshake cycle. One cycle after allocation, it links the new entry
+behind the youngest live entry of the same ID (one tail pointer per ID). An
+entry is ready when it is linked, complete and no longer waiting for its
+predecessor, and one ready entry leaves per cycle, round-robin. An entry in
+error is complete as soon as it is linked.
+
+Read lines go into a 1R1W RAM of 128 lines. A line whose entry is already at
+the head of its ID bypasses that RAM and loads the R register directly, when
+the R register is free and no line is staged from the RAM. Otherwise the
+line is written into the RAM, waits to be selected, and passes through a RAM
+read and a staging register, two cycles more than the bypass. The R register
+holds one burst until its last beat, so bursts do not interleave. It walks the
+burst's beat addresses inside the line and drives the 32-byte half that holds
+each one. A line in error is sent as SLVERR beats with zero data. Write
+entries carry no data, and a B register sends them in order per ID.
+
+RAMs
+----
+
+Every array goes through ``bw_ram_1rw`` or ``bw_ram_1r1w``. The table gives
+the default build.
+
+.. list-table:: Per slice
+   :header-rows: 1
+   :widths: 16 26 12 22 24
+
+   * - Array
+     - Instance in ``bw_slice``
+     - Wrapper
+     - Words x bits
+     - Macros (mapped build)
+   * - Tag, one per way
+     - ``u_pipe.u_tags.g_way[w].u_ram``
+     - 1RW
+     - 2,048 x 38 (31-bit tag, 7 check bits)
+     - 1 ``fakeram7_2048x39`` per way, 16 per slice
+   * - State
+     - ``u_pipe.u_state.u_ram``
+     - 1R1W
+     - 2,048 x 144 (16 ways x 9 bits)
+     - 48 ``fakeregfile_128x64`` (16 rows x 3 columns)
+   * - Data
+     - ``u_data.u_ram``
+     - 1RW, 8 write groups
+     - 32,768 x 576 (8 words x 72 bits)
+     - 256 ``fakeram7_2048x39`` (16 rows x 8 groups x 2 columns)
+   * - History table
+     - ``u_cost.u_history``
+     - 1R1W
+     - 512 x 64
+     - 4 ``fakeregfile_128x64``
+
+.. list-table:: Per slave port
+   :header-rows: 1
+   :widths: 16 26 12 22 24
+
+   * - Array
+     - Instance in ``bw_llc``
+     - Wrapper
+     - Words x bits
+     - Macros (mapped build)
+   * - Read reorder data
+     - ``g_port[p].u_resp.u_rd_data``
+     - 1R1W
+     - 128 x 512
+     - 8 ``fakeregfile_128x64``
+
+A state row holds, per way, valid, dirty, pending, a 2-bit cost and a 4-bit
+partition. The data line index is ``{set, way}`` when ``NUM_WAYS`` is a power
+of two and ``set * NUM_WAYS + way`` otherwise. The other storage is in flops:
+48 fill buffers (512 data bits, 64-bit merge mask, 8 poison bits and an error
+bit each), 16 write-back entries (line address, 512 data bits, 8 poison bits),
+the MSHR file, the replay queue, the fill-ready queue, the output queues
+(four lines per port) and the slice input FIFOs (two requests per port).
+
+The wrappers hold a behavioural array unless ``BW_ASAP7_MACROS`` is defined
+and the array holds more than 4,096 bits. A mapped ``bw_ram_1rw`` is tiled by
+``bw_ram_1rw_asap7`` on the one-port fakeram macro with the least total area
+(``bw_asap7_pkg::ram_kind``). The fakeram macros have no write mask, so each
+write group gets a separate column of macros whose chip enable is the group's
+mask bit. Upper address bits select a row of macros, and the read multiplexer
+uses the row of the last read. A mapped ``bw_ram_1r1w`` is tiled by
+``bw_ram_1r1w_asap7`` on the fakeregfile macros, which have a bit write mask,
+and narrow entries are folded side by side into one macro word when that
+saves area. ``rtl/asap7_macros.f`` lists the tiling and
+``rtl/asap7_models.f`` the simulation models of the macros, which are not
+given to synthesis. Both wrappers keep their read data until the next read,
+and a 1R1W read of an address written in the same cycle returns the old data.
+
+The layout build of one slice with 256 sets maps to 2 ``fakeram7_256x32`` per
+way for the 41-bit tags, 6 ``fakeregfile_128x64`` for the state and 32
+``fakeram7_2048x39`` for the data.
+
+Budgets
+-------
+
+Design figures are derived from the RTL. Measured figures come from ``make
+test``, which runs ``dv/tests/test_top.py`` with the tests of
+``dv/tests/top_perf.py`` on the default build against a memory model with a
+read latency of 100 cycles. The measured figures below were taken with the
+bound checkers left out of the simulation build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 26 30
+
+   * - Item
+     - Target
+     - Design figure
+     - Measured (``make test``)
+   * - Read-hit latency, AR handshake to first R beat, idle
+     - at most 12 cycles
+     - 10 cycles
+     - 10 cycles on every port and slice
+       (``top_perf::idle_read_hit_latency``)
+   * - Read-hit throughput, 64-byte reads, uniform addresses
+     - 90% of 4 x 256 bits per cycle
+     - 100%, limited by R
+     - 100.0% (``top_perf::read_hit_throughput_64_byte``)
+   * - Read-hit throughput, single-beat reads
+     - 90%
+     - 100%
+     - 99.7% (``top_perf::read_hit_throughput_single_beat``)
+   * - Streaming misses, one slice
+     - 85% of one R beat per cycle
+     - 48 MSHRs per 110 cycles, 87.3%
+     - 87.0% on every slice (``top_perf::streaming_misses_every_slice``)
+   * - Clock
+     - 450 MHz (2.22 ns) at the slow corner
+     - about 1.7 32-bit adds of logic per stage after the macro output delay
+     - not measured, because no synthesis timing run of the full design has
+       been made
+
+Read-hit latency
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Work
+   * - 0
+     - AR handshake, burst decode, home slice, partition and snapshot, request
+       register loaded
+   * - 1
+     - Request falls through the empty slice FIFO and wins stage A
+   * - 2
+     - T, tag and state RAM read
+   * - 3
+     - C, tag compare
+   * - 4
+     - D, hit decided
+   * - 5
+     - M, data RAM read
+   * - 6
+     - E, correction
+   * - 7
+     - O, answer pushed into the output queue
+   * - 8
+     - Answer at the head of the output queue, loaded into the response
+       crossbar register
+   * - 9
+     - Line at the head of its ID bypasses the reorder RAM into the R register
+   * - 10
+     - First R beat valid
+
+Streaming misses
+~~~~~~~~~~~~~~~~
+
+An MSHR comes back 110 cycles after the miss that took it entered stage A.
+Each line uses two pipeline slots (miss and fill), about 0.87 ops per cycle at
+this rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Work
+   * - 0
+     - Miss admitted in stage A
+   * - 3
+     - D allocates the MSHR, the read order falls through its queue into the
+       AR register
+   * - 4
+     - AR handshake
+   * - 104
+     - First R beat
+   * - 105
+     - Last R beat, current issued count sampled
+   * - 106
+     - Beat registered into the fill buffer, fill event falls through to stage
+       A
+   * - 109
+     - Fill op in D, classification, MSHR freed
+   * - 110
+     - The freed MSHR counts at admission
+
+Read-hit throughput
+~~~~~~~~~~~~~~~~~~~
+
+A 64-byte read needs two R beats, so a port needs half a line per cycle, and
+single-beat reads need one line per cycle. Each port's crossbar carries one
+line per cycle, and the ingress sends at most one request per cycle. With
+single-beat reads on four ports, the eight slices decide about 0.5 ops per
+cycle each. Each slice has one output queue per port, so an answer waiting
+for one port does not block answers for another.
+
+Timing structure
+~~~~~~~~~~~~~~~~
+
+The following choices keep stages within the clock:
+
+* Stage C compares tags raw and replays on a nonzero syndrome, so the
+  correction is off the compare path.
+* The replacement pick works on cost levels and needs no subtraction.
+* Memory R beats are registered in ``bw_writeback`` before the fill buffer,
+  so no path runs from a memory port into stage A. This costs one cycle in the
+  miss loop.
+* The classification compares against each limit separately, and the CS
+  window bounds are precomputed.
+* Slice events and error reports are registered at the register block, and
+  the 48-bit counters add in halves with a registered carry.
+* The reorder buffer offers its free entry a cycle ahead, and the output
+  queues and crossbar are registered.
+
+Stage D holds the longest logic (row forwarding, victim choice and the
+outcome), and its timing has not been measured.
+
+Known limitations
+-----------------
+
+* The maintenance engine is not built.
+* A slice reports a tag error and a data error on one ``ecc_evt`` port. When
+  both are reported in the same cycle, the data error is kept and the tag
+  error is neither counted nor logged.
+* An uncorrectable tag is cleared from the state row only by an op that
+  writes the row (a hit, a miss or a fill). A merge or a replay leaves it, and
+  each op on that set reports the error again until the row is written.
+* Ops of the same set that are already between T and D when a correctable tag
+  error is found read the same tag, so they replay and report the error too.
+  One tag error can therefore be counted more than once.
