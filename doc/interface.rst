@@ -241,9 +241,9 @@ Requests that meet on one line are ordered by their commit in the home slice
 
 A read returns, for each byte, the value of the last write committed to that
 byte before the read committed, or the memory value if there was none. A read
-that merges into a miss is the exception: it is answered with the line as the
-fill leaves it, so it also sees every write merged into that miss after the
-read and before the fill committed. AXI4 sets no order between a read and a
+target of a miss, the read that allocated it included, is the exception: it is
+answered with the line as the fill leaves it, so it also sees every write
+merged into that miss after the read and before the fill committed. AXI4 sets no order between a read and a
 write, so this is legal, and a read accepted after the write's B always sees
 the write. There is no other visible effect of the order, because the block
 holds no coherence state.

@@ -138,12 +138,21 @@ class Mshr:
         bits = byte_mask_bits(mask)
         self.merge_data = (self.merge_data & ~bits) | (data & bits)
         self.merge_mask |= mask
-        # Reading: a write with all strobes low changes no data but still makes the line dirty, like any write.
+        # An empty-strobe write still makes the line dirty
         self.dirty = True
 
     def add_target(self, request):
-        # Keep the merges seen so far, because a read returns only writes committed before it
+        # Keep the merges seen so far only to explain an R data mismatch
         self.targets.append((request, self.merge_mask, self.merge_data))
+
+
+class ReplayEntry:
+    __slots__ = ("request", "first_cycle", "done_cycle")
+
+    def __init__(self, request, cycle):
+        self.request = request
+        self.first_cycle = cycle
+        self.done_cycle = None
 
 
 class WriteBack:
@@ -216,7 +225,7 @@ class CostLearning:
 
         # Compare period averages
         average = self.issued_sum >> config.period_log2
-        # Reading: the automatic decision is made at every period end whatever the mode, so it is current when the mode returns to automatic.
+        # Decide the automatic state in every mode
         cs_auto = abs(average - self.old_avg) <= config.tolerance
         self.old_avg = average
         self.period_ends += 1
@@ -243,6 +252,7 @@ class SliceModel:
         self.threshold_load_cycle = None
         self.status_log = [(-(1 << 62), THRESH_RESET, True)]
         self.occupancy = [0] * 16
+        self.line_replays = {}
 
     def set_ways(self, line):
         set_index = line & (self.build.sets - 1)
@@ -273,13 +283,56 @@ class SliceModel:
                 return entry
         return None
 
+    # Line order
+
+    def line_order_blocker(self, request, cycle):
+        """Replayed op of the line that makes ``request`` replay in ``cycle``, or None.
+
+        An op blocks from the cycle after its first replay until the cycle
+        after its commit with another outcome. A replayed request is blocked
+        only by ops whose first replay came before its own.
+        """
+        entries = self.line_replays.get(request.line)
+        if not entries:
+            return None
+        entries[:] = [entry for entry in entries if entry.done_cycle is None or entry.done_cycle >= cycle - 1]
+        if not entries:
+            del self.line_replays[request.line]
+            return None
+        own = next((entry for entry in entries if entry.request is request), None)
+        for entry in entries:
+            if entry is own or entry.first_cycle >= cycle:
+                continue
+            if own is not None and entry.first_cycle >= own.first_cycle:
+                continue
+            return entry
+        return None
+
+    def note_replay(self, request, cycle):
+        entries = self.line_replays.setdefault(request.line, [])
+        if not any(entry.request is request for entry in entries):
+            entries.append(ReplayEntry(request, cycle))
+
+    def note_done(self, request, cycle):
+        for entry in self.line_replays.get(request.line, ()):
+            if entry.request is request:
+                entry.done_cycle = cycle
+
     # Decide a request
 
-    def decide(self, request, cycle):
+    def decide(self, request, cycle, line_order=True):
         line = request.line
+        if line_order:
+            blocker = self.line_order_blocker(request, cycle)
+            if blocker is not None:
+                reason = f"line order behind the op first replayed in cycle {blocker.first_cycle}"
+                if blocker.done_cycle is not None:
+                    reason += f", committed in cycle {blocker.done_cycle}"
+                return Decision(OUT_REPLAY, reason=reason)
+
         mshr = self.mshr_by_line.get(line)
         if mshr is not None:
-            # Reading: the read that allocated the entry is one of its four targets.
+            # The read that allocated the entry is one of its four targets
             if not request.write and len(mshr.targets) >= MAX_TARGETS:
                 return Decision(OUT_REPLAY, reason="fifth read target", mshr=mshr)
             return Decision(OUT_MERGE, mshr=mshr)
@@ -316,7 +369,6 @@ class SliceModel:
         evict = int(victim_way.valid and victim_way.dirty)
         entry = None
         if request.write and request.mask == LINE_ALL:
-            # Reading: a full-line write needs no fetch even when a write-back of the line is still matchable.
             src = SRC_FULL
         else:
             entry = self.matching_write_back(line, cycle)
@@ -337,7 +389,9 @@ class SliceModel:
         outcome = decision.outcome
         stats = self.model.stats
         if outcome == OUT_REPLAY:
+            self.note_replay(request, cycle)
             return
+        self.note_done(request, cycle)
 
         if outcome == OUT_MERGE:
             mshr = decision.mshr
@@ -346,7 +400,6 @@ class SliceModel:
                 request.answer(None, False, cycle)
             else:
                 mshr.add_target(request)
-            # Reading: a merge counts as a miss of the request's partition, since the line was not present.
             self.model.part_misses[request.part] += 1
             stats["merges"] += 1
             return
@@ -448,7 +501,6 @@ class SliceModel:
         else:
             base = mshr.base_data
             poison = mshr.base_poison
-        base_poison = poison
         bits = byte_mask_bits(mshr.merge_mask)
         line_data = (base & ~bits) | (mshr.merge_data & bits)
         poison &= ~words_covered(mshr.merge_mask)
@@ -490,12 +542,13 @@ class SliceModel:
             self.occupancy[mshr.part] += 1
         self.data[mshr.line] = [line_data, poison]
 
-        # Answer the read targets with the writes merged before each of them
+        # Answer every read target with the line as the fill leaves it
         for target, merge_mask, merge_data in mshr.targets:
             bits = byte_mask_bits(merge_mask)
-            target_data = (base & ~bits) | (merge_data & bits)
-            target_poison = base_poison & ~words_covered(merge_mask)
-            target.answer(target_data, bool(target_poison & words_touched(target.mask)), cycle, line_data)
+            own_view = (base & ~bits) | (merge_data & bits)
+            if own_view != line_data:
+                self.model.stats["targets_after_merges"] += 1
+            target.answer(line_data, bool(poison & words_touched(target.mask)), cycle, own_view)
         del self.mshr_by_index[mshr.index]
         del self.mshr_by_line[mshr.line]
         self.model.stats["fills"] += 1
@@ -555,6 +608,7 @@ class LlcModel:
             "self_fills": 0,
             "fills": 0,
             "evictions": 0,
+            "targets_after_merges": 0,
         }
         self.part_hits = [0] * 16
         self.part_misses = [0] * 16

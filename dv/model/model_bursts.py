@@ -43,7 +43,7 @@ def _shape(offset, length, size, burst):
     if burst == BURST_WRAP:
         if count not in (2, 4, 8, 16) or total > LINE_BYTES:
             return unsupported
-        # Reading: a WRAP start that is not aligned to the transfer size is illegal AXI, so it is unsupported.
+        # Refuse a WRAP start not aligned to the size
         if offset % size_bytes:
             return unsupported
         base = offset & ~(total - 1)

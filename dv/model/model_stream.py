@@ -42,7 +42,19 @@ from model_defs import (
 )
 
 BUS_MASK = (1 << 256) - 1
-FAULTS = ("r_data", "victim_way", "drop_b", "wb_data", "early_b", "spurious_replay", "stale_fetch", "fill_order", "wb_order")
+FAULTS = (
+    "r_data",
+    "victim_way",
+    "drop_b",
+    "wb_data",
+    "early_b",
+    "spurious_replay",
+    "stale_fetch",
+    "fill_order",
+    "wb_order",
+    "merge_view",
+    "skip_line_order",
+)
 
 
 def memory_pattern(line):
@@ -81,7 +93,7 @@ class Op:
         self.response_ready = None
         self.retry = 0
 
-    def answer(self, data, err, cycle, fill_data=None):
+    def answer(self, data, err, cycle, own_view=None):
         pass
 
 
@@ -375,8 +387,14 @@ class SyntheticDesign:
             mshr = shadow_slice.mshr_by_index[mshr_index]
             self.emit(cycle, slice_index, OP_FILL, OUT_FILL, mshr.src, 0, mshr.line, None, mshr.way, mshr_index)
             shadow_slice.fill(mshr, cycle)
+            # Answer the read targets with the line as the fill leaves it
+            value = self.line_value(mshr.line)
             for waiter in self.fill_waiters.pop((slice_index, mshr_index), []):
                 waiter.response_ready = cycle + 4
+                if self.fault == "merge_view" and not self.fault_done and waiter.value != value:
+                    self.fault_done = True
+                    continue
+                waiter.value = value
             return
 
         # Then replays, then new requests
@@ -393,24 +411,23 @@ class SyntheticDesign:
         if op is None:
             return
 
-        # Wait behind an older op to the same line
-        if not from_replay and any(other.line == op.line for other in replays):
-            self.slice_inbox[slice_index].popleft()
-            op.retry = cycle + 3
-            replays.append(op)
-            self.emit(cycle, slice_index, OP_WRITE if op.write else OP_READ, OUT_REPLAY, 0, 0, op.line, op, 0, 0)
-            return
-
         decision = shadow_slice.decide(op, cycle)
         if self.fault == "spurious_replay" and not self.fault_done and decision.outcome == OUT_HIT and not from_replay:
             self.fault_done = True
             self.emit(cycle, slice_index, OP_WRITE if op.write else OP_READ, OUT_REPLAY, 0, 0, op.line, op, 0, 0)
             return
+        if self.fault == "skip_line_order" and not self.fault_done and decision.reason.startswith("line order"):
+            unordered = shadow_slice.decide(op, cycle, line_order=False)
+            if unordered.outcome in (OUT_HIT, OUT_MERGE):
+                decision = unordered
+                self.fault_done = True
         if decision.outcome == OUT_REPLAY:
             if not from_replay:
                 self.slice_inbox[slice_index].popleft()
                 replays.append(op)
-            op.retry = cycle + 5
+            # Retry a line-order replay soon, so that ops often meet the cycle after an older commit
+            op.retry = cycle + (2 if decision.reason.startswith("line order") else 5)
+            shadow_slice.apply(decision, op, cycle, None)
             self.emit(cycle, slice_index, OP_WRITE if op.write else OP_READ, OUT_REPLAY, 0, 0, op.line, op, 0, 0)
             return
 
@@ -427,9 +444,7 @@ class SyntheticDesign:
             self.slice_inbox[slice_index].popleft()
 
         # The flat image gives the value every read must return
-        current = self.image.get(op.line)
-        if current is None:
-            current = self.memory.get(op.line, memory_pattern(op.line))
+        current = self.line_value(op.line)
         if op.write:
             bits = byte_mask_bits(op.mask)
             self.image[op.line] = (current & ~bits) | (op.data & bits)
@@ -438,7 +453,7 @@ class SyntheticDesign:
             op.value = current
         victim_value = None
         if decision.outcome == OUT_MISS and decision.evict:
-            victim_value = self.image.get(decision.victim_line, self.memory.get(decision.victim_line, memory_pattern(decision.victim_line)))
+            victim_value = self.line_value(decision.victim_line)
 
         merge_mshr = decision.mshr.index if decision.mshr is not None else None
         fields = (decision.src, decision.evict, op.line, op, decision.way, mshr_index if mshr_index is not None else merge_mshr)
@@ -466,6 +481,12 @@ class SyntheticDesign:
         if self.fault == "early_b" and not self.fault_done and op.write and decision.outcome == OUT_MISS:
             op.response_ready = cycle
             self.fault_done = True
+
+    def line_value(self, line):
+        value = self.image.get(line)
+        if value is None:
+            value = self.memory.get(line, memory_pattern(line))
+        return value
 
     def swap_memory_fills(self, cycle, shadow_slice, ready):
         due = sorted(item for item in ready if item[0] <= cycle)

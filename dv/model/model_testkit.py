@@ -21,14 +21,14 @@ class FakeRequest:
         self.answered = False
         self.expect_data = None
         self.expect_err = None
-        self.fill_data = None
+        self.own_view = None
         self.answer_cycle = None
 
-    def answer(self, data, err, cycle, fill_data=None):
+    def answer(self, data, err, cycle, own_view=None):
         self.answered = True
         self.expect_data = data
         self.expect_err = err
-        self.fill_data = fill_data
+        self.own_view = own_view
         self.answer_cycle = cycle
 
 

@@ -57,6 +57,12 @@ def _trace_text(value):
     return str(value)
 
 
+def _replay_stat(reason):
+    if reason.startswith("line order"):
+        return "replays_line_order_ahead" if "committed" in reason else "replays_line_order"
+    return "replays_" + reason.replace(" ", "_")
+
+
 class ScoreboardError(AssertionError):
     """A mismatch between the design and the model.
 
@@ -94,7 +100,7 @@ class Request:
         "answer_cycle",
         "expect_data",
         "expect_err",
-        "fill_data",
+        "own_view",
         "beats_seen",
     )
 
@@ -126,15 +132,15 @@ class Request:
         self.answer_cycle = None
         self.expect_data = None
         self.expect_err = False
-        self.fill_data = None
+        self.own_view = None
         self.beats_seen = 0
 
-    def answer(self, data, err, cycle, fill_data=None):
+    def answer(self, data, err, cycle, own_view=None):
         self.answered = True
         self.answer_cycle = cycle
         self.expect_data = data
         self.expect_err = err
-        self.fill_data = fill_data
+        self.own_view = own_view
 
     def describe(self):
         kind = "write" if self.write else "read"
@@ -191,10 +197,16 @@ class Scoreboard:
         log: optional callable taking one string, used for progress lines.
         trace: optional callable taking one string, called with every event
             as it is processed (cycle, handler and arguments), for debugging.
-        strict_replays: when True a replay that the model cannot explain
-            (no fifth target, an eligible way exists, no other outstanding
-            request to the line and none committed or replayed in the last
-            four cycles) is an error.
+        strict_replays: when True (the default) the replay causes are
+            exact. A request must replay, and may only replay, when its
+            line has a fifth read target, no eligible way or another
+            request of the line that replayed at an earlier decision and
+            had not committed with another outcome two or more cycles
+            before (for a replayed request, only requests first replayed
+            before it count). When False, line order is not required, and a
+            replay the model cannot explain passes while another request
+            of the line is outstanding or one of the line committed or
+            replayed in the last four cycles.
         """
         self.build = make_build(build)
         self.issued_at = issued_at
@@ -354,7 +366,7 @@ class Scoreboard:
         return self.registers.read(addr)
 
     def _counter_read(self, cycle, addr):
-        # Reading: counters are predicted only when no slice has committed for a while, because the report cycle of an event is not specified.
+        # Predict counters only after a quiet spell, because the cycle in which a slice reports an event is not specified
         last = max((when for when in self.last_commit_cycle if when is not None), default=None)
         if last is not None and cycle - last <= COUNTER_QUIET_CYCLES:
             return None
@@ -480,7 +492,10 @@ class Scoreboard:
         never used as input, only the order and cycle of the record and the
         MSHR index that names a miss entry (ARID on the memory port).
         Requests are identified by (tag_port, tag_write, seq). Fills are
-        identified by ``mshr``.
+        identified by ``mshr``. ``way`` and ``src`` are compared for hits,
+        misses, self-fills and fills, and only ``mshr`` for a merge.
+        ``evict`` must be set exactly when a miss sends a dirty victim to
+        the write-back buffer. ``tag_entry`` is not compared.
         """
         record = CommitRecord(kind, outcome, src, evict, line, tag_port, tag_write, tag_entry, seq, way, mshr)
         self._enqueue(cycle, PRIORITY_COMMIT, self._on_commit, slice, record)
@@ -678,8 +693,8 @@ class Scoreboard:
             got = (data >> (8 * (low - base))) & ((1 << width) - 1)
             if want != got:
                 note = ""
-                if request.fill_data is not None and got == (request.fill_data >> (8 * low)) & ((1 << width) - 1):
-                    note = " (matches the line with writes merged after the read committed)"
+                if request.own_view is not None and got == (request.own_view >> (8 * low)) & ((1 << width) - 1):
+                    note = " (matches the line without the writes merged after the read)"
                 self._error(cycle, "R data mismatch", request.describe(), f"beat {beat} bytes {low}..{high} = {want:#x}", f"{got:#x}{note}")
 
         request.beats_seen += 1
@@ -756,21 +771,27 @@ class Scoreboard:
         if write and (request.w_done_cycle is None or request.w_done_cycle >= cycle):
             self._error(cycle, "write committed before its last W beat", stimulus, "all W beats first", f"{request.w_beats} beats")
         slice_model = self.model.slices[request.slice]
-        decision = slice_model.decide(request, cycle)
+        decision = slice_model.decide(request, cycle, line_order=self.strict_replays)
 
-        # Replays change nothing
+        # Replays change nothing but the line order
         recent = self.line_recent.get(request.line)
         self.line_recent[request.line] = (cycle, request)
         if record.outcome == OUT_REPLAY:
             self.stats["replays"] += 1
-            # Reading: a line-order replay may still see an older op that committed up to four cycles earlier, while it was in A to D.
-            neighbour = recent is not None and recent[1] is not request and cycle - recent[0] <= LINE_ORDER_WINDOW
-            if decision.outcome != OUT_REPLAY and self.strict_replays and self.line_requests[request.line] < 2 and not neighbour:
+            if decision.outcome == OUT_REPLAY:
+                self.stats[_replay_stat(decision.reason)] += 1
+            if decision.outcome != OUT_REPLAY and self._replay_unexplained(cycle, request, recent):
                 self._error(cycle, "replay without a cause", stimulus, self._describe_decision(decision), record.describe())
+            slice_model.note_replay(request, cycle)
             return
         if decision.outcome == OUT_REPLAY:
             self._error(cycle, "missing replay", stimulus, f"replay ({decision.reason})", record.describe())
-            return
+            if not decision.reason.startswith("line order"):
+                return
+            # Carry on with the design's commit so that one line-order miss is reported once
+            decision = slice_model.decide(request, cycle, line_order=False)
+            if decision.outcome == OUT_REPLAY:
+                return
 
         # Compare the outcome
         problems = []
@@ -819,6 +840,13 @@ class Scoreboard:
         request.commit_cycle = cycle
         request.commit_index = self.commit_index[slice]
 
+    def _replay_unexplained(self, cycle, request, recent):
+        if self.strict_replays:
+            return True
+        # Tolerate a replay behind another request of the line or a commit of the line in the last four cycles
+        neighbour = recent is not None and recent[1] is not request and cycle - recent[0] <= LINE_ORDER_WINDOW
+        return self.line_requests[request.line] < 2 and not neighbour
+
     def _describe_decision(self, decision):
         text = OUTCOME_NAMES.get(decision.outcome, str(decision.outcome))
         if decision.src is not None:
@@ -853,6 +881,8 @@ class Scoreboard:
             problems.append("src")
         if record.way != mshr.way:
             problems.append("way")
+        if record.evict:
+            problems.append("evict")
         if problems:
             self._error(cycle, "fill record mismatch (" + ", ".join(problems) + ")", stimulus, f"fill line {mshr.line:#x} src {SRC_NAMES[mshr.src]} way {mshr.way}", record.describe())
 

@@ -33,19 +33,36 @@ def test_four_read_targets_then_replay():
     for number in range(1, 4):
         decision = commit(model, reads[number], 1 + number)
         assert decision.outcome == OUT_MERGE and decision.mshr.index == 3
-    decision = commit(model, reads[4], 5)
-    assert decision.outcome == OUT_REPLAY and decision.reason == "fifth read target"
 
     # Writes still merge while four reads wait
-    assert commit(model, write(line, WORD5, 0xAB << 40), 6).outcome == OUT_MERGE
+    assert commit(model, write(line, WORD5, 0xAB << 40), 5).outcome == OUT_MERGE
+    decision = commit(model, reads[4], 6)
+    assert decision.outcome == OUT_REPLAY and decision.reason == "fifth read target"
+
+    # A later write to the line waits behind the replayed read
+    late = write(line, WORD0, 0x5A)
+    decision = commit(model, late, 7)
+    assert decision.outcome == OUT_REPLAY and decision.reason.startswith("line order")
     fill(model, 0, 3, 200, data=MEMORY, now=500)
-    assert [request.expect_data for request in reads[:4]] == [MEMORY] * 4
+    assert [request.expect_data for request in reads[:4]] == [merged(MEMORY, WORD5, 0xAB << 40)] * 4
     assert not reads[4].answered
-    assert commit(model, reads[4], 201).outcome == OUT_HIT
+    assert commit(model, late, 201).outcome == OUT_REPLAY
+    assert commit(model, reads[4], 202).outcome == OUT_HIT
     assert reads[4].expect_data == merged(MEMORY, WORD5, 0xAB << 40)
 
 
-def test_read_target_sees_only_earlier_merges():
+def test_write_target_count_leaves_four_reads():
+    model = one_slice_model()
+    line = 0x45
+    assert commit(model, write(line, WORD0, 0x1), 1, mshr_index=0).outcome == OUT_MISS
+    reads = [read(line) for _ in range(5)]
+    for number in range(4):
+        assert commit(model, reads[number], 2 + number).outcome == OUT_MERGE
+    decision = commit(model, reads[4], 6)
+    assert decision.outcome == OUT_REPLAY and decision.reason == "fifth read target"
+
+
+def test_read_targets_see_every_merge_before_the_fill():
     model = one_slice_model()
     line = 0x41
     first = read(line)
@@ -53,13 +70,28 @@ def test_read_target_sees_only_earlier_merges():
     commit(model, write(line, WORD0, 0x11), 2)
     middle = read(line)
     commit(model, middle, 3)
-    commit(model, write(line, WORD0, 0x22), 4)
+    commit(model, write(line, WORD5, 0x22 << 40), 4)
     fill(model, 0, 0, 100, data=MEMORY)
-    assert first.expect_data == MEMORY
-    assert middle.expect_data == merged(MEMORY, WORD0, 0x11)
-    assert model.slices[0].data[line][0] == merged(MEMORY, WORD0, 0x22)
+    final = merged(merged(MEMORY, WORD0, 0x11), WORD5, 0x22 << 40)
+    assert first.expect_data == final and middle.expect_data == final
+    assert first.own_view == MEMORY and middle.own_view == merged(MEMORY, WORD0, 0x11)
+    assert model.slices[0].data[line][0] == final
     way = model.slices[0].set_ways(line)
     assert any(entry.valid and entry.line == line and entry.dirty for entry in way)
+
+    # A write after the fill is not seen by the targets
+    assert commit(model, write(line, WORD0, 0x33), 101).outcome == OUT_HIT
+    assert first.expect_data == final
+
+
+def test_read_target_error_uses_the_filled_line():
+    model = one_slice_model()
+    line = 0x46
+    target = read(line, mask=WORD0)
+    commit(model, target, 1, mshr_index=0)
+    commit(model, write(line, WORD0, 0x77), 2)
+    fill(model, 0, 0, 100, data=MEMORY, error_beats=(0,))
+    assert target.expect_err is False and target.own_view == MEMORY
 
 
 def test_full_line_write_needs_no_fetch():
@@ -187,3 +219,70 @@ def test_miss_after_write_back_window_reads_memory():
     decision = commit(model, read(0x50), 6, mshr_index=0)
     assert decision.src == SRC_MEM
     assert 0x50 not in slice_model.write_backs
+
+
+def test_empty_strobe_write_miss_allocates_and_fetches():
+    model = one_slice_model()
+    line = 0x47
+    request = write(line, 0, 0)
+    decision = commit(model, request, 1, mshr_index=4)
+    assert decision.outcome == OUT_MISS and decision.src == SRC_MEM and request.answered
+    assert model.slices[0].lfsr != 0xACE1
+    fill(model, 0, 4, 60, data=MEMORY)
+    assert model.slices[0].data[line][0] == MEMORY
+    assert any(way.valid and way.line == line and way.dirty for way in model.slices[0].set_ways(line))
+
+
+def test_empty_strobe_write_hit_raises_cost_and_dirties():
+    model = one_slice_model()
+    line = 0x12
+    install(model, 0, 2, 4, line, cost=1, data=MEMORY)
+    decision = commit(model, write(line, 0, 0), 1)
+    assert decision.outcome == OUT_HIT and decision.way == 4
+    way = model.slices[0].sets[2][4]
+    assert way.dirty and way.cost == 2 and not way.pending
+    assert model.slices[0].data[line][0] == MEMORY
+    assert model.part_hits[0] == 1
+
+
+def test_empty_strobe_write_merges_and_dirties():
+    model = one_slice_model()
+    line = 0x48
+    target = read(line)
+    commit(model, target, 1, mshr_index=0)
+    assert commit(model, write(line, 0, 0), 2).outcome == OUT_MERGE
+    fill(model, 0, 0, 50, data=MEMORY)
+    assert target.expect_data == MEMORY
+    assert any(way.valid and way.line == line and way.dirty for way in model.slices[0].set_ways(line))
+
+
+def test_full_line_write_ignores_a_matching_write_back():
+    model = one_slice_model()
+    slice_model = model.slices[0]
+    line = 0x49
+    slice_model._evict(line, [0x333, 0], 5)
+    assert slice_model.matching_write_back(line, 8) is not None
+    decision = commit(model, write(line, LINE_ALL, MEMORY), 8, mshr_index=2)
+    assert decision.outcome == OUT_MISS and decision.src == SRC_FULL and decision.wb_entry is None
+    model.advance(12)
+    slice_model.fill(slice_model.mshr_by_index[2], 12)
+    assert slice_model.data[line][0] == MEMORY
+
+
+def test_counters_take_self_fills_as_hits_and_merges_as_misses():
+    model = one_slice_model(parts=2)
+    resident = 0x13
+    install(model, 0, 3, 0, resident, part=1, data=MEMORY)
+    commit(model, write(resident, 0x0F, 0x1, part=1), 1, mshr_index=0)
+    assert model.part_hits[1] == 1
+    commit(model, write(resident, WORD5, 0x2 << 40, part=1), 2)
+    assert model.part_misses[1] == 1
+
+    # Count the miss and three merges but not the replay
+    line = 0x4A
+    commit(model, read(line, part=1), 3, mshr_index=1)
+    for cycle in range(4, 7):
+        commit(model, read(line, part=1), cycle)
+    fifth = read(line, part=1)
+    assert commit(model, fifth, 7).outcome == OUT_REPLAY
+    assert model.part_misses[1] == 5 and model.part_hits[1] == 1

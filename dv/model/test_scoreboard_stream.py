@@ -16,6 +16,8 @@ FAULT_MESSAGES = {
     "stale_fetch": r"commit mismatch \(src\)",
     "fill_order": "memory fills committed out of last-beat order",
     "wb_order": "write-back issued before an older one of its line got B",
+    "merge_view": "R data mismatch",
+    "skip_line_order": "missing replay",
 }
 
 
@@ -37,6 +39,17 @@ def test_clean_stream_reaches_every_source():
     end = design.run(ops_per_port=400)
     stats = scoreboard.finish(end + 1)
     for name in ("commit_merge", "commit_miss_wbuf", "commit_miss_full", "replays", "mem_writes"):
+        assert stats[name] > 0, name
+
+
+@pytest.mark.parametrize("build", ["min", "odd"])
+def test_hot_lines_reach_every_replay_cause(build):
+    scoreboard = Scoreboard(build)
+    design = SyntheticDesign(scoreboard, build=build, seed=3, memory_latency=(30, 80))
+    end = design.run(ops_per_port=400, line_count=3, offer=0.6)
+    stats = scoreboard.finish(end + 1)
+    print(f"{build}: {end} cycles, {dict(stats)}")
+    for name in ("replays_fifth_read_target", "replays_line_order", "replays_line_order_ahead"):
         assert stats[name] > 0, name
 
 

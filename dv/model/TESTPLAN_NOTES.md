@@ -18,8 +18,13 @@ The reference model in `dv/model` computes every outcome, victim, eviction, fetc
 | `test_model_replacement.py::test_shrunk_mask_keeps_lines_resident` | Requirements corner case: lines outside a shrunk mask stay resident and hit, and a miss picks and ages only ways inside the mask |
 | `test_model_replacement.py::test_no_eligible_way_replays_without_advancing` | A mask whose ways are all pending replays and leaves the LFSR alone |
 | `test_model_replacement.py::test_lfsr_moves_only_on_allocation` | Hits, whole-word write hits and self-fills leave the LFSR alone, a full-line write miss advances it |
-| `test_model_mshr.py::test_four_read_targets_then_replay` | Four read targets per miss entry, a fifth read replays, writes still merge |
-| `test_model_mshr.py::test_read_target_sees_only_earlier_merges` | A read target returns only the writes merged before it |
+| `test_model_mshr.py::test_four_read_targets_then_replay` | Four read targets per miss entry counting the allocating read, a fifth read replays, writes still merge before it, a later write waits behind it by line order |
+| `test_model_mshr.py::test_write_target_count_leaves_four_reads` | A write that allocates takes no read target, so four reads merge |
+| `test_model_mshr.py::test_read_targets_see_every_merge_before_the_fill` | Every read target returns the line as the fill leaves it, with writes merged after the read, and no write after the fill |
+| `test_model_mshr.py::test_read_target_error_uses_the_filled_line` | A merged write that covers a poisoned word clears SLVERR for a read target of that word |
+| `test_model_mshr.py::test_empty_strobe_write_*` | A write with all strobes low allocates and fetches on a miss, merges, and on a hit raises the cost and marks the line dirty, with no byte changed |
+| `test_model_mshr.py::test_full_line_write_ignores_a_matching_write_back` | A full-line write miss never fetches, even with a matching write-back entry |
+| `test_model_mshr.py::test_counters_take_self_fills_as_hits_and_merges_as_misses` | Partition counters count a self-fill as a hit and a merge as a miss, and skip replays |
 | `test_model_mshr.py::test_partial_word_write_hit_self_fills` | A self-fill keeps cost and partition, raises the cost once, and takes later merges |
 | `test_model_mshr.py::test_write_back_window` | Requirements corner case: a miss to a line in the write-back buffer reads the buffer from one cycle after the eviction until one cycle after the B |
 | `test_model_mshr.py::test_memory_error_poisons_its_beat` | A memory read error poisons four words, a covering write clears one, and the poison follows the line into a write-back |
@@ -35,11 +40,13 @@ The reference model in `dv/model` computes every outcome, victim, eviction, fetc
 
 | test | checks |
 |---|---|
-| `test_scoreboard_stream.py::test_clean_stream_passes` | A synthetic design stream of 1,000 bursts on every build passes. Its read data comes from a flat image written in commit order, so it checks the model's data path independently |
+| `test_scoreboard_stream.py::test_clean_stream_passes` | A synthetic design stream of 1,000 bursts on every build passes. Its read data comes from a flat image written in commit order (read targets of a miss take the image at the fill commit), so it checks the model's data path independently. Its replays follow the model's own line-order rule, so that rule is not checked independently here |
 | `test_scoreboard_stream.py::test_clean_stream_reaches_every_source` | The stream reaches merges, buffer fills, full-line writes, replays and write-backs |
+| `test_scoreboard_stream.py::test_hot_lines_reach_every_replay_cause` | Three hot lines and slow memory reach fifth-target replays and line-order replays, among them replays behind an op that committed in the cycle just ahead |
 | `test_scoreboard_stream.py::test_stream_with_register_writes` | Random register writes during traffic (period, limits, band, mode, way masks, partition map, threshold, I/O class), with refused writes predicted and several period ends per run |
 | `test_scoreboard_stream.py::test_long_stream_is_fast` | 10,000 bursts on the default build |
 | `test_scoreboard_stream.py::test_deliberate_stream_bugs_are_caught` | Deliberate test bugs, each applied to a copy of the stream, must be caught (see below) |
+| `test_scoreboard_replays.py::*` | Line-order replays by the exact rule: an op that commits in the cycle just ahead still holds the line, one that committed two cycles ahead does not, replayed ops commit in the order of their first replay, and the tolerant mode (`strict_replays=False`) accepts both neighbours of the boundary |
 | `test_scoreboard_directed.py::*` | A memory read error answers SLVERR only to reads that cover the failing beat, poisoned words are written back with WSTRB low, and a request accepted during the reset walk is an error |
 | `test_order_bug.py::test_deliberate_bug_swapped_same_id_writes_fail` | Deliberate test bug: two same-ID writes to one line commit swapped, and the scoreboard must fail |
 
@@ -57,7 +64,9 @@ The deliberate test bugs live only in the synthetic stream. None of them is a sw
 | A miss that must take the write-back buffer reports a memory fetch | commit mismatch (src) |
 | Two memory fills commit against the order of their last beats | memory fills committed out of last-beat order |
 | A write-back starts before the older write-back of its line got B | write-back issued before an older one of its line got B |
+| A merged read answered with the line as it stood when the read merged | R data mismatch |
+| An op commits while a replayed op of its line still holds the line | missing replay |
 
 ## Not covered by these tests
 
-Maintenance operations, tag and data ECC errors injected in the RAMs, the error log and the interrupt are not modelled, so the scoreboard reports a maintenance commit as an error and reads of the interrupt and error registers are not predicted. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only.
+Maintenance operations, tag and data ECC errors injected in the RAMs, the error log and the interrupt are not modelled, so the scoreboard reports a maintenance commit as an error and reads of the interrupt and error registers are not predicted. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Replays for a corrected tag error are not modelled, so with `strict_replays` on such a replay is reported as a replay without a cause. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only `mshr`, and it does not compare `tag_entry` with the reorder entry, which is not visible at the ports.
