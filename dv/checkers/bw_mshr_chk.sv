@@ -1,0 +1,109 @@
+// MSHR file checks
+
+module bw_mshr_chk
+  import bw_pkg::*;
+  import bw_tag_pipe_pkg::*;
+#(
+    parameter int unsigned NUM_MSHRS = 48,
+    parameter int unsigned ENTRY_W   = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_MSHRS-1:0] valid_q,
+    input mshr_info_t [NUM_MSHRS-1:0] info_q,
+    input logic [NUM_MSHRS-1:0][TARGET_W:0] count_q,
+    input logic [NUM_MSHRS-1:0][MAX_TARGETS-1:0] target_valid_q,
+    input logic [MSHR_W:0] free_count,
+    input logic alloc,
+    input logic [ENTRY_W-1:0] new_entry,
+    input logic add_target,
+    input logic [ENTRY_W-1:0] add_entry,
+    input logic set_merged,
+    input logic [ENTRY_W-1:0] merged_entry,
+    input logic release_valid,
+    input logic [ENTRY_W-1:0] release_entry
+);
+
+  // Count live entries sharing a line with another
+  function automatic logic duplicate_line(logic [NUM_MSHRS-1:0] valid,
+                                          mshr_info_t [NUM_MSHRS-1:0] info);
+    logic found;
+    found = 1'b0;
+    for (int i = 0; i < NUM_MSHRS; i++) begin
+      for (int j = i + 1; j < NUM_MSHRS; j++) begin
+        if (valid[i] && valid[j] && info[i].line == info[j].line) begin
+          found = 1'b1;
+        end
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic logic targets_consistent(logic [NUM_MSHRS-1:0] valid,
+                                              logic [NUM_MSHRS-1:0][TARGET_W:0] count,
+                                              logic [NUM_MSHRS-1:0][MAX_TARGETS-1:0] targets);
+    logic good;
+    good = 1'b1;
+    for (int i = 0; i < NUM_MSHRS; i++) begin
+      if (valid[i] && (32'(count[i]) != $countones(
+              targets[i]
+          ) || 32'(count[i]) > MAX_TARGETS)) begin
+        good = 1'b0;
+      end
+    end
+    return good;
+  endfunction
+
+  a_unique_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate_line(valid_q, info_q));
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) == NUM_MSHRS - $countones(
+      valid_q
+  ));
+
+  a_alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !valid_q[new_entry]);
+
+  a_add_to_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      add_target |-> valid_q[add_entry] && 32'(count_q[add_entry]) < MAX_TARGETS);
+
+  a_merge_to_live :
+  assert property (@(posedge clk) disable iff (!rst_n) set_merged |-> valid_q[merged_entry]);
+
+  a_release_live :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> valid_q[release_entry]);
+
+  a_one_update :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {alloc, add_target, set_merged, release_valid}
+  ));
+
+  a_targets :
+  assert property (@(posedge clk) disable iff (!rst_n) targets_consistent(
+      valid_q, count_q, target_valid_q
+  ));
+
+endmodule
+
+bind bw_mshr bw_mshr_chk #(
+    .NUM_MSHRS(NUM_MSHRS),
+    .ENTRY_W  (ENTRY_W)
+) u_bw_mshr_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .valid_q       (valid_q),
+    .info_q        (info_q),
+    .count_q       (count_q),
+    .target_valid_q(target_valid_q),
+    .free_count    (free_count),
+    .alloc         (alloc),
+    .new_entry     (new_entry),
+    .add_target    (add_target),
+    .add_entry     (add_entry),
+    .set_merged    (set_merged),
+    .merged_entry  (merged_entry),
+    .release_valid (release_valid),
+    .release_entry (release_entry)
+);

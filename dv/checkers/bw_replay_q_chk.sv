@@ -1,0 +1,78 @@
+// Replay queue checks
+
+module bw_replay_q_chk
+  import bw_pkg::*;
+  import bw_tag_pipe_pkg::*;
+#(
+    parameter int unsigned DEPTH = RQ_DEPTH,
+    parameter int unsigned WAIT_LIMIT = 100000
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [DEPTH-1:0] valid_q,
+    input logic [DEPTH-1:0] inflight_q,
+    input logic [RQ_W:0] free_count,
+    input logic enq_valid,
+    input logic enq_replay,
+    input logic [RQ_W-1:0] enq_idx,
+    input logic release_valid,
+    input logic [RQ_W-1:0] release_idx,
+    input logic out_valid,
+    input logic out_take
+);
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) == DEPTH - $countones(
+      valid_q
+  ));
+
+  a_new_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) enq_valid && !enq_replay |-> !(&valid_q));
+
+  a_requeue_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid && enq_replay |-> valid_q[enq_idx] && inflight_q[enq_idx]);
+
+  a_release_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> valid_q[release_idx] && inflight_q[release_idx]);
+
+  a_take_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) out_take |-> out_valid);
+
+  a_single_exit :
+  assert property (@(posedge clk) disable iff (!rst_n) !(enq_valid && release_valid));
+
+  // No entry waits forever
+  for (genvar i = 0; i < DEPTH; i++) begin : g_wait
+    int unsigned waited;
+    always_ff @(posedge clk) begin
+      if (!rst_n || !valid_q[i] || inflight_q[i]) begin
+        waited <= 0;
+      end else begin
+        waited <= waited + 1;
+      end
+    end
+
+    a_not_lost :
+    assert property (@(posedge clk) disable iff (!rst_n) waited < WAIT_LIMIT);
+  end
+
+endmodule
+
+bind bw_replay_q bw_replay_q_chk #(
+    .DEPTH(DEPTH)
+) u_bw_replay_q_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .valid_q      (valid_q),
+    .inflight_q   (inflight_q),
+    .free_count   (free_count),
+    .enq_valid    (enq_valid),
+    .enq_replay   (enq_op.replay),
+    .enq_idx      (enq_op.rq_idx),
+    .release_valid(release_valid),
+    .release_idx  (release_idx),
+    .out_valid    (out_valid),
+    .out_take     (out_take)
+);

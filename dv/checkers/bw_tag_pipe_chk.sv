@@ -1,0 +1,137 @@
+// Tag pipeline checks
+
+module bw_tag_pipe_chk
+  import bw_pkg::*;
+  import bw_tag_pipe_pkg::*;
+#(
+    parameter int unsigned NUM_WAYS  = 16,
+    parameter int unsigned WAY_IDX_W = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic hold,
+    input logic [15:0] effects,
+    input logic fill_valid,
+    input logic fill_ready,
+    input fill_t fill_data,
+    input logic [NUM_PORTS-1:0] in_valid,
+    input logic [NUM_PORTS-1:0] in_take,
+    input logic [NUM_PORTS-1:0] rsp_push,
+    input logic [NUM_PORTS-1:0] rsp_space,
+    input logic d_valid,
+    input op_kind_e d_kind,
+    input logic [WAY_W-1:0] d_fill_way,
+    input logic [NUM_WAYS-1:0] hit_ways,
+    input way_state_t [NUM_WAYS-1:0] d_row,
+    input logic entry_valid,
+    input logic repl_advance,
+    input logic repl_found,
+    input logic [WAY_W-1:0] repl_victim,
+    input logic [NUM_WAYS-1:0] repl_mask,
+    input logic [NUM_WAYS-1:0] repl_pending,
+    input logic mshr_alloc,
+    input logic [MSHR_W:0] mshr_free,
+    input logic wb_alloc,
+    input logic [WB_W:0] wb_free
+);
+
+  logic [WAY_IDX_W-1:0] victim;
+  logic [WAY_IDX_W-1:0] fill_way;
+  assign victim   = repl_victim[WAY_IDX_W-1:0];
+  assign fill_way = d_fill_way[WAY_IDX_W-1:0];
+
+  logic unused_high;
+  assign unused_high = ^{d_fill_way, repl_victim};
+
+  // Hold freezes every access and state change
+  a_hold_freezes :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> effects == '0);
+
+  // Fill events wait with a stable payload
+  a_fill_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid && !fill_ready |=> fill_valid && $stable(
+      fill_data
+  ));
+
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (in_take & ~in_valid) == '0);
+
+  a_take_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(in_take));
+
+  a_push_space :
+  assert property (@(posedge clk) disable iff (!rst_n) (rsp_push & ~rsp_space) == '0);
+
+  // At most one copy of a line per set
+  a_one_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid && d_kind != OP_FILL |-> $onehot0(
+      hit_ways
+  ));
+
+  // Victims inside the partition mask and never pending
+  a_victim_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      repl_advance |-> repl_found && repl_mask[victim] && !repl_pending[victim]);
+
+  a_fill_pending_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid && d_kind == OP_FILL |-> d_row[fill_way].pending && entry_valid);
+
+  // Admission reserved what stage D allocates
+  a_mshr_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_alloc |-> mshr_free != '0);
+
+  a_wb_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_alloc |-> wb_free != '0);
+
+endmodule
+
+bind bw_tag_pipe bw_tag_pipe_chk #(
+    .NUM_WAYS (NUM_WAYS),
+    .WAY_IDX_W(WAY_IDX_W)
+) u_bw_tag_pipe_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .hold(hold),
+    .effects({
+      data.req,
+      state_write,
+      tag_read,
+      tag_write,
+      fb.merge,
+      fb.line_wr,
+      fb.alloc,
+      wb.alloc,
+      wb.data_valid,
+      fetch.valid,
+      commit_valid,
+      cls.commit_valid,
+      cls.lookup_valid,
+      repl_advance,
+      |in_take,
+      rq_take
+    }),
+    .fill_valid(fill.valid),
+    .fill_ready(fill.ready),
+    .fill_data(fill.fill),
+    .in_valid(in_valid),
+    .in_take(in_take),
+    .rsp_push(rsp_push),
+    .rsp_space(rsp_space),
+    .d_valid(d_valid),
+    .d_kind(d_op.kind),
+    .d_fill_way(d_op.fill.info.way),
+    .hit_ways(hit_ways),
+    .d_row(d_row),
+    .entry_valid(entry_valid),
+    .repl_advance(repl_advance),
+    .repl_found(repl_found),
+    .repl_victim(repl_victim),
+    .repl_mask(repl_mask),
+    .repl_pending(repl_pending),
+    .mshr_alloc(mshr_alloc),
+    .mshr_free(mshr_free),
+    .wb_alloc(wb.alloc),
+    .wb_free(wb.free_count)
+);

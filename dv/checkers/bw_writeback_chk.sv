@@ -1,0 +1,268 @@
+// Write-back buffer and memory master checker
+
+module bw_writeback_chk #(
+    parameter int unsigned NUM_MSHRS = 48
+) (
+    input logic clk,
+    input logic rst_n,
+    // Memory port
+    input logic awvalid,
+    input logic awready,
+    input logic [bw_pkg::MEM_ID_W-1:0] awid,
+    input logic [bw_pkg::ADDR_W-1:0] awaddr,
+    input logic [bw_pkg::AXI_LEN_W-1:0] awlen,
+    input logic [bw_pkg::AXI_SIZE_W-1:0] awsize,
+    input logic [bw_pkg::AXI_BURST_W-1:0] awburst,
+    input logic wvalid,
+    input logic wready,
+    input logic [bw_pkg::DATA_W-1:0] wdata,
+    input logic [bw_pkg::STRB_W-1:0] wstrb,
+    input logic wlast,
+    input logic bvalid,
+    input logic bready,
+    input logic [bw_pkg::MEM_ID_W-1:0] bid,
+    input logic arvalid,
+    input logic arready,
+    input logic [bw_pkg::MEM_ID_W-1:0] arid,
+    input logic [bw_pkg::ADDR_W-1:0] araddr,
+    input logic [bw_pkg::AXI_LEN_W-1:0] arlen,
+    input logic [bw_pkg::AXI_SIZE_W-1:0] arsize,
+    input logic [bw_pkg::AXI_BURST_W-1:0] arburst,
+    input logic rvalid,
+    input logic rready,
+    input logic [bw_pkg::MEM_ID_W-1:0] rid,
+    input logic rlast,
+    // Pipeline side
+    input logic [bw_pkg::WB_W:0] free_count,
+    input logic alloc,
+    input logic data_valid,
+    input logic [bw_pkg::WB_W-1:0] data_entry,
+    input logic fetch_valid,
+    input bw_pkg::fetch_t fetch,
+    // Entry state
+    input logic [bw_pkg::WB_ENTRIES-1:0] matchable,
+    input logic [bw_pkg::WB_ENTRIES-1:0] has_data,
+    input logic [bw_pkg::WB_ENTRIES-1:0] newest,
+    input bw_pkg::line_addr_t line[bw_pkg::WB_ENTRIES],
+    input logic read_in_ready,
+    input logic copy_in_ready
+);
+
+  import bw_pkg::*;
+
+  // Stay silent until the first reset, because simulation may start from random state
+  logic reset_seen = 1'b0;
+  logic checks_off;
+
+  assign checks_off = !rst_n || !reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  localparam int unsigned IDS = 2 ** MEM_ID_W;
+
+  logic aw_fire;
+  logic w_fire;
+  logic ar_fire;
+  logic r_fire;
+  logic b_fire;
+  logic [IDS-1:0] write_open_q;
+  logic [IDS-1:0] read_open_q;
+  line_addr_t write_line_q[IDS];
+  logic upper_beat_q;
+  logic unused_requester;
+
+  assign unused_requester = ^fetch.requester;
+
+  assign aw_fire = awvalid && awready;
+  assign w_fire = wvalid && wready;
+  assign ar_fire = arvalid && arready;
+  assign r_fire = rvalid && rready;
+  assign b_fire = bvalid && bready;
+
+  // Track bursts in flight at the memory port
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_open_q <= '0;
+      read_open_q  <= '0;
+      upper_beat_q <= 1'b0;
+    end else begin
+      if (aw_fire) begin
+        write_open_q[awid] <= 1'b1;
+      end
+      if (b_fire) begin
+        write_open_q[bid] <= 1'b0;
+      end
+      if (ar_fire) begin
+        read_open_q[arid] <= 1'b1;
+      end
+      if (r_fire && rlast) begin
+        read_open_q[rid] <= 1'b0;
+      end
+      if (w_fire) begin
+        upper_beat_q <= !wlast;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_fire) begin
+      write_line_q[awid] <= awaddr[ADDR_W-1:OFFSET_W];
+    end
+  end
+
+  // Outputs out of reset
+  a_reset_quiet :
+  assert property (@(posedge clk) reset_seen && $past(!rst_n) |-> !awvalid && !wvalid && !arvalid);
+
+  a_ready_tied :
+  assert property (@(posedge clk) disable iff (checks_off) rready && bready);
+
+  // Handshakes hold their payload
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (checks_off)
+      awvalid && !awready |=> awvalid && $stable(
+      {awid, awaddr, awlen, awsize, awburst}
+  ));
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (checks_off) wvalid && !wready |=> wvalid && $stable(
+      {wdata, wstrb, wlast}
+  ));
+
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (checks_off)
+      arvalid && !arready |=> arvalid && $stable(
+      {arid, araddr, arlen, arsize, arburst}
+  ));
+
+  // Line bursts only
+  logic aw_shape_ok;
+  logic ar_shape_ok;
+
+  assign aw_shape_ok = awlen == AXI_LEN_W'(1) && awsize == AXI_SIZE_W'(5) &&
+      awburst == BURST_INCR && awaddr[OFFSET_W-1:0] == '0 && 32'(awid) < WB_ENTRIES;
+  assign ar_shape_ok = arlen == AXI_LEN_W'(1) && arsize == AXI_SIZE_W'(5) &&
+      arburst == BURST_INCR && araddr[OFFSET_W-1:0] == '0 && 32'(arid) < NUM_MSHRS;
+
+  a_aw_shape :
+  assert property (@(posedge clk) disable iff (checks_off) awvalid |-> aw_shape_ok);
+
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (checks_off) arvalid |-> ar_shape_ok);
+
+  a_w_last :
+  assert property (@(posedge clk) disable iff (checks_off) wvalid |-> wlast == upper_beat_q);
+
+  // IDs are never reused while open
+  a_aw_id_free :
+  assert property (@(posedge clk) disable iff (checks_off) aw_fire |-> !write_open_q[awid]);
+
+  a_ar_id_free :
+  assert property (@(posedge clk) disable iff (checks_off) ar_fire |-> !read_open_q[arid]);
+
+  // Memory answers only what was asked
+  a_b_open :
+  assert property (@(posedge clk) disable iff (checks_off) b_fire |-> write_open_q[bid]);
+
+  a_r_open :
+  assert property (@(posedge clk) disable iff (checks_off) r_fire |-> read_open_q[rid]);
+
+  // Never two writes of one line in flight
+  always_comb begin
+    if (reset_seen && rst_n && aw_fire) begin
+      for (int unsigned id = 0; id < WB_ENTRIES; id++) begin
+        a_one_write_per_line :
+        assert (!(write_open_q[id] && write_line_q[id] == awaddr[ADDR_W-1:OFFSET_W]));
+      end
+    end
+  end
+
+  // Buffer use by the pipeline
+  a_alloc_room :
+  assert property (@(posedge clk) disable iff (checks_off) alloc |-> free_count != '0);
+
+  a_data_expected :
+  assert property (@(posedge clk) disable iff (checks_off)
+      data_valid |-> matchable[data_entry] && !has_data[data_entry]);
+
+  a_copy_source :
+  assert property (@(posedge clk) disable iff (checks_off)
+      fetch_valid && fetch.src == SRC_WBUF |->
+      matchable[fetch.wb_entry] || has_data[fetch.wb_entry]);
+
+  a_order_room :
+  assert property (@(posedge clk) disable iff (checks_off)
+      fetch_valid |->
+      (fetch.src != SRC_MEM || read_in_ready) && (fetch.src != SRC_WBUF || copy_in_ready));
+
+  a_fetch_mshr :
+  assert property (@(posedge clk) disable iff (checks_off)
+      fetch_valid && (fetch.src == SRC_MEM || fetch.src == SRC_WBUF) |->
+      32'(fetch.mshr) < NUM_MSHRS);
+
+  // A line in the buffer is never read from memory, and has one newest entry
+  always_comb begin
+    if (reset_seen && rst_n) begin
+      for (int unsigned entry = 0; entry < WB_ENTRIES; entry++) begin
+        if (fetch_valid && fetch.src == SRC_MEM) begin
+          a_no_stale_read : assert (!(matchable[entry] && line[entry] == fetch.line));
+        end
+        for (int unsigned other = entry + 1; other < WB_ENTRIES; other++) begin
+          a_one_newest :
+          assert (!(matchable[entry] && newest[entry] && matchable[other] && newest[other] &&
+                    line[entry] == line[other]));
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind bw_writeback bw_writeback_chk #(
+    .NUM_MSHRS(NUM_MSHRS)
+) u_bw_writeback_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .awvalid      (mem.awvalid),
+    .awready      (mem.awready),
+    .awid         (mem.awid),
+    .awaddr       (mem.awaddr),
+    .awlen        (mem.awlen),
+    .awsize       (mem.awsize),
+    .awburst      (mem.awburst),
+    .wvalid       (mem.wvalid),
+    .wready       (mem.wready),
+    .wdata        (mem.wdata),
+    .wstrb        (mem.wstrb),
+    .wlast        (mem.wlast),
+    .bvalid       (mem.bvalid),
+    .bready       (mem.bready),
+    .bid          (mem.bid),
+    .arvalid      (mem.arvalid),
+    .arready      (mem.arready),
+    .arid         (mem.arid),
+    .araddr       (mem.araddr),
+    .arlen        (mem.arlen),
+    .arsize       (mem.arsize),
+    .arburst      (mem.arburst),
+    .rvalid       (mem.rvalid),
+    .rready       (mem.rready),
+    .rid          (mem.rid),
+    .rlast        (mem.rlast),
+    .free_count   (pipe.free_count),
+    .alloc        (pipe.alloc),
+    .data_valid   (pipe.data_valid),
+    .data_entry   (pipe.data_entry),
+    .fetch_valid  (fetch.valid),
+    .fetch        (fetch.fetch),
+    .matchable    (matchable),
+    .has_data     (has_data),
+    .newest       (newest_q),
+    .line         (line_q),
+    .read_in_ready(read_in_ready),
+    .copy_in_ready(copy_in_ready)
+);

@@ -1,0 +1,531 @@
+"""Slice unit test environment: port drivers, memory model and a line-value reference."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+NUM_PORTS = 4
+LINE_BYTES = 64
+WORDS = 8
+LINE_ADDR_W = 42
+
+OUT_HIT, OUT_MERGE, OUT_MISS, OUT_SELF_FILL, OUT_REPLAY, OUT_FILL = range(6)
+OP_READ, OP_WRITE, OP_FILL = 0, 1, 2
+SRC_MEM, SRC_WBUF, SRC_SELF, SRC_FULL = range(4)
+OUTCOME_NAMES = ["HIT", "MERGE", "MISS", "SELF_FILL", "REPLAY", "FILL", "MAINT", "?"]
+
+# Packed layouts, most significant field first
+TAG_FIELDS = [("port", 2), ("write", 1), ("entry", 7)]
+REQ_FIELDS = [
+    ("write", 1), ("line", 42), ("mask", 64), ("data", 512), ("requester", 5), ("io", 1),
+    ("part", 4), ("snapshot", 16), ("tag", 10), ("seq", 12),
+]
+RSP_FIELDS = [("tag", 10), ("err", 1), ("data", 512)]
+COMMIT_FIELDS = [
+    ("kind", 3), ("outcome", 3), ("src", 2), ("evict", 1), ("line", 42), ("tag", 10),
+    ("seq", 12), ("way", 4), ("mshr", 6),
+]
+STATE_FIELDS = [("valid", 1), ("dirty", 1), ("pending", 1), ("cost", 2), ("part", 4)]
+
+
+def width(fields):
+    return sum(w for _, w in fields)
+
+
+def pack(fields, values):
+    word = 0
+    for name, w in fields:
+        word = (word << w) | (values.get(name, 0) & ((1 << w) - 1))
+    return word
+
+
+def unpack(fields, word):
+    values = {}
+    for name, w in reversed(fields):
+        values[name] = word & ((1 << w) - 1)
+        word >>= w
+    return values
+
+
+def initial_line(line):
+    """Memory content before any write: a fixed pattern of the line address."""
+    rng = random.Random(line * 7919 + 13)
+    return bytearray(rng.getrandbits(8) for _ in range(LINE_BYTES))
+
+
+def bytes_to_int(data):
+    return int.from_bytes(bytes(data), "little")
+
+
+def int_to_bytes(value):
+    return bytearray(value.to_bytes(LINE_BYTES, "little"))
+
+
+def word_mask(mask):
+    return sum(1 << w for w in range(WORDS) if (mask >> (8 * w)) & 0xFF)
+
+
+class MemoryModel:
+    """AXI memory slave with fixed read latency, one R beat per cycle."""
+
+    def __init__(self, env, latency, jitter=0):
+        self.env = env
+        self.latency = latency
+        self.jitter = jitter
+        self.lines = {}
+        self.r_beats = []
+        self.aw = []
+        self.w = []
+        self.b = []
+        self.reads = 0
+        self.r_beat_count = 0
+        self.writes = []
+        self.error_lines = set()
+
+    def line(self, line):
+        if line not in self.lines:
+            self.lines[line] = initial_line(line)
+        return self.lines[line]
+
+    def drive(self, dut, cycle):
+        dut.m_arready.value = 1
+        dut.m_awready.value = 1
+        dut.m_wready.value = 1
+        if self.r_beats and self.r_beats[0][0] <= cycle:
+            _, rid, data, last, resp = self.r_beats[0]
+            dut.m_rvalid.value = 1
+            dut.m_rid.value = rid
+            dut.m_rdata.value = data
+            dut.m_rlast.value = last
+            dut.m_rresp.value = resp
+        else:
+            dut.m_rvalid.value = 0
+        if self.b and self.b[0][0] <= cycle:
+            dut.m_bvalid.value = 1
+            dut.m_bid.value = self.b[0][1]
+            dut.m_bresp.value = 0
+        else:
+            dut.m_bvalid.value = 0
+
+    def sample(self, dut, cycle):
+        if dut.m_arvalid.value and dut.m_arready.value:
+            line = int(dut.m_araddr.value) >> 6
+            rid = int(dut.m_arid.value)
+            assert int(dut.m_arlen.value) == 1, "memory read length must be two beats"
+            value = bytes_to_int(self.line(line))
+            resp = 2 if line in self.error_lines else 0
+            if self.jitter:
+                start = cycle + self.latency + self.env.rng.randrange(self.jitter + 1)
+            else:
+                start = max(cycle + self.latency, self.r_beats[-1][0] + 1 if self.r_beats else 0)
+            self.r_beats.append((start, rid, value & ((1 << 256) - 1), 0, resp))
+            self.r_beats.append((start + 1, rid, value >> 256, 1, resp))
+            self.r_beats.sort(key=lambda beat: beat[0])
+            self.reads += 1
+        if dut.m_rvalid.value and dut.m_rready.value:
+            self.r_beats.pop(0)
+            self.r_beat_count += 1
+        if dut.m_awvalid.value and dut.m_awready.value:
+            self.aw.append((int(dut.m_awid.value), int(dut.m_awaddr.value) >> 6))
+        if dut.m_wvalid.value and dut.m_wready.value:
+            self.w.append((int(dut.m_wdata.value), int(dut.m_wstrb.value), int(dut.m_wlast.value)))
+        if dut.m_bvalid.value and dut.m_bready.value:
+            self.b.pop(0)
+        # Complete a write when its AW and both beats are in
+        while self.aw and len(self.w) >= 2:
+            awid, line = self.aw.pop(0)
+            beats = [self.w.pop(0), self.w.pop(0)]
+            assert beats[1][2] == 1, "WLAST missing on the second beat"
+            data = self.line(line)
+            new = bytearray(data)
+            for index, (wdata, strb, _) in enumerate(beats):
+                for byte in range(32):
+                    if (strb >> byte) & 1:
+                        new[index * 32 + byte] = (wdata >> (8 * byte)) & 0xFF
+            self.lines[line] = new
+            self.writes.append((cycle, line, new))
+            self.env.on_writeback(line, new, beats)
+            self.b.append((cycle + 3, awid))
+
+
+class SliceEnv:
+    """Drives one bw_slice through tb_slice and checks read data against a line-value reference."""
+
+    def __init__(self, dut, latency=20, rsp_ready_prob=1.0, watchdog=200000, seed=1, jitter=0):
+        self.dut = dut
+        self.log = dut._log
+        self.rng = random.Random(seed)
+        self.mem = MemoryModel(self, latency, jitter)
+        self.cycle = 0
+        self.watchdog = watchdog
+        self.rsp_ready_prob = rsp_ready_prob
+        self.queues = [[] for _ in range(NUM_PORTS)]
+        self.read_entries = [0] * NUM_PORTS
+        self.write_entries = [0] * NUM_PORTS
+        self.read_seq = [0] * NUM_PORTS
+        self.write_seq = [0] * NUM_PORTS
+        self.outstanding = {}
+        self.answered = {}
+        self.accept_cycle = {}
+        self.ref = {}
+        self.expected = {}
+        self.mshr_reads = {}
+        self.occupant = {}
+        self.evicted = {}
+        self.dirty = set()
+        self.commits = []
+        self.errors = []
+        self.num_sets = int(dut.NUM_SETS.value)
+        self.num_ways = int(dut.NUM_WAYS.value)
+        self.way_mask = [(1 << 16) - 1] * 16
+        self.live_mshr = {}
+        self.mshr_line = {}
+        self.pending_ways = {}
+        self.state_writes = []
+        self.stats_commit = 0
+        self.hold_cycles = 0
+        self.min_mshr_free = 64
+        self.poisoned = {}
+        self.last_seq = {}
+        self.line_queue = {}
+        self.in_reset = False
+
+    # Reference line values
+
+    def ref_line(self, line):
+        if line not in self.ref:
+            self.ref[line] = initial_line(line)
+        return self.ref[line]
+
+    def error(self, text):
+        self.log.error(text)
+        self.errors.append(text)
+
+    # Setup
+
+    async def start(self, way_mask=None, part_map=None):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.way_mask.value = way_mask if way_mask is not None else (1 << 256) - 1
+        if way_mask is not None:
+            self.way_mask = [(way_mask >> (16 * part)) & 0xFFFF for part in range(16)]
+        dut.part_map.value = part_map if part_map is not None else 0
+        dut.mode.value = 0
+        dut.issued.value = 0
+        dut.req_valid.value = 0
+        dut.req_bits.value = 0
+        dut.rsp_ready.value = 0
+        dut.m_rvalid.value = 0
+        dut.m_bvalid.value = 0
+        for _ in range(5):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self._run())
+        waited = 0
+        while not dut.init_done.value:
+            await FallingEdge(dut.clk)
+            waited += 1
+            assert waited < 200000, "state walk did not finish"
+        self.log.info("init done after %d cycles", waited)
+
+    # Requests
+
+    def read(self, port, line, mask=(1 << 64) - 1, part=0, requester=0, io=0):
+        entry = self.read_entries[port]
+        self.read_entries[port] = (entry + 1) % 128
+        tag = pack(TAG_FIELDS, {"port": port, "write": 0, "entry": entry})
+        key = (port, 0, entry)
+        assert key not in self.outstanding, "read entry reused while outstanding"
+        request = {
+            "write": 0, "line": line, "mask": mask, "data": 0, "requester": requester, "io": io,
+            "part": part, "snapshot": 0, "tag": tag, "seq": self.read_seq[port],
+        }
+        self.read_seq[port] = (self.read_seq[port] + 1) % 4096
+        self.outstanding[key] = request
+        self.queues[port].append(request)
+        return key
+
+    def write(self, port, line, data, mask=(1 << 64) - 1, part=0, requester=0):
+        entry = self.write_entries[port]
+        self.write_entries[port] = (entry + 1) % 64
+        tag = pack(TAG_FIELDS, {"port": port, "write": 1, "entry": entry})
+        key = (port, 1, entry)
+        assert key not in self.outstanding, "write entry reused while outstanding"
+        if isinstance(data, (bytes, bytearray)):
+            data = bytes_to_int(data)
+        request = {
+            "write": 1, "line": line, "mask": mask, "data": data, "requester": requester, "io": 0,
+            "part": part, "snapshot": 0, "tag": tag, "seq": self.write_seq[port],
+        }
+        self.write_seq[port] = (self.write_seq[port] + 1) % 4096
+        self.outstanding[key] = request
+        self.queues[port].append(request)
+        return key
+
+    def idle(self):
+        return not self.outstanding and not any(self.queues)
+
+    async def wait_idle(self, limit=100000):
+        waited = 0
+        while not self.idle():
+            await FallingEdge(self.dut.clk)
+            waited += 1
+            if waited > limit:
+                raise AssertionError(f"not idle after {limit} cycles: {len(self.outstanding)} outstanding")
+        for _ in range(20):
+            await FallingEdge(self.dut.clk)
+
+    async def reset(self, length=4):
+        """Reset the slice in mid-traffic; everything in flight is dropped and dirty lines are lost."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.in_reset = True
+        dut.rst_n.value = 0
+        for _ in range(length):
+            await FallingEdge(dut.clk)
+        self.queues = [[] for _ in range(NUM_PORTS)]
+        self.outstanding.clear()
+        self.expected.clear()
+        self.mshr_reads.clear()
+        self.occupant.clear()
+        self.evicted.clear()
+        self.dirty.clear()
+        self.live_mshr.clear()
+        self.mshr_line.clear()
+        self.pending_ways.clear()
+        self.line_queue.clear()
+        self.last_seq.clear()
+        self.mem.r_beats.clear()
+        self.mem.aw.clear()
+        self.mem.w.clear()
+        self.mem.b.clear()
+        self.ref = {line: bytearray(data) for line, data in self.mem.lines.items()}
+        self.read_seq = [0] * NUM_PORTS
+        self.write_seq = [0] * NUM_PORTS
+        dut.rst_n.value = 1
+        self.in_reset = False
+        waited = 0
+        while not dut.init_done.value:
+            await FallingEdge(dut.clk)
+            waited += 1
+            assert waited < 200000, "state walk did not finish after reset"
+        self.log.info("reset done, init after %d cycles", waited)
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await FallingEdge(self.dut.clk)
+
+    # Cycle loop: drive after the falling edge, then sample what the next rising edge will take
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            if self.cycle > self.watchdog:
+                self.error(f"cycle watchdog expired at cycle {self.cycle}")
+                raise AssertionError("cycle watchdog")
+            if self.in_reset:
+                dut.req_valid.value = 0
+                dut.m_rvalid.value = 0
+                dut.m_bvalid.value = 0
+                continue
+            valid = 0
+            bits = 0
+            for port in range(NUM_PORTS):
+                if self.queues[port]:
+                    valid |= 1 << port
+                    bits |= pack(REQ_FIELDS, self.queues[port][0]) << (port * width(REQ_FIELDS))
+            dut.req_valid.value = valid
+            dut.req_bits.value = bits
+            ready = 0
+            for port in range(NUM_PORTS):
+                if self.rng.random() < self.rsp_ready_prob:
+                    ready |= 1 << port
+            dut.rsp_ready.value = ready
+            self.mem.drive(dut, self.cycle)
+            await Timer(1, unit="ns")
+            self._sample()
+
+    def _sample(self):
+        dut = self.dut
+        req_ready = int(dut.req_ready.value)
+        for port in range(NUM_PORTS):
+            if self.queues[port] and (req_ready >> port) & 1:
+                request = self.queues[port].pop(0)
+                tag = unpack(TAG_FIELDS, request["tag"])
+                self.accept_cycle[(port, tag["write"], tag["entry"])] = self.cycle
+        rsp_valid = int(dut.rsp_valid.value)
+        rsp_ready = int(dut.rsp_ready.value)
+        rsp_bits = int(dut.rsp_bits.value)
+        for port in range(NUM_PORTS):
+            if (rsp_valid >> port) & 1 and (rsp_ready >> port) & 1:
+                rsp = unpack(RSP_FIELDS, rsp_bits >> (port * width(RSP_FIELDS)))
+                self._on_response(port, rsp)
+        if dut.commit_valid.value:
+            self._on_commit(unpack(COMMIT_FIELDS, int(dut.commit.value)))
+        if dut.hold.value:
+            self.hold_cycles += 1
+        self.min_mshr_free = min(self.min_mshr_free, int(dut.mshr_free.value))
+        if dut.state_write.value:
+            self._on_state_write(int(dut.state_write_set.value), int(dut.state_write_row.value))
+        self.mem.sample(dut, self.cycle)
+
+    # Reference model, in commit order
+
+    def _on_commit(self, commit):
+        commit["cycle"] = self.cycle
+        self.commits.append(commit)
+        self.stats_commit += 1
+        line = commit["line"]
+        outcome = commit["outcome"]
+        tag = unpack(TAG_FIELDS, commit["tag"])
+        key = (tag["port"], tag["write"], tag["entry"])
+        set_index = line % self.num_sets
+        if commit["kind"] == OP_FILL:
+            if self.mshr_line.pop(commit["mshr"], None) != line:
+                self.error(f"fill of MSHR {commit['mshr']} for line {line:#x} that it does not hold")
+            self.live_mshr.pop(line, None)
+            self.pending_ways.pop((set_index, commit["way"]), None)
+            self.occupant[(set_index, commit["way"])] = line
+            for read_key in self.mshr_reads.pop(commit["mshr"], []):
+                self.expected[read_key] = bytearray(self.ref_line(line))
+            return
+        # Ops to one line finish in the order they first reached the decision stage
+        waiting = self.line_queue.setdefault(line, [])
+        if key not in waiting:
+            waiting.append(key)
+        if outcome == OUT_REPLAY:
+            return
+        if waiting[0] != key:
+            self.error(f"request {key} on line {line:#x} finished ahead of {waiting[0]}")
+        waiting.remove(key)
+        request = self.outstanding.get(key)
+        if request is None:
+            self.error(f"commit for unknown request {key}: {commit}")
+            return
+        if request["line"] != line:
+            self.error(f"commit line {line:#x} differs from request line {request['line']:#x}")
+        # Ops from one port to one line commit in acceptance order, per direction
+        order_key = (key[0], key[1], line)
+        last = self.last_seq.get(order_key)
+        if last is not None and (commit["seq"] - last) % 4096 >= 2048:
+            self.error(f"request {key} seq {commit['seq']} committed after seq {last} on line {line:#x}")
+        self.last_seq[order_key] = commit["seq"]
+        if outcome in (OUT_MISS, OUT_SELF_FILL):
+            if line in self.live_mshr:
+                self.error(f"second MSHR for line {line:#x}: {commit}")
+            self.live_mshr[line] = commit["mshr"]
+            self.mshr_line[commit["mshr"]] = line
+            if (set_index, commit["way"]) in self.pending_ways:
+                self.error(f"way {commit['way']} of set {set_index} taken while pending: {commit}")
+            self.pending_ways[(set_index, commit["way"])] = line
+        if outcome == OUT_MERGE and self.live_mshr.get(line) != commit["mshr"]:
+            self.error(f"merge into MSHR {commit['mshr']} that does not hold line {line:#x}")
+        if outcome == OUT_MISS:
+            if not (self.way_mask[request["part"]] >> commit["way"]) & 1:
+                self.error(f"victim way {commit['way']} outside the mask of partition {request['part']}")
+            victim = self.occupant.pop((set_index, commit["way"]), None)
+            commit["victim"] = victim
+            # The record flags a write-back, so only a dirty victim may carry it
+            victim_dirty = victim is not None and victim in self.dirty
+            if commit["evict"] != victim_dirty:
+                self.error(f"evict flag {commit['evict']} for victim {victim} (dirty {victim_dirty}): {commit}")
+            if victim_dirty:
+                self.dirty.discard(victim)
+                self.evicted.setdefault(victim, []).append(bytearray(self.ref_line(victim)))
+        if commit["kind"] == OP_WRITE:
+            self.dirty.add(line)
+            data = self.ref_line(line)
+            new = int_to_bytes(request["data"])
+            for byte in range(LINE_BYTES):
+                if (request["mask"] >> byte) & 1:
+                    data[byte] = new[byte]
+        elif outcome == OUT_HIT:
+            self.expected[key] = bytearray(self.ref_line(line))
+        elif outcome in (OUT_MERGE, OUT_MISS):
+            self.mshr_reads.setdefault(commit["mshr"], []).append(key)
+        else:
+            self.error(f"unexpected read outcome {OUTCOME_NAMES[outcome]}")
+
+    def _on_response(self, port, rsp):
+        tag = unpack(TAG_FIELDS, rsp["tag"])
+        key = (tag["port"], tag["write"], tag["entry"])
+        if tag["port"] != port:
+            self.error(f"answer for port {tag['port']} left on port {port}")
+        request = self.outstanding.pop(key, None)
+        if request is None:
+            self.error(f"answer for unknown or already answered request {key}")
+            return
+        self.answered[key] = self.cycle
+        if tag["write"]:
+            return
+        expected = self.expected.pop(key, None)
+        if expected is None:
+            self.error(f"read {key} answered before its value was known")
+            return
+        bad_words = self.poisoned.get(request["line"], 0)
+        expect_err = bool(word_mask(request["mask"]) & bad_words)
+        if rsp["err"] != expect_err:
+            self.error(f"read {key} line {request['line']:#x} err {rsp['err']}, expected {int(expect_err)}")
+        got = int_to_bytes(rsp["data"])
+        for byte in range(LINE_BYTES):
+            if (bad_words >> (byte // 8)) & 1:
+                continue
+            if (request["mask"] >> byte) & 1 and got[byte] != expected[byte]:
+                self.error(
+                    f"read {key} line {request['line']:#x} byte {byte}: got {got[byte]:#04x} "
+                    f"expected {expected[byte]:#04x}"
+                )
+                break
+
+    def on_writeback(self, line, new, beats):
+        values = self.evicted.get(line)
+        if not values:
+            self.error(f"write-back of line {line:#x} without an eviction")
+            return
+        value = values.pop(0)
+        bad_words = self.poisoned.get(line, 0)
+        for word in range(WORDS):
+            strobes = (beats[word // 4][1] >> (8 * (word % 4))) & 0xFF
+            if (bad_words >> word) & 1:
+                if strobes:
+                    self.error(f"write-back of line {line:#x} writes poisoned word {word}")
+                value[8 * word:8 * word + 8] = new[8 * word:8 * word + 8]
+            elif strobes != 0xFF:
+                self.error(f"write-back of line {line:#x} drops good word {word}")
+        if bytes(new) != bytes(value):
+            diff = [i for i in range(LINE_BYTES) if new[i] != value[i]]
+            self.error(f"write-back of line {line:#x} carries wrong data in bytes {diff}")
+            same_as = [hex(other) for other, data in self.ref.items() if bytes(data) == bytes(new)]
+            self.log.info("memory before %s, ref lines equal %s, initial %s",
+                          bytes(self.mem.line(line)) == bytes(new), same_as,
+                          bytes(initial_line(line)) == bytes(new))
+
+    def _on_state_write(self, set_index, row):
+        ways = {}
+        for way in range(self.num_ways):
+            ways[way] = unpack(STATE_FIELDS, (row >> (9 * way)) & 0x1FF)
+        self.state_writes.append((self.cycle, set_index, ways))
+
+    def dump_line(self, line):
+        for commit in self.commits:
+            if commit["line"] == line or commit.get("victim") == line:
+                tag = unpack(TAG_FIELDS, commit["tag"])
+                self.log.info(
+                    "cycle %d line %#x kind %d %s src %d way %d mshr %d tag %s evict %d",
+                    commit["cycle"], commit["line"],
+                    commit["kind"], OUTCOME_NAMES[commit["outcome"]], commit["src"], commit["way"],
+                    commit["mshr"], (tag["port"], tag["write"], tag["entry"]), commit["evict"])
+
+    def check(self):
+        if self.errors:
+            for text in self.errors:
+                if " line 0x" in text:
+                    self.dump_line(int(text.split(" line 0x")[1].split()[0], 16))
+                    break
+            raise AssertionError(f"{len(self.errors)} errors, first: {self.errors[0]}")
+        assert not self.outstanding, f"{len(self.outstanding)} requests never answered"

@@ -1,0 +1,99 @@
+"""Build the slice unit testbench and run its cocotb tests."""
+
+import fcntl
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_runner
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+BUILD = ROOT / "build" / "unit" / "tag_pipe"
+
+BUILDS = {
+    "small": {"NUM_WAYS": 16, "NUM_SETS": 16, "NUM_MSHRS": 48, "NUM_PARTS": 16},
+    "mshr16": {"NUM_WAYS": 8, "NUM_SETS": 16, "NUM_MSHRS": 16, "NUM_PARTS": 1},
+    "odd": {"NUM_WAYS": 12, "NUM_SETS": 64, "NUM_MSHRS": 32, "NUM_PARTS": 4},
+    "default": {"NUM_WAYS": 16, "NUM_SETS": 2048, "NUM_MSHRS": 48, "NUM_PARTS": 16},
+}
+
+
+def sources():
+    """Design files in compile order, the slice checkers and the testbench top."""
+    rtl = ROOT / "rtl"
+    files = [rtl / "pkg" / "bw_pkg.sv", rtl / "common" / "bw_secded_pkg.sv",
+             rtl / "slice" / "bw_tag_pipe_pkg.sv"]
+    files += sorted((rtl / "if").glob("*.sv"))
+    files += sorted(p for p in (rtl / "common").glob("bw_*.sv") if "pkg" not in p.name)
+    files += sorted((rtl / "cost").glob("*.sv"))
+    for name in ["bw_data_array", "bw_repl", "bw_fill_buf", "bw_writeback", "bw_mshr",
+                 "bw_replay_q", "bw_out_q", "bw_tag_pipe_tags", "bw_tag_pipe_state",
+                 "bw_tag_pipe_decide", "bw_tag_pipe_back", "bw_tag_pipe", "bw_slice"]:
+        files.append(rtl / "slice" / f"{name}.sv")
+    checkers = ROOT / "dv" / "checkers"
+    files += [checkers / f"{name}.sv" for name in [
+        "bw_mshr_chk", "bw_replay_q_chk", "bw_tag_pipe_chk", "bw_fifo_chk", "bw_data_array_chk",
+        "bw_fill_buf_chk", "bw_repl_chk", "bw_writeback_chk", "bw_cost_chk"]]
+    files.append(HERE / "tb_slice.sv")
+    return files
+
+
+def build(name):
+    runner = get_runner("verilator")
+    build_dir = BUILD / name
+    build_dir.mkdir(parents=True, exist_ok=True)
+    print(f"building {name} in {build_dir}", flush=True)
+    # Parallel test workers share one build per parameter set
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=sources(),
+            hdl_toplevel="tb_slice",
+            parameters=BUILDS[name],
+            build_dir=build_dir,
+            build_args=["--assert", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign",
+                        "unique", "-CFLAGS", "-O2"],
+            always=False,
+        )
+    return runner, build_dir
+
+
+def run(name, testcase, extra_env=None):
+    runner, build_dir = build(name)
+    results = runner.test(
+        hdl_toplevel="tb_slice",
+        test_module="slice_tests",
+        testcase=testcase,
+        build_dir=build_dir,
+        test_dir=build_dir / testcase,
+        extra_env=extra_env or {},
+        test_args=[],
+    )
+    print(f"results in {results}", flush=True)
+
+
+SMALL_TESTS = [
+    "main_path", "random_traffic", "random_hot_lines", "same_line_back_to_back", "merge_before_fill",
+    "four_targets_then_write", "fifth_target_wakeup", "cost_saturated", "self_fill_pending",
+    "self_fill_keeps_row", "streaming_misses", "read_hit_rate", "tag_errors",
+    "data_errors", "line_order_wait", "reset_mid_traffic",
+]
+
+
+@pytest.mark.parametrize("testcase", SMALL_TESTS)
+def test_small(testcase):
+    run("small", testcase)
+
+
+def test_mshr16_one_way():
+    run("mshr16", "mshrs_busy_one_way")
+
+
+@pytest.mark.parametrize("testcase", ["random_traffic", "random_hot_lines", "main_path"])
+def test_odd(testcase):
+    run("odd", testcase)
+
+
+@pytest.mark.parametrize("testcase", ["main_path", "streaming_misses"])
+def test_default(testcase):
+    run("default", testcase)

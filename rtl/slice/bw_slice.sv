@@ -1,0 +1,242 @@
+// Cache slice
+
+module bw_slice
+  import bw_pkg::*;
+#(
+    parameter int unsigned SLICE_INDEX  = 0,
+    parameter int unsigned NUM_SLICES   = 8,
+    parameter int unsigned NUM_WAYS     = 16,
+    parameter int unsigned NUM_SETS     = 2048,
+    parameter int unsigned NUM_MSHRS    = 48,
+    parameter int unsigned NUM_PARTS    = 16,
+    parameter int unsigned HIST_ENTRIES = 16384
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input cfg_t                   cfg,
+    input count_t [NUM_CORES-1:0] issued,
+
+    bw_req_if.dst req[NUM_PORTS],
+    bw_rsp_if.src rsp[NUM_PORTS],
+
+    bw_axi_mem_if.master mem,
+
+    output slice_status_t status,
+    output slice_evt_t    evt,
+    output ecc_evt_t      ecc_evt,
+    output wb_err_t       wb_err
+);
+
+  localparam int unsigned IN_DEPTH = 2;
+
+  if (SLICE_INDEX >= NUM_SLICES || NUM_SLICES > MAX_SLICES) begin : g_bad_slices
+    $error("bw_slice: SLICE_INDEX or NUM_SLICES out of range");
+  end
+  if (NUM_PARTS < 1 || NUM_PARTS > MAX_PARTS) begin : g_bad_parts
+    $error("bw_slice: NUM_PARTS out of range");
+  end
+  localparam int unsigned OUT_DEPTH = 4;
+
+  // Commit record, read by the testbench at this level
+  logic commit_valid;
+  commit_t commit;
+
+  logic [NUM_PORTS-1:0] in_valid;
+  req_t [NUM_PORTS-1:0] in_req;
+  logic [NUM_PORTS-1:0] in_take;
+  logic [NUM_PORTS-1:0] rsp_push;
+  rsp_t [NUM_PORTS-1:0] rsp_data;
+  logic [NUM_PORTS-1:0] rsp_space;
+
+  logic walk_done;
+  logic cost_init_done;
+  logic cs_on;
+  count_t thresh;
+  logic high_cost_fill;
+  logic [PART_W-1:0] high_cost_part;
+  slice_evt_t pipe_evt;
+
+  logic [NUM_WAYS-1:0] repl_valid;
+  logic [NUM_WAYS-1:0] repl_pending;
+  logic [NUM_WAYS-1:0] repl_mask;
+  cost_t [NUM_WAYS-1:0] repl_cost;
+  logic repl_advance;
+  logic repl_found;
+  logic [WAY_W-1:0] repl_victim;
+  logic repl_victim_valid;
+  cost_t [NUM_WAYS-1:0] repl_cost_after;
+  logic [LFSR_W-1:0] repl_lfsr;
+
+  bw_fill_if fill_ready ();
+  bw_data_if data ();
+  bw_fb_if fb ();
+  bw_fb_wr_if fb_wr ();
+  bw_wb_if wb ();
+  bw_fetch_if fetch_order ();
+  bw_classify_if cls ();
+
+  // Take no request in reset or in the cycle it ends
+  logic running_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // Port input FIFOs
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
+    logic [$clog2(IN_DEPTH + 1)-1:0] count;
+    logic fifo_ready;
+
+    bw_fifo #(
+        .WIDTH($bits(req_t)),
+        .DEPTH(IN_DEPTH),
+        .FALL_THROUGH(1'b1)
+    ) u_fifo (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(req[p].valid && running_q),
+        .in_ready(fifo_ready),
+        .in_data(req[p].req),
+        .out_valid(in_valid[p]),
+        .out_ready(in_take[p]),
+        .out_data(in_req[p]),
+        .count(count)
+    );
+    assign req[p].ready = fifo_ready && running_q;
+
+    logic unused_count;
+    assign unused_count = ^count;
+  end
+
+  bw_tag_pipe #(
+      .NUM_WAYS (NUM_WAYS),
+      .NUM_SETS (NUM_SETS),
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_pipe (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .way_mask       (cfg.way_mask),
+      .cost_init_done (cost_init_done),
+      .walk_done      (walk_done),
+      .in_valid       (in_valid),
+      .in_req         (in_req),
+      .in_take        (in_take),
+      .fill           (fill_ready),
+      .data           (data),
+      .fb             (fb),
+      .wb             (wb),
+      .fetch          (fetch_order),
+      .cls            (cls),
+      .repl_valid     (repl_valid),
+      .repl_pending   (repl_pending),
+      .repl_mask      (repl_mask),
+      .repl_cost      (repl_cost),
+      .repl_advance   (repl_advance),
+      .repl_found     (repl_found),
+      .repl_victim    (repl_victim),
+      .repl_cost_after(repl_cost_after),
+      .rsp_push       (rsp_push),
+      .rsp_data       (rsp_data),
+      .rsp_space      (rsp_space),
+      .commit_valid   (commit_valid),
+      .commit         (commit),
+      .evt            (pipe_evt),
+      .ecc_evt        (ecc_evt)
+  );
+
+  // Output queues
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_out
+    bw_out_q #(
+        .DEPTH(OUT_DEPTH)
+    ) u_out_q (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (rsp_push[p]),
+        .push_data(rsp_data[p]),
+        .space    (rsp_space[p]),
+        .rsp      (rsp[p])
+    );
+  end
+
+  bw_repl #(
+      .NUM_WAYS   (NUM_WAYS),
+      .SLICE_INDEX(SLICE_INDEX)
+  ) u_repl (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .valid       (repl_valid),
+      .pending     (repl_pending),
+      .mask        (repl_mask),
+      .cost        (repl_cost),
+      .advance     (repl_advance),
+      .found       (repl_found),
+      .victim      (repl_victim),
+      .victim_valid(repl_victim_valid),
+      .cost_after  (repl_cost_after),
+      .lfsr        (repl_lfsr)
+  );
+
+  bw_data_array #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS)
+  ) u_data (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .data (data)
+  );
+
+  bw_fill_buf #(
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_fill_buf (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .pipe (fb),
+      .mem  (fb_wr),
+      .fill (fill_ready)
+  );
+
+  bw_writeback #(
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_writeback (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .issued(issued),
+      .pipe  (wb),
+      .fetch (fetch_order),
+      .fb    (fb_wr),
+      .mem   (mem),
+      .wb_err(wb_err)
+  );
+
+  bw_cost #(
+      .HIST_ENTRIES(HIST_ENTRIES)
+  ) u_cost (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .cls           (cls),
+      .init_done     (cost_init_done),
+      .cs_on         (cs_on),
+      .thresh        (thresh),
+      .high_cost_fill(high_cost_fill),
+      .high_cost_part(high_cost_part)
+  );
+
+  // Observed by the testbench and the checkers only
+  logic unused_observed;
+  assign unused_observed = ^{commit_valid, commit, repl_victim_valid, repl_lfsr};
+
+  // Status and events
+  assign status = '{init_done: walk_done && cost_init_done, cs_on: cs_on, thresh: thresh};
+
+  always_comb begin
+    evt = pipe_evt;
+    evt.high_cost_fill = high_cost_fill;
+    evt.fill_part = high_cost_part;
+  end
+
+endmodule

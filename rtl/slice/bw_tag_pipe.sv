@@ -1,0 +1,651 @@
+// Slice tag pipeline
+
+module bw_tag_pipe
+  import bw_pkg::*;
+  import bw_tag_pipe_pkg::*;
+#(
+    parameter int unsigned NUM_WAYS = 16,
+    parameter int unsigned NUM_SETS = 2048,
+    parameter int unsigned NUM_MSHRS = 48,
+    localparam int unsigned SET_W = $clog2(NUM_SETS),
+    localparam int unsigned WAY_IDX_W = $clog2(NUM_WAYS),
+    localparam int unsigned TAG_W = LINE_ADDR_W - SET_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [MAX_PARTS-1:0][MAX_WAYS-1:0] way_mask,
+    input logic cost_init_done,
+    output logic walk_done,
+
+    // Port input FIFOs
+    input  logic [NUM_PORTS-1:0] in_valid,
+    input  req_t [NUM_PORTS-1:0] in_req,
+    output logic [NUM_PORTS-1:0] in_take,
+
+    bw_fill_if.dst      fill,
+    bw_data_if.pipe     data,
+    bw_fb_if.pipe       fb,
+    bw_wb_if.pipe       wb,
+    bw_fetch_if.src     fetch,
+    bw_classify_if.pipe cls,
+
+    // Victim choice
+    output logic  [NUM_WAYS-1:0] repl_valid,
+    output logic  [NUM_WAYS-1:0] repl_pending,
+    output logic  [NUM_WAYS-1:0] repl_mask,
+    output cost_t [NUM_WAYS-1:0] repl_cost,
+    output logic                 repl_advance,
+    input  logic                 repl_found,
+    input  logic  [   WAY_W-1:0] repl_victim,
+    input  cost_t [NUM_WAYS-1:0] repl_cost_after,
+
+    // Output queues
+    output logic [NUM_PORTS-1:0] rsp_push,
+    output rsp_t [NUM_PORTS-1:0] rsp_data,
+    input  logic [NUM_PORTS-1:0] rsp_space,
+
+    output logic       commit_valid,
+    output commit_t    commit,
+    output slice_evt_t evt,
+    output ecc_evt_t   ecc_evt
+);
+
+  logic hold;
+  logic advance;
+
+  // Stage registers
+  logic t_valid;
+  op_t t_op;
+  logic c_valid;
+  op_t c_op;
+  logic d_valid;
+  op_t d_op;
+  logic [NUM_WAYS-1:0] d_raw_match;
+  logic [NUM_WAYS-1:0] d_syndrome_nonzero;
+  logic [NUM_WAYS-1:0] d_uncorrectable;
+  logic [NUM_WAYS-1:0][TAG_W-1:0] d_stored_tag;
+  logic [NUM_WAYS-1:0][TAG_W-1:0] d_corrected_tag;
+  logic [NUM_WAYS-1:0][WORD_CHECK_W-1:0] d_syndrome;
+  way_state_t [NUM_WAYS-1:0] d_read_row;
+  logic d_mshr_hit;
+  logic [MSHR_W-1:0] d_mshr_idx;
+  logic d_wb_hit;
+  logic [WB_W-1:0] d_wb_entry;
+  logic d_rq_hit;
+  logic d_same_line_ahead;
+  logic d_same_set_ahead;
+  logic d_same_set_two_ahead;
+  logic d_same_set_three_ahead;
+
+  // Stage M view for rechecks and forwarding
+  logic m_valid;
+  op_t m_op;
+  result_t m_res;
+  way_state_t [NUM_WAYS-1:0] m_row;
+  logic e_valid;
+  logic e_state_we;
+  logic [SET_W-1:0] e_set;
+  way_state_t [NUM_WAYS-1:0] e_row;
+  logic o_valid;
+  logic o_state_we;
+  way_state_t [NUM_WAYS-1:0] o_row;
+
+  // Tag correction waiting for a free T slot
+  logic fix_pending_q;
+  logic [SET_W-1:0] fix_set_q;
+  logic [WAY_W-1:0] fix_way_q;
+  logic [TAG_W-1:0] fix_tag_q;
+  logic fix_write;
+
+  // Unit links
+  logic [MSHR_W:0] mshr_free;
+  logic mshr_lookup_hit;
+  logic [MSHR_W-1:0] mshr_lookup_idx;
+  mshr_info_t fill_info;
+  logic [MSHR_W-1:0] entry_idx;
+  logic entry_valid;
+  logic [TARGET_W:0] entry_count;
+  logic [MAX_TARGETS-1:0] entry_target_valid;
+  target_t [MAX_TARGETS-1:0] entry_targets;
+  logic entry_merged;
+  logic mshr_alloc;
+  mshr_info_t mshr_alloc_info;
+  logic mshr_alloc_target_valid;
+  target_t op_target;
+  logic [MSHR_W-1:0] mshr_alloc_idx;
+  logic mshr_add_target;
+  logic mshr_set_merged;
+  logic mshr_release;
+
+  logic [RQ_W:0] rq_free;
+  logic rq_match_hit;
+  logic rq_enq;
+  replay_wait_e rq_wait;
+  logic rq_release;
+  logic rq_out_valid;
+  op_t rq_out_op;
+  logic rq_take;
+  logic fill_commit;
+
+  logic [NUM_WAYS-1:0] tag_raw_match;
+  logic [NUM_WAYS-1:0] tag_syndrome_nonzero;
+  logic [NUM_WAYS-1:0] tag_uncorrectable;
+  logic [NUM_WAYS-1:0][TAG_W-1:0] tag_stored;
+  logic [NUM_WAYS-1:0][TAG_W-1:0] tag_corrected;
+  logic [NUM_WAYS-1:0][WORD_CHECK_W-1:0] tag_syndrome;
+  way_state_t [NUM_WAYS-1:0] state_read_row;
+  logic state_write;
+  logic [SET_W-1:0] state_write_set;
+  way_state_t [NUM_WAYS-1:0] state_write_row;
+
+
+  // Stage A, arbitration and admission
+
+  logic [1:0] reserved_all;
+  logic [1:0] reserved_new;
+  logic admit_replay;
+  logic admit_new;
+  logic a_block;
+  logic pick_fill;
+  logic pick_replay;
+  logic pick_new;
+  localparam int unsigned SOURCES = NUM_PORTS + 1;
+  logic [SOURCES-1:0] source_grant;
+  logic [$clog2(SOURCES)-1:0] source_idx;
+  logic [NUM_PORTS-1:0] port_grant;
+  logic [PORT_W-1:0] port_idx;
+  op_t a_op;
+
+  logic t_reserves;
+  logic c_reserves;
+  logic d_reserves;
+
+  // Count reservations of ops in T, C and D
+  assign t_reserves = t_valid && t_op.kind != OP_FILL;
+  assign c_reserves = c_valid && c_op.kind != OP_FILL;
+  assign d_reserves = d_valid && d_op.kind != OP_FILL;
+  assign reserved_all = 2'(t_reserves) + 2'(c_reserves) + 2'(d_reserves);
+  assign reserved_new = 2'(t_reserves && !t_op.replay) + 2'(c_reserves && !c_op.replay) +
+      2'(d_reserves && !d_op.replay);
+  assign admit_replay = mshr_free > (MSHR_W + 1)'(reserved_all) &&
+      wb.free_count > (WB_W + 1)'(reserved_all);
+  assign admit_new = admit_replay && rq_free > (RQ_W + 1)'(reserved_new);
+
+  // Pick fills, then replays, then new requests
+  assign a_block = hold || !walk_done || !cost_init_done || fix_pending_q;
+  assign pick_fill = !a_block && fill.valid;
+  assign pick_replay = !a_block && !fill.valid && rq_out_valid && admit_replay;
+  assign pick_new = !a_block && !fill.valid && !rq_out_valid && admit_new && |in_valid;
+
+  // Round-robin over the ports and a last slot kept for maintenance ops, idle until that engine exists
+  bw_rr_arb #(
+      .N(SOURCES)
+  ) u_port_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      ({1'b0, in_valid}),
+      .take     (pick_new),
+      .grant    (source_grant),
+      .grant_idx(source_idx)
+  );
+  assign port_grant = source_grant[NUM_PORTS-1:0];
+  assign port_idx = source_idx[PORT_W-1:0];
+
+  assign fill.ready = !a_block;
+  assign rq_take = pick_replay;
+  assign in_take = pick_new ? port_grant : '0;
+
+  // Build the op
+  always_comb begin
+    a_op = '0;
+    if (pick_fill) begin
+      a_op.kind = OP_FILL;
+      a_op.fill.mshr = fill.fill.mshr;
+      a_op.fill.src = fill.fill.src;
+      a_op.fill.now = fill.fill.now;
+      a_op.fill.err = fill.fill.err;
+      a_op.fill.info = fill_info;
+      a_op.line = fill_info.line;
+    end else if (pick_replay) begin
+      a_op = rq_out_op;
+    end else begin
+      a_op.kind = in_req[port_idx].write ? OP_WRITE : OP_READ;
+      a_op.req  = in_req[port_idx];
+      a_op.line = in_req[port_idx].line;
+    end
+  end
+
+  // Look up history for the fill
+  assign cls.lookup_valid = pick_fill;
+  assign cls.lookup_line  = fill_info.line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      t_valid <= 1'b0;
+    end else if (advance) begin
+      t_valid <= pick_fill || pick_replay || pick_new;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      t_op <= a_op;
+    end
+  end
+
+  // Stage T, tag and state reads, fill tag write
+
+  logic [SET_W-1:0] t_set;
+  logic tag_read;
+  logic tag_write;
+
+  assign t_set = t_op.line[SET_W-1:0];
+  assign fix_write = fix_pending_q && !t_valid && advance;
+  assign tag_read = t_valid && advance && t_op.kind != OP_FILL;
+  assign tag_write = (t_valid && advance && t_op.kind == OP_FILL) || fix_write;
+
+  bw_tag_pipe_tags #(
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_SETS(NUM_SETS)
+  ) u_tags (
+      .clk             (clk),
+      .read            (tag_read),
+      .write           (tag_write),
+      .set             (fix_write ? fix_set_q : t_set),
+      .write_way       (fix_write ? fix_way_q : t_op.fill.info.way),
+      .write_tag       (fix_write ? fix_tag_q : t_op.line[LINE_ADDR_W-1:SET_W]),
+      .compare_tag     (c_op.line[LINE_ADDR_W-1:SET_W]),
+      .raw_match       (tag_raw_match),
+      .syndrome_nonzero(tag_syndrome_nonzero),
+      .uncorrectable   (tag_uncorrectable),
+      .stored_tag      (tag_stored),
+      .corrected_tag   (tag_corrected),
+      .syndrome        (tag_syndrome)
+  );
+
+  bw_tag_pipe_state #(
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_SETS(NUM_SETS)
+  ) u_state (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .walk_done(walk_done),
+      .read     (t_valid && advance),
+      .read_set (t_set),
+      .read_row (state_read_row),
+      .write    (state_write),
+      .write_set(state_write_set),
+      .write_row(state_write_row)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c_valid <= 1'b0;
+    end else if (advance) begin
+      c_valid <= t_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      c_op <= t_op;
+    end
+  end
+
+  // Stage C, compare and match
+
+  line_addr_t c_line;
+  assign c_line = c_op.line;
+  assign wb.match_line = c_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d_valid <= 1'b0;
+    end else if (advance) begin
+      d_valid <= c_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      d_op <= c_op;
+      d_raw_match <= tag_raw_match;
+      d_syndrome_nonzero <= tag_syndrome_nonzero;
+      d_uncorrectable <= tag_uncorrectable;
+      d_stored_tag <= tag_stored;
+      d_corrected_tag <= tag_corrected;
+      d_syndrome <= tag_syndrome;
+      d_read_row <= state_read_row;
+      d_mshr_hit <= mshr_lookup_hit;
+      d_mshr_idx <= mshr_lookup_idx;
+      d_wb_hit <= wb.match_hit;
+      d_wb_entry <= wb.match_entry;
+      d_rq_hit <= rq_match_hit;
+      d_same_line_ahead <= d_valid && d_op.line == c_line;
+      d_same_set_ahead <= d_valid && d_op.line[SET_W-1:0] == c_line[SET_W-1:0];
+      d_same_set_two_ahead <= m_valid && m_op.line[SET_W-1:0] == c_line[SET_W-1:0];
+      d_same_set_three_ahead <= e_valid && e_set == c_line[SET_W-1:0];
+    end
+  end
+
+  // Stage D, decision
+
+  line_addr_t d_line;
+  logic [SET_W-1:0] d_set;
+  way_state_t [NUM_WAYS-1:0] d_row;
+  logic [NUM_WAYS-1:0] valid_ways;
+  logic [NUM_WAYS-1:0] hit_ways;
+  logic [WAY_W-1:0] fix_way;
+  logic [MSHR_W-1:0] mshr_idx;
+  result_t d_res;
+  way_state_t [NUM_WAYS-1:0] d_new_row;
+  logic fix_request;
+  logic [WB_W-1:0] fetch_entry;
+
+  assign d_line = d_op.line;
+  assign d_set  = d_line[SET_W-1:0];
+
+  // Forward rows written after this op's read, youngest last. The op that was in M during this op's
+  // T read is in O now, and the RAM returned its old row. Stage C compared the sets.
+  always_comb begin
+    d_row = d_read_row;
+    if (o_valid && o_state_we && d_same_set_three_ahead) begin
+      d_row = o_row;
+    end
+    if (e_valid && e_state_we && d_same_set_two_ahead) begin
+      d_row = e_row;
+    end
+    if (m_valid && m_res.state_we && d_same_set_ahead) begin
+      d_row = m_row;
+    end
+  end
+
+  bw_tag_pipe_decide #(
+      .NUM_WAYS(NUM_WAYS)
+  ) u_decide (
+      .d_op                   (d_op),
+      .d_row                  (d_row),
+      .d_raw_match            (d_raw_match),
+      .d_syndrome_nonzero     (d_syndrome_nonzero),
+      .d_uncorrectable        (d_uncorrectable),
+      .d_same_line_ahead      (d_same_line_ahead),
+      .d_same_set_ahead       (d_same_set_ahead),
+      .d_mshr_hit             (d_mshr_hit),
+      .d_mshr_idx             (d_mshr_idx),
+      .d_wb_hit               (d_wb_hit),
+      .d_wb_entry             (d_wb_entry),
+      .d_rq_hit               (d_rq_hit),
+      .ahead_valid            (m_valid),
+      .ahead                  (m_res),
+      .entry_valid            (entry_valid),
+      .entry_count            (entry_count),
+      .entry_target_valid     (entry_target_valid),
+      .entry_targets          (entry_targets),
+      .entry_merged           (entry_merged),
+      .repl_found             (repl_found),
+      .repl_victim            (repl_victim),
+      .repl_cost_after        (repl_cost_after),
+      .wb_alloc_entry         (wb.alloc_entry),
+      .mshr_alloc_idx         (mshr_alloc_idx),
+      .valid_ways             (valid_ways),
+      .hit_ways               (hit_ways),
+      .fix_way                (fix_way),
+      .mshr_idx               (mshr_idx),
+      .d_res                  (d_res),
+      .d_new_row              (d_new_row),
+      .rq_wait                (rq_wait),
+      .fix_request            (fix_request),
+      .fetch_entry            (fetch_entry),
+      .mshr_alloc_info        (mshr_alloc_info),
+      .mshr_alloc_target_valid(mshr_alloc_target_valid)
+  );
+  assign entry_idx = d_op.kind == OP_FILL ? d_op.fill.mshr : mshr_idx;
+
+  // Victim choice inputs
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      repl_valid[w] = valid_ways[w];
+      repl_pending[w] = d_row[w].pending;
+      repl_mask[w] = way_mask[d_op.req.part][w];
+      repl_cost[w] = d_row[w].cost;
+    end
+  end
+
+  // Read target of this op
+  assign op_target = '{
+          tag: d_op.req.tag,
+          seq: d_op.req.seq,
+          words: touched_words(d_op.req.mask)
+      };
+
+  // Stage D updates, once per op
+  logic d_go;
+  assign d_go = d_valid && advance;
+  assign mshr_alloc = d_go && d_res.mshr_alloc;
+  assign mshr_add_target = d_go && d_op.kind == OP_READ && d_res.outcome == OUT_MERGE;
+  assign mshr_set_merged = d_go && d_op.kind == OP_WRITE && d_res.outcome == OUT_MERGE;
+  assign mshr_release = d_go && d_op.kind == OP_FILL;
+  assign fill_commit = mshr_release;
+  assign rq_enq = d_go && d_res.outcome == OUT_REPLAY;
+  assign rq_release = d_go && d_op.replay && d_res.outcome != OUT_REPLAY;
+
+  assign fb.alloc = mshr_alloc;
+  assign fb.alloc_idx = mshr_alloc_idx;
+
+  assign wb.alloc = d_go && d_res.evict_dirty;
+  assign wb.alloc_line = {d_stored_tag[d_res.way[WAY_IDX_W-1:0]], d_set};
+
+  assign fetch.valid = d_go && d_res.outcome == OUT_MISS &&
+      (d_res.src == SRC_MEM || d_res.src == SRC_WBUF);
+  assign fetch.fetch = '{
+          src: d_res.src,
+          mshr: d_res.mshr,
+          line: d_line,
+          wb_entry: fetch_entry,
+          requester: d_op.req.requester
+      };
+
+  assign repl_advance = d_go && d_res.outcome == OUT_MISS;
+
+  // Classify the fill
+  assign cls.commit_valid = d_go && d_op.kind == OP_FILL;
+  assign cls.commit = '{
+          kind: d_op.fill.info.kind,
+          line: d_op.fill.info.line,
+          snapshot: d_op.fill.info.snapshot,
+          now: d_op.fill.now,
+          part: d_op.fill.info.part
+      };
+
+  // Commit record
+  assign commit_valid = d_go;
+  always_comb begin
+    commit = '0;
+    commit.kind = d_op.kind;
+    commit.outcome = d_res.outcome;
+    commit.src = d_res.src;
+    commit.evict = d_res.evict_dirty;
+    commit.line = d_line;
+    commit.tag = d_op.kind == OP_FILL ? '0 : d_op.req.tag;
+    commit.seq = d_op.kind == OP_FILL ? '0 : d_op.req.seq;
+    commit.way = d_res.way;
+    commit.mshr = d_res.mshr;
+  end
+
+  // Queue a tag correction. Stage A stops issuing while one waits, so the write gets the next empty T slot
+  // before any later fill can write that way.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fix_pending_q <= 1'b0;
+    end else if (fix_write) begin
+      fix_pending_q <= 1'b0;
+    end else if (d_go && fix_request) begin
+      fix_pending_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d_go && fix_request && !fix_pending_q) begin
+      fix_set_q <= d_set;
+      fix_way_q <= fix_way;
+      fix_tag_q <= d_corrected_tag[fix_way[WAY_IDX_W-1:0]];
+    end
+  end
+
+  // Report tag errors on valid ways
+  logic [NUM_WAYS-1:0] tag_error;
+  logic [WAY_W-1:0] tag_error_way;
+  ecc_evt_t data_ecc_evt;
+  ecc_evt_t tag_ecc_evt;
+
+  always_comb begin
+    tag_error_way = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      tag_error[w] = d_op.kind != OP_FILL && d_row[w].valid && d_syndrome_nonzero[w];
+      if (tag_error[w]) begin
+        tag_error_way = WAY_W'(w);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_ecc_evt <= '0;
+    end else begin
+      tag_ecc_evt <= '0;
+      if (d_go && |tag_error) begin
+        tag_ecc_evt.corrected <= !d_uncorrectable[tag_error_way[WAY_IDX_W-1:0]];
+        tag_ecc_evt.uncorrectable <= d_uncorrectable[tag_error_way[WAY_IDX_W-1:0]];
+        tag_ecc_evt.set <= 16'(d_set);
+        tag_ecc_evt.way <= tag_error_way;
+        tag_ecc_evt.syndrome <= d_syndrome[tag_error_way[WAY_IDX_W-1:0]];
+      end
+    end
+  end
+
+  // Data errors win a cycle that has both
+  assign ecc_evt = data_ecc_evt.corrected || data_ecc_evt.uncorrectable ? data_ecc_evt :
+      tag_ecc_evt;
+
+  // Slice events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt <= '0;
+    end else begin
+      evt <= '0;
+      if (d_go && d_op.kind != OP_FILL) begin
+        evt.hit <= d_res.outcome == OUT_HIT || d_res.outcome == OUT_SELF_FILL;
+        evt.miss <= d_res.outcome == OUT_MISS || d_res.outcome == OUT_MERGE;
+        evt.access_part <= d_op.req.part;
+        evt.occ_dec <= d_res.evict;
+        evt.occ_dec_part <= d_row[d_res.way[WAY_IDX_W-1:0]].part;
+      end
+      if (d_go && d_op.kind == OP_FILL && d_op.fill.info.kind != FK_KEEP) begin
+        evt.occ_inc <= 1'b1;
+        evt.occ_inc_part <= d_op.fill.info.part;
+        evt.fill_part <= d_op.fill.info.part;
+      end
+    end
+  end
+
+  // Stages M, E and O
+
+  bw_tag_pipe_back #(
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_SETS(NUM_SETS)
+  ) u_back (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .advance        (advance),
+      .hold           (hold),
+      .d_valid        (d_valid),
+      .d_op           (d_op),
+      .d_res          (d_res),
+      .d_row          (d_new_row),
+      .m_valid        (m_valid),
+      .m_op           (m_op),
+      .m_res          (m_res),
+      .m_row          (m_row),
+      .e_valid        (e_valid),
+      .e_state_we     (e_state_we),
+      .e_set          (e_set),
+      .e_row          (e_row),
+      .o_valid        (o_valid),
+      .o_state_we     (o_state_we),
+      .o_row          (o_row),
+      .state_write    (state_write),
+      .state_write_set(state_write_set),
+      .state_write_row(state_write_row),
+      .fill_cost      (cls.cost),
+      .data           (data),
+      .fb             (fb),
+      .wb             (wb),
+      .rsp_push       (rsp_push),
+      .rsp_data       (rsp_data),
+      .rsp_space      (rsp_space),
+      .ecc_evt        (data_ecc_evt)
+  );
+
+  assign advance = !hold;
+
+  // Fields of the op ahead that no recheck needs
+  logic unused_ahead;
+  assign unused_ahead = ^{m_op, m_res, source_grant[NUM_PORTS], source_idx, hit_ways};
+
+  // MSHR file and replay queue
+
+  bw_mshr #(
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_mshr (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .free_count        (mshr_free),
+      .lookup_line       (c_line),
+      .lookup_hit        (mshr_lookup_hit),
+      .lookup_idx        (mshr_lookup_idx),
+      .info_idx          (fill.fill.mshr),
+      .info              (fill_info),
+      .entry_idx         (entry_idx),
+      .entry_valid       (entry_valid),
+      .entry_count       (entry_count),
+      .entry_target_valid(entry_target_valid),
+      .entry_targets     (entry_targets),
+      .entry_merged      (entry_merged),
+      .alloc             (mshr_alloc),
+      .alloc_info        (mshr_alloc_info),
+      .alloc_target_valid(mshr_alloc_target_valid),
+      .alloc_target      (op_target),
+      .alloc_idx         (mshr_alloc_idx),
+      .add_target        (mshr_add_target),
+      .add_idx           (mshr_idx),
+      .add_data          (op_target),
+      .set_merged        (mshr_set_merged),
+      .merged_idx        (mshr_idx),
+      .release_valid     (mshr_release),
+      .release_idx       (d_op.fill.mshr)
+  );
+
+  bw_replay_q #(
+      .DEPTH(RQ_DEPTH)
+  ) u_replay_q (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .free_count      (rq_free),
+      .match_line      (c_line),
+      .match_self_valid(c_op.replay),
+      .match_self_idx  (c_op.rq_idx),
+      .match_hit       (rq_match_hit),
+      .enq_valid       (rq_enq),
+      .enq_op          (d_op),
+      .enq_wait        (rq_wait),
+      .release_valid   (rq_release),
+      .release_idx     (d_op.rq_idx),
+      .fill_commit     (fill_commit),
+      .tag_fixed       (fix_write),
+      .out_valid       (rq_out_valid),
+      .out_op          (rq_out_op),
+      .out_take        (rq_take)
+  );
+
+endmodule

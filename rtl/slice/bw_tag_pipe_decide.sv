@@ -1,0 +1,243 @@
+// Tag pipeline decision
+
+module bw_tag_pipe_decide
+  import bw_pkg::*;
+  import bw_tag_pipe_pkg::*;
+#(
+    parameter  int unsigned NUM_WAYS  = 16,
+    localparam int unsigned WAY_IDX_W = $clog2(NUM_WAYS)
+) (
+    // Op in stage D with what stage C found
+    input op_t                       d_op,
+    input way_state_t [NUM_WAYS-1:0] d_row,
+    input logic       [NUM_WAYS-1:0] d_raw_match,
+    input logic       [NUM_WAYS-1:0] d_syndrome_nonzero,
+    input logic       [NUM_WAYS-1:0] d_uncorrectable,
+    input logic                      d_same_line_ahead,
+    input logic                      d_same_set_ahead,
+    input logic                      d_mshr_hit,
+    input logic       [  MSHR_W-1:0] d_mshr_idx,
+    input logic                      d_wb_hit,
+    input logic       [    WB_W-1:0] d_wb_entry,
+    input logic                      d_rq_hit,
+
+    // Op one ahead, now in stage M
+    input logic    ahead_valid,
+    input result_t ahead,
+
+    // Live MSHR fields
+    input logic                      entry_valid,
+    input logic    [     TARGET_W:0] entry_count,
+    input logic    [MAX_TARGETS-1:0] entry_target_valid,
+    input target_t [MAX_TARGETS-1:0] entry_targets,
+    input logic                      entry_merged,
+
+    // Victim choice and free entries
+    input logic                 repl_found,
+    input logic  [   WAY_W-1:0] repl_victim,
+    input cost_t [NUM_WAYS-1:0] repl_cost_after,
+    input logic  [    WB_W-1:0] wb_alloc_entry,
+    input logic  [  MSHR_W-1:0] mshr_alloc_idx,
+
+    output logic         [NUM_WAYS-1:0] valid_ways,
+    output logic         [NUM_WAYS-1:0] hit_ways,
+    output logic         [   WAY_W-1:0] fix_way,
+    output logic         [  MSHR_W-1:0] mshr_idx,
+    output result_t                     d_res,
+    output way_state_t   [NUM_WAYS-1:0] d_new_row,
+    output replay_wait_e                rq_wait,
+    output logic                        fix_request,
+    output logic         [    WB_W-1:0] fetch_entry,
+    output mshr_info_t                  mshr_alloc_info,
+    output logic                        mshr_alloc_target_valid
+);
+
+  localparam cost_t COST_MAX = '1;
+
+  logic [WAY_W-1:0] hit_way;
+  logic ahead_alloc_same;
+  logic ahead_replay_same;
+  logic ahead_evict_same;
+  logic mshr_live;
+  logic line_order;
+  logic tag_replay;
+  logic full_line;
+  logic whole_word_write;
+  line_addr_t d_line;
+  logic [WAY_IDX_W-1:0] victim;
+
+  assign d_line = d_op.line;
+  assign victim = repl_victim[WAY_IDX_W-1:0];
+
+  // Fields of the op ahead that no recheck needs
+  logic unused_fields;
+  assign unused_fields = ^{d_op.rq_idx, ahead};
+
+  // Ways and hits
+  always_comb begin
+    hit_way = '0;
+    fix_way = '0;
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      valid_ways[w] = d_row[w].valid && !d_uncorrectable[w];
+      hit_ways[w]   = valid_ways[w] && d_raw_match[w] && !d_syndrome_nonzero[w];
+      if (hit_ways[w]) begin
+        hit_way = WAY_W'(w);
+      end
+      if (valid_ways[w] && d_syndrome_nonzero[w]) begin
+        fix_way = WAY_W'(w);
+      end
+    end
+  end
+
+  // Recheck against the op one ahead. Stage C matched the MSHR file, the write-back buffer and the replay
+  // queue before that op changed them.
+  assign ahead_alloc_same = ahead_valid && ahead.mshr_alloc && d_same_line_ahead;
+  assign ahead_replay_same = ahead_valid && ahead.outcome == OUT_REPLAY && d_same_line_ahead &&
+      !d_op.replay;
+  assign ahead_evict_same = ahead_valid && ahead.evict_dirty && d_same_set_ahead &&
+      d_raw_match[ahead.way[WAY_IDX_W-1:0]];
+  assign mshr_idx = ahead_alloc_same ? ahead.mshr : d_mshr_idx;
+  assign mshr_live = ahead_alloc_same || (d_mshr_hit && entry_valid);
+  assign line_order = d_rq_hit || ahead_replay_same;
+  assign tag_replay = |(valid_ways & d_syndrome_nonzero);
+  assign full_line = &d_op.req.mask;
+  assign whole_word_write = whole_words(d_op.req.mask) == touched_words(d_op.req.mask);
+
+  // Decide
+  always_comb begin
+    d_res = '0;
+    d_new_row = d_row;
+    rq_wait = WAIT_LINE;
+    fix_request = 1'b0;
+    fetch_entry = '0;
+    mshr_alloc_info = '0;
+    mshr_alloc_info.line = d_line;
+    mshr_alloc_info.requester = d_op.req.requester;
+    mshr_alloc_info.io = d_op.req.io;
+    mshr_alloc_info.snapshot = d_op.req.snapshot;
+    mshr_alloc_info.part = d_op.req.part;
+    mshr_alloc_info.write = d_op.kind == OP_WRITE;
+    mshr_alloc_target_valid = 1'b0;
+
+    // Uncorrectable tags leave their ways invalid
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      if (d_op.kind != OP_FILL && d_uncorrectable[w]) begin
+        d_new_row[w].valid = 1'b0;
+      end
+    end
+
+    if (d_op.kind == OP_FILL) begin
+      d_res.outcome = OUT_FILL;
+      d_res.src = d_op.fill.src;
+      d_res.way = d_op.fill.info.way;
+      d_res.mshr = d_op.fill.mshr;
+      d_res.state_we = 1'b1;
+      d_res.data_write = 1'b1;
+      d_res.target_valid = entry_target_valid;
+      d_res.targets = entry_targets;
+      d_new_row[d_op.fill.info.way[WAY_IDX_W-1:0]].valid = 1'b1;
+      d_new_row[d_op.fill.info.way[WAY_IDX_W-1:0]].pending = 1'b0;
+      d_new_row[d_op.fill.info.way[WAY_IDX_W-1:0]].dirty = d_op.fill.info.write || entry_merged;
+      if (d_op.fill.info.kind != FK_KEEP) begin
+        d_res.fill_cost = 1'b1;
+        d_new_row[d_op.fill.info.way[WAY_IDX_W-1:0]].part = d_op.fill.info.part;
+      end
+    end else if (line_order) begin
+      d_res.outcome = OUT_REPLAY;
+      rq_wait = WAIT_LINE;
+    end else if (mshr_live) begin
+      d_res.mshr = mshr_idx;
+      if (d_op.kind == OP_READ) begin
+        if (entry_count < (TARGET_W + 1)'(MAX_TARGETS)) begin
+          d_res.outcome = OUT_MERGE;
+        end else begin
+          d_res.outcome = OUT_REPLAY;
+          rq_wait = WAIT_FILL;
+        end
+      end else begin
+        d_res.outcome  = OUT_MERGE;
+        d_res.fb_merge = 1'b1;
+        d_res.answer   = 1'b1;
+      end
+    end else if (tag_replay) begin
+      d_res.outcome = OUT_REPLAY;
+      rq_wait = WAIT_TAG;
+      fix_request = 1'b1;
+    end else if (|hit_ways) begin
+      d_res.way = hit_way;
+      d_res.state_we = 1'b1;
+      d_res.answer = 1'b1;
+      if (d_new_row[hit_way[WAY_IDX_W-1:0]].cost != COST_MAX) begin
+        d_new_row[hit_way[WAY_IDX_W-1:0]].cost = d_new_row[hit_way[WAY_IDX_W-1:0]].cost + 1'b1;
+      end
+      if (d_op.kind == OP_READ) begin
+        d_res.outcome   = OUT_HIT;
+        d_res.data_read = 1'b1;
+      end else if (whole_word_write) begin
+        d_res.outcome = OUT_HIT;
+        d_res.data_write = 1'b1;
+        d_new_row[hit_way[WAY_IDX_W-1:0]].dirty = 1'b1;
+      end else begin
+        // Partial word write: refetch the line through a fill buffer
+        d_res.outcome = OUT_SELF_FILL;
+        d_res.src = SRC_SELF;
+        d_res.mshr = mshr_alloc_idx;
+        d_res.mshr_alloc = 1'b1;
+        d_res.data_read = 1'b1;
+        d_res.fb_merge = 1'b1;
+        d_new_row[hit_way[WAY_IDX_W-1:0]].pending = 1'b1;
+        mshr_alloc_info.way = hit_way;
+        mshr_alloc_info.kind = FK_KEEP;
+        mshr_alloc_info.src = SRC_SELF;
+      end
+    end else if (!repl_found) begin
+      d_res.outcome = OUT_REPLAY;
+      rq_wait = WAIT_FILL;
+    end else begin
+      d_res.outcome = OUT_MISS;
+      d_res.way = repl_victim;
+      d_res.mshr = mshr_alloc_idx;
+      d_res.mshr_alloc = 1'b1;
+      d_res.evict = valid_ways[victim];
+      d_res.evict_dirty = valid_ways[victim] && d_row[victim].dirty;
+      d_res.wb_entry = wb_alloc_entry;
+      d_res.data_read = d_res.evict_dirty;
+      d_res.state_we = 1'b1;
+      for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+        d_new_row[w].cost = repl_cost_after[w];
+      end
+      d_new_row[victim].valid   = 1'b0;
+      d_new_row[victim].dirty   = 1'b0;
+      d_new_row[victim].pending = 1'b1;
+      if (d_op.kind == OP_WRITE && full_line) begin
+        d_res.src = SRC_FULL;
+      end else if (ahead_evict_same) begin
+        d_res.src   = SRC_WBUF;
+        fetch_entry = ahead.wb_entry;
+      end else if (d_wb_hit) begin
+        d_res.src   = SRC_WBUF;
+        fetch_entry = d_wb_entry;
+      end else begin
+        d_res.src = SRC_MEM;
+      end
+      mshr_alloc_info.way = repl_victim;
+      mshr_alloc_info.src = d_res.src;
+      if (d_op.kind == OP_WRITE || d_res.src == SRC_WBUF) begin
+        mshr_alloc_info.kind = FK_LOOKUP;
+      end else if (d_op.req.io) begin
+        mshr_alloc_info.kind = FK_IO;
+      end else begin
+        mshr_alloc_info.kind = FK_TRAIN;
+      end
+      if (d_op.kind == OP_WRITE) begin
+        d_res.fb_merge = 1'b1;
+        d_res.merge_complete = full_line;
+        d_res.answer = 1'b1;
+      end else begin
+        mshr_alloc_target_valid = 1'b1;
+      end
+    end
+
+  end
+
+endmodule
