@@ -6,8 +6,10 @@ requirements and the plan. Each fault below was shown with a concrete case,
 and the plan was fixed before the RTL was written. A second reading of the
 plan, and the protocol models of the slice (see the protocol model guide),
 added further cases. The last column names the test or run that would fail on
-the original plan. Tests are named as ``file::test``; top-level tests run
-through ``dv/tests/test_top.py`` on every build unless noted.
+the original plan. ``tag_pipe::name`` is a test of the slice testbench in
+``dv/unit/tag_pipe``, and ``top_module::name`` a top-level test module in
+``dv/tests``, run by ``make test`` through ``dv/tests/test_top.py`` on the
+builds that its suite lists.
 
 Plan review
 -----------
@@ -27,7 +29,8 @@ Plan review
      - high
      - D compares its line with what the op one ahead allocated, freed or sent
        to the replay queue, and takes that outcome.
-     - ``tag_pipe::same_line_back_to_back``, protocol pipeline model
+     - ``tag_pipe::same_line_back_to_back``,
+       ``top_review::same_line_back_to_back``, protocol pipeline model
    * - A write merges into an MSHR in D and writes the fill buffer in O, while
        the fill op one cycle behind reads the buffer in M. The answered write
        is lost.
@@ -35,18 +38,23 @@ Plan review
      - Merges write the fill buffer in M, memory and self-fill data write only
        bytes outside the merge mask, and the fill op sees every merge ahead of
        it.
-     - ``tag_pipe::merge_before_fill``, protocol pipeline model
+     - ``tag_pipe::merge_before_fill``,
+       ``top_review::write_merged_just_before_fill``, protocol pipeline
+       model
    * - A fill passes D while its MSHR still answers targets. A partial write
        then self-fills and opens a second MSHR for the line.
      - high
      - The MSHR stops matching and is freed when its fill passes D. The fill
        op carries the line and its targets to O.
-     - ``tag_pipe::four_targets_then_write``, MSHR uniqueness checker
+     - ``tag_pipe::four_targets_then_write``,
+       ``top_review::four_targets_then_partial_write``, MSHR uniqueness
+       checker ``bw_mshr_chk``
    * - A replay that needs an MSHR re-enters without a reservation while new
        misses hold every MSHR. D overwrites a live MSHR or the pipeline hangs.
      - high
      - Replays pass the same admission check as new requests.
-     - ``tag_pipe::mshrs_busy_one_way`` (16 MSHRs, one-way mask)
+     - ``tag_pipe::mshrs_busy_one_way`` (16 MSHRs, one-way mask),
+       ``top_review::one_way_mask_with_every_mshr_busy``
    * - A partial write to a line with an uncorrectable word self-fills and
        re-encodes the bad word as good. A later read returns corrupt data with
        OKAY.
@@ -54,8 +62,8 @@ Plan review
      - Poison bits per word in fill buffers and write-back entries. Poisoned
        words are written with the poison pattern, self-fills write only the
        touched words, and poisoned write-backs are logged.
-     - not yet covered: the ECC error-injection test is not built (known
-       issue)
+     - ``tag_pipe::data_errors`` (two-bit error, partial write, eviction
+       with strobes low, reload), ``top_errors::partial_write_keeps_poison``
    * - A clean of a range reports done while a dirty line it covers, evicted
        by traffic during the walk, waits in the write-back buffer.
      - high
@@ -98,8 +106,10 @@ Plan review
      - medium
      - Raw tag compare with syndromes alongside and replay on a nonzero
        syndrome. Victim eligibility starts in C.
-     - not yet run: the synthesis and timing run of the full design
-       (``make synth``) is not built (known issue)
+     - ``make synth`` (timing guide): stage C now has about 600 ps of slack
+       and stage D about 200 ps from its own registers. Victim eligibility is
+       still formed in D, and the slice built alone misses by 133 ps on the
+       path from the way-mask input (known issue)
    * - Single-beat read hits saturate near 76% per port because one slice
        output register blocks the response crossbar.
      - medium
@@ -111,7 +121,7 @@ Plan review
      - Events are registered and counted a stage later, counters are split
        with a registered carry, occupancy is a running total.
      - ``top_partition::counters_with_every_slice_hitting_one_partition``;
-       timing run not yet done
+       ``make synth`` shows every counter stage met
 
 Second reading of the plan
 --------------------------
@@ -130,14 +140,15 @@ Second reading of the plan
      - high
      - A self-fill marks its way pending in the same state write and the fill
        op clears it.
-     - ``tag_pipe::self_fill_pending``
+     - ``tag_pipe::self_fill_pending``, protocol models
    * - An op replayed for line order misses its only wake-up event (the fill
        that freed the MSHR passed D while the op was still in C) and sleeps for
        ever when no other miss is outstanding.
      - high
      - A line-order replay is ready as soon as no older op to its line remains
        in the replay queue or between A and D.
-     - ``tag_pipe::fifth_target_wakeup``
+     - ``tag_pipe::fifth_target_wakeup``, ``tag_pipe::line_order_wait``,
+       protocol models
    * - A maintenance op meets a line with a live self-fill MSHR. Skipping the
        line loses dirty data from the walk, and freeing the way lets the
        self-fill write into another line.
@@ -151,8 +162,7 @@ Second reading of the plan
      - high
      - A write-back drives WSTRB low for every poisoned word and keeps the log
        entry and interrupt.
-     - not yet covered: the memory-error injection test is not built (known
-       issue)
+     - ``top_errors::poisoned_write_back_keeps_memory_words``
    * - A partial-word write hit replaces the line's cost with the history
        value and its partition with the writer's, although a whole-word write
        would have left both.
@@ -182,8 +192,9 @@ Protocol models
        younger op of the same line, which then commits first.
      - high
      - A replayed op keeps its place in line order until it commits.
-     - ``tag_pipe::replay_keeps_line_order``; the protocol models cannot
-       reach this case at two lines
+     - found by reasoning. The protocol models cannot reach it at two
+       lines, and ``tag_pipe::line_order_wait`` covers line-order waiting but
+       not a second replay (known issue)
    * - A miss runs stage C in the cycle of a write-back entry's B handshake
        and orders its copy one cycle later, from D. The entry has already
        been freed and can even be taken by that same op's dirty victim.

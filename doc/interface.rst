@@ -227,8 +227,11 @@ Requests that meet on one line are ordered by their commit in the home slice
 
    * - Pair
      - Order
-   * - Two requests with one ID on one port, to one line
-     - Acceptance order, for reads and writes alike
+   * - Two reads, or two writes, with one ID on one port, to one line
+     - Acceptance order
+   * - A read and a write with one ID on one port, to one line, neither
+       accepted after the other's response
+     - Free, as AXI4 sets no order between the read and write channels
    * - A read accepted after the B of a write to its line
      - The read sees the write
    * - A read or write accepted after the R or B of another request to its

@@ -1,0 +1,164 @@
+"""Measurements against the requirements' targets."""
+
+import os
+import random
+
+import cocotb
+
+from llc_agents import Txn
+from llc_defs import BURST_INCR, LINE_BYTES
+from llc_env import LlcEnv
+from llc_stimulus import Stimulus
+
+SCALE = float(os.environ.get("BW_TB_SCALE", "1"))
+LATENCY_TARGET = 12
+HIT_THROUGHPUT_TARGET = 0.90
+STREAM_TARGET = 0.85
+MEMORY_LATENCY = 100
+
+
+def report(env, rows, header):
+    env.log.info(header)
+    for row in rows:
+        env.log.info("  %s", row)
+
+
+async def preload(env, stim, lines):
+    """Make lines resident with full-line writes, which need no fetch."""
+    for index, line in enumerate(lines):
+        env.send(index % 4, stim.full_line_write(line, ident=index % 32))
+        if index % 512 == 511:
+            await env.drain()
+    await env.drain()
+    await env.drain_memory()
+
+
+@cocotb.test()
+async def idle_read_hit_latency(dut):
+    env = LlcEnv(dut)
+    env.watchdog_cycles = 3000
+    await env.start()
+    stim = Stimulus(env, random.Random(env.seed))
+
+    # One resident line per slice, read alone from every port
+    lines = [env.lines_in_slice(s, 1, start=0xA00000 + 16 * s)[0] for s in range(env.slices)]
+    await preload(env, stim, lines)
+    worst = 0
+    rows = []
+    for port in range(4):
+        figures = []
+        for s, line in enumerate(lines):
+            txn = env.send(port, stim.full_line_read(line, ident=5))
+            await env.drain()
+            await env.cycles(20)
+            latency = txn.first_cycle - txn.accept_cycle
+            figures.append(latency)
+            worst = max(worst, latency)
+        rows.append(f"port {port}: " + " ".join(f"s{s}={value}" for s, value in enumerate(figures)))
+    report(env, rows, f"idle read-hit latency, AR handshake to first R beat (target at most {LATENCY_TARGET})")
+    env.log.info("idle read-hit latency: worst %d cycles, target %d", worst, LATENCY_TARGET)
+    await env.end()
+    assert worst <= LATENCY_TARGET, f"read-hit latency {worst} cycles exceeds {LATENCY_TARGET}"
+
+
+async def hit_throughput(env, beats_per_read):
+    rng = random.Random(env.seed + 41)
+    stim = Stimulus(env, rng)
+    env.check_data = True
+
+    # Resident lines with uniform addresses, far fewer than any slice holds
+    count = min(2048, env.slices * env.build.sets * env.build.ways // 4)
+    base = 0xB00000
+    lines = [base + index for index in range(count)]
+    await preload(env, stim, lines)
+    env.log.info("%d lines preloaded", count)
+
+    # Keep every port busy with reads of random resident lines
+    per_port = max(64, int(1500 * SCALE))
+    for index in range(per_port):
+        for port in range(4):
+            line = rng.choice(lines)
+            if beats_per_read == 2:
+                txn = Txn(False, line * LINE_BYTES, 1, 5, BURST_INCR, id=rng.randrange(64))
+            else:
+                txn = Txn(False, line * LINE_BYTES + 32 * rng.randrange(2), 0, 5, BURST_INCR, id=rng.randrange(64))
+            env.send(port, txn)
+    start_cycle = env.cycle
+    await env.drain()
+    reads = [txn for txn in env.txns if not txn.write and txn.accept_cycle is not None
+             and txn.accept_cycle >= start_cycle]
+    beat_cycles = sorted(cycle for txn in reads for cycle, _, _, _ in txn.read_beats)
+
+    # Measure the middle of the run, away from the ramp and the tail
+    first = beat_cycles[len(beat_cycles) // 10]
+    last = beat_cycles[len(beat_cycles) * 9 // 10]
+    beats = sum(1 for cycle in beat_cycles if first <= cycle < last)
+    window = max(1, last - first)
+    fraction = beats / (4 * window)
+    await env.end()
+    return fraction, beats, window
+
+
+@cocotb.test()
+async def read_hit_throughput_64_byte(dut):
+    env = LlcEnv(dut)
+    env.watchdog_cycles = 3000
+    await env.start()
+    fraction, beats, window = await hit_throughput(env, 2)
+    env.log.info("read-hit throughput, 64-byte reads: %.1f%% of 4 x 256 bits per cycle (%d beats in %d cycles), "
+                 "target %.0f%%", 100 * fraction, beats, window, 100 * HIT_THROUGHPUT_TARGET)
+    assert fraction >= HIT_THROUGHPUT_TARGET, f"64-byte read-hit throughput {100 * fraction:.1f}% below target"
+
+
+@cocotb.test()
+async def read_hit_throughput_single_beat(dut):
+    env = LlcEnv(dut)
+    env.watchdog_cycles = 3000
+    await env.start()
+    fraction, beats, window = await hit_throughput(env, 1)
+    env.log.info("read-hit throughput, single-beat reads: %.1f%% of 4 x 256 bits per cycle (%d beats in %d cycles), "
+                 "target %.0f%%", 100 * fraction, beats, window, 100 * HIT_THROUGHPUT_TARGET)
+    assert fraction >= HIT_THROUGHPUT_TARGET, f"single-beat read-hit throughput {100 * fraction:.1f}% below target"
+
+
+@cocotb.test()
+async def streaming_misses_every_slice(dut):
+    env = LlcEnv(dut)
+    env.watchdog_cycles = 3000
+    await env.start()
+    rng = random.Random(env.seed + 43)
+    stim = Stimulus(env, rng)
+    for mem in env.mems:
+        mem.read_latency = MEMORY_LATENCY
+        mem.read_jitter = 0
+        mem.interleave = False
+
+    # Stream distinct lines to one slice at a time; the slave ports could not carry all slices at once
+    per_slice = max(96, int(600 * SCALE))
+    rows = []
+    worst = 1.0
+    for s in range(env.slices):
+        lines = env.lines_in_slice(s, per_slice, start=0x4000000 + s * 0x100000)
+        for index, line in enumerate(lines):
+            env.send(index % 4, stim.full_line_read(line, ident=index % 64, user=index % 32))
+        mem = env.mems[s]
+        before = mem.stats["r_beats"]
+        beats = []
+        hook = lambda cycle, mem=mem, beats=beats: beats.append(mem.stats["r_beats"])
+        env.cycle_hooks.append(hook)
+        start = env.cycle
+        await env.drain()
+        env.cycle_hooks.remove(hook)
+
+        # Memory R beats per cycle in the steady part, after the first fill and before the tail
+        total = mem.stats["r_beats"] - before
+        lo = next(index for index, value in enumerate(beats) if value - before >= total // 8)
+        hi = next(index for index, value in enumerate(beats) if value - before >= total * 7 // 8)
+        fraction = (beats[hi] - beats[lo]) / max(1, hi - lo)
+        worst = min(worst, fraction)
+        rows.append(f"slice {s}: {100 * fraction:.1f}% of one R beat per cycle over {hi - lo} cycles "
+                    f"({per_slice} lines, {env.cycle - start} cycles in all)")
+    report(env, rows, f"streaming misses, memory latency {MEMORY_LATENCY} (target {100 * STREAM_TARGET:.0f}%)")
+    env.log.info("streaming misses: worst slice %.1f%%, target %.0f%%", 100 * worst, 100 * STREAM_TARGET)
+    await env.end()
+    assert worst >= STREAM_TARGET, f"streaming misses reach {100 * worst:.1f}%, below {100 * STREAM_TARGET:.0f}%"
