@@ -1,0 +1,384 @@
+Test plan
+=========
+
+The block is verified at two levels. The slice has a testbench of its own
+(``dv/unit/tag_pipe``, with the MSHR file in ``dv/unit/mshr``), and the whole
+cache is tested through its ports by cocotb on Verilator, checked against the
+transaction-level reference model in ``dv/model``. Every test runs from random
+initial state with the bound checkers of ``dv/dv.f`` on, on fixed seeds, and
+``make test`` runs them all. The design review guide names the test that
+covers each review case.
+
+Top-level tests
+---------------
+
+
+Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, one build per build name, seed 1, random initial state). The expected values come from the flat-memory check of the testbench (every read returns the newest committed write or the memory pattern, with bytes of overlapping writes allowed either value) and from the scoreboard of the reference model, which checks every port and commit record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (module.test)
+     - Builds
+     - What it drives
+     - What it checks
+   * - top_basic.smoke_every_port_and_slice
+     - all
+     - one line per port and slice, written then read from another port
+     - data, responses, commit and port bookkeeping
+   * - top_basic.random_mix_with_backpressure
+     - all
+     - reads and writes of random supported shapes into two sets per slice, more lines than ways, random memory latency, AR/AW/W backpressure on memory, random R/B ready
+     - data, order per ID, watchdog 4,000 cycles
+   * - top_basic.cocotbext_masters_on_every_port
+     - all
+     - cocotbext-axi AxiMaster on each slave port, writes and reads inside a line
+     - passive monitors rebuild every request from the pins
+   * - top_bursts.supported_shapes_read_and_write
+     - default, min
+     - one random offset for each of the 150 (length, size, burst) classes that fit a line, written, read with the same shape and as a full line; writes with all strobes low
+     - data per byte lane
+   * - top_bursts.every_offset_of_every_shape
+     - default, min
+     - all 5,090 supported (offset, length, size, burst) shapes, alternately written and read, on resident lines
+     - data per byte lane
+   * - top_bursts.unsupported_bursts_answer_slverr
+     - default, min
+     - 60 shapes drawn from the 1,063 unsupported ones over every AxSIZE, burst type and lengths 1 to 256, as read and write between same-ID supported requests
+     - SLVERR, ARLEN+1 zero-data beats, every W beat taken, order of the ID kept
+   * - top_bursts.exclusive_access_answered_okay
+     - default, min
+     - AxLOCK set on reads and writes
+     - OKAY
+   * - top_order.same_id_over_slices_keeps_order
+     - all
+     - one ID per port over lines of every slice, random memory latency with interleaved R
+     - R and B order per ID, data
+   * - top_order.different_ids_complete_out_of_order
+     - all
+     - a miss followed by hits with other IDs
+     - completes (order free; figure logged)
+   * - top_order.stalled_port_does_not_block_others
+     - all
+     - R and B ready of port 0 low for 3,000 cycles
+     - every request on ports 1 to 3 completes during the stall
+   * - top_regs.reset_values_and_write_back
+     - default, min
+     - reads of every configuration register, writes, PSTRB
+     - reset values, BUILD fields, absent slices and partitions read zero
+   * - top_regs.refused_writes_answer_pslverr
+     - default, min
+     - limits and band inverted, PERIOD 3 and 17, mode 3, partition beyond NUM_PARTS, empty mask, read-only, unmapped and unaligned offsets, maintenance registers
+     - PSLVERR and unchanged value
+   * - top_regs.threshold_readback_follows_limits
+     - default, min
+     - limit writes, THRESH_INIT
+     - SLICE_STATUS threshold clamped at once in every slice
+   * - top_reset.reset_in_mid_traffic
+     - all
+     - three resets with about 150 requests in flight, AR and AW held valid during reset, a read, a write and an APB read presented in the first cycle after reset
+     - no handshake in reset, nothing accepted before INIT_STATUS, APB answered at once, data after reset
+   * - top_partition.victims_stay_inside_masks
+     - default, min, odd, mid
+     - ways split between partitions, requesters spread, misses into few sets
+     - every allocation in the commit record lies inside the mask
+   * - top_partition.shrunk_mask_keeps_lines_resident
+     - default, min, odd, mid
+     - fill a set, shrink the mask to way 0
+     - every resident line still hits, new misses take way 0 only
+   * - top_partition.counters_with_every_slice_hitting_one_partition
+     - default, min, odd, mid
+     - misses then hits on all slices for one partition
+     - HIT, MISS, HCF and OCCUPANCY steps
+   * - top_cost.threshold_steps_down_to_lower_limit
+     - default, min
+     - period 16, frozen issued counts
+     - threshold -8 per period down to 16, stops there, other slices at 128
+   * - top_cost.threshold_steps_up_to_upper_limit
+     - default, min
+     - counts rising 40 per cycle
+     - threshold +8 per period up to 192, stops there
+   * - top_cost.limit_write_in_mid_period
+     - default, min
+     - lower limit raised and restored in mid-period
+     - live clamp at once, step from the live value
+   * - top_cost.cs_state_in_auto_and_forced_modes
+     - default, min
+     - averages equal, jumping, equal again; forced modes
+     - CS state per period, forced override, learning continues
+   * - top_cost.issued_count_wraps_during_long_miss
+     - default, min
+     - snapshot 0xFFF0, count 0x0010 when the fill arrives, 400-cycle memory
+     - misses classified high cost (threshold steps down)
+   * - top_cost.io_misses_do_not_count
+     - default, min
+     - I/O read misses with IO_COST 1
+     - no period end from I/O misses
+   * - top_cost.period_boundary_under_streaming_fills
+     - default, min
+     - back-to-back fills across many period ends, mixed rates, cores that stall on their misses
+     - scoreboard (classification, history, victims), threshold in its limits
+   * - top_review.same_line_back_to_back
+     - all
+     - miss, read, write and read of one line in one cycle on four ports
+     - data, one MSHR per line (scoreboard)
+   * - top_review.read_of_line_in_write_back_buffer
+     - all
+     - dirty set, misses into it while memory refuses writes for 600 cycles, reads of the evicted lines
+     - data from the buffer, not stale memory
+   * - top_review.write_merged_just_before_fill
+     - all
+     - writes to a missing line at 30 offsets around its fill
+     - the write is not lost
+   * - top_review.four_targets_then_partial_write
+     - all
+     - four merged reads, a fifth, a partial-word write, a read
+     - data, replay of the fifth target
+   * - top_review.one_way_mask_with_every_mshr_busy
+     - all
+     - one-way mask, twice as many misses as MSHRs
+     - completion within the watchdog, data
+   * - top_review.all_ways_at_cost_three_while_hit_raises_one
+     - all
+     - a set at cost 3, a miss and a hit on the set in one cycle
+     - scoreboard victim choice
+   * - top_review.write_back_errors_are_logged
+     - all
+     - a dirty line evicted into a memory error response, then a line with poisoned words evicted (one-way mask forces the victim)
+     - ERR_STATUS, WB_ERR_ADDR, IRQ_STATUS and ``irq``, W1C clearing, WSTRB low for poisoned words, clean read back
+   * - top_review.memory_read_error_poisons_words
+     - all
+     - memory error on the first beat of a fill, then a partial write
+     - SLVERR for reads that cover the poisoned words, OKAY for the clean half
+   * - top_perf.idle_read_hit_latency
+     - default
+     - one resident line per slice read alone from every port
+     - AR handshake to first R beat at most 12 cycles
+   * - top_perf.read_hit_throughput_64_byte
+     - default
+     - 2,048 resident lines, 1,500 random 64-byte reads per port
+     - R beats at least 90% of 4 per cycle
+   * - top_perf.read_hit_throughput_single_beat
+     - default
+     - as above with 32-byte reads
+     - at least 90%
+   * - top_perf.streaming_misses_every_slice
+     - default
+     - 600 new lines per slice, one slice at a time, 100-cycle memory
+     - memory R beats at least 85% of one per cycle
+
+
+Every test also checks, on every cycle, that a valid that met a low ready stays high with the same payload (slave R and B, memory AR, AW and W), that no slave port takes AR or AW during reset, and that the run makes progress: a test fails when no request, response or non-replay commit happens for its stated number of cycles while work is outstanding.
+
+Not covered at the ports yet: maintenance (not built; its registers are checked for PSLVERR), tag and data ECC errors inside the arrays (they need error injection into the RAM models), the uncorrectable-error log, and the design-review cases on maintenance (done while the write channel stalls, start before initialization).
+
+Reference model and scoreboard
+------------------------------
+
+
+The reference model in ``dv/model`` computes every outcome, victim, eviction, fetch and read value from the commit order, and the scoreboard checks the commit order against what is seen at the ports. The rows below are proposed for the test plan. Every test runs with ``python3 -m pytest dv/model`` in about five seconds and needs no simulator.
+
+Model tests
+~~~~~~~~~~~
+
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``test_model_defs.py::test_home_slice_cases``
+     - Home slice of hand-worked lines for 1, 3, 5, 7 and 8 slices, including the two-bit top piece of fold8
+   * - ``test_model_defs.py::test_home_slice_spread``
+     - Home slice equals ``(fold8(line) * slices) >> 8`` for 8,000 random lines at every slice count from 1 to 8, and no slice gets less than 80% of its share
+   * - ``test_model_defs.py::test_history_index_*``
+     - History index for 12 to 16 index bits, with a zero-extended last piece
+   * - ``test_model_defs.py::test_lfsr_*``
+     - First LFSR steps from 16'hACE1, a period of 65,535, and the start way ``(lfsr[7:0] * ways) >> 8`` for 8 to 16 ways
+   * - ``test_model_defs.py::test_burst_shapes``
+     - Supported and unsupported INCR, WRAP and FIXED bursts with their byte lanes
+   * - ``test_model_defs.py::test_commit_pack_round_trip``
+     - Field order of the packed commit record
+   * - ``test_model_replacement.py::test_invalid_ways_first_from_the_lfsr_start``
+     - Invalid ways are taken first, from the LFSR start way, and the LFSR advances once per allocation
+   * - ``test_model_replacement.py::test_all_at_cost_three_while_a_hit_raises_one``
+     - Requirements corner case: every eligible way at cost 3 while a hit raises one, then a miss decrements all by 3 and takes the start way
+   * - ``test_model_replacement.py::test_decrement_by_the_eligible_minimum``
+     - Ageing by the eligible minimum when no way is at cost 0
+   * - ``test_model_replacement.py::test_shrunk_mask_keeps_lines_resident``
+     - Requirements corner case: lines outside a shrunk mask stay resident and hit, and a miss picks and ages only ways inside the mask
+   * - ``test_model_replacement.py::test_no_eligible_way_replays_without_advancing``
+     - A mask whose ways are all pending replays and leaves the LFSR alone
+   * - ``test_model_replacement.py::test_lfsr_moves_only_on_allocation``
+     - Hits, whole-word write hits and self-fills leave the LFSR alone, a full-line write miss advances it
+   * - ``test_model_mshr.py::test_four_read_targets_then_replay``
+     - Four read targets per miss entry counting the allocating read, a fifth read replays, writes still merge before it, a later write waits behind it by line order
+   * - ``test_model_mshr.py::test_write_target_count_leaves_four_reads``
+     - A write that allocates takes no read target, so four reads merge
+   * - ``test_model_mshr.py::test_read_targets_see_every_merge_before_the_fill``
+     - Every read target returns the line as the fill leaves it, with writes merged after the read, and no write after the fill
+   * - ``test_model_mshr.py::test_read_target_error_uses_the_filled_line``
+     - A merged write that covers a poisoned word clears SLVERR for a read target of that word
+   * - ``test_model_mshr.py::test_empty_strobe_write_*``
+     - A write with all strobes low allocates and fetches on a miss, merges, and on a hit raises the cost and marks the line dirty, with no byte changed
+   * - ``test_model_mshr.py::test_full_line_write_ignores_a_matching_write_back``
+     - A full-line write miss never fetches, even with a matching write-back entry
+   * - ``test_model_mshr.py::test_counters_take_self_fills_as_hits_and_merges_as_misses``
+     - Partition counters count a self-fill as a hit and a merge as a miss, and skip replays
+   * - ``test_model_mshr.py::test_partial_word_write_hit_self_fills``
+     - A self-fill keeps cost and partition, raises the cost once, and takes later merges
+   * - ``test_model_mshr.py::test_write_back_window``
+     - Requirements corner case: a miss to a line in the write-back buffer reads the buffer from one cycle after the eviction until one cycle after the B
+   * - ``test_model_mshr.py::test_memory_error_poisons_its_beat``
+     - A memory read error poisons four words, a covering write clears one, and the poison follows the line into a write-back
+   * - ``test_model_cost.py::test_history_counter_steps_and_saturates``
+     - LACS steps D, E1, E2 and F (Section IV), counter saturation at 0 and 3
+   * - ``test_model_cost.py::test_threshold_is_strict_and_count_wraps``
+     - A count equal to the threshold is low cost, and the issued count wraps modulo 2^16
+   * - ``test_model_cost.py::test_period_end_steps_up_two_cycles_later``
+     - Requirements corner case: a period ends on a fill, the fill in the next cycle uses the old threshold and counts toward the new period
+   * - ``test_model_cost.py::test_step_is_clamped_to_the_limits``
+     - The threshold step is clamped at both limits and does not wrap below zero
+   * - ``test_model_cost.py::test_cs_turns_off_on_a_jump_and_back_on``
+     - LACS optimization 2: CS turns off on a jump of the period average, fills take cost 1, learning continues
+   * - ``test_model_cost.py::test_io_misses_use_the_register_class``
+     - I/O misses move the counter by the register class and are not counted
+   * - ``test_model_registers.py::*``
+     - Reset values, the BUILD word, refused writes (PSLVERR), unmapped and unaligned offsets, byte strobes, the two-cycle effect delay, the partition lookup at acceptance, SLICE_STATUS two cycles after a limit write, and partition counters read after traffic has stopped
+
+
+Scoreboard tests
+~~~~~~~~~~~~~~~~
+
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``test_scoreboard_stream.py::test_clean_stream_passes``
+     - A synthetic design stream of 1,000 bursts on every build passes. Its read data comes from a flat image written in commit order (read targets of a miss take the image at the fill commit), so it checks the model's data path independently. Its replays follow the model's own line-order rule, so that rule is not checked independently here
+   * - ``test_scoreboard_stream.py::test_clean_stream_reaches_every_source``
+     - The stream reaches merges, buffer fills, full-line writes, replays and write-backs
+   * - ``test_scoreboard_stream.py::test_hot_lines_reach_every_replay_cause``
+     - Three hot lines and slow memory reach fifth-target replays and line-order replays, among them replays behind an op that committed in the cycle just ahead
+   * - ``test_scoreboard_stream.py::test_stream_with_register_writes``
+     - Random register writes during traffic (period, limits, band, mode, way masks, partition map, threshold, I/O class), with refused writes predicted and several period ends per run
+   * - ``test_scoreboard_stream.py::test_long_stream_is_fast``
+     - 10,000 bursts on the default build
+   * - ``test_scoreboard_stream.py::test_deliberate_stream_bugs_are_caught``
+     - Deliberate test bugs, each applied to a copy of the stream, must be caught (see below)
+   * - ``test_scoreboard_replays.py::*``
+     - Line-order replays by the exact rule: an op that commits in the cycle just ahead still holds the line, one that committed two cycles ahead does not, replayed ops commit in the order of their first replay, and the tolerant mode (``strict_replays=False``) accepts both neighbours of the boundary
+   * - ``test_scoreboard_directed.py::*``
+     - A memory read error answers SLVERR only to reads that cover the failing beat, poisoned words are written back with WSTRB low, and a request accepted during the reset walk is an error
+   * - ``test_order_bug.py::test_deliberate_bug_swapped_same_id_writes_fail``
+     - Deliberate test bug: two same-ID writes to one line commit swapped, and the scoreboard must fail
+
+
+The deliberate test bugs live only in the synthetic stream. None of them is a switch in the model or the scoreboard.
+
+.. list-table::
+   :header-rows: 1
+
+   * - deliberate test bug
+     - expected failure
+   * - Two same-ID writes to one line commit swapped
+     - same-ID requests to one line committed out of acceptance order
+   * - One R data byte flipped
+     - R data mismatch
+   * - Commit record names the wrong victim way
+     - commit mismatch (way)
+   * - One B dropped
+     - B response missing
+   * - One write-back data bit flipped
+     - write-back data mismatch
+   * - B sent in the cycle of its commit
+     - B before the write committed
+   * - A hit reported as a replay
+     - replay without a cause
+   * - A miss that must take the write-back buffer reports a memory fetch
+     - commit mismatch (src)
+   * - Two memory fills commit against the order of their last beats
+     - memory fills committed out of last-beat order
+   * - A write-back starts before the older write-back of its line got B
+     - write-back issued before an older one of its line got B
+   * - A merged read answered with the line as it stood when the read merged
+     - R data mismatch
+   * - An op commits while a replayed op of its line still holds the line
+     - missing replay
+
+
+Not covered by these tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+
+Maintenance operations, tag and data ECC errors injected in the RAMs, the error log and the interrupt are not modelled, so the scoreboard reports a maintenance commit as an error and reads of the interrupt and error registers are not predicted. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Replays for a corrected tag error are not modelled, so with ``strict_replays`` on such a replay is reported as a replay without a cause. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
+Error-path tests
+----------------
+
+The module ``top_errors`` runs on every build, with errors injected at the
+memory ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - read_error_answers_by_covered_words
+     - SLVERR on every beat of a read that covers a word of the failing memory
+       beat, OKAY with the right data for reads of the good beat, for merged
+       reads, a replayed fifth read and later hits
+   * - poisoned_write_back_keeps_memory_words
+     - Second-review case: WSTRB low on the seven poisoned words of a
+       write-back, the log and irq, and a reload answered with memory's own
+       words plus the written one
+   * - merged_writes_clear_poison
+     - Whole-word merges clear poison, a partly covered word stays poisoned
+   * - partial_write_keeps_poison
+     - A self-fill into a poisoned word keeps it poisoned and its bytes never
+       reach memory
+   * - write_back_error_response_logged
+     - A BRESP error is logged with its address, overflow on a second error,
+       irq follows IRQ_ENABLE and the write-one-to-clear status
+   * - write_back_errors_reported_together
+     - Two errors back to back and two slices in one cycle
+   * - random_traffic_with_memory_errors
+     - Random traffic with read and write errors and backpressure, checked by
+       the scoreboard
+   * - poison_travels_through_write_back_buffer
+     - A refill from the write-back buffer keeps the poison
+   * - status_clear_meets_new_error
+     - A status clear and a new error in the same cycle leave the bit set
+
+Slice testbench
+---------------
+
+``dv/unit/tag_pipe`` drives ``bw_slice`` through its request and answer
+channels with a Python memory model. Its own reference applies every write in
+commit order and checks read data, write-back data and strobes, error bits,
+one answer per request, one MSHR per line, victims inside the mask and the
+commit order per line. ``dv/unit/mshr`` checks the MSHR file against a Python
+model for 20,000 random cycles at 16, 24, 48 and 64 entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - main_path, random_traffic, random_hot_lines
+     - Every outcome, with backpressure and reordered memory answers
+   * - same_line_back_to_back, merge_before_fill, four_targets_then_write,
+       fifth_target_wakeup, mshrs_busy_one_way
+     - Design-review findings 1 to 4 and the second-review wake-up case
+   * - self_fill_pending, self_fill_keeps_row
+     - Second-review cases 1 and 5
+   * - cost_saturated
+     - All eligible ways at cost 3 while a hit raises one
+   * - streaming_misses, read_hit_rate
+     - 85% of the memory R peak, one read hit per cycle, seven cycles A to O
+   * - tag_errors, data_errors
+     - Tag correction with replay, a dropped way on a two-bit tag error,
+       design-review finding 5 on data words
+   * - line_order_wait, reset_mid_traffic
+     - Line-order replays and reset under traffic
