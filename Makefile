@@ -1,0 +1,87 @@
+# Basswood LLC
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+OUT := build
+
+TOP := bw_llc
+RTL_LIST := rtl/bw_llc.f
+DV_LIST := dv/dv.f
+VLT := rtl/lint/verilator.vlt
+MACRO_LIST := rtl/asap7_macros.f
+MACRO_MODELS := rtl/asap7_models.f
+MACRO_DEFINE := BW_ASAP7_MACROS
+
+include rtl/builds.mk
+include tools/tools.mk
+
+.PHONY: all lint test elab synth model mutants mutants-ci clean
+
+all: lint test elab
+
+# Lint every build, the macro-mapped default build and the testbench list
+LINT_TARGETS := $(addprefix lint-,$(BUILDS)) lint-asap7 lint-dv
+lint:
+	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(LINT_TARGETS)
+
+.PHONY: $(LINT_TARGETS)
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint $*: verilator"
+	verilator --lint-only -Wall $(VLT) -F $(RTL_LIST) --top-module $(TOP) $(BUILD_$*)
+	@echo "lint $*: slang"
+	slang -q -Werror -F $(RTL_LIST) --top $(TOP) $(BUILD_$*)
+
+lint-asap7:
+	@echo "lint default with ASAP7 macros: verilator"
+	verilator --lint-only -Wall -D$(MACRO_DEFINE) $(VLT) -F $(RTL_LIST) -F $(MACRO_LIST) \
+	  -F $(MACRO_MODELS) --top-module $(TOP) $(BUILD_default)
+	@echo "lint default with ASAP7 macros: slang"
+	slang -q -Werror -D$(MACRO_DEFINE) -F $(RTL_LIST) -F $(MACRO_LIST) -F $(MACRO_MODELS) \
+	  --top $(TOP) $(BUILD_default)
+
+lint-dv:
+	@test -f $(DV_LIST) || { echo "lint dv: $(DV_LIST) is missing" >&2; exit 1; }
+	@echo "lint default with checkers: verilator"
+	verilator --lint-only -Wall --assert $(VLT) -F $(RTL_LIST) -F $(DV_LIST) \
+	  --top-module $(TOP) $(BUILD_default)
+	@echo "lint default with checkers: slang"
+	slang -q -Werror -F $(RTL_LIST) -F $(DV_LIST) --top $(TOP) $(BUILD_default)
+
+# Unit, model and top-level tests in parallel; listed known issues are expected to fail
+TESTS ?= dv
+test:
+	@mkdir -p $(OUT)/test
+	PYTHONPATH=$(CURDIR)/dv$${PYTHONPATH:+:$$PYTHONPATH} $(PYTHON) -m pytest -p known_issues \
+	  -p no:cacheprovider --rootdir=$(CURDIR) -n $(JOBS) -v -rfEX \
+	  --junitxml=$(OUT)/test/results.xml $(TESTS)
+
+# Synthesis reads every build and refuses latches, loops, undriven and multiply driven nets
+ELAB_TARGETS := $(addprefix elab-,$(BUILDS)) elab-asap7
+elab:
+	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(ELAB_TARGETS)
+
+# Synthesis of every unit and the flat top with the ASAP7 macros, outside CI
+include tools/synth.mk
+
+# Protocol models, outside CI
+ifneq ($(wildcard dv/protocol/model.mk),)
+include dv/protocol/model.mk
+else
+model:
+	@echo "model: dv/protocol/model.mk is missing, so the protocol models cannot run" >&2
+	@exit 1
+endif
+
+# Mutants: the whole table, or the rows of units that have joined CI
+mutants:
+	$(PYTHON) dv/mutants/run.py --all
+
+mutants-ci:
+	$(PYTHON) dv/mutants/run.py --ci
+
+clean:
+	rm -rf $(OUT)

@@ -1,0 +1,161 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run the test that must catch it."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+import table
+
+IGNORED = shutil.ignore_patterns("build", ".git", "__pycache__", ".pytest_cache", "sim_build")
+
+
+def copy_tree(root, target):
+    if target.exists():
+        shutil.rmtree(target)
+    shutil.copytree(root, target, ignore=IGNORED)
+
+
+def apply(copy, row):
+    """Change the row's line in the copy. Returns None, or why the mutant cannot be applied."""
+    path = copy / row.file
+    if not path.is_file():
+        return "line gone"
+    lines = path.read_text().splitlines(keepends=True)
+    if row.line > len(lines) or lines[row.line - 1].strip() != row.old:
+        return "line gone"
+    text = lines[row.line - 1]
+    indent = text[:len(text) - len(text.lstrip())]
+    lines[row.line - 1] = indent + row.new + "\n"
+    path.write_text("".join(lines))
+    return None
+
+
+def build_failed(output):
+    """True when the test stopped while building the simulation rather than in a test."""
+    failing_call = re.search(r"^>\s+.*\.build\(", output, re.MULTILINE)
+    return "Command failed with return code" in output and failing_call is not None
+
+
+def run_test(copy, command, timeout, log):
+    environment = dict(os.environ)
+    environment["PYTHONPATH"] = f"{copy / 'dv'}{os.pathsep}{environment.get('PYTHONPATH', '')}"
+    start = time.monotonic()
+    try:
+        result = subprocess.run(command, shell=True, cwd=copy, env=environment, timeout=timeout,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout or ""
+        log.write_text(output if isinstance(output, str) else output.decode(errors="replace"))
+        return "timeout", time.monotonic() - start
+    log.write_text(result.stdout)
+    if result.returncode == 0:
+        return "passed", time.monotonic() - start
+    if build_failed(result.stdout):
+        return "build error", time.monotonic() - start
+    return "failed", time.monotonic() - start
+
+
+def baseline(root, work, unit, timeout):
+    copy = work / f"baseline-{unit.name}"
+    copy_tree(root, copy)
+    status, seconds = run_test(copy, unit.test, timeout, work / f"baseline-{unit.name}.log")
+    print(f"mutants: baseline {unit.name}: {status} ({seconds:.0f} s)", flush=True)
+    return status == "passed"
+
+
+def run_mutant(root, work, row, timeout):
+    copy = work / row.id
+    copy_tree(root, copy)
+    problem = apply(copy, row)
+    if problem:
+        return problem, 0.0
+    status, seconds = run_test(copy, row.test, timeout, work / f"{row.id}.log")
+    outcome = {"passed": "survived", "failed": "killed"}.get(status, status)
+    if outcome == "killed":
+        shutil.rmtree(copy, ignore_errors=True)
+    return outcome, seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", type=Path, default=table.ROOT, help="tree with the table")
+    selection = parser.add_mutually_exclusive_group(required=True)
+    selection.add_argument("--all", action="store_true", help="every row")
+    selection.add_argument("--ci", action="store_true", help="rows of units that have joined CI")
+    selection.add_argument("--ids", nargs="+", help="these rows")
+    parser.add_argument("--timeout", type=float, default=1800, help="wall-clock limit of one test run, s")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 4))
+    args = parser.parse_args()
+
+    root = args.root.resolve()
+    rows = table.read_table(root)
+    units = table.read_units(root)
+    waivers = table.read_waivers(root)
+    if args.ci:
+        joined = table.read_joined(root)
+        if not joined:
+            print("mutants: no unit has joined CI, nothing to run")
+            return 0
+        rows = [row for row in rows if row.unit in joined]
+        if not rows:
+            print(f"mutants: units {sorted(joined)} have joined CI but have no rows in the table")
+            return 1
+    elif args.ids:
+        rows = [row for row in rows if row.id in args.ids]
+    if not rows:
+        print("mutants: no rows selected")
+        return 1
+    unknown = sorted({row.unit for row in rows} - set(units))
+    if unknown:
+        print(f"mutants: units {unknown} are not in {table.UNITS_FILE}")
+        return 1
+
+    work = root / "build" / "mutants"
+    work.mkdir(parents=True, exist_ok=True)
+
+    # The unmutated tests must pass, or a failure says nothing about a mutant
+    for name in sorted({row.unit for row in rows}):
+        if not baseline(root, work, units[name], args.timeout):
+            print(f"mutants: the tests of {name} fail without a mutant, see {work}/baseline-{name}.log")
+            return 1
+
+    # Run the mutants
+    print(f"mutants: running {len(rows)} mutants, {args.jobs} at a time", flush=True)
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_mutant, root, work, row, args.timeout): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcome, seconds = future.result()
+            results[row.id] = (outcome, seconds)
+            note = f", waived: {waivers[row.id]}" if outcome == "survived" and row.id in waivers else ""
+            print(f"mutants: {row.id} {row.unit} {row.file}:{row.line} {outcome} ({seconds:.0f} s){note}",
+                  flush=True)
+
+    # Record and judge
+    with open(work / "results.tsv", "w") as record:
+        record.write("id\tunit\toutcome\tseconds\n")
+        for row in rows:
+            outcome, seconds = results[row.id]
+            record.write(f"{row.id}\t{row.unit}\t{outcome}\t{seconds:.0f}\n")
+    counts = {}
+    for outcome, _ in results.values():
+        counts[outcome] = counts.get(outcome, 0) + 1
+    print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
+    bad = [row.id for row in rows if results[row.id][0] != "killed"
+           and not (results[row.id][0] == "survived" and row.id in waivers)]
+    if bad:
+        print(f"mutants: not killed: {' '.join(bad)} (results in {work}/results.tsv)")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -66,8 +66,36 @@ targets are described in `tools/README.rst`.
 
 ## Measured results
 
-Results are filled in from the test target that measured them.
+The figures below come from `make test`, whose `top_perf` tests run on the
+default build (8 slices, 16 ways, 2,048 sets, 48 MSHRs) against a memory model
+with a fixed 100-cycle read latency. Timing figures come from `make synth` and
+are explained in `doc/timing.rst`.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Idle read-hit latency, AR handshake to first R beat, every port and slice | at most 12 cycles | 10 cycles | `make test` |
+| Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% | `make test` |
+| Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% | `make test` |
+| Streaming misses, every slice | 85% of the memory R peak | 87.0% | `make test` |
+| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2,222 ps) | not met: worst slack -342 ps flat, -133 ps slice | `make synth` |
+
+`make pnr` is not written yet. When it is, it runs one slice reduced to
+256 KiB (256 sets).
 
 ## Known issues
 
-The list is kept in `dv/known_issues.txt` and summarized here.
+Failing tests are listed in `dv/known_issues.txt`, which the test target
+reads. The list below also holds missed targets, features not built yet and
+weaknesses found by reasoning.
+
+| Issue | Reason |
+|---|---|
+| The maintenance engine is not built | Its registers answer PSLVERR. Its rules (done after every busy write-back, no start during initialization, replay against a live MSHR) are in the specification only. |
+| 450 MHz is not met in synthesis | After two attempts the slice built alone misses by 133 ps (121 ps at 256 KiB) on the path from the way-mask input through victim choice in stage D, and the flat top misses by 342 ps in the response units' order logic, where wire loads are estimated over the whole die. Units built alone meet the clock apart from the slice. |
+| No layout, equivalence check or netlist simulation | `make pnr`, the equivalence run and the netlist test from unknown state are not written. |
+| No coverage or formal targets | Line and branch coverage and the SymbiYosys proofs of MSHR uniqueness and victim legality are not written yet. They join CI once every unit, the maintenance engine included, runs at the top level. |
+| Tag error reporting is imprecise | A tag error reported in the same cycle as a data error is dropped. An uncorrectable tag is reported again by every op on its set until the way is rewritten, and ops already between T and D can count one correctable tag error more than once. A way dropped for an uncorrectable tag sends no occupancy decrement. Tag errors are counted in the data error registers. |
+| Data SECDED errors are injected only in the slice testbench | The specification names no RAM observation point, so the top-level tests inject errors at the memory ports only. |
+| A second replay of one op is covered by reasoning only | The protocol models cannot reach it with two lines, and no directed test makes an op replay twice behind a younger op of its line. |
+| The reference model leaves out maintenance, RAM error injection and tag-error replays | Those outcomes are not predicted, so tests that would need them are not written. |
+| CI takes longer than its ten-minute aim | See the CI time line below. |
