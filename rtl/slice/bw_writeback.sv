@@ -80,7 +80,7 @@ module bw_writeback #(
   // Note an eviction of the line in C, which D may pick up in its recheck
   assign alloc_for_match = pipe.alloc && pipe.alloc_line == pipe.match_line;
 
-  // Classify entries
+  // Classify entries by state
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       free[entry] = state_q[entry] == ENTRY_FREE;
@@ -88,6 +88,22 @@ module bw_writeback #(
           state_q[entry] == ENTRY_WRITING;
       has_data[entry] = state_q[entry] == ENTRY_QUEUED || state_q[entry] == ENTRY_WRITING ||
           state_q[entry] == ENTRY_DRAINING;
+    end
+  end
+
+  // Offer the lowest free entry
+  always_comb begin
+    free_pick = '0;
+    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
+      if (free[entry]) begin
+        free_pick = WB_W'(entry);
+      end
+    end
+  end
+
+  // Compare lines with C and with this cycle's allocation
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       same_as_match[entry] = line_q[entry] == pipe.match_line;
       newest_hits[entry] = matchable[entry] && newest_q[entry] && same_as_match[entry];
       seen_now[entry] = newest_hits[entry] || (seen_last_q[entry] && same_as_match[entry]) ||
@@ -97,14 +113,8 @@ module bw_writeback #(
     end
   end
 
-  // Encode the lowest free entry and the single newest matches
+  // Encode the single newest matches
   always_comb begin
-    free_pick = '0;
-    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
-      if (free[entry]) begin
-        free_pick = WB_W'(entry);
-      end
-    end
     match_pick = '0;
     older_pick = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
