@@ -382,3 +382,24 @@ model for 20,000 random cycles at 16, 24, 48 and 64 entries.
        design-review finding 5 on data words
    * - line_order_wait, reset_mid_traffic
      - Line-order replays and reset under traffic
+
+Planned tests
+-------------
+
+These cases wait for the maintenance engine, which is not built yet. Their
+rules are in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test to add
+   * - A clean of a range while traffic evicts a dirty line of that range and
+       the memory write channel is stalled
+     - Done must not rise before the B of that write-back
+   * - A maintenance start in the first cycle after reset, during the state
+       RAM walk
+     - The start is refused with an error status
+   * - A clean-invalidate of a line whose partial-word self-fill is still live,
+       and a whole-cache walk over a set with a live MSHR
+     - The op replays until the MSHR retires, and no dirty byte is lost
