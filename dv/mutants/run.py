@@ -121,10 +121,14 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
 
     # The unmutated tests must pass, or a failure says nothing about a mutant
-    for name in sorted({row.unit for row in rows}):
-        if not baseline(root, work, units[name], args.timeout):
-            print(f"mutants: the tests of {name} fail without a mutant, see {work}/baseline-{name}.log")
-            return 1
+    names = sorted({row.unit for row in rows})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        passed = dict(zip(names, pool.map(lambda name: baseline(root, work, units[name], args.timeout), names)))
+    failed = [name for name in names if not passed[name]]
+    for name in failed:
+        print(f"mutants: the tests of {name} fail without a mutant, see {work}/baseline-{name}.log")
+    if failed:
+        return 1
 
     # Run the mutants
     print(f"mutants: running {len(rows)} mutants, {args.jobs} at a time", flush=True)
