@@ -40,6 +40,12 @@ async def reset_values_and_write_back(dut):
         seen = await env.reg_read(REGS["way_mask_base"] + 4 * part)
         assert seen == 0, f"way mask of absent partition {part} reads {seen:#x}"
 
+    # Check that the error log and interrupt status start clear
+    for name in ("err_corr_count", "err_uncorr_count", "err_status", "irq_status"):
+        seen = await env.reg_read(REGS[name])
+        env.log.info("%s = %#x", name, seen)
+        assert seen == 0, f"{name} reads {seen:#x} after reset, expected 0"
+
     # Build fields
     build = env.build
     value = await regs.read("build")
