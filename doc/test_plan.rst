@@ -330,7 +330,7 @@ memory ports.
        beat, OKAY with the right data for reads of the good beat, for merged
        reads, a replayed fifth read and later hits
    * - poisoned_write_back_keeps_memory_words
-     - Second-review case: WSTRB low on the seven poisoned words of a
+     - Design review, poisoned write-back case: WSTRB low on the seven poisoned words of a
        write-back, the log and irq, and a reload answered with memory's own
        words plus the written one
    * - merged_writes_clear_poison
@@ -370,16 +370,20 @@ model for 20,000 random cycles at 16, 24, 48 and 64 entries.
      - Every outcome, with backpressure and reordered memory answers
    * - same_line_back_to_back, merge_before_fill, four_targets_then_write,
        fifth_target_wakeup, mshrs_busy_one_way
-     - Design-review findings 1 to 4 and the second-review wake-up case
+     - Design review: the D-stage recheck, merges just before a fill, the MSHR
+       freed at the fill, replays under full admission and the line-order
+       wake-up
    * - self_fill_pending, self_fill_keeps_row
-     - Second-review cases 1 and 5
+     - Design review: the pending self-fill way and the self-fill that keeps
+       cost and partition
    * - cost_saturated
      - All eligible ways at cost 3 while a hit raises one
    * - streaming_misses, read_hit_rate
      - 85% of the memory R peak, one read hit per cycle, seven cycles A to O
    * - tag_errors, data_errors
      - Tag correction with replay, a dropped way on a two-bit tag error,
-       design-review finding 5 on data words
+       and the design review's case of a partial write over an
+       uncorrectable word
    * - line_order_wait, reset_mid_traffic
      - Line-order replays and reset under traffic
 
