@@ -443,9 +443,138 @@ keeps the partition already recorded.
 Maintenance
 ~~~~~~~~~~~
 
-The maintenance engine is not built yet, and its registers answer PSLVERR.
-When it is, a maintenance operation that meets a line with a live miss entry
-will wait until that entry retires.
+The maintenance engine cleans, invalidates or cleans and invalidates the
+lines of one scope while the slave ports keep running. You write the bounds
+(``MAINT_ADDR`` and ``MAINT_END``) when the scope is a range, then write
+``MAINT_CMD`` with the operation and the scope, which starts the operation.
+``MAINT_STATUS`` shows it busy until it is done, and the done event sets
+``IRQ_STATUS`` bit 2.
+
+.. list-table:: Operations
+   :header-rows: 1
+
+   * - Operation
+     - Effect on a line in scope
+   * - Clean
+     - A dirty line is written to memory and stays valid and clean. A clean
+       line is left alone.
+   * - Invalidate
+     - The line is dropped. Dirty data is discarded and never written.
+   * - Clean-invalidate
+     - A dirty line is written to memory and dropped. A clean line is
+       dropped.
+
+.. list-table:: Scopes
+   :header-rows: 1
+
+   * - Scope
+     - Lines in scope
+   * - Range
+     - Every line from the line of ``MAINT_ADDR`` to the line of
+       ``MAINT_END``, both included
+   * - Partition
+     - Every valid line whose recorded partition (the partition that
+       allocated it) equals ``MAINT_CMD.PART``, in any way, whatever the
+       way masks say now
+   * - All
+     - Every valid line
+
+The engine sends maintenance ops into the tag pipelines of the slices, where
+they enter stage A round-robin with the four port inputs, behind fills and
+replays. An idle slice takes one op per cycle, and under traffic each port
+input keeps its round-robin share. A range of at most ``NUM_SETS *
+NUM_WAYS`` lines is sent as one op per line, in ascending line order, each to
+the line's home slice. A larger range, and every partition or whole-cache
+operation, is a set walk: every slice gets one op for each of its sets in
+ascending set order, and the op acts on the ways of the set whose line is in
+scope.
+
+A maintenance op is decided at the commit point like any other op. It acts
+on a valid way whose tag decodes without error. A way with an uncorrectable
+tag is invalid (see `Memory errors and ECC`_) and never in scope. A way is to
+be acted on when it is in scope and, for clean, dirty. The op replays, and
+changes nothing, in these cases:
+
+* A line op whose line has a live miss entry (a miss or a self-fill), or
+  whose line has an older op in the replay queue. It waits for a fill to
+  commit in its slice, or for its place in line order, like a read.
+* A set op that finds any pending way in its set, in scope or not. It waits
+  for a fill to commit in its slice. Because the line of a pending way is
+  not known until its fill, the op never skips such a way and never frees
+  it.
+* Either op that finds a correctable tag error on a valid way of the set. It
+  waits for the corrected tag to be written.
+
+A line op acts on its line's way. A set op acts on a group of the ways to be
+acted on, chosen as follows. The lead way is the lowest-numbered such way,
+and the group is every such way whose recorded partition equals the lead
+way's.
+
+.. list-table:: What one op does
+   :header-rows: 1
+
+   * - Operation
+     - Ways changed by one set op
+     - Write-back
+   * - Clean
+     - The lead way becomes clean
+     - The lead way
+   * - Invalidate
+     - Every way of the group becomes invalid and clean
+     - None
+   * - Clean-invalidate
+     - The clean ways of the group, and the lowest-numbered dirty way of the
+       group, become invalid and clean
+     - That dirty way, if the group has one
+
+When ways to be acted on are left after a set op, the engine sends another
+op for the same set, so a set with several dirty lines in scope is entered
+once for each further write-back, and once more for each further partition.
+A line that is written back goes to a write-back entry exactly as a dirty
+victim does, with its poisoned words (see `Memory errors and ECC`_), and a
+later miss on the line takes it from that entry within the window given in
+`Write-back buffer`_. An invalidated line keeps its cost bits, which no
+victim choice reads while the way is invalid. Maintenance ops change no
+cost, no LFSR, no history counter and no hit or miss counter. Every line that
+an op invalidates leaves the occupancy of its recorded partition.
+
+The operation is done when every op has committed with outcome maintenance
+and every write-back entry that held a line, in any slice, in the cycle
+after the last of those commits has received its B. Done therefore also
+covers dirty lines of the scope that traffic evicted during the walk. In the
+cycle of done, ``MAINT_STATUS.BUSY`` falls, ``MAINT_STATUS.DONE`` is set and
+``IRQ_STATUS`` bit 2 is set.
+
+Ports and maintenance on one line
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Maintenance holds no line against traffic, so a read or write of a line in
+scope may commit before or after the maintenance op of that line. The order
+is free, and each outcome follows the commit order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Maintenance op commits first
+     - Request commits first
+   * - Read
+     - After clean, a hit. After an invalidate, a miss that reads memory.
+       After clean-invalidate, a miss that takes the line from its
+       write-back entry or from memory. The data is the same in each case,
+       except after invalidate of a dirty line, whose data is gone.
+     - A hit or a miss as usual, and the op then acts on the line as it
+       finds it
+   * - Write
+     - The write makes the line dirty again after a clean, or allocates it
+       again after an invalidation
+     - The op writes back (clean, clean-invalidate) or discards
+       (invalidate) the written data
+
+A read or write accepted after software has seen ``MAINT_STATUS.DONE``
+commits after every op of the operation. After done of a clean or
+clean-invalidate, memory holds, for every line in scope that was dirty when
+its op committed, the data that line held at that commit.
 
 Registers
 ---------
@@ -466,7 +595,9 @@ the testbench resets its memory model with the block. After reset each slice
 writes every state row invalid and every history counter to 1. The slave ports
 accept nothing until every slice has finished (``INIT_STATUS``); this takes
 ``max(NUM_SETS, HIST_ENTRIES / 32)`` cycles plus a few. The APB port is usable
-in the first cycle after reset.
+in the first cycle after reset, but a maintenance start is refused until
+``INIT_STATUS`` bit 0 is set, and a reset abandons a running maintenance
+operation.
 
 Commit record
 -------------
@@ -515,6 +646,15 @@ signals are ``commit_valid`` and ``commit`` in instance
 
 ``way`` and ``src`` are defined for hits, misses, self-fills and fills. For a
 merge, ``mshr`` names the entry and the other two fields carry no meaning.
+
+A maintenance op has kind 3 and outcome 6, or 4 when it replays. ``src`` is 0
+for a line op and 1 for a set op. For a line op, ``line`` is its line. For a
+set op, ``line`` holds the set in its low ``log2(NUM_SETS)`` bits and zero
+above. ``evict`` marks a write-back and ``way`` then names the way written
+back. Otherwise ``way`` names the lead way, or is 0 when the op acted on no
+way. ``tag``, ``seq`` and ``mshr`` are 0.
+
 A replayed operation appears with outcome replay every time it reaches the
 decision stage. Every accepted supported request appears exactly once with
-another outcome. A fill appears once with kind fill.
+another outcome. A fill appears once with kind fill, and a maintenance op
+once with outcome maintenance.

@@ -114,14 +114,37 @@ Register map
      - 0
      - s = 0 to 7. Bits 15:0 live threshold, bit 16 CS on, bit 17 reset walk
        finished. Slices at or above ``NUM_SLICES`` read as zero.
-   * - 0x100 to 0x114
-     - maintenance
-     - none
-     - none
-     - ``MAINT_CMD``, ``MAINT_ADDR_LO``, ``MAINT_ADDR_HI``,
-       ``MAINT_END_LO``, ``MAINT_END_HI``, ``MAINT_STATUS``. The maintenance
-       engine is not built yet, and every read or write of these offsets
-       answers PSLVERR.
+   * - 0x100
+     - ``MAINT_CMD``
+     - RW
+     - 0
+     - Maintenance command. An accepted write starts an operation, see
+       below.
+   * - 0x104
+     - ``MAINT_ADDR_LO``
+     - RW
+     - 0
+     - Range start, byte address bits 31:0. Bits 5:0 read as zero.
+   * - 0x108
+     - ``MAINT_ADDR_HI``
+     - RW
+     - 0
+     - Bits 15:0 hold range start address bits 47:32
+   * - 0x10C
+     - ``MAINT_END_LO``
+     - RW
+     - 0
+     - Range end, byte address bits 31:0. Bits 5:0 read as zero.
+   * - 0x110
+     - ``MAINT_END_HI``
+     - RW
+     - 0
+     - Bits 15:0 hold range end address bits 47:32
+   * - 0x114
+     - ``MAINT_STATUS``
+     - RO, W1C
+     - 0
+     - Bit 0 ``BUSY`` (RO), bit 1 ``DONE`` (W1C)
    * - 0x140
      - ``ERR_CORR_COUNT``
      - RW
@@ -227,7 +250,42 @@ in one cycle, the bit stays set.
    * - 1
      - An uncorrectable data error was found
    * - 2
-     - Reserved for maintenance done, reads as zero
+     - A maintenance operation is done
+
+Maintenance
+~~~~~~~~~~~
+
+The operations and scopes are described in the interface specification,
+section "Maintenance".
+
+.. list-table:: ``MAINT_CMD`` fields
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Values
+   * - 1:0
+     - ``OP``
+     - 1 clean, 2 invalidate, 3 clean-invalidate
+   * - 5:4
+     - ``SCOPE``
+     - 0 range, 1 partition, 2 all
+   * - 11:8
+     - ``PART``
+     - Partition, used by the partition scope
+
+A write to ``MAINT_CMD`` is refused with PSLVERR, and changes nothing, when
+``BUSY`` is set, when ``INIT_STATUS`` bit 0 is clear, when ``OP`` is 0, when
+``SCOPE`` is 3, when the scope is partition and ``PART`` is at or above
+``NUM_PARTS``, or when the scope is range and the end line is below the
+start line. An accepted write sets ``BUSY`` at once, so the next transfer
+already sees it, and clears ``DONE``. The engine takes the bounds at the
+start, so writes to ``MAINT_ADDR`` and ``MAINT_END`` while ``BUSY`` is set
+are accepted and act on the next operation only. A read of ``MAINT_CMD``
+returns the last accepted command.
+
+When the operation is done, ``BUSY`` falls and ``DONE`` and ``IRQ_STATUS``
+bit 2 are set in the same cycle. A reset abandons a running operation.
 
 Error log
 ~~~~~~~~~

@@ -14,6 +14,7 @@ if/bw_data_if.sv
 if/bw_fb_if.sv
 if/bw_fb_wr_if.sv
 if/bw_wb_if.sv
+if/bw_maint_if.sv
 common/bw_ram_1rw.sv
 common/bw_ram_1r1w.sv
 common/bw_secded_enc.sv

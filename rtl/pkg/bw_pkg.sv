@@ -171,8 +171,10 @@ package bw_pkg;
     logic [PART_W-1:0] fill_part;
     logic occ_inc;
     logic [PART_W-1:0] occ_inc_part;
-    logic occ_dec;
+    logic [WAY_W:0] occ_dec_count;
     logic [PART_W-1:0] occ_dec_part;
+    logic occ_drop;
+    logic [PART_W-1:0] occ_drop_part;
   } slice_evt_t;
 
   // Data error reports
@@ -265,6 +267,42 @@ package bw_pkg;
     count_t now;
     logic [PART_W-1:0] part;
   } classify_t;
+
+  // Maintenance operations
+  typedef enum logic [1:0] {
+    MAINT_NONE = 2'd0,
+    MAINT_CLEAN = 2'd1,
+    MAINT_INV = 2'd2,
+    MAINT_CLEAN_INV = 2'd3
+  } maint_op_e;
+
+  typedef enum logic [1:0] {
+    SCOPE_RANGE = 2'd0,
+    SCOPE_PART = 2'd1,
+    SCOPE_ALL = 2'd2
+  } maint_scope_e;
+
+  // Which ways a set walk acts on
+  typedef enum logic [1:0] {
+    FILTER_ALL = 2'd0,
+    FILTER_PART = 2'd1,
+    FILTER_RANGE = 2'd2
+  } maint_filter_e;
+
+  // Operation settings, constant from start to done
+  typedef struct packed {
+    maint_op_e op;
+    maint_filter_e filter;
+    logic [PART_W-1:0] part;
+    line_addr_t first;
+    line_addr_t last;
+  } maint_cfg_t;
+
+  // One maintenance op: a line of a range, or a set of a walk (set in the low line bits)
+  typedef struct packed {
+    logic set_walk;
+    line_addr_t line;
+  } maint_req_t;
 
   // Register map, byte offsets
   localparam logic [15:0] REG_ID = 16'h0000;

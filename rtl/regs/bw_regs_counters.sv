@@ -23,11 +23,13 @@ module bw_regs_counters
   localparam int unsigned LO_W = 32;
   localparam int unsigned HI_W = 16;
   localparam int unsigned INC_W = $clog2(NUM_SLICES + 1);
-  localparam int unsigned DELTA_W = INC_W + 1;
+  localparam int unsigned OCC_INC_W = $clog2(NUM_SLICES * (MAX_WAYS + 2) + 1);
+  localparam int unsigned DELTA_W = OCC_INC_W + 1;
   localparam int unsigned OCC_W = 32;
   localparam logic [2:0] WORD_OCCUPANCY = 3'd6;
 
   typedef logic [INC_W-1:0] increment_t;
+  typedef logic [OCC_INC_W-1:0] occ_increment_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
 
   // Register slice events at the block edge
@@ -54,8 +56,8 @@ module bw_regs_counters
         increment_t hits;
         increment_t misses;
         increment_t fills;
-        increment_t added;
-        increment_t removed;
+        occ_increment_t added;
+        occ_increment_t removed;
         hits = '0;
         misses = '0;
         fills = '0;
@@ -65,8 +67,9 @@ module bw_regs_counters
           hits += increment_t'(evt_q[s].hit && evt_q[s].access_part == PART_W'(p));
           misses += increment_t'(evt_q[s].miss && evt_q[s].access_part == PART_W'(p));
           fills += increment_t'(evt_q[s].high_cost_fill && evt_q[s].fill_part == PART_W'(p));
-          added += increment_t'(evt_q[s].occ_inc && evt_q[s].occ_inc_part == PART_W'(p));
-          removed += increment_t'(evt_q[s].occ_dec && evt_q[s].occ_dec_part == PART_W'(p));
+          added += occ_increment_t'(evt_q[s].occ_inc && evt_q[s].occ_inc_part == PART_W'(p));
+          removed += evt_q[s].occ_dec_part == PART_W'(p) ? occ_increment_t'(evt_q[s].occ_dec_count) : '0;
+          removed += occ_increment_t'(evt_q[s].occ_drop && evt_q[s].occ_drop_part == PART_W'(p));
         end
         increment_q[p][KIND_HIT] <= hits;
         increment_q[p][KIND_MISS] <= misses;

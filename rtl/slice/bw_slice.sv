@@ -22,6 +22,8 @@ module bw_slice
 
     bw_axi_mem_if.master mem,
 
+    bw_maint_if.slice maint,
+
     output slice_status_t status,
     output slice_evt_t    evt,
     output ecc_evt_t      ecc_evt,
@@ -225,6 +227,16 @@ module bw_slice
       .high_cost_fill(high_cost_fill),
       .high_cost_part(high_cost_part)
   );
+
+  // Maintenance ops are not taken yet
+  assign maint.ready = 1'b0;
+  assign maint.done = 1'b0;
+  assign maint.again = 1'b0;
+  assign maint.done_line = '0;
+  assign maint.wb_busy = '0;
+
+  logic unused_maint;
+  assign unused_maint = ^{maint.cfg, maint.valid, maint.req};
 
   // Observed by the testbench and the checkers only
   logic unused_observed;

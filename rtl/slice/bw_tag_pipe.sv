@@ -538,7 +538,7 @@ module bw_tag_pipe
         evt.hit <= d_res.outcome == OUT_HIT || d_res.outcome == OUT_SELF_FILL;
         evt.miss <= d_res.outcome == OUT_MISS || d_res.outcome == OUT_MERGE;
         evt.access_part <= d_op.req.part;
-        evt.occ_dec <= d_res.evict;
+        evt.occ_dec_count <= (WAY_W + 1)'(d_res.evict);
         evt.occ_dec_part <= d_row[d_res.way[WAY_IDX_W-1:0]].part;
       end
       if (d_go && d_op.kind == OP_FILL && d_op.fill.info.kind != FK_KEEP) begin

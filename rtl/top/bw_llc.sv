@@ -287,6 +287,15 @@ module bw_llc
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     bw_req_if slice_in[NUM_PORTS] ();
     bw_rsp_if slice_out[NUM_PORTS] ();
+    bw_maint_if maint ();
+
+    // No maintenance engine yet
+    assign maint.cfg = '0;
+    assign maint.valid = 1'b0;
+    assign maint.req = '0;
+
+    logic unused_maint;
+    assign unused_maint = ^{maint.ready, maint.done, maint.again, maint.done_line, maint.wb_busy};
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_link
       assign slice_in[p].valid = slice_req[s*NUM_PORTS+p].valid;
@@ -315,6 +324,7 @@ module bw_llc
         .req(slice_in),
         .rsp(slice_out),
         .mem(mem[s]),
+        .maint(maint),
         .status(slice_status[s]),
         .evt(slice_evt[s]),
         .ecc_evt(ecc_evt[s]),

@@ -100,6 +100,12 @@ module tb_slice
     assign rsp[p].ready = rsp_ready[p];
   end
 
+  // Maintenance port, idle in these tests
+  bw_maint_if maint ();
+  assign maint.cfg = '0;
+  assign maint.valid = 1'b0;
+  assign maint.req = '0;
+
   bw_slice #(
       .SLICE_INDEX(0),
       .NUM_SLICES(1),
@@ -116,6 +122,7 @@ module tb_slice
       .req(req),
       .rsp(rsp),
       .mem(mem),
+      .maint(maint),
       .status(status),
       .evt(evt),
       .ecc_evt(ecc_evt),
