@@ -10,7 +10,7 @@ module bw_tag_pipe_chk
     input logic clk,
     input logic rst_n,
     input logic hold,
-    input logic [15:0] effects,
+    input logic [16:0] effects,
     input logic fill_valid,
     input logic fill_ready,
     input fill_t fill_data,
@@ -32,7 +32,17 @@ module bw_tag_pipe_chk
     input logic mshr_alloc,
     input logic [MSHR_W:0] mshr_free,
     input logic wb_alloc,
-    input logic [WB_W:0] wb_free
+    input logic [WB_W:0] wb_free,
+    input logic maint_valid,
+    input logic maint_ready,
+    input logic maint_done,
+    input logic d_set_walk,
+    input outcome_e d_outcome,
+    input logic d_evict_dirty,
+    input logic [WAY_W-1:0] d_way,
+    input way_state_t [NUM_WAYS-1:0] d_new_row,
+    input logic fetch_valid,
+    input logic cls_valid
 );
 
   logic [WAY_IDX_W-1:0] victim;
@@ -41,7 +51,7 @@ module bw_tag_pipe_chk
   assign fill_way = d_fill_way[WAY_IDX_W-1:0];
 
   logic unused_high;
-  assign unused_high = ^{d_fill_way, repl_victim};
+  assign unused_high = ^{d_fill_way, repl_victim, d_way};
 
   // Hold freezes every access and state change
   a_hold_freezes :
@@ -85,6 +95,49 @@ module bw_tag_pipe_chk
   a_wb_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) wb_alloc |-> wb_free != '0);
 
+  // Maintenance ops are taken like a port request
+  a_maint_take :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_ready |-> maint_valid && in_take == '0);
+
+  // Maintenance ops allocate nothing, fetch nothing, train nothing and never step the LFSR
+  logic d_maint;
+  assign d_maint = d_valid && d_kind == OP_MAINT;
+
+  a_maint_no_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_maint |-> !repl_advance && !mshr_alloc && !fetch_valid && !cls_valid);
+
+  a_maint_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_maint |-> d_outcome == OUT_MAINT || d_outcome == OUT_REPLAY);
+
+  // A set walk commits only on a set without pending ways
+  a_maint_set_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_maint && d_set_walk && d_outcome == OUT_MAINT |-> repl_pending == '0);
+
+  a_maint_wb_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_maint && d_evict_dirty |-> d_row[d_way[WAY_IDX_W-1:0]].valid &&
+      d_row[d_way[WAY_IDX_W-1:0]].dirty && !d_row[d_way[WAY_IDX_W-1:0]].pending);
+
+  a_maint_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint_done |-> $past(d_maint && d_outcome == OUT_MAINT && !hold));
+
+  // A maintenance op only clears valid and dirty bits, and never on a pending way
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_maint_way
+    a_maint_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        d_maint |-> d_new_row[w].cost == d_row[w].cost && d_new_row[w].part == d_row[w].part &&
+        d_new_row[w].pending == d_row[w].pending && (d_row[w].valid || !d_new_row[w].valid) &&
+        (d_row[w].dirty || !d_new_row[w].dirty));
+
+    a_maint_pending_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        d_maint && d_row[w].pending |-> d_new_row[w].dirty == d_row[w].dirty);
+  end
+
 endmodule
 
 bind bw_tag_pipe bw_tag_pipe_chk #(
@@ -110,7 +163,8 @@ bind bw_tag_pipe bw_tag_pipe_chk #(
       cls.lookup_valid,
       repl_advance,
       |in_take,
-      rq_take
+      rq_take,
+      maint_ready
     }),
     .fill_valid(fill.valid),
     .fill_ready(fill.ready),
@@ -133,5 +187,15 @@ bind bw_tag_pipe bw_tag_pipe_chk #(
     .mshr_alloc(mshr_alloc),
     .mshr_free(mshr_free),
     .wb_alloc(wb.alloc),
-    .wb_free(wb.free_count)
+    .wb_free(wb.free_count),
+    .maint_valid(maint_valid),
+    .maint_ready(maint_ready),
+    .maint_done(maint_done),
+    .d_set_walk(d_op.set_walk),
+    .d_outcome(d_res.outcome),
+    .d_evict_dirty(d_res.evict_dirty),
+    .d_way(d_res.way),
+    .d_new_row(d_new_row),
+    .fetch_valid(fetch.valid),
+    .cls_valid(cls.commit_valid)
 );

@@ -35,6 +35,7 @@ module bw_writeback_chk #(
     // Pipeline side
     input logic [bw_pkg::WB_W:0] free_count,
     input logic alloc,
+    input logic [bw_pkg::WB_W-1:0] alloc_entry,
     input logic data_valid,
     input logic [bw_pkg::WB_W-1:0] data_entry,
     input logic fetch_valid,
@@ -45,7 +46,8 @@ module bw_writeback_chk #(
     input logic [bw_pkg::WB_ENTRIES-1:0] newest,
     input bw_pkg::line_addr_t line[bw_pkg::WB_ENTRIES],
     input logic read_in_ready,
-    input logic copy_in_ready
+    input logic copy_in_ready,
+    input logic [bw_pkg::WB_ENTRIES-1:0] busy
 );
 
   import bw_pkg::*;
@@ -204,6 +206,17 @@ module bw_writeback_chk #(
       fetch_valid && (fetch.src == SRC_MEM || fetch.src == SRC_WBUF) |->
       32'(fetch.mshr) < NUM_MSHRS);
 
+  // Busy from the cycle after allocation, and low in the cycle after the B
+  for (genvar e = 0; e < WB_ENTRIES; e++) begin : g_busy
+    a_busy_alloc :
+    assert property (@(posedge clk) disable iff (checks_off)
+        alloc && alloc_entry == WB_W'(e) |=> busy[e]);
+
+    a_busy_b :
+    assert property (@(posedge clk) disable iff (checks_off)
+        b_fire && bid == MEM_ID_W'(e) |=> !busy[e]);
+  end
+
   // A line in the buffer is never read from memory, and has one newest entry
   always_comb begin
     if (reset_seen && rst_n) begin
@@ -255,6 +268,7 @@ bind bw_writeback bw_writeback_chk #(
     .rlast        (mem.rlast),
     .free_count   (pipe.free_count),
     .alloc        (pipe.alloc),
+    .alloc_entry  (pipe.alloc_entry),
     .data_valid   (pipe.data_valid),
     .data_entry   (pipe.data_entry),
     .fetch_valid  (fetch.valid),
@@ -264,5 +278,6 @@ bind bw_writeback bw_writeback_chk #(
     .newest       (newest_q),
     .line         (line_q),
     .read_in_ready(read_in_ready),
-    .copy_in_ready(copy_in_ready)
+    .copy_in_ready(copy_in_ready),
+    .busy         (busy)
 );

@@ -84,11 +84,11 @@ module bw_replay_q
   assign out_valid = |ready;
   assign out_op = op_q[pick_idx];
 
-  // Match a line against older entries
+  // Match a line against older entries. Set walks have no line and take no part.
   always_comb begin
     match_hit = 1'b0;
     for (int unsigned j = 0; j < DEPTH; j++) begin
-      if (valid_q[j] && op_q[j].line == match_line &&
+      if (valid_q[j] && !op_q[j].set_walk && op_q[j].line == match_line &&
           (!match_self_valid || older_q[j][match_self_idx])) begin
         match_hit = 1'b1;
       end
@@ -104,7 +104,8 @@ module bw_replay_q
       end
     end
     for (int unsigned j = 0; j < DEPTH; j++) begin
-      new_same_line[j] = valid_q[j] && op_q[j].line == enq_op.line;
+      new_same_line[j] = valid_q[j] && !op_q[j].set_walk && !enq_op.set_walk &&
+          op_q[j].line == enq_op.line;
     end
   end
   assign requeue   = enq_valid && enq_op.replay;

@@ -127,6 +127,13 @@ module bw_slice
       .in_valid       (in_valid),
       .in_req         (in_req),
       .in_take        (in_take),
+      .maint_cfg      (maint.cfg),
+      .maint_valid    (maint.valid),
+      .maint_req      (maint.req),
+      .maint_ready    (maint.ready),
+      .maint_done     (maint.done),
+      .maint_again    (maint.again),
+      .maint_done_line(maint.done_line),
       .fill           (fill_ready),
       .data           (data),
       .fb             (fb),
@@ -211,7 +218,8 @@ module bw_slice
       .fetch (fetch_order),
       .fb    (fb_wr),
       .mem   (mem),
-      .wb_err(wb_err)
+      .wb_err(wb_err),
+      .busy  (maint.wb_busy)
   );
 
   bw_cost #(
@@ -227,16 +235,6 @@ module bw_slice
       .high_cost_fill(high_cost_fill),
       .high_cost_part(high_cost_part)
   );
-
-  // Maintenance ops are not taken yet
-  assign maint.ready = 1'b0;
-  assign maint.done = 1'b0;
-  assign maint.again = 1'b0;
-  assign maint.done_line = '0;
-  assign maint.wb_busy = '0;
-
-  logic unused_maint;
-  assign unused_maint = ^{maint.cfg, maint.valid, maint.req};
 
   // Observed by the testbench and the checkers only
   logic unused_observed;

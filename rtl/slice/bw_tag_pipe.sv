@@ -23,6 +23,15 @@ module bw_tag_pipe
     input  req_t [NUM_PORTS-1:0] in_req,
     output logic [NUM_PORTS-1:0] in_take,
 
+    // Maintenance ops
+    input  maint_cfg_t maint_cfg,
+    input  logic       maint_valid,
+    input  maint_req_t maint_req,
+    output logic       maint_ready,
+    output logic       maint_done,
+    output logic       maint_again,
+    output line_addr_t maint_done_line,
+
     bw_fill_if.dst      fill,
     bw_data_if.pipe     data,
     bw_fb_if.pipe       fb,
@@ -77,6 +86,7 @@ module bw_tag_pipe
   logic d_same_set_ahead;
   logic d_same_set_two_ahead;
   logic d_same_set_three_ahead;
+  logic [NUM_WAYS-1:0] d_maint_scope;
 
   // Stage M view for rechecks and forwarding
   logic m_valid;
@@ -176,15 +186,16 @@ module bw_tag_pipe
   assign a_block = hold || !walk_done || !cost_init_done || fix_pending_q;
   assign pick_fill = !a_block && fill.valid;
   assign pick_replay = !a_block && !fill.valid && rq_out_valid && admit_replay;
-  assign pick_new = !a_block && !fill.valid && !rq_out_valid && admit_new && |in_valid;
+  assign pick_new = !a_block && !fill.valid && !rq_out_valid && admit_new &&
+      (|in_valid || maint_valid);
 
-  // Round-robin over the ports and a last slot kept for maintenance ops, idle until that engine exists
+  // Round-robin over the ports, with maintenance ops in the last slot
   bw_rr_arb #(
       .N(SOURCES)
   ) u_port_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      ({1'b0, in_valid}),
+      .req      ({maint_valid, in_valid}),
       .take     (pick_new),
       .grant    (source_grant),
       .grant_idx(source_idx)
@@ -195,6 +206,7 @@ module bw_tag_pipe
   assign fill.ready = !a_block;
   assign rq_take = pick_replay;
   assign in_take = pick_new ? port_grant : '0;
+  assign maint_ready = pick_new && source_grant[NUM_PORTS];
 
   // Build the op
   always_comb begin
@@ -209,6 +221,10 @@ module bw_tag_pipe
       a_op.line = fill_info.line;
     end else if (pick_replay) begin
       a_op = rq_out_op;
+    end else if (source_grant[NUM_PORTS]) begin
+      a_op.kind = OP_MAINT;
+      a_op.set_walk = maint_req.set_walk;
+      a_op.line = maint_req.set_walk ? LINE_ADDR_W'(maint_req.line[SET_W-1:0]) : maint_req.line;
     end else begin
       a_op.kind = in_req[port_idx].write ? OP_WRITE : OP_READ;
       a_op.req  = in_req[port_idx];
@@ -299,6 +315,19 @@ module bw_tag_pipe
   assign c_line = c_op.line;
   assign wb.match_line = c_line;
 
+  // Compare the stored line of each way with the range of a set walk. D only reads the result,
+  // because these compares would not fit in D.
+  line_addr_t [NUM_WAYS-1:0] c_way_line;
+  logic [NUM_WAYS-1:0] c_maint_scope;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      c_way_line[w] = {tag_stored[w], c_line[SET_W-1:0]};
+      c_maint_scope[w] = maint_cfg.filter != FILTER_RANGE ||
+          (c_way_line[w] >= maint_cfg.first && c_way_line[w] <= maint_cfg.last);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       d_valid <= 1'b0;
@@ -317,15 +346,16 @@ module bw_tag_pipe
       d_corrected_tag <= tag_corrected;
       d_syndrome <= tag_syndrome;
       d_read_row <= state_read_row;
-      d_mshr_hit <= mshr_lookup_hit;
+      d_mshr_hit <= mshr_lookup_hit && !c_op.set_walk;
       d_mshr_idx <= mshr_lookup_idx;
-      d_wb_hit <= wb.match_hit;
+      d_wb_hit <= wb.match_hit && !c_op.set_walk;
       d_wb_entry <= wb.match_entry;
-      d_rq_hit <= rq_match_hit;
-      d_same_line_ahead <= d_valid && d_op.line == c_line;
+      d_rq_hit <= rq_match_hit && !c_op.set_walk;
+      d_same_line_ahead <= d_valid && d_op.line == c_line && !d_op.set_walk && !c_op.set_walk;
       d_same_set_ahead <= d_valid && d_op.line[SET_W-1:0] == c_line[SET_W-1:0];
       d_same_set_two_ahead <= m_valid && m_op.line[SET_W-1:0] == c_line[SET_W-1:0];
       d_same_set_three_ahead <= e_valid && e_set == c_line[SET_W-1:0];
+      d_maint_scope <= c_maint_scope;
     end
   end
 
@@ -342,6 +372,9 @@ module bw_tag_pipe
   way_state_t [NUM_WAYS-1:0] d_new_row;
   logic fix_request;
   logic [WB_W-1:0] fetch_entry;
+  logic maint_left;
+  logic [WAY_W:0] maint_drop_count;
+  logic [PART_W-1:0] maint_drop_part;
 
   assign d_line = d_op.line;
   assign d_set  = d_line[SET_W-1:0];
@@ -376,6 +409,10 @@ module bw_tag_pipe
       .d_wb_hit               (d_wb_hit),
       .d_wb_entry             (d_wb_entry),
       .d_rq_hit               (d_rq_hit),
+      .d_maint_scope          (d_maint_scope),
+      .maint_op               (maint_cfg.op),
+      .maint_filter           (maint_cfg.filter),
+      .maint_part             (maint_cfg.part),
       .ahead_valid            (m_valid),
       .ahead                  (m_res),
       .entry_valid            (entry_valid),
@@ -398,7 +435,10 @@ module bw_tag_pipe
       .fix_request            (fix_request),
       .fetch_entry            (fetch_entry),
       .mshr_alloc_info        (mshr_alloc_info),
-      .mshr_alloc_target_valid(mshr_alloc_target_valid)
+      .mshr_alloc_target_valid(mshr_alloc_target_valid),
+      .maint_left             (maint_left),
+      .maint_drop_count       (maint_drop_count),
+      .maint_drop_part        (maint_drop_part)
   );
   assign entry_idx = d_op.kind == OP_FILL ? d_op.fill.mshr : mshr_idx;
 
@@ -464,13 +504,33 @@ module bw_tag_pipe
     commit = '0;
     commit.kind = d_op.kind;
     commit.outcome = d_res.outcome;
-    commit.src = d_res.src;
+    commit.src = d_op.kind == OP_MAINT ? fill_src_e'(d_op.set_walk) : d_res.src;
     commit.evict = d_res.evict_dirty;
     commit.line = d_line;
     commit.tag = d_op.kind == OP_FILL ? '0 : d_op.req.tag;
     commit.seq = d_op.kind == OP_FILL ? '0 : d_op.req.seq;
     commit.way = d_res.way;
     commit.mshr = d_res.mshr;
+  end
+
+  // Report a maintenance op that left D with outcome maintenance
+  logic maint_finish;
+  assign maint_finish = d_go && d_op.kind == OP_MAINT && d_res.outcome == OUT_MAINT;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      maint_done  <= 1'b0;
+      maint_again <= 1'b0;
+    end else begin
+      maint_done  <= maint_finish;
+      maint_again <= maint_finish && maint_left;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (maint_finish) begin
+      maint_done_line <= d_line;
+    end
   end
 
   // Queue a tag correction. Stage A stops issuing while one waits, so the write gets the next empty T slot
@@ -538,8 +598,13 @@ module bw_tag_pipe
         evt.hit <= d_res.outcome == OUT_HIT || d_res.outcome == OUT_SELF_FILL;
         evt.miss <= d_res.outcome == OUT_MISS || d_res.outcome == OUT_MERGE;
         evt.access_part <= d_op.req.part;
-        evt.occ_dec_count <= (WAY_W + 1)'(d_res.evict);
-        evt.occ_dec_part <= d_row[d_res.way[WAY_IDX_W-1:0]].part;
+        if (d_op.kind == OP_MAINT) begin
+          evt.occ_dec_count <= d_res.outcome == OUT_MAINT ? maint_drop_count : '0;
+          evt.occ_dec_part  <= maint_drop_part;
+        end else begin
+          evt.occ_dec_count <= (WAY_W + 1)'(d_res.evict);
+          evt.occ_dec_part  <= d_row[d_res.way[WAY_IDX_W-1:0]].part;
+        end
       end
       if (d_go && d_op.kind == OP_FILL && d_op.fill.info.kind != FK_KEEP) begin
         evt.occ_inc <= 1'b1;
@@ -591,7 +656,7 @@ module bw_tag_pipe
 
   // Fields of the op ahead that no recheck needs
   logic unused_ahead;
-  assign unused_ahead = ^{m_op, m_res, source_grant[NUM_PORTS], source_idx, hit_ways};
+  assign unused_ahead = ^{m_op, m_res, source_idx, hit_ways};
 
   // MSHR file and replay queue
 

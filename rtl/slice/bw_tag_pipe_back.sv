@@ -267,8 +267,8 @@ module bw_tag_pipe_back
 
   // Fields that stage O does not need
   logic unused_o;
-  assign unused_o = ^{o_op.line, o_op.fill, o_op.rq_idx, o_op.replay, o_res.src, o_res.mshr,
-                      o_res.mshr_alloc, o_res.evict, o_res.fill_cost, o_res.data_read,
+  assign unused_o = ^{o_op.line, o_op.fill, o_op.rq_idx, o_op.replay, o_op.set_walk, o_res.src,
+                      o_res.mshr, o_res.mshr_alloc, o_res.evict, o_res.fill_cost, o_res.data_read,
                       o_res.data_write, o_res.fb_merge, o_res.merge_complete, o_res.outcome,
                       o_res.way};
 

@@ -20,6 +20,12 @@ module bw_tag_pipe_decide
     input logic                      d_wb_hit,
     input logic       [    WB_W-1:0] d_wb_entry,
     input logic                      d_rq_hit,
+    input logic       [NUM_WAYS-1:0] d_maint_scope,
+
+    // Settings of the running maintenance operation
+    input maint_op_e           maint_op,
+    input maint_filter_e       maint_filter,
+    input logic   [PART_W-1:0] maint_part,
 
     // Op one ahead, now in stage M
     input logic    ahead_valid,
@@ -49,7 +55,10 @@ module bw_tag_pipe_decide
     output logic                        fix_request,
     output logic         [    WB_W-1:0] fetch_entry,
     output mshr_info_t                  mshr_alloc_info,
-    output logic                        mshr_alloc_target_valid
+    output logic                        mshr_alloc_target_valid,
+    output logic                        maint_left,
+    output logic         [     WAY_W:0] maint_drop_count,
+    output logic         [  PART_W-1:0] maint_drop_part
 );
 
   localparam cost_t COST_MAX = '1;
@@ -103,6 +112,87 @@ module bw_tag_pipe_decide
   assign full_line = &d_op.req.mask;
   assign whole_word_write = whole_words(d_op.req.mask) == touched_words(d_op.req.mask);
 
+  // Pick the ways a maintenance op acts on. A line op has at most its line's way in scope. A set
+  // walk takes the lowest way to act on as the lead, and the group of ways that share its partition.
+  logic [NUM_WAYS-1:0] pending_ways;
+  logic [NUM_WAYS-1:0] maint_scope;
+  logic [NUM_WAYS-1:0] maint_ways;
+  logic [NUM_WAYS-1:0] maint_lead;
+  logic [NUM_WAYS-1:0] maint_group;
+  logic [NUM_WAYS-1:0] maint_write;
+  logic [NUM_WAYS-1:0] maint_drop;
+  logic [NUM_WAYS-1:0] maint_done_ways;
+  logic [WAY_W-1:0] maint_way;
+  logic [PART_W-1:0] lead_part;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      pending_ways[w] = d_row[w].pending;
+      if (!d_op.set_walk) begin
+        maint_scope[w] = hit_ways[w];
+      end else if (maint_filter == FILTER_PART) begin
+        maint_scope[w] = valid_ways[w] && d_row[w].part == maint_part;
+      end else begin
+        maint_scope[w] = valid_ways[w] && d_maint_scope[w];
+      end
+      maint_ways[w] = maint_scope[w] && (maint_op != MAINT_CLEAN || d_row[w].dirty);
+    end
+  end
+
+  // Find the lead way and its partition
+  always_comb begin
+    maint_lead = '0;
+    lead_part  = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (maint_ways[w]) begin
+        maint_lead = NUM_WAYS'(1) << w;
+        lead_part  = d_row[w].part;
+      end
+    end
+  end
+
+  // Choose the ways to write back and to drop
+  always_comb begin
+    maint_write = '0;
+    maint_drop  = '0;
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      maint_group[w] = maint_ways[w] && d_row[w].part == lead_part;
+    end
+    unique case (maint_op)
+      MAINT_CLEAN: maint_write = maint_lead;
+      MAINT_INV: maint_drop = maint_group;
+      MAINT_CLEAN_INV: begin
+        for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+          if (maint_group[w] && d_row[w].dirty) begin
+            maint_write = NUM_WAYS'(1) << w;
+          end
+        end
+        maint_drop = maint_write;
+        for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+          if (maint_group[w] && !d_row[w].dirty) begin
+            maint_drop[w] = 1'b1;
+          end
+        end
+      end
+      default: ;
+    endcase
+    maint_done_ways = maint_write | maint_drop;
+  end
+
+  // Name the way written back, otherwise the lead way
+  always_comb begin
+    maint_way = '0;
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      if (|maint_write ? maint_write[w] : maint_lead[w]) begin
+        maint_way = WAY_W'(w);
+      end
+    end
+  end
+
+  assign maint_left = |(maint_ways & ~maint_done_ways);
+  assign maint_drop_count = (WAY_W + 1)'($countones(maint_drop));
+  assign maint_drop_part = lead_part;
+
   // Decide
   always_comb begin
     d_res = '0;
@@ -147,7 +237,11 @@ module bw_tag_pipe_decide
       rq_wait = WAIT_LINE;
     end else if (mshr_live) begin
       d_res.mshr = mshr_idx;
-      if (d_op.kind == OP_READ) begin
+      if (d_op.kind == OP_MAINT) begin
+        d_res.outcome = OUT_REPLAY;
+        d_res.mshr = '0;
+        rq_wait = WAIT_FILL;
+      end else if (d_op.kind == OP_READ) begin
         if (entry_count < (TARGET_W + 1)'(MAX_TARGETS)) begin
           d_res.outcome = OUT_MERGE;
         end else begin
@@ -159,10 +253,29 @@ module bw_tag_pipe_decide
         d_res.fb_merge = 1'b1;
         d_res.answer   = 1'b1;
       end
+    end else if (d_op.kind == OP_MAINT && d_op.set_walk && |pending_ways) begin
+      // The line of a pending way is unknown until its fill
+      d_res.outcome = OUT_REPLAY;
+      rq_wait = WAIT_FILL;
     end else if (tag_replay) begin
       d_res.outcome = OUT_REPLAY;
       rq_wait = WAIT_TAG;
       fix_request = 1'b1;
+    end else if (d_op.kind == OP_MAINT) begin
+      d_res.outcome = OUT_MAINT;
+      d_res.way = maint_way;
+      d_res.evict_dirty = |maint_write;
+      d_res.wb_entry = wb_alloc_entry;
+      d_res.data_read = |maint_write;
+      d_res.state_we = 1'b1;
+      for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+        if (maint_done_ways[w]) begin
+          d_new_row[w].dirty = 1'b0;
+        end
+        if (maint_drop[w]) begin
+          d_new_row[w].valid = 1'b0;
+        end
+      end
     end else if (|hit_ways) begin
       d_res.way = hit_way;
       d_res.state_we = 1'b1;

@@ -57,6 +57,7 @@ package bw_tag_pipe_pkg;
   // Op as it moves through the stages
   typedef struct packed {
     op_kind_e kind;
+    logic set_walk;
     logic replay;
     logic [RQ_W-1:0] rq_idx;
     line_addr_t line;

@@ -10,7 +10,8 @@ module bw_writeback #(
     bw_fetch_if.dst fetch,
     bw_fb_wr_if.src fb,
     bw_axi_mem_if.master mem,
-    output bw_pkg::wb_err_t wb_err
+    output bw_pkg::wb_err_t wb_err,
+    output logic [bw_pkg::WB_ENTRIES-1:0] busy
 );
 
   import bw_pkg::*;
@@ -122,6 +123,9 @@ module bw_writeback #(
       older_pick |= same_as_alloc[entry] ? WB_W'(entry) : '0;
     end
   end
+
+  // Entries allocated and still waiting for their B, for the maintenance engine
+  assign busy = matchable;
 
   assign pipe.free_count  = (WB_W + 1)'($countones(free));
   assign pipe.alloc_entry = free_pick;
