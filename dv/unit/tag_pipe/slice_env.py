@@ -11,8 +11,10 @@ LINE_BYTES = 64
 WORDS = 8
 LINE_ADDR_W = 42
 
-OUT_HIT, OUT_MERGE, OUT_MISS, OUT_SELF_FILL, OUT_REPLAY, OUT_FILL = range(6)
-OP_READ, OP_WRITE, OP_FILL = 0, 1, 2
+OUT_HIT, OUT_MERGE, OUT_MISS, OUT_SELF_FILL, OUT_REPLAY, OUT_FILL, OUT_MAINT = range(7)
+OP_READ, OP_WRITE, OP_FILL, OP_MAINT = 0, 1, 2, 3
+MAINT_CLEAN, MAINT_INV, MAINT_CLEAN_INV = 1, 2, 3
+FILTER_ALL, FILTER_PART, FILTER_RANGE = 0, 1, 2
 SRC_MEM, SRC_WBUF, SRC_SELF, SRC_FULL = range(4)
 OUTCOME_NAMES = ["HIT", "MERGE", "MISS", "SELF_FILL", "REPLAY", "FILL", "MAINT", "?"]
 
@@ -28,6 +30,13 @@ COMMIT_FIELDS = [
     ("seq", 12), ("way", 4), ("mshr", 6),
 ]
 STATE_FIELDS = [("valid", 1), ("dirty", 1), ("pending", 1), ("cost", 2), ("part", 4)]
+MAINT_CFG_FIELDS = [("op", 2), ("filter", 2), ("part", 4), ("first", 42), ("last", 42)]
+MAINT_REQ_FIELDS = [("set_walk", 1), ("line", 42)]
+EVT_FIELDS = [
+    ("hit", 1), ("miss", 1), ("access_part", 4), ("high_cost_fill", 1), ("fill_part", 4),
+    ("occ_inc", 1), ("occ_inc_part", 4), ("occ_dec_count", 5), ("occ_dec_part", 4),
+    ("occ_drop", 1), ("occ_drop_part", 4),
+]
 
 
 def width(fields):
@@ -191,6 +200,21 @@ class SliceEnv:
         self.last_seq = {}
         self.line_queue = {}
         self.in_reset = False
+        self.driven = [None] * NUM_PORTS
+        self.maint_driven = None
+        self.occupant_part = {}
+        self.mshr_part = {}
+        self.maint_cfg = {"op": 0, "filter": FILTER_ALL, "part": 0, "first": 0, "last": 0}
+        self.maint_queue = []
+        self.maint_inflight = 0
+        self.maint_resend = True
+        self.maint_expect = []
+        self.maint_done = []
+        self.maint_taken = []
+        self.last_commit = None
+        self.lfsr = None
+        self.lfsr_steps = 0
+        self.wb_busy_seen = 0
 
     # Reference line values
 
@@ -220,6 +244,9 @@ class SliceEnv:
         dut.rsp_ready.value = 0
         dut.m_rvalid.value = 0
         dut.m_bvalid.value = 0
+        dut.maint_valid.value = 0
+        dut.maint_req.value = 0
+        dut.maint_cfg.value = 0
         for _ in range(5):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -238,6 +265,8 @@ class SliceEnv:
         self.read_entries[port] = (entry + 1) % 128
         tag = pack(TAG_FIELDS, {"port": port, "write": 0, "entry": entry})
         key = (port, 0, entry)
+        if key in self.outstanding:
+            self.dump_line(self.outstanding[key]["line"])
         assert key not in self.outstanding, "read entry reused while outstanding"
         request = {
             "write": 0, "line": line, "mask": mask, "data": 0, "requester": requester, "io": io,
@@ -265,8 +294,22 @@ class SliceEnv:
         self.queues[port].append(request)
         return key
 
+    # Maintenance ops, sent like the engine does: an op that reports again is sent once more
+
+    def set_maint_cfg(self, op, filter_kind=FILTER_ALL, part=0, first=0, last=0):
+        assert not self.maint_queue and not self.maint_inflight, "settings change while ops flow"
+        self.maint_cfg = {"op": op, "filter": filter_kind, "part": part, "first": first, "last": last}
+        self.dut.maint_cfg.value = pack(MAINT_CFG_FIELDS, self.maint_cfg)
+
+    def maint_line(self, line):
+        self.maint_queue.append({"set_walk": 0, "line": line})
+
+    def maint_set(self, set_index):
+        self.maint_queue.append({"set_walk": 1, "line": set_index})
+
     def idle(self):
-        return not self.outstanding and not any(self.queues)
+        return (not self.outstanding and not any(self.queues) and not self.maint_queue
+                and not self.maint_inflight)
 
     async def wait_idle(self, limit=100000):
         waited = 0
@@ -291,6 +334,11 @@ class SliceEnv:
         self.expected.clear()
         self.mshr_reads.clear()
         self.occupant.clear()
+        self.occupant_part.clear()
+        self.mshr_part.clear()
+        self.maint_queue.clear()
+        self.maint_inflight = 0
+        self.maint_expect.clear()
         self.evicted.clear()
         self.dirty.clear()
         self.live_mshr.clear()
@@ -330,17 +378,27 @@ class SliceEnv:
                 raise AssertionError("cycle watchdog")
             if self.in_reset:
                 dut.req_valid.value = 0
+                dut.maint_valid.value = 0
                 dut.m_rvalid.value = 0
                 dut.m_bvalid.value = 0
                 continue
+            # Remember what was driven, because a test may queue more in this cycle after the drive
             valid = 0
             bits = 0
+            self.driven = [None] * NUM_PORTS
             for port in range(NUM_PORTS):
                 if self.queues[port]:
                     valid |= 1 << port
                     bits |= pack(REQ_FIELDS, self.queues[port][0]) << (port * width(REQ_FIELDS))
+                    self.driven[port] = self.queues[port][0]
             dut.req_valid.value = valid
             dut.req_bits.value = bits
+            self.maint_driven = self.maint_queue[0] if self.maint_queue else None
+            if self.maint_queue:
+                dut.maint_valid.value = 1
+                dut.maint_req.value = pack(MAINT_REQ_FIELDS, self.maint_queue[0])
+            else:
+                dut.maint_valid.value = 0
             ready = 0
             for port in range(NUM_PORTS):
                 if self.rng.random() < self.rsp_ready_prob:
@@ -354,7 +412,8 @@ class SliceEnv:
         dut = self.dut
         req_ready = int(dut.req_ready.value)
         for port in range(NUM_PORTS):
-            if self.queues[port] and (req_ready >> port) & 1:
+            driven = self.queues[port] and self.driven[port] is self.queues[port][0]
+            if driven and (req_ready >> port) & 1:
                 request = self.queues[port].pop(0)
                 tag = unpack(TAG_FIELDS, request["tag"])
                 self.accept_cycle[(port, tag["write"], tag["entry"])] = self.cycle
@@ -365,14 +424,146 @@ class SliceEnv:
             if (rsp_valid >> port) & 1 and (rsp_ready >> port) & 1:
                 rsp = unpack(RSP_FIELDS, rsp_bits >> (port * width(RSP_FIELDS)))
                 self._on_response(port, rsp)
+        if self.maint_queue and self.maint_driven is self.maint_queue[0] and dut.maint_ready.value:
+            self.maint_taken.append((self.cycle, self.maint_queue.pop(0)))
+            self.maint_inflight += 1
+        self._check_maint_reports()
         if dut.commit_valid.value:
-            self._on_commit(unpack(COMMIT_FIELDS, int(dut.commit.value)))
+            self.last_commit = unpack(COMMIT_FIELDS, int(dut.commit.value))
+            self._on_commit(self.last_commit)
+        else:
+            self.last_commit = None
         if dut.hold.value:
             self.hold_cycles += 1
         self.min_mshr_free = min(self.min_mshr_free, int(dut.mshr_free.value))
         if dut.state_write.value:
             self._on_state_write(int(dut.state_write_set.value), int(dut.state_write_row.value))
         self.mem.sample(dut, self.cycle)
+
+    def _check_maint_reports(self):
+        """Registered reports of the op that left D in the cycle before: done, again and events."""
+        dut = self.dut
+        lfsr = int(dut.lfsr.value)
+        if self.lfsr is not None and lfsr != self.lfsr:
+            self.lfsr_steps += 1
+        self.lfsr = lfsr
+        if int(dut.maint_wb_busy.value):
+            self.wb_busy_seen += 1
+        done = int(dut.maint_done.value)
+        previous = self.last_commit
+        maint_before = previous is not None and previous["kind"] == OP_MAINT
+        if maint_before:
+            evt = unpack(EVT_FIELDS, int(dut.evt.value))
+            if evt["hit"] or evt["miss"]:
+                self.error(f"maintenance op counted as a hit or miss: {previous}")
+        if not done:
+            if maint_before and previous["outcome"] == OUT_MAINT:
+                self.error(f"no done after maintenance commit {previous}")
+            return
+        if not (maint_before and previous["outcome"] == OUT_MAINT):
+            self.error(f"done without a maintenance commit in the cycle before (cycle {self.cycle})")
+            return
+        again = int(dut.maint_again.value)
+        line = int(dut.maint_done_line.value)
+        expect = self.maint_expect.pop(0) if self.maint_expect else None
+        self.maint_done.append((self.cycle, line, again))
+        self.maint_inflight -= 1
+        if line != previous["line"]:
+            self.error(f"done line {line:#x} for commit of line {previous['line']:#x}")
+        if expect is not None:
+            if again != expect["again"]:
+                self.error(f"again {again}, expected {expect['again']} for {previous}")
+            evt = unpack(EVT_FIELDS, int(dut.evt.value))
+            if evt["occ_dec_count"] != expect["dropped"]:
+                self.error(f"occupancy decrement {evt['occ_dec_count']}, expected {expect['dropped']}")
+            if expect["dropped"] and evt["occ_dec_part"] != expect["part"]:
+                self.error(f"occupancy partition {evt['occ_dec_part']}, expected {expect['part']}")
+        if again and self.maint_resend:
+            self.maint_queue.insert(0, {"set_walk": previous["src"], "line": line})
+
+    def _maint_in_scope(self, line, part):
+        cfg = self.maint_cfg
+        if cfg["filter"] == FILTER_PART:
+            return part == cfg["part"]
+        if cfg["filter"] == FILTER_RANGE:
+            return cfg["first"] <= line <= cfg["last"]
+        return True
+
+    def _on_maint_commit(self, commit):
+        """Predict what one maintenance op does from the reference state and check the record."""
+        outcome = commit["outcome"]
+        set_walk = commit["src"] == 1
+        if commit["tag"] or commit["seq"] or commit["mshr"]:
+            self.error(f"maintenance record with tag, seq or mshr set: {commit}")
+        if outcome not in (OUT_MAINT, OUT_REPLAY):
+            self.error(f"maintenance op with outcome {OUTCOME_NAMES[outcome]}")
+            return
+        if set_walk:
+            set_index = commit["line"]
+            if set_index >= self.num_sets:
+                self.error(f"set walk record with line field {set_index:#x}")
+                return
+            if outcome == OUT_REPLAY:
+                commit["maint"] = "replay"
+                return
+            pending = [w for (s, w) in self.pending_ways if s == set_index]
+            if pending:
+                self.error(f"set walk of set {set_index} committed with pending ways {pending}")
+            scope = [w for w in range(self.num_ways) if (set_index, w) in self.occupant
+                     and self._maint_in_scope(self.occupant[(set_index, w)],
+                                              self.occupant_part.get((set_index, w), 0))]
+        else:
+            line = commit["line"]
+            set_index = line % self.num_sets
+            key = ("maint", line)
+            waiting = self.line_queue.setdefault(line, [])
+            if key not in waiting:
+                waiting.append(key)
+            if outcome == OUT_REPLAY:
+                commit["maint"] = "replay"
+                return
+            if waiting[0] != key:
+                self.error(f"maintenance op on line {line:#x} finished ahead of {waiting[0]}")
+            waiting.remove(key)
+            if line in self.live_mshr:
+                self.error(f"maintenance op on line {line:#x} committed with a live MSHR")
+            scope = [w for w in range(self.num_ways) if self.occupant.get((set_index, w)) == line]
+        op = self.maint_cfg["op"]
+        act = [w for w in scope if op != MAINT_CLEAN or self.occupant[(set_index, w)] in self.dirty]
+        lead = act[0] if act else None
+        group = [w for w in act if self.occupant_part.get((set_index, w), 0)
+                 == self.occupant_part.get((set_index, lead), 0)]
+        write = None
+        drop = []
+        if op == MAINT_CLEAN and act:
+            write = lead
+        elif op == MAINT_INV:
+            drop = group
+        elif op == MAINT_CLEAN_INV:
+            dirty = [w for w in group if self.occupant[(set_index, w)] in self.dirty]
+            write = dirty[0] if dirty else None
+            drop = [w for w in group if w not in dirty] + ([write] if write is not None else [])
+        done = set(drop) | ({write} if write is not None else set())
+        again = int(any(w not in done for w in act))
+        way = write if write is not None else (lead if lead is not None else 0)
+        if commit["evict"] != (write is not None) or commit["way"] != way:
+            self.error(f"maintenance op evict {commit['evict']} way {commit['way']}, expected "
+                       f"write-back way {write} lead {lead} (set {set_index}, in scope {scope}): {commit}")
+        commit["maint"] = {"act": act, "write": write, "drop": sorted(drop), "again": again}
+        self.maint_expect.append({"again": again, "dropped": len(drop),
+                                  "part": self.occupant_part.get((set_index, lead), 0)})
+        if write is not None:
+            victim = self.occupant[(set_index, write)]
+            self.dirty.discard(victim)
+            self.evicted.setdefault(victim, []).append(bytearray(self.ref_line(victim)))
+        for w in drop:
+            victim = self.occupant.pop((set_index, w))
+            self.occupant_part.pop((set_index, w), None)
+            if victim in self.dirty:
+                # Dirty data is discarded: the line reads as the newest copy on its way to memory
+                self.dirty.discard(victim)
+                pending = self.evicted.get(victim)
+                self.ref[victim] = bytearray(pending[-1] if pending else self.mem.line(victim))
 
     # Reference model, in commit order
 
@@ -385,12 +576,18 @@ class SliceEnv:
         tag = unpack(TAG_FIELDS, commit["tag"])
         key = (tag["port"], tag["write"], tag["entry"])
         set_index = line % self.num_sets
+        if commit["kind"] == OP_MAINT:
+            self._on_maint_commit(commit)
+            return
         if commit["kind"] == OP_FILL:
             if self.mshr_line.pop(commit["mshr"], None) != line:
                 self.error(f"fill of MSHR {commit['mshr']} for line {line:#x} that it does not hold")
             self.live_mshr.pop(line, None)
             self.pending_ways.pop((set_index, commit["way"]), None)
             self.occupant[(set_index, commit["way"])] = line
+            part = self.mshr_part.pop(commit["mshr"], 0)
+            if commit["src"] != SRC_SELF:
+                self.occupant_part[(set_index, commit["way"])] = part
             for read_key in self.mshr_reads.pop(commit["mshr"], []):
                 self.expected[read_key] = bytearray(self.ref_line(line))
             return
@@ -423,12 +620,14 @@ class SliceEnv:
             if (set_index, commit["way"]) in self.pending_ways:
                 self.error(f"way {commit['way']} of set {set_index} taken while pending: {commit}")
             self.pending_ways[(set_index, commit["way"])] = line
+            self.mshr_part[commit["mshr"]] = request["part"]
         if outcome == OUT_MERGE and self.live_mshr.get(line) != commit["mshr"]:
             self.error(f"merge into MSHR {commit['mshr']} that does not hold line {line:#x}")
         if outcome == OUT_MISS:
             if not (self.way_mask[request["part"]] >> commit["way"]) & 1:
                 self.error(f"victim way {commit['way']} outside the mask of partition {request['part']}")
             victim = self.occupant.pop((set_index, commit["way"]), None)
+            self.occupant_part.pop((set_index, commit["way"]), None)
             commit["victim"] = victim
             # The record flags a write-back, so only a dirty victim may carry it
             victim_dirty = victim is not None and victim in self.dirty

@@ -27,6 +27,16 @@ module tb_slice
     input  logic [NUM_PORTS-1:0] rsp_ready,
     output rsp_t [NUM_PORTS-1:0] rsp_bits,
 
+    // Maintenance ops, packed maint_cfg_t and maint_req_t
+    input  logic maint_valid,
+    output logic maint_ready,
+    input  maint_cfg_t maint_cfg,
+    input  maint_req_t maint_req,
+    output logic maint_done,
+    output logic maint_again,
+    output line_addr_t maint_done_line,
+    output logic [WB_ENTRIES-1:0] maint_wb_busy,
+
     // Memory
     output logic m_awvalid,
     input logic m_awready,
@@ -63,12 +73,13 @@ module tb_slice
     output logic state_write,
     output logic [$clog2(NUM_SETS)-1:0] state_write_set,
     output logic [NUM_WAYS*9-1:0] state_write_row,
-    output wb_err_t wb_err
+    output wb_err_t wb_err,
+    output slice_evt_t evt,
+    output logic [LFSR_W-1:0] lfsr
 );
 
   cfg_t cfg;
   slice_status_t status;
-  slice_evt_t evt;
   ecc_evt_t ecc_evt;
 
   bw_req_if req[NUM_PORTS] ();
@@ -100,11 +111,16 @@ module tb_slice
     assign rsp[p].ready = rsp_ready[p];
   end
 
-  // Maintenance port, idle in these tests
+  // Maintenance port
   bw_maint_if maint ();
-  assign maint.cfg = '0;
-  assign maint.valid = 1'b0;
-  assign maint.req = '0;
+  assign maint.cfg = maint_cfg;
+  assign maint.valid = maint_valid;
+  assign maint.req = maint_req;
+  assign maint_ready = maint.ready;
+  assign maint_done = maint.done;
+  assign maint_again = maint.again;
+  assign maint_done_line = maint.done_line;
+  assign maint_wb_busy = maint.wb_busy;
 
   bw_slice #(
       .SLICE_INDEX(0),
@@ -164,5 +180,6 @@ module tb_slice
   assign state_write = u_slice.u_pipe.state_write;
   assign state_write_set = u_slice.u_pipe.state_write_set;
   assign state_write_row = u_slice.u_pipe.state_write_row;
+  assign lfsr = u_slice.repl_lfsr;
 
 endmodule

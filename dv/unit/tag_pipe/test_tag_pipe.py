@@ -58,11 +58,11 @@ def build(name):
     return runner, build_dir
 
 
-def run(name, testcase, extra_env=None):
+def run(name, testcase, extra_env=None, module="slice_tests"):
     runner, build_dir = build(name)
     results = runner.test(
         hdl_toplevel="tb_slice",
-        test_module="slice_tests",
+        test_module=module,
         testcase=testcase,
         build_dir=build_dir,
         test_dir=build_dir / testcase,
@@ -97,3 +97,20 @@ def test_odd(testcase):
 @pytest.mark.parametrize("testcase", ["main_path", "streaming_misses"])
 def test_default(testcase):
     run("default", testcase)
+
+
+MAINT_TESTS = [
+    "line_ops", "set_ops", "set_op_again", "replay_live_mshr", "poisoned_writeback",
+    "occupancy_events", "miss_behind_clean_invalidate", "maint_under_traffic",
+    "idle_rate_and_wb_busy",
+]
+
+
+@pytest.mark.parametrize("testcase", MAINT_TESTS)
+def test_maint(testcase):
+    run("small", testcase, module="maint_tests")
+
+
+@pytest.mark.parametrize("testcase", ["maint_under_traffic", "set_ops"])
+def test_maint_odd(testcase):
+    run("odd", testcase, module="maint_tests")
