@@ -42,7 +42,7 @@ Units
      - ``slice/bw_slice.sv``, with two-entry input FIFOs per port
        (``common/bw_fifo.sv``)
      - ``bw_req_if`` (dst) and ``bw_rsp_if`` (src) per port,
-       ``bw_axi_mem_if`` (master)
+       ``bw_axi_mem_if`` (master), ``bw_maint_if`` (slice)
    * - Tag pipeline
      - 1 per slice
      - ``slice/bw_tag_pipe.sv``, ``bw_tag_pipe_tags.sv``,
@@ -109,8 +109,9 @@ Units
        ``macros/`` (PDK macro tiling)
      -
 
-The maintenance engine is not built. Stage A keeps an arbitration slot for
-it that stays idle.
+The maintenance engine is not built yet, so the top level holds the
+maintenance port of every slice idle. The slice side is described in
+`Maintenance ops`_.
 
 The top registers ``core_issued_count`` once (``issued_q``). The ingress takes
 the snapshot from it, and each slice's write-back unit takes the current count
@@ -149,7 +150,8 @@ taken there. The stages are A, T, C, D, M, E and O.
      - RAM access
    * - A
      - Picks a fill if one is ready, otherwise the oldest ready replay,
-       otherwise a new request (round-robin over the four port FIFOs).
+       otherwise a new request (round-robin over the four port FIFOs and the
+       maintenance port).
        Checks the reservations. A fill reads its MSHR's fixed fields and
        starts its history lookup.
      - history table read (fills)
@@ -162,7 +164,8 @@ taken there. The stages are A, T, C, D, M, E and O.
      - Compares the stored tags raw with the op's tag while the SECDED
        syndromes are decoded alongside. Matches the line against the MSHR
        file, the write-back buffer and older replay-queue entries. Notes
-       whether the op ahead has the same line or set.
+       whether the op ahead has the same line or set. Compares the line of
+       each way with the range of a set walk.
      -
    * - D
      - Forwards the state row, rechecks against the op one ahead, decides the
@@ -229,6 +232,85 @@ except that a self-fill keeps both. A fill writes all eight words, and a
 self-fill only the words that merges touched. A poisoned word is written with
 its check bits inverted by ``POISON_FLIP`` (``8'h03``), which reads back as
 uncorrectable, unless merges covered the whole word.
+
+Maintenance ops
+~~~~~~~~~~~~~~~
+
+The maintenance engine sends ops to a slice on ``bw_maint_if``. Stage A
+serves the maintenance port as the fifth source of the round-robin that
+serves the port FIFOs, so it waits behind fills and replays like a new
+request. An op is admitted like a new request, and ``ready`` is high in the
+cycle it is taken. An idle slice takes one op per cycle. The slice reads
+``cfg`` in stages C and D without a copy, so the engine must hold it constant
+while ops are in flight.
+
+An op moves through the stages with kind ``OP_MAINT``. A line op carries its
+line. A set walk has ``set_walk`` set and carries its set in the low line
+bits, with zeros above. Because a set walk has no line, it is kept out of
+every line match. C clears its MSHR, write-back and replay-queue matches, the
+replay queue neither matches a queued set walk nor links it to other entries,
+and the same-line flag for the recheck in D is cleared when either op is a set
+walk. A line op takes part in all of them like a read.
+
+Stage C compares the line of each way (the raw stored tag joined with the
+set) with ``cfg.first`` and ``cfg.last`` for the range filter and registers
+the result for D, because these compares do not fit in D. The partition
+filter is applied in D to the forwarded row, because a fill one ahead can
+change the partition of a way.
+
+D decides a maintenance op in the following order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - Line op with line order (as a read)
+     - replay, ``WAIT_LINE``
+   * - Line op whose line has a live MSHR, or whose op ahead allocated one
+     - replay, ``WAIT_FILL``
+   * - Set walk that finds a pending way in its set
+     - replay, ``WAIT_FILL``
+   * - Correctable error in the tag of a valid way
+     - replay, ``WAIT_TAG``, the corrected tag is queued
+   * - Otherwise
+     - maintenance
+
+The ways to act on, the lead way and its group are those of the interface
+specification, section "Maintenance". A line op has at most its line's way in
+scope. A write-back takes the dirty-victim path. D allocates a write-back
+entry for the line of the way, M reads the line, and O hands the corrected
+data and its poison mask to the entry. The result carries ``evict_dirty`` and
+the way, so a miss on that line directly behind takes the line from the entry
+through the recheck in D. The op writes the state row in M with each
+invalidated way invalid and clean and a cleaned way clean. Costs,
+partitions and pending bits are kept. A maintenance op allocates no MSHR,
+fetches nothing, sends no classification, does not step the LFSR and counts
+no hit or miss.
+
+.. list-table:: Reports on ``bw_maint_if``
+   :header-rows: 1
+
+   * - Signal
+     - Timing
+   * - ``ready``
+     - In the cycle stage A takes the op
+   * - ``done``
+     - Registered, high in the cycle after an op leaves D with outcome
+       maintenance, never after a replay
+   * - ``again``
+     - With ``done``, when ways to act on are left in the set after the op.
+       Always low for a line op.
+   * - ``done_line``
+     - With ``done``, the line field of the op (the set for a set walk)
+   * - ``wb_busy[e]``
+     - Decoded from the state flops of write-back entry ``e``. High while the
+       entry is filling, queued or writing, that is from the cycle after the
+       commit that allocated it through the cycle of its B handshake.
+
+An entry drains for at least one cycle after its B and can only be allocated
+once it is free, so ``wb_busy[e]`` is low for at least two cycles before the
+entry holds another line.
 
 Hazards and ordering
 --------------------
@@ -301,6 +383,10 @@ that replays again keeps its place among the ops of its line.
    * - Correctable error in the tag of a valid way
      - ``WAIT_TAG``
      - the corrected tag has been written
+   * - Maintenance line op whose line has a live MSHR, or maintenance set
+       walk that finds a pending way
+     - ``WAIT_FILL``
+     - any fill op leaves D in this slice
 
 For line order, stage C matches the op's line against the valid queue
 entries, or for a replayed op against the entries older than its own. An
@@ -330,7 +416,8 @@ Write-back entry lifetime
      - Entered when
      - Matchable
    * - ``ENTRY_FILLING``
-     - a dirty victim is allocated in D
+     - a dirty victim, or a line that a maintenance op writes back, is
+       allocated in D
      - yes
    * - ``ENTRY_QUEUED``
      - the victim data arrives from O
@@ -354,7 +441,9 @@ unread, no copy is being ordered in the same cycle, and no op in C or D can
 still name it. The last rule is kept by marking an entry that the line in C
 hits, or that is allocated for that line, and keeping the mark until the line
 in C has changed twice. An idle pipeline can therefore keep about two
-drained entries out of the free count.
+drained entries out of the free count. A set walk in C presents its set
+number as the match line, so it can mark an entry whose line has that
+number. This only delays the release of that entry.
 
 An entry does not load its AW while an older entry of the same line waits for
 its B. Ready entries load AW round-robin, and the W beats follow in AW order
@@ -424,7 +513,9 @@ No candidate means the op replays.
        constant multiply
    * - Occupancy
      - decrement at a miss with a valid victim (victim's recorded partition),
-       increment at each fill except a self-fill
+       decrement by ``occ_dec_count`` at a maintenance op that invalidates
+       ways (their common recorded partition), increment at each fill except
+       a self-fill
 
 Cost learning
 ~~~~~~~~~~~~~
@@ -731,13 +822,15 @@ outcome), and its timing has not been measured.
 Known limitations
 -----------------
 
-* The maintenance engine is not built.
+* The maintenance engine is not built yet. The slices take maintenance ops,
+  but the top level holds their maintenance ports idle.
 * A slice reports a tag error and a data error on one ``ecc_evt`` port. When
   both are reported in the same cycle, the data error is kept and the tag
   error is neither counted nor logged.
 * An uncorrectable tag is cleared from the state row only by an op that
-  writes the row (a hit, a miss or a fill). A merge or a replay leaves it, and
-  each op on that set reports the error again until the row is written.
+  writes the row (a hit, a miss, a fill or a maintenance op that commits). A
+  merge or a replay leaves it, and each op on that set reports the error
+  again until the row is written.
 * Ops of the same set that are already between T and D when a correctable tag
   error is found read the same tag, so they replay and report the error too.
   One tag error can therefore be counted more than once.
