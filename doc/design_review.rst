@@ -155,8 +155,8 @@ Second reading of the plan
      - high
      - A maintenance op replays while its line, or for a set walk any way of
        its set, has a live MSHR, and wakes when that MSHR retires.
-     - ``tag_pipe::replay_live_mshr`` in the slice. Not yet at the ports,
-       because the maintenance engine is not built yet (known issue).
+     - rule in the specification; the maintenance engine is not built yet
+       (known issue)
    * - A write-back of a line whose memory read failed writes seven undefined
        words over memory data nobody wrote.
      - high

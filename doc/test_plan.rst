@@ -361,6 +361,16 @@ one answer per request, one MSHR per line, victims inside the mask and the
 commit order per line. ``dv/unit/mshr`` checks the MSHR file against a Python
 model for 20,000 random cycles at 16, 24, 48 and 64 entries.
 
+The maintenance tests (``maint_tests.py``) drive the maintenance port as the
+engine does and send an op again when its report has ``again`` set. The
+reference predicts each maintenance op from the lines, dirty state and
+partitions it tracks, and checks the way and write-back of the commit record,
+``done``, ``again``, ``done_line``, the occupancy event and that no hit or
+miss is counted. A set walk that commits while the reference holds a pending
+way in its set, and a line op that commits while its line has a live MSHR,
+are errors. A line that an invalidate drops reads afterwards as its newest
+copy on the way to memory.
+
 .. list-table::
    :header-rows: 1
 
@@ -376,6 +386,33 @@ model for 20,000 random cycles at 16, 24, 48 and 64 entries.
    * - self_fill_pending, self_fill_keeps_row
      - Design review: the pending self-fill way and the self-fill that keeps
        cost and partition
+   * - line_ops, set_ops
+     - Maintenance: each operation by line, and by set with every filter, on
+       dirty, clean and absent lines, then a read-back. The LFSR steps only at
+       misses.
+   * - set_op_again
+     - Maintenance: one op per write-back and per partition group, with
+       ``again`` on every op but the last
+   * - replay_live_mshr
+     - Maintenance: a line op replays on a live miss, a live self-fill and
+       line order, a set walk on a way pending for a miss or a self-fill, and
+       the later write-back carries the merged bytes
+   * - poisoned_writeback
+     - Maintenance: a clean writes an uncorrectable word back with its strobes
+       low, and the write-back error is reported
+   * - occupancy_events
+     - Maintenance: ``occ_dec_count`` and ``occ_dec_part`` of set and line
+       invalidations
+   * - miss_behind_clean_invalidate
+     - Maintenance: a read 1 to 5 cycles behind a clean-invalidate misses and
+       takes the line from the write-back entry. It hits after a clean and
+       reads memory after an invalidate.
+   * - maint_under_traffic
+     - Maintenance phases among random traffic from every port, on the small
+       and odd builds
+   * - idle_rate_and_wb_busy
+     - Maintenance: one op taken per cycle when idle, and ``wb_busy`` set
+       during write-backs and clear after the last B
    * - cost_saturated
      - All eligible ways at cost 3 while a hit raises one
    * - streaming_misses, read_hit_rate
@@ -386,47 +423,6 @@ model for 20,000 random cycles at 16, 24, 48 and 64 entries.
        uncorrectable word
    * - line_order_wait, reset_mid_traffic
      - Line-order replays and reset under traffic
-
-The maintenance tests (``maint_tests.py``) drive the maintenance port as the
-engine does and resend an op whose report has ``again`` set. The reference
-predicts each maintenance op from the lines, dirty state and partitions it
-tracks, and checks the commit record (way and write-back), ``done``,
-``again``, ``done_line``, the occupancy event and that no hit or miss is
-counted. A set walk that commits while the reference holds a pending way of
-its set, and a line op that commits while its line has a live MSHR, are
-errors. Lines that an invalidate drops read afterwards as the newest copy on
-its way to memory.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - What it checks
-   * - line_ops, set_ops
-     - Each operation by line, and by set with every filter, on dirty, clean
-       and absent lines, then a read-back. The LFSR steps only at misses.
-   * - set_op_again
-     - One op per write-back and per partition group, ``again`` on every op
-       but the last
-   * - replay_live_mshr
-     - A line op replays on a live miss, a live self-fill and line order, and
-       a set walk on a way pending for a miss or a self-fill. The write-back
-       afterwards carries the merged bytes.
-   * - poisoned_writeback
-     - A clean writes an uncorrectable word back with its strobes low and the
-       write-back error is reported
-   * - occupancy_events
-     - ``occ_dec_count`` and ``occ_dec_part`` of set and line invalidations
-   * - miss_behind_clean_invalidate
-     - A read 1 to 5 cycles behind a clean-invalidate misses and takes the
-       line from the write-back entry. It hits after a clean and reads memory
-       after an invalidate.
-   * - maint_under_traffic
-     - Random maintenance phases among random traffic from every port, on the
-       small and odd builds
-   * - idle_rate_and_wb_busy
-     - One op taken per cycle when idle, ``wb_busy`` set during write-backs
-       and clear after the last B
 
 Planned tests
 -------------
