@@ -396,7 +396,8 @@ copy on the way to memory.
    * - replay_live_mshr
      - Maintenance: a line op replays on a live miss, a live self-fill and
        line order, a set walk on a way pending for a miss or a self-fill, and
-       the later write-back carries the merged bytes
+       both on a correctable tag error. The later write-back carries the
+       merged bytes.
    * - poisoned_writeback
      - Maintenance: a clean writes an uncorrectable word back with its strobes
        low, and the write-back error is reported
@@ -409,7 +410,8 @@ copy on the way to memory.
        reads memory after an invalidate.
    * - maint_under_traffic
      - Maintenance phases among random traffic from every port, on the small
-       and odd builds
+       and odd builds. line_ops, set_ops and miss_behind_clean_invalidate
+       also run on the odd or default build.
    * - idle_rate_and_wb_busy
      - Maintenance: one op taken per cycle when idle, and ``wb_busy`` set
        during write-backs and clear after the last B

@@ -112,8 +112,7 @@ module bw_tag_pipe_decide
   assign full_line = &d_op.req.mask;
   assign whole_word_write = whole_words(d_op.req.mask) == touched_words(d_op.req.mask);
 
-  // Pick the ways a maintenance op acts on. A line op has at most its line's way in scope. A set
-  // walk takes the lowest way to act on as the lead, and the group of ways that share its partition.
+  // Maintenance: find the ways in scope and the ways to act on
   logic [NUM_WAYS-1:0] pending_ways;
   logic [NUM_WAYS-1:0] maint_scope;
   logic [NUM_WAYS-1:0] maint_ways;

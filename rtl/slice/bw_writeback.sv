@@ -124,7 +124,7 @@ module bw_writeback #(
     end
   end
 
-  // Entries allocated and still waiting for their B, for the maintenance engine
+  // Show the maintenance engine which entries still wait for their B
   assign busy = matchable;
 
   assign pipe.free_count  = (WB_W + 1)'($countones(free));

@@ -256,6 +256,23 @@ async def replay_live_mshr(dut):
     dut._log.info("set walk: %s", got)
     assert got[0] == "REPLAY" and got[-1] == "MAINT", got
     await read_back(env, lines)
+
+    dut._log.info("line op and set walk on a set with a correctable tag error")
+    for set_walk in (0, 1):
+        set_index = 6 + set_walk
+        lines = await fill_set(env, rng, set_index, 3)
+        way = [w for (s, w), held in env.occupant.items() if held == lines[2]][0]
+        memory = dut.u_slice.u_pipe.u_tags.g_way[way].u_ram.g_array.memory[set_index]
+        memory.value = int(memory.value) ^ (1 << 3)
+        start = len(env.commits)
+        if set_walk:
+            env.maint_set(set_index)
+        else:
+            env.maint_line(lines[0])
+        await env.wait_idle()
+        got = names(maint_commits(env, start))
+        dut._log.info("set walk %d: %s", set_walk, got)
+        assert got[0] == "REPLAY" and got[-1] == "MAINT", got
     env.check()
 
 

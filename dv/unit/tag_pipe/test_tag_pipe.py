@@ -114,3 +114,8 @@ def test_maint(testcase):
 @pytest.mark.parametrize("testcase", ["maint_under_traffic", "set_ops"])
 def test_maint_odd(testcase):
     run("odd", testcase, module="maint_tests")
+
+
+@pytest.mark.parametrize("testcase", ["line_ops", "miss_behind_clean_invalidate"])
+def test_maint_default(testcase):
+    run("default", testcase, module="maint_tests")
