@@ -240,9 +240,10 @@ The maintenance engine sends ops to a slice on ``bw_maint_if``. Stage A
 serves the maintenance port as the fifth source of the round-robin that
 serves the port FIFOs, so it waits behind fills and replays like a new
 request. An op is admitted like a new request, and ``ready`` is high in the
-cycle it is taken. An idle slice takes one op per cycle. The slice reads
-``cfg`` in stages C and D without a copy, so the engine must hold it constant
-while ops are in flight.
+cycle it is taken. An idle slice takes one op per cycle. Stages C and D read
+a registered copy of ``cfg``, which keeps the input off their paths. The
+engine must therefore drive ``cfg`` from the cycle in which it offers the
+first op and hold it until the last op has reported ``done``.
 
 An op moves through the stages with kind ``OP_MAINT``. A line op carries its
 line. A set walk has ``set_walk`` set and carries its set in the low line

@@ -315,6 +315,14 @@ module bw_tag_pipe
   assign c_line = c_op.line;
   assign wb.match_line = c_line;
 
+  // Register the maintenance settings, so that C and D start from local flops. The settings hold
+  // still while ops flow, and an op reaches C two cycles after A, so the copy is current there.
+  maint_cfg_t maint_cfg_q;
+
+  always_ff @(posedge clk) begin
+    maint_cfg_q <= maint_cfg;
+  end
+
   // Compare the stored line of each way with the range of a set walk. D only reads the result,
   // because these compares would not fit in D.
   line_addr_t [NUM_WAYS-1:0] c_way_line;
@@ -323,8 +331,8 @@ module bw_tag_pipe
   always_comb begin
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
       c_way_line[w] = {tag_stored[w], c_line[SET_W-1:0]};
-      c_maint_scope[w] = maint_cfg.filter != FILTER_RANGE ||
-          (c_way_line[w] >= maint_cfg.first && c_way_line[w] <= maint_cfg.last);
+      c_maint_scope[w] = maint_cfg_q.filter != FILTER_RANGE ||
+          (c_way_line[w] >= maint_cfg_q.first && c_way_line[w] <= maint_cfg_q.last);
     end
   end
 
@@ -410,9 +418,9 @@ module bw_tag_pipe
       .d_wb_entry             (d_wb_entry),
       .d_rq_hit               (d_rq_hit),
       .d_maint_scope          (d_maint_scope),
-      .maint_op               (maint_cfg.op),
-      .maint_filter           (maint_cfg.filter),
-      .maint_part             (maint_cfg.part),
+      .maint_op               (maint_cfg_q.op),
+      .maint_filter           (maint_cfg_q.filter),
+      .maint_part             (maint_cfg_q.part),
       .ahead_valid            (m_valid),
       .ahead                  (m_res),
       .entry_valid            (entry_valid),
