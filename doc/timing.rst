@@ -278,6 +278,14 @@ is every path that starts at one.
      - +201.7
      - ``d_op`` to ``u_writeback.wait_q``
 
+The maintenance ops in the slice add a range compare to stage C and the
+choice of the lead way and its group to stage D. After they were added,
+``make synth-slice`` gave stage C +408.8 ps, with the worst path into
+``d_maint_scope`` (the range compare), and stage D +172.2 ps from its
+registers, with the worst path from ``d_same_set_ahead`` (row forwarding) to
+``u_writeback.wait_q``. The worst slack of that run was -56.2 ps, from the
+``cfg`` input. The other columns of the table were not measured again.
+
 Stage C now has at least 380 ps to spare. In ``slice_256k`` the worst C paths
 start at the output queue counts (``g_out[*].u_out_q``) and run through the
 pipeline advance signal into the enables of the stage registers, not through

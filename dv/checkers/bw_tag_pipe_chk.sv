@@ -42,7 +42,9 @@ module bw_tag_pipe_chk
     input logic [WAY_W-1:0] d_way,
     input way_state_t [NUM_WAYS-1:0] d_new_row,
     input logic fetch_valid,
-    input logic cls_valid
+    input logic cls_valid,
+    input logic [NUM_WAYS-1:0] d_uncorrectable,
+    input logic mshr_live
 );
 
   logic [WAY_IDX_W-1:0] victim;
@@ -116,6 +118,11 @@ module bw_tag_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       d_maint && d_set_walk && d_outcome == OUT_MAINT |-> repl_pending == '0);
 
+  // A line op commits only when its line has no live MSHR
+  a_maint_line_no_mshr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_maint && !d_set_walk && d_outcome == OUT_MAINT |-> !mshr_live);
+
   a_maint_wb_way :
   assert property (@(posedge clk) disable iff (!rst_n)
       d_maint && d_evict_dirty |-> d_row[d_way[WAY_IDX_W-1:0]].valid &&
@@ -135,7 +142,8 @@ module bw_tag_pipe_chk
 
     a_maint_pending_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-        d_maint && d_row[w].pending |-> d_new_row[w].dirty == d_row[w].dirty);
+        d_maint && d_row[w].pending |-> d_new_row[w].dirty == d_row[w].dirty &&
+        (d_new_row[w].valid == d_row[w].valid || d_uncorrectable[w]));
   end
 
 endmodule
@@ -197,5 +205,7 @@ bind bw_tag_pipe bw_tag_pipe_chk #(
     .d_way(d_res.way),
     .d_new_row(d_new_row),
     .fetch_valid(fetch.valid),
-    .cls_valid(cls.commit_valid)
+    .cls_valid(cls.commit_valid),
+    .d_uncorrectable(d_uncorrectable),
+    .mshr_live(u_decide.mshr_live)
 );

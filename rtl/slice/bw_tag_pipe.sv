@@ -380,6 +380,7 @@ module bw_tag_pipe
   way_state_t [NUM_WAYS-1:0] d_new_row;
   logic fix_request;
   logic [WB_W-1:0] fetch_entry;
+  logic [NUM_WAYS-1:0] maint_write;
   logic maint_left;
   logic [WAY_W:0] maint_drop_count;
   logic [PART_W-1:0] maint_drop_part;
@@ -444,6 +445,7 @@ module bw_tag_pipe
       .fetch_entry            (fetch_entry),
       .mshr_alloc_info        (mshr_alloc_info),
       .mshr_alloc_target_valid(mshr_alloc_target_valid),
+      .maint_write            (maint_write),
       .maint_left             (maint_left),
       .maint_drop_count       (maint_drop_count),
       .maint_drop_part        (maint_drop_part)
@@ -482,7 +484,21 @@ module bw_tag_pipe
   assign fb.alloc_idx = mshr_alloc_idx;
 
   assign wb.alloc = d_go && d_res.evict_dirty;
-  assign wb.alloc_line = {d_stored_tag[d_res.way[WAY_IDX_W-1:0]], d_set};
+  // Select the written-back tag from the victim or the one-hot maintenance way, not from d_res.way,
+  // to keep the outcome mux off the path into the write-back buffer's line compares.
+  logic [TAG_W-1:0] wb_tag;
+
+  always_comb begin
+    wb_tag = d_stored_tag[repl_victim[WAY_IDX_W-1:0]];
+    if (d_op.kind == OP_MAINT) begin
+      wb_tag = '0;
+      for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+        wb_tag |= maint_write[w] ? d_stored_tag[w] : '0;
+      end
+    end
+  end
+
+  assign wb.alloc_line = {wb_tag, d_set};
 
   assign fetch.valid = d_go && d_res.outcome == OUT_MISS &&
       (d_res.src == SRC_MEM || d_res.src == SRC_WBUF);

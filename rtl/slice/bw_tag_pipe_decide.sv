@@ -56,6 +56,7 @@ module bw_tag_pipe_decide
     output logic         [    WB_W-1:0] fetch_entry,
     output mshr_info_t                  mshr_alloc_info,
     output logic                        mshr_alloc_target_valid,
+    output logic         [NUM_WAYS-1:0] maint_write,
     output logic                        maint_left,
     output logic         [     WAY_W:0] maint_drop_count,
     output logic         [  PART_W-1:0] maint_drop_part
@@ -118,7 +119,6 @@ module bw_tag_pipe_decide
   logic [NUM_WAYS-1:0] maint_ways;
   logic [NUM_WAYS-1:0] maint_lead;
   logic [NUM_WAYS-1:0] maint_group;
-  logic [NUM_WAYS-1:0] maint_write;
   logic [NUM_WAYS-1:0] maint_drop;
   logic [NUM_WAYS-1:0] maint_done_ways;
   logic [WAY_W-1:0] maint_way;
