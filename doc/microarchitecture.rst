@@ -95,9 +95,14 @@ Units
    * - Register block
      - 1
      - ``regs/bw_regs.sv``, ``regs/bw_regs_counters.sv``,
-       ``regs/bw_regs_errlog.sv``
+       ``regs/bw_regs_errlog.sv``, ``regs/bw_regs_maint.sv``
      - APB4 ports, ``cfg_t``, ``slice_status_t``, ``slice_evt_t``,
-       ``ecc_evt_t``, ``wb_err_t``
+       ``ecc_evt_t``, ``wb_err_t``, maintenance start and status
+   * - Maintenance engine
+     - 1
+     - ``maint/bw_maint.sv``, ``common/bw_fifo.sv``
+     - flat ports, joined to each slice's ``bw_maint_if`` (engine) in the
+       top level
    * - Top level
      - 1
      - ``top/bw_llc.sv``
@@ -109,8 +114,8 @@ Units
        ``macros/`` (PDK macro tiling)
      -
 
-The maintenance engine is not built. Stage A keeps an arbitration slot for
-it that stays idle.
+The maintenance engine feeds the last arbitration slot of stage A in every
+slice (see `Maintenance engine`_).
 
 The top registers ``core_issued_count`` once (``issued_q``). The ingress takes
 the snapshot from it, and each slice's write-back unit takes the current count
@@ -487,6 +492,54 @@ depth matches.
 
 The high-cost event for the partition counters pulses in the cycle after the
 commit.
+
+Maintenance engine
+------------------
+
+The register block checks a ``MAINT_CMD`` write in its setup phase and
+pulses ``maint_start`` with the command and the stored bounds in the access
+phase. The engine latches them into ``cfg``, which every slice reads until
+done, and sets ``busy`` at the same edge. In the next cycle (``SETUP``) it
+sizes the range and chooses between line ops and a set walk. The engine
+then runs (``RUN``) until the last report, and waits (``DRAIN``) for the
+write-backs that were busy at that report.
+
+Every slice has one output slot (``valid_q``, ``req_q``), so valid and the
+op come from flops. The slot is refilled in the cycle the slice takes its
+op, which keeps an idle slice at one op per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Method
+     - Order
+     - Flow control
+   * - Line ops
+     - One cursor walks the range in line order. Its next line and that
+       line's home slice are computed one op ahead (``next_line_q``,
+       ``next_home_q``), so the slice's ``ready`` only selects. At most one
+       slot is valid at a time.
+     - The slot waits while its slice is not ready. A count of lines left
+       ends the walk.
+   * - Set walk
+     - Each slice walks its sets from 0 and sends a set again when its report
+       has ``again`` set. A queue of ``CREDITS`` sets per slice holds these
+       re-entries, and a re-entry goes before the next new set.
+     - A slice holds ``CREDITS`` (8) tokens. A new set takes one, and a
+       report without ``again`` returns it. A re-entry keeps the token of the
+       op that asked for it, so the queue cannot overflow.
+
+A report returns about five cycles after its op leaves the slot (stage A to
+D and the report register), so eight tokens keep an idle slice busy in every
+cycle. Line ops count tokens in the same counters, without a limit.
+
+The engine finishes in the cycle that a report leaves every slice without
+tokens and nothing is left to send. In that cycle it copies every slice's
+``wb_busy`` into ``wb_wait_q``. It then clears bits as they fall and raises
+``done`` in the first cycle with no bit left, so ``BUSY`` falls, and
+``DONE`` and ``IRQ_STATUS`` bit 2 are set, at the next edge. A bit that
+rises again after falling belongs to a newer write-back and does not hold
+done.
 
 Response path
 -------------

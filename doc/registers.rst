@@ -144,7 +144,8 @@ Register map
      - ``MAINT_STATUS``
      - RO, W1C
      - 0
-     - Bit 0 ``BUSY`` (RO), bit 1 ``DONE`` (W1C)
+     - Bit 0 ``BUSY`` (RO), bit 1 ``DONE`` (W1C). Writes are accepted and
+       leave ``BUSY`` alone.
    * - 0x140
      - ``ERR_CORR_COUNT``
      - RW
@@ -278,14 +279,23 @@ A write to ``MAINT_CMD`` is refused with PSLVERR, and changes nothing, when
 ``BUSY`` is set, when ``INIT_STATUS`` bit 0 is clear, when ``OP`` is 0, when
 ``SCOPE`` is 3, when the scope is partition and ``PART`` is at or above
 ``NUM_PARTS``, or when the scope is range and the end line is below the
-start line. An accepted write sets ``BUSY`` at once, so the next transfer
-already sees it, and clears ``DONE``. The engine takes the bounds at the
-start, so writes to ``MAINT_ADDR`` and ``MAINT_END`` while ``BUSY`` is set
-are accepted and act on the next operation only. A read of ``MAINT_CMD``
-returns the last accepted command.
+start line. The checks use the state of the setup phase, as a read in the
+same phase would return it. The start and end lines are the lines held in
+``MAINT_ADDR`` and ``MAINT_END`` then, whatever the scope of earlier
+commands. An accepted write sets ``BUSY`` at once, so the next transfer
+already sees it and a start in that transfer is refused, and clears
+``DONE``. The engine takes the bounds at the start, so writes to
+``MAINT_ADDR`` and ``MAINT_END`` while ``BUSY`` is set are accepted and act
+on the next operation only.
+
+A read of ``MAINT_CMD`` returns the last accepted command with its reserved
+bits at zero, and 0 after reset. The byte strobes merge a write with that
+command, so a write with every strobe low repeats it.
 
 When the operation is done, ``BUSY`` falls and ``DONE`` and ``IRQ_STATUS``
-bit 2 are set in the same cycle. A reset abandons a running operation.
+bit 2 are set in the same cycle. ``DONE`` stays set when the done event and
+a write of 1 to it meet in one cycle, as ``IRQ_STATUS`` does. A reset
+abandons a running operation and clears every maintenance register.
 
 Error log
 ~~~~~~~~~

@@ -4,6 +4,7 @@ checkers/bw_data_array_chk.sv
 checkers/bw_fifo_chk.sv
 checkers/bw_fill_buf_chk.sv
 checkers/bw_ingress_chk.sv
+checkers/bw_maint_chk.sv
 checkers/bw_mshr_chk.sv
 checkers/bw_regs_chk.sv
 checkers/bw_repl_chk.sv

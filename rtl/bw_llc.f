@@ -32,6 +32,7 @@ resp/bw_resp.sv
 resp/bw_rsp_xbar.sv
 regs/bw_regs_counters.sv
 regs/bw_regs_errlog.sv
+regs/bw_regs_maint.sv
 regs/bw_regs.sv
 cost/bw_cost_period.sv
 cost/bw_cost.sv
@@ -48,4 +49,5 @@ slice/bw_tag_pipe_decide.sv
 slice/bw_tag_pipe_back.sv
 slice/bw_tag_pipe.sv
 slice/bw_slice.sv
+maint/bw_maint.sv
 top/bw_llc.sv

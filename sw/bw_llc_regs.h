@@ -98,13 +98,34 @@
 #define BW_LLC_SLICE_STATUS_CS_ON           0x00010000u
 #define BW_LLC_SLICE_STATUS_INIT_DONE       0x00020000u
 
-/* Maintenance, not built yet: every access answers PSLVERR */
+/* Maintenance */
 #define BW_LLC_MAINT_CMD                    0x0100u
+#define BW_LLC_MAINT_CMD_OP_SHIFT           0u
+#define BW_LLC_MAINT_CMD_OP_MASK            0x00000003u
+#define BW_LLC_MAINT_CMD_SCOPE_SHIFT        4u
+#define BW_LLC_MAINT_CMD_SCOPE_MASK         0x00000030u
+#define BW_LLC_MAINT_CMD_PART_SHIFT         8u
+#define BW_LLC_MAINT_CMD_PART_MASK          0x00000F00u
+#define BW_LLC_MAINT_CMD_RESET              0x00000000u
+#define BW_LLC_MAINT_OP_CLEAN               1u
+#define BW_LLC_MAINT_OP_INV                 2u
+#define BW_LLC_MAINT_OP_CLEAN_INV           3u
+#define BW_LLC_MAINT_SCOPE_RANGE            0u
+#define BW_LLC_MAINT_SCOPE_PART             1u
+#define BW_LLC_MAINT_SCOPE_ALL              2u
+
 #define BW_LLC_MAINT_ADDR_LO                0x0104u
 #define BW_LLC_MAINT_ADDR_HI                0x0108u
 #define BW_LLC_MAINT_END_LO                 0x010Cu
 #define BW_LLC_MAINT_END_HI                 0x0110u
+#define BW_LLC_MAINT_LO_MASK                0xFFFFFFC0u
+#define BW_LLC_MAINT_HI_MASK                0x0000FFFFu
+#define BW_LLC_MAINT_ADDR_RESET             0x00000000u
+
 #define BW_LLC_MAINT_STATUS                 0x0114u
+#define BW_LLC_MAINT_STATUS_BUSY            0x00000001u
+#define BW_LLC_MAINT_STATUS_DONE            0x00000002u
+#define BW_LLC_MAINT_STATUS_RESET           0x00000000u
 
 /* Error log */
 #define BW_LLC_ERR_CORR_COUNT               0x0140u

@@ -34,8 +34,12 @@ REG_IRQ_ENABLE = 0x0034
 REG_WAY_MASK_BASE = 0x0040
 REG_PART_MAP_BASE = 0x0080
 REG_SLICE_STATUS_BASE = 0x00C0
-REG_MAINT_FIRST = 0x0100
-REG_MAINT_LAST = 0x0114
+REG_MAINT_CMD = 0x0100
+REG_MAINT_ADDR_LO = 0x0104
+REG_MAINT_ADDR_HI = 0x0108
+REG_MAINT_END_LO = 0x010C
+REG_MAINT_END_HI = 0x0110
+REG_MAINT_STATUS = 0x0114
 REG_ERR_CORR_COUNT = 0x0140
 REG_ERR_UNCORR_COUNT = 0x0144
 REG_ERR_FIRST_LOC = 0x0148
@@ -48,10 +52,17 @@ PART_CNT_STRIDE = 32
 PART_CNT_WORDS = 7
 ID_VALUE = 0x42574C43
 PART_MAP_PER_REG = 8
-IRQ_BITS = 0x3
+IRQ_BITS = 0x7
+MAINT_CMD_FIELDS = 0x0F33
+MAINT_LO_FIELDS = 0xFFFF_FFC0
+MAINT_HI_FIELDS = 0x0000_FFFF
+MAINT_BOUNDS = {REG_MAINT_ADDR_LO: MAINT_LO_FIELDS, REG_MAINT_ADDR_HI: MAINT_HI_FIELDS,
+                REG_MAINT_END_LO: MAINT_LO_FIELDS, REG_MAINT_END_HI: MAINT_HI_FIELDS}
+SCOPE_RANGE = 0
+SCOPE_PART = 1
 
 READ_ONLY = {REG_ID, REG_BUILD, REG_INIT_STATUS, REG_ERR_FIRST_LOC, REG_ERR_FIRST_SYND, REG_WB_ERR_ADDR_LO, REG_WB_ERR_ADDR_HI}
-STATUS_ONLY = {REG_IRQ_STATUS, REG_ERR_CORR_COUNT, REG_ERR_UNCORR_COUNT, REG_ERR_STATUS}
+STATUS_ONLY = {REG_IRQ_STATUS, REG_ERR_CORR_COUNT, REG_ERR_UNCORR_COUNT, REG_ERR_STATUS, REG_MAINT_STATUS}
 
 
 def _merge(old, data, strb):
@@ -66,7 +77,10 @@ class RegisterFile:
     """Register contents and the checks that refuse a write.
 
     Registers whose value depends on events the model does not follow (the
-    interrupt status, the error log, the walk in progress) read as None.
+    interrupt status, the error log, the walk in progress, the maintenance
+    command and status) read as None. A maintenance command that breaks no
+    field rule may still be refused while the engine is busy or the slices
+    are initializing, so its write answers None.
     """
 
     def __init__(self, build="default"):
@@ -88,6 +102,8 @@ class RegisterFile:
             self.values[REG_WAY_MASK_BASE + 4 * part] = (1 << self.build.ways) - 1 if part < self.build.parts else 0
         for index in range(NUM_REQUESTERS // PART_MAP_PER_REG):
             self.values[REG_PART_MAP_BASE + 4 * index] = 0
+        for addr in MAINT_BOUNDS:
+            self.values[addr] = 0
 
     def build_value(self):
         build = self.build
@@ -104,6 +120,8 @@ class RegisterFile:
         """Kind of an offset: config, read-only, status, slice, counter or unmapped."""
         if addr % 4 or addr > 0xFFFF:
             return "unmapped"
+        if addr == REG_MAINT_CMD:
+            return "command"
         if addr in self.values:
             return "config"
         if addr in READ_ONLY:
@@ -142,6 +160,8 @@ class RegisterFile:
             return True, {}
         if block == "status":
             return False, {}
+        if block == "command":
+            return (self._maint_command(data) if strb == 0xF else None), {}
         value = _merge(self.values[addr], data, strb)
         changes = {}
 
@@ -178,6 +198,8 @@ class RegisterFile:
             changes["io_high"] = value
         elif addr == REG_IRQ_ENABLE:
             value &= IRQ_BITS
+        elif addr in MAINT_BOUNDS:
+            value &= MAINT_BOUNDS[addr]
         elif REG_WAY_MASK_BASE <= addr < REG_PART_MAP_BASE:
             part = (addr - REG_WAY_MASK_BASE) // 4
             value &= (1 << self.build.ways) - 1
@@ -193,3 +215,22 @@ class RegisterFile:
 
         self.values[addr] = value
         return False, changes
+
+    def maint_line(self, lo, hi):
+        return self.values[hi] << 26 | self.values[lo] >> 6
+
+    def _maint_command(self, value):
+        """True when the fields break a rule, else None (busy and initialization are not followed).
+
+        Bytes with a low strobe keep the last accepted command, which the
+        model does not follow, so only a write with every strobe set is judged.
+        """
+        op, scope, part = value & 0x3, value >> 4 & 0x3, value >> 8 & 0xF
+        if op == 0 or scope == 3:
+            return True
+        if scope == SCOPE_PART and part >= self.build.parts:
+            return True
+        if scope == SCOPE_RANGE and (self.maint_line(REG_MAINT_END_LO, REG_MAINT_END_HI)
+                                     < self.maint_line(REG_MAINT_ADDR_LO, REG_MAINT_ADDR_HI)):
+            return True
+        return None

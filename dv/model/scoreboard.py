@@ -393,8 +393,7 @@ class Scoreboard:
     def reg_read_error(self, cycle, addr):
         """Return the expected PSLVERR of an APB read.
 
-        Unmapped and unaligned offsets (the maintenance registers among
-        them) answer PSLVERR.
+        Unmapped and unaligned offsets answer PSLVERR.
         """
         self._catch_up(cycle)
         return self.registers.read_error(addr)

@@ -3,6 +3,7 @@
 from model_defs import MODE_FORCE_OFF, THRESH_RESET
 from model_registers import (
     ID_VALUE,
+    RegisterFile,
     REG_BAND,
     REG_BUILD,
     REG_ID,
@@ -41,8 +42,8 @@ def test_refused_writes_change_nothing():
     assert scoreboard.reg_write(6, REG_POLICY_MODE, 3) is True
     assert scoreboard.reg_write(7, REG_PERIOD, 3) is True
     assert scoreboard.reg_write(8, REG_ID, 0) is True
-    assert scoreboard.reg_write(9, 0x0100, 1) is True
-    assert scoreboard.reg_read_error(10, 0x0100) is True
+    assert scoreboard.reg_write(9, 0x0100, 0x30) is True
+    assert scoreboard.reg_read_error(10, 0x0100) is False
     assert scoreboard.reg_read_error(11, 0x002C) is True
     assert scoreboard.reg_read_error(12, REG_BAND) is False
     assert scoreboard.reg_read_error(13, REG_BAND + 2) is True
@@ -125,3 +126,21 @@ def test_counters_read_when_quiet():
     assert scoreboard.reg_read(quiet + 6, 0x1018) == counts["occupancy"][0]
     assert sum(counts["occupancy"]) == sum(len(slice_model.data) for slice_model in scoreboard.model.slices)
     scoreboard.finish(quiet + 8)
+
+
+def test_maintenance_registers():
+    registers = RegisterFile("odd")
+    assert registers.write(0x0100, 0x31) == (True, {})
+    assert registers.write(0x0100, 0x11 | 4 << 8) == (True, {})
+    assert registers.write(0x0100, 0x11 | 3 << 8) == (None, {})
+    assert registers.write(0x0104, 0x1234_5678) == (False, {})
+    assert registers.read(0x0104) == 0x1234_5640
+    assert registers.write(0x0100, 0x01) == (True, {})
+    assert registers.write(0x010C, 0x1234_5640) == (False, {})
+    assert registers.write(0x0100, 0x01) == (None, {})
+    assert registers.write(0x0110, 0xFFFF_FFFF) == (False, {})
+    assert registers.read(0x0110) == 0xFFFF
+    assert registers.read(0x0100) is None
+    assert registers.read(0x0114) is None
+    assert registers.write(0x0114, 0x2) == (False, {})
+    assert not registers.read_error(0x0114)

@@ -130,12 +130,30 @@ async def refused_writes_answer_pslverr(dut):
         await env._apb_wait(request)
         assert request["pslverr"], f"read of unmapped {addr:#06x} answered without PSLVERR"
 
-    # Maintenance is not built, so its registers refuse access
+    # Maintenance commands that break a field rule
     for name in ("maint_cmd", "maint_addr_lo", "maint_addr_hi", "maint_end_lo", "maint_end_hi", "maint_status"):
-        assert await env.reg_write(REGS[name], 1), f"write to {name} accepted"
-        request = env.apb.submit(False, REGS[name])
-        await env._apb_wait(request)
-        assert request["pslverr"], f"read of {name} answered without PSLVERR"
+        seen = await env.reg_read(REGS[name])
+        assert seen == 0, f"{name} reads {seen:#x} after reset"
+    bad_commands = [0x00, 0x20, 0x31, 0x32]
+    if env.build.parts < 16:
+        bad_commands.append(0x11 | env.build.parts << 8)
+    for value in bad_commands:
+        assert await env.reg_write(REGS["maint_cmd"], value), f"maintenance command {value:#x} accepted"
+    await env.reg_write(REGS["maint_addr_lo"], 0x0000_1040)
+    await env.reg_write(REGS["maint_end_lo"], 0x0000_1000)
+    assert await env.reg_write(REGS["maint_cmd"], 0x01), "range with its end below its start accepted"
+    seen = await env.reg_read(REGS["maint_cmd"])
+    assert seen == 0, f"refused commands changed MAINT_CMD to {seen:#x}"
+    status = await env.reg_read(REGS["maint_status"])
+    assert status == 0, f"refused commands changed MAINT_STATUS to {status:#x}"
+
+    # Bound registers keep only their fields
+    for name, mask in (("maint_addr_lo", 0xFFFF_FFC0), ("maint_addr_hi", 0xFFFF), ("maint_end_lo", 0xFFFF_FFC0),
+                       ("maint_end_hi", 0xFFFF)):
+        assert not await env.reg_write(REGS[name], 0xFFFF_FFFF), f"write to {name} refused"
+        seen = await env.reg_read(REGS[name])
+        assert seen == mask, f"{name} reads {seen:#x} after writing all ones"
+        assert not await env.reg_write(REGS[name], 0), f"write to {name} refused"
     env.log.info("refused writes checked")
     await env.end()
 

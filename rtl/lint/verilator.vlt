@@ -3,9 +3,6 @@
 // The decoder's 'double' output is part of the shared primitive interface. Verilator renames it in the C++ it writes.
 lint_off -rule SYMRSVDWORD -file "*rtl/common/bw_secded_dec.sv" -match "*'double'*"
 
-// Register offsets of the maintenance engine, which is not built yet. Remove this waiver when it lands.
-lint_off -rule UNUSEDPARAM -file "*rtl/pkg/bw_pkg.sv" -match "*'REG_MAINT_*"
-
 // The counter stride serves the register header and the testbench. The register block decodes the offset bits.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/bw_pkg.sv" -match "*'PART_CNT_STRIDE'*"
 

@@ -26,14 +26,25 @@ module bw_regs #(
     input bw_pkg::ecc_evt_t [NUM_SLICES-1:0] ecc_evt,
     input bw_pkg::wb_err_t [NUM_SLICES-1:0] wb_err,
     output logic init_done,
-    output logic irq
+    output logic irq,
+
+    // Maintenance engine
+    output logic maint_start,
+    output bw_pkg::maint_op_e maint_op,
+    output bw_pkg::maint_scope_e maint_scope,
+    output logic [bw_pkg::PART_W-1:0] maint_part,
+    output bw_pkg::line_addr_t maint_first,
+    output bw_pkg::line_addr_t maint_last,
+    input logic maint_busy,
+    input logic maint_done
 );
 
   import bw_pkg::*;
 
-  localparam int unsigned IRQ_BITS = 2;
+  localparam int unsigned IRQ_BITS = 3;
   localparam int unsigned IRQ_WB_ERR = 0;
   localparam int unsigned IRQ_ECC_UNCORR = 1;
+  localparam int unsigned IRQ_MAINT_DONE = 2;
   localparam logic [NUM_WAYS-1:0] WAYS_ALL = '1;
   localparam logic [MAX_WAYS-1:0] WAYS_IMPLEMENTED = MAX_WAYS'(WAYS_ALL);
   localparam logic [31:0] BUILD_VALUE = {
@@ -51,7 +62,7 @@ module bw_regs #(
     $error("bw_regs: parameters outside the supported range");
   end
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     TARGET_NONE,
     TARGET_MODE,
     TARGET_THRESH_INIT,
@@ -66,7 +77,8 @@ module bw_regs #(
     TARGET_PART_MAP,
     TARGET_ERR_CORR,
     TARGET_ERR_UNCORR,
-    TARGET_ERR_STATUS
+    TARGET_ERR_STATUS,
+    TARGET_MAINT
   } target_e;
 
   // Hold the stored registers
@@ -160,6 +172,11 @@ module bw_regs #(
       .uncorrectable_event(uncorrectable_event),
       .wb_event           (wb_event)
   );
+
+  // Attach maintenance registers
+  logic [31:0] maint_read;
+  logic maint_refused;
+  logic [31:0] maint_write;
 
   // Decode the setup phase
   logic setup;
@@ -325,6 +342,14 @@ module bw_regs #(
           read_value = err_status;
           write_value = pwdata & byte_mask;
         end
+        REG_MAINT_CMD, REG_MAINT_ADDR_LO, REG_MAINT_ADDR_HI, REG_MAINT_END_LO, REG_MAINT_END_HI,
+        REG_MAINT_STATUS: begin
+          writable = 1'b1;
+          target = TARGET_MAINT;
+          read_value = maint_read;
+          refused = maint_refused;
+          write_value = maint_write;
+        end
         REG_WB_ERR_ADDR_LO: read_value = err_wb_lo;
         REG_WB_ERR_ADDR_HI: read_value = err_wb_hi;
         default: mapped = 1'b0;
@@ -364,6 +389,31 @@ module bw_regs #(
 
   assign write_done = access && write_q;
   assign prdata = prdata_q;
+
+  bw_regs_maint #(
+      .NUM_PARTS(NUM_PARTS)
+  ) u_maint (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read_index (paddr[4:2]),
+      .wdata      (pwdata),
+      .byte_mask  (byte_mask),
+      .init_done  (all_done),
+      .read_value (maint_read),
+      .refused    (maint_refused),
+      .write_value(maint_write),
+      .write      (write_done && target_q == TARGET_MAINT),
+      .write_index(index_q[2:0]),
+      .write_data (write_value_q),
+      .start      (maint_start),
+      .start_op   (maint_op),
+      .start_scope(maint_scope),
+      .start_part (maint_part),
+      .start_first(maint_first),
+      .start_last (maint_last),
+      .busy       (maint_busy),
+      .done       (maint_done)
+  );
   assign pready = 1'b1;
   assign pslverr = error_q;
 
@@ -426,6 +476,7 @@ module bw_regs #(
     irq_set = '0;
     irq_set[IRQ_WB_ERR] = wb_event;
     irq_set[IRQ_ECC_UNCORR] = uncorrectable_event;
+    irq_set[IRQ_MAINT_DONE] = maint_done;
     irq_clear = write_done && target_q == TARGET_IRQ_STATUS ? write_value_q[IRQ_BITS-1:0] : '0;
   end
 

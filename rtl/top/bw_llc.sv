@@ -154,6 +154,16 @@ module bw_llc
   ecc_evt_t [NUM_SLICES-1:0] ecc_evt;
   wb_err_t [NUM_SLICES-1:0] wb_err;
 
+  // Maintenance start and status
+  logic maint_start;
+  maint_op_e maint_op;
+  maint_scope_e maint_scope;
+  logic [PART_W-1:0] maint_part;
+  line_addr_t maint_first;
+  line_addr_t maint_last;
+  logic maint_busy;
+  logic maint_done;
+
   bw_regs #(
       .NUM_SLICES(NUM_SLICES),
       .NUM_WAYS(NUM_WAYS),
@@ -180,7 +190,50 @@ module bw_llc
       .ecc_evt(ecc_evt),
       .wb_err(wb_err),
       .init_done(init_done),
-      .irq(irq)
+      .irq(irq),
+      .maint_start(maint_start),
+      .maint_op(maint_op),
+      .maint_scope(maint_scope),
+      .maint_part(maint_part),
+      .maint_first(maint_first),
+      .maint_last(maint_last),
+      .maint_busy(maint_busy),
+      .maint_done(maint_done)
+  );
+
+  // Maintenance engine
+  maint_cfg_t maint_cfg;
+  logic [NUM_SLICES-1:0] maint_valid;
+  logic [NUM_SLICES-1:0] maint_ready;
+  maint_req_t [NUM_SLICES-1:0] maint_req;
+  logic [NUM_SLICES-1:0] maint_report;
+  logic [NUM_SLICES-1:0] maint_again;
+  line_addr_t [NUM_SLICES-1:0] maint_report_line;
+  logic [NUM_SLICES-1:0][WB_ENTRIES-1:0] maint_wb_busy;
+
+  bw_maint #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_SETS  (NUM_SETS)
+  ) u_maint (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (maint_start),
+      .start_op   (maint_op),
+      .start_scope(maint_scope),
+      .start_part (maint_part),
+      .start_first(maint_first),
+      .start_last (maint_last),
+      .busy       (maint_busy),
+      .done       (maint_done),
+      .cfg        (maint_cfg),
+      .valid      (maint_valid),
+      .ready      (maint_ready),
+      .req        (maint_req),
+      .report     (maint_report),
+      .again      (maint_again),
+      .report_line(maint_report_line),
+      .wb_busy    (maint_wb_busy)
   );
 
   // Unit interfaces
@@ -289,13 +342,15 @@ module bw_llc
     bw_rsp_if slice_out[NUM_PORTS] ();
     bw_maint_if maint ();
 
-    // No maintenance engine yet
-    assign maint.cfg = '0;
-    assign maint.valid = 1'b0;
-    assign maint.req = '0;
-
-    logic unused_maint;
-    assign unused_maint = ^{maint.ready, maint.done, maint.again, maint.done_line, maint.wb_busy};
+    // Connect the engine
+    assign maint.cfg = maint_cfg;
+    assign maint.valid = maint_valid[s];
+    assign maint.req = maint_req[s];
+    assign maint_ready[s] = maint.ready;
+    assign maint_report[s] = maint.done;
+    assign maint_again[s] = maint.again;
+    assign maint_report_line[s] = maint.done_line;
+    assign maint_wb_busy[s] = maint.wb_busy;
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_link
       assign slice_in[p].valid = slice_req[s*NUM_PORTS+p].valid;

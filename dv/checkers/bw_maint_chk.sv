@@ -1,0 +1,100 @@
+// Maintenance engine checks
+
+module bw_maint_chk
+  import bw_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = 8,
+    parameter int unsigned CREDITS = 8,
+    parameter int unsigned COUNT_W = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic busy,
+    input logic done,
+    input maint_cfg_t cfg,
+    input logic [NUM_SLICES-1:0] valid,
+    input logic [NUM_SLICES-1:0] ready,
+    input maint_req_t [NUM_SLICES-1:0] req,
+    input logic [NUM_SLICES-1:0] report,
+    input logic line_mode,
+    input logic run_walk,
+    input logic [NUM_SLICES-1:0][COUNT_W-1:0] tokens
+);
+
+  // Hold each op until the slice takes it
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    a_valid_held :
+    assert property (@(posedge clk) disable iff (!rst_n) valid[s] && !ready[s] |=> valid[s]);
+
+    a_req_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) valid[s] && !ready[s] |=> $stable(req[s]));
+
+    a_credit_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) run_walk |-> 32'(tokens[s]) <= CREDITS);
+
+    a_walk_op_is_a_set :
+    assert property (@(posedge clk) disable iff (!rst_n) valid[s] && !line_mode |-> req[s].set_walk);
+  end
+
+  // Offer line ops one at a time, each to its home slice
+  a_one_line_op :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && line_mode |-> $onehot0(valid));
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_home
+    a_line_home :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid[s] && line_mode |-> !req[s].set_walk && home_slice(req[s].line, NUM_SLICES) == SLICE_W'(s));
+
+    a_line_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid[s] && line_mode |-> req[s].line >= cfg.first && req[s].line <= cfg.last);
+  end
+
+  // Done only with nothing outstanding
+  a_done_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> valid == '0 && tokens == '0);
+
+  a_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> busy);
+
+  a_done_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !busy);
+
+  a_busy_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start && !busy |=> busy);
+
+  // Keep the settings and the slots quiet outside an operation
+  a_cfg_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && $past(busy) |-> $stable(cfg));
+
+  a_valid_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) valid != '0 |-> busy);
+
+  a_report_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) report != '0 |-> busy);
+
+  a_reset_idle :
+  assert property (@(posedge clk) !$past(rst_n) && rst_n |-> !busy && valid == '0);
+
+endmodule
+
+bind bw_maint bw_maint_chk #(
+    .NUM_SLICES(NUM_SLICES),
+    .CREDITS   (CREDITS),
+    .COUNT_W   (COUNT_W)
+) u_bw_maint_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .start    (start),
+    .busy     (busy),
+    .done     (done),
+    .cfg      (cfg_q),
+    .valid    (valid_q),
+    .ready    (ready),
+    .req      (req_q),
+    .report   (report),
+    .line_mode(line_mode_q),
+    .run_walk (run_walk),
+    .tokens   (tokens_q)
+);

@@ -1,0 +1,357 @@
+"""Maintenance unit environment: APB driver, slice stand-ins and the engine's checks."""
+
+import json
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+LINE_ADDR_W = 42
+WB_ENTRIES = 16
+MAINT_CMD = 0x100
+MAINT_ADDR_LO = 0x104
+MAINT_ADDR_HI = 0x108
+MAINT_END_LO = 0x10C
+MAINT_END_HI = 0x110
+MAINT_STATUS = 0x114
+IRQ_STATUS = 0x030
+IRQ_ENABLE = 0x034
+IRQ_MAINT_DONE = 0x4
+OPS = {"clean": 1, "inv": 2, "clean_inv": 3}
+SCOPE_RANGE, SCOPE_PART, SCOPE_ALL = 0, 1, 2
+FILTER_ALL, FILTER_PART, FILTER_RANGE = 0, 1, 2
+
+
+class WatchdogError(Exception):
+    pass
+
+
+def home_slice(line, slices):
+    fold = 0
+    for shift in range(0, LINE_ADDR_W, 8):
+        fold ^= (line >> shift) & 0xFF
+    return (fold * slices) >> 8
+
+
+def command(op, scope, part=0):
+    return OPS[op] | scope << 4 | part << 8
+
+
+class SliceStandIn:
+    """One slice's side of the engine interface.
+
+    An op taken in cycle n commits in cycle n + 3 or later and is reported in
+    the cycle after its commit, at most one report a cycle. A set op asks for
+    a re-entry a random number of times. Write-back entries are taken by
+    reports and by background traffic, and each stays free for at least one
+    cycle after it falls.
+    """
+
+    def __init__(self, index, rng, settings):
+        self.index = index
+        self.rng = rng
+        self.settings = settings
+        self.reset()
+
+    def reset(self):
+        self.pending = []
+        self.agains = {}
+        self.wb_until = [0] * WB_ENTRIES
+        self.wb_free_from = [0] * WB_ENTRIES
+        self.takes = []
+        self.reports = []
+        self.in_flight = 0
+        self.max_in_flight = 0
+
+    def wb_bits(self, cycle):
+        return sum(1 << e for e in range(WB_ENTRIES) if self.wb_until[e] > cycle)
+
+    def allocate(self, cycle, hold):
+        free = [e for e in range(WB_ENTRIES) if self.wb_until[e] <= cycle - 1 and self.wb_free_from[e] < cycle]
+        if not free:
+            return None
+        entry = self.rng.choice(free)
+        self.wb_until[entry] = cycle + hold
+        self.wb_free_from[entry] = cycle + hold
+        return entry
+
+    def ready(self):
+        return self.rng.random() < self.settings["ready"]
+
+    def take(self, cycle, set_walk, line):
+        delay = 4
+        if self.rng.random() < self.settings["replay"]:
+            delay += self.rng.randrange(5, 40)
+        self.pending.append((cycle + delay, len(self.takes), set_walk, line))
+        self.takes.append((cycle, set_walk, line))
+        self.in_flight += 1
+        self.max_in_flight = max(self.max_in_flight, self.in_flight)
+
+    def report(self, cycle):
+        """Return (done, again, line) for this cycle."""
+        due = [entry for entry in self.pending if entry[0] <= cycle]
+        if not due:
+            return 0, 0, 0
+        entry = min(due)
+        self.pending.remove(entry)
+        self.in_flight -= 1
+        _, _, set_walk, line = entry
+        again = 0
+        if set_walk:
+            key = line
+            if key not in self.agains:
+                self.agains[key] = self.rng.choice(self.settings["agains"])
+            if self.agains[key] > 0:
+                self.agains[key] -= 1
+                again = 1
+        if self.rng.random() < self.settings["write_back"]:
+            self.allocate(cycle, self.rng.randrange(*self.settings["wb_hold"]))
+        self.reports.append((cycle, set_walk, line, again))
+        return 1, again, line
+
+
+DEFAULT_SETTINGS = {
+    "ready": 0.7,
+    "replay": 0.1,
+    "agains": [0, 0, 0, 1, 2],
+    "write_back": 0.3,
+    "wb_hold": (2, 60),
+    "traffic": 0.05,
+}
+
+
+class MaintEnv:
+    def __init__(self, dut, seed=1, **settings):
+        self.dut = dut
+        params = json.loads(os.environ.get("BW_PARAMS", "{}"))
+        self.slices = params.get("NUM_SLICES", 8)
+        self.ways = params.get("NUM_WAYS", 16)
+        self.sets = params.get("NUM_SETS", 64)
+        self.parts = params.get("NUM_PARTS", 16)
+        self.log = dut._log
+        self.rng = random.Random(seed)
+        self.settings = dict(DEFAULT_SETTINGS, **settings)
+        self.stand_ins = [SliceStandIn(s, self.rng, self.settings) for s in range(self.slices)]
+        self.cycle = 0
+        self.in_reset = True
+        self.apb_queue = []
+        self.history = []
+        self.errors = []
+
+    async def start(self):
+        self.clock = Clock(self.dut.clk, 10, unit="ns")
+        self.clock.start()
+        for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "maint_ready", "maint_done",
+                     "maint_again", "maint_done_line", "maint_wb_busy", "init_done"):
+            getattr(self.dut, name).value = 0
+        self.dut.pstrb.value = 0xF
+        self.dut.rst_n.value = 0
+        self.monitor = cocotb.start_soon(self._run())
+        await self.reset()
+
+    async def reset(self, cycles=5):
+        self.dut.rst_n.value = 0
+        self.in_reset = True
+        for stand_in in self.stand_ins:
+            stand_in.reset()
+        await self.cycles(cycles)
+        self.dut.rst_n.value = 1
+        self.in_reset = False
+        self.dut.init_done.value = (1 << self.slices) - 1
+        await self.cycles(3)
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await FallingEdge(self.dut.clk)
+
+    def check(self):
+        if self.errors:
+            raise AssertionError("; ".join(self.errors[:5]))
+
+    async def _run(self):
+        """Drive the slice side and record every cycle, at the falling edge."""
+        while True:
+            await FallingEdge(self.dut.clk)
+            self.cycle += 1
+            cycle = self.cycle
+            valid = int(self.dut.maint_valid.value)
+            req = int(self.dut.maint_req.value)
+            busy = int(self.dut.maint_busy.value)
+            ready = done = again = 0
+            lines = 0
+            wb_busy = 0
+            for stand_in in self.stand_ins:
+                s = stand_in.index
+                if self.in_reset:
+                    continue
+                if stand_in.ready():
+                    ready |= 1 << s
+                    if valid >> s & 1:
+                        bits = req >> (s * (LINE_ADDR_W + 1)) & ((1 << (LINE_ADDR_W + 1)) - 1)
+                        stand_in.take(cycle, bits >> LINE_ADDR_W, bits & ((1 << LINE_ADDR_W) - 1))
+                report_done, report_again, report_line = stand_in.report(cycle)
+                done |= report_done << s
+                again |= report_again << s
+                lines |= report_line << (s * LINE_ADDR_W)
+                if self.rng.random() < self.settings["traffic"]:
+                    stand_in.allocate(cycle, self.rng.randrange(*self.settings["wb_hold"]))
+                wb_busy |= stand_in.wb_bits(cycle) << (s * WB_ENTRIES)
+            self.dut.maint_ready.value = ready
+            self.dut.maint_done.value = done
+            self.dut.maint_again.value = again
+            self.dut.maint_done_line.value = lines
+            self.dut.maint_wb_busy.value = wb_busy
+            self.history.append({"cycle": cycle, "busy": busy, "done": done, "wb_busy": wb_busy,
+                                 "valid": valid, "take": valid & ready})
+            self._apb_step()
+
+    # APB, one transfer at a time, setup then access
+    def _apb_step(self):
+        dut = self.dut
+        if not self.apb_queue:
+            dut.psel.value = 0
+            dut.penable.value = 0
+            return
+        request = self.apb_queue[0]
+        if request["phase"] == "idle":
+            dut.psel.value = 1
+            dut.penable.value = 0
+            dut.pwrite.value = int(request["write"])
+            dut.paddr.value = request["addr"]
+            dut.pwdata.value = request["data"]
+            dut.pstrb.value = request["strb"]
+            request["phase"] = "setup"
+        elif request["phase"] == "setup":
+            dut.penable.value = 1
+            request["pslverr"] = int(dut.pslverr.value)
+            request["rdata"] = int(dut.prdata.value)
+            request["phase"] = "access"
+            request["cycle"] = self.cycle
+        else:
+            request["phase"] = "done"
+            self.apb_queue.pop(0)
+            if self.apb_queue:
+                self._apb_step()
+            else:
+                dut.psel.value = 0
+                dut.penable.value = 0
+
+    def submit(self, write, addr, data=0, strb=0xF):
+        request = {"write": write, "addr": addr, "data": data, "strb": strb, "phase": "idle"}
+        self.apb_queue.append(request)
+        return request
+
+    async def wait_request(self, request, limit=32):
+        for _ in range(limit):
+            if request["phase"] == "done":
+                return request
+            await self.cycles(1)
+        raise WatchdogError(f"APB transfer to {request['addr']:#x} not finished after {limit} cycles")
+
+    async def write(self, addr, data, strb=0xF):
+        request = await self.wait_request(self.submit(True, addr, data, strb))
+        return request["pslverr"]
+
+    async def read(self, addr):
+        request = await self.wait_request(self.submit(False, addr))
+        assert not request["pslverr"], f"read of {addr:#x} answered PSLVERR"
+        return request["rdata"]
+
+    async def set_bounds(self, first_line, last_line):
+        for addr, value in ((MAINT_ADDR_LO, first_line << 6), (MAINT_ADDR_HI, first_line >> 26),
+                            (MAINT_END_LO, last_line << 6), (MAINT_END_HI, last_line >> 26)):
+            assert not await self.write(addr, value & 0xFFFF_FFFF), f"write of bound {addr:#x} refused"
+
+    async def run_operation(self, value, limit=200000):
+        """Start an operation, wait for done and return the start and done cycles."""
+        request = await self.wait_request(self.submit(True, MAINT_CMD, value))
+        assert not request["pslverr"], f"start {value:#x} refused"
+        start_cycle = request["cycle"]
+        done_cycle = await self.wait_idle(start_cycle, limit)
+        self.check()
+        return start_cycle, done_cycle
+
+    async def wait_idle(self, after, limit=200000):
+        """Return the first cycle after the given one with BUSY low."""
+        for _ in range(limit):
+            await self.cycles(1)
+            for row in reversed(self.history[-3:]):
+                if row["cycle"] > after + 1 and not row["busy"]:
+                    earlier = [r for r in self.history if r["cycle"] > after + 1 and not r["busy"]]
+                    return earlier[0]["cycle"]
+        raise WatchdogError(f"BUSY still high {limit} cycles after cycle {after}")
+
+    def takes_since(self, start_cycle):
+        return {s.index: [take for take in s.takes if take[0] > start_cycle] for s in self.stand_ins}
+
+    def reports_since(self, start_cycle):
+        return {s.index: [report for report in s.reports if report[0] > start_cycle] for s in self.stand_ins}
+
+    def check_done_rule(self, start_cycle, done_cycle, slack=3):
+        """Done follows the last report and the fall of every write-back busy at it."""
+        reports = [r for reports in self.reports_since(start_cycle).values() for r in reports]
+        assert reports, "no report during the operation"
+        last = max(r[0] for r in reports)
+        rows = {row["cycle"]: row for row in self.history}
+        captured = rows[last]["wb_busy"]
+        release = last
+        for bit in range(self.slices * WB_ENTRIES):
+            if captured >> bit & 1:
+                cycle = last + 1
+                while rows[cycle]["wb_busy"] >> bit & 1:
+                    cycle += 1
+                release = max(release, cycle)
+        assert done_cycle > release, (
+            f"done in cycle {done_cycle}, but the last report came in {last} and the write-backs "
+            f"captured then ({captured:#x}) fell by {release}")
+        assert done_cycle <= release + slack, (
+            f"done in cycle {done_cycle}, {done_cycle - release} cycles after its conditions held in {release}")
+        for row in self.history:
+            if start_cycle < row["cycle"] < done_cycle:
+                assert row["busy"], f"BUSY low in cycle {row['cycle']} before done"
+        self.log.info("done in cycle %d: last report %d, captured write-backs %#x released by %d",
+                      done_cycle, last, captured, release)
+        return last, release
+
+    def check_line_ops(self, start_cycle, first, last):
+        takes = sorted((take[0], s, take[1], take[2]) for s, takes in self.takes_since(start_cycle).items()
+                       for take in takes)
+        cycles = [take[0] for take in takes]
+        assert len(set(cycles)) == len(cycles), "two line ops taken in one cycle"
+        lines = [take[3] for take in takes]
+        assert all(not take[2] for take in takes), "set op sent for a range of line ops"
+        assert lines == list(range(first, last + 1)), (
+            f"line ops {[hex(x) for x in lines[:8]]}... do not walk {first:#x}..{last:#x} in order")
+        for cycle, s, _, line in takes:
+            assert s == home_slice(line, self.slices), f"line {line:#x} sent to slice {s}"
+        reports = self.reports_since(start_cycle)
+        for s in range(self.slices):
+            assert len(reports[s]) == len([t for t in takes if t[1] == s]), f"slice {s}: reports do not match ops"
+        self.log.info("%d line ops %#x..%#x routed in order", len(lines), first, last)
+
+    def check_set_walk(self, start_cycle):
+        takes = self.takes_since(start_cycle)
+        reports = self.reports_since(start_cycle)
+        for s in range(self.slices):
+            ops = takes[s]
+            assert all(op[1] for op in ops), f"slice {s}: line op in a set walk"
+            counts = {}
+            order = []
+            for _, _, line in ops:
+                assert line < self.sets, f"slice {s}: set op with line {line:#x} beyond the sets"
+                counts[line] = counts.get(line, 0) + 1
+                if counts[line] == 1:
+                    order.append(line)
+            assert order == list(range(self.sets)), f"slice {s}: first visits {order[:8]}... not in set order"
+            agains = {}
+            for _, _, line, again in reports[s]:
+                agains[line] = agains.get(line, 0) + again
+            for set_index in range(self.sets):
+                expected = 1 + agains.get(set_index, 0)
+                assert counts[set_index] == expected, (
+                    f"slice {s} set {set_index}: {counts[set_index]} ops for {expected - 1} re-entry requests")
+            assert len(reports[s]) == len(ops), f"slice {s}: {len(ops)} ops, {len(reports[s])} reports"
+        total = sum(len(ops) for ops in takes.values())
+        self.log.info("set walk: %d ops over %d slices, every set once plus its re-entries", total, self.slices)
