@@ -17,7 +17,7 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # Units: top module, parameters and modules kept as black boxes. The flat top (llc) needs about
 # 11 GB and 10 minutes, so do not start it beside another run of that size.
-SYNTH_UNITS := llc top_shell slice slice_256k ingress resp rsp_xbar regs
+SYNTH_UNITS := llc top_shell slice slice_256k ingress resp rsp_xbar regs maint
 SYNTH_TOP_llc := bw_llc
 SYNTH_PARAMS_llc := $(BUILD_default)
 SYNTH_TOP_top_shell := bw_llc
@@ -35,6 +35,8 @@ SYNTH_TOP_rsp_xbar := bw_rsp_xbar
 SYNTH_PARAMS_rsp_xbar := -GNUM_SLICES=8
 SYNTH_TOP_regs := bw_regs
 SYNTH_PARAMS_regs := $(BUILD_default)
+SYNTH_TOP_maint := bw_maint
+SYNTH_PARAMS_maint := -GNUM_SLICES=8 -GNUM_WAYS=16 -GNUM_SETS=2048
 
 SYNTH_FLAGS = -sdc $(SYNTH_SDC) -threads $(SYNTH_THREADS) \
   $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -macro_lib ,$(SYNTH_MACRO_LIBS)) \
