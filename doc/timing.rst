@@ -52,6 +52,9 @@ changing), and ``SYNTH_THREADS`` sets the thread count (4 by default).
    * - ``regs``
      - ``bw_regs``
      - default build
+   * - ``maint``
+     - ``bw_maint``
+     - 8 slices, 16 ways, 2048 sets
 
 The flat ``llc`` needs about 11 GB of memory and 7 to 10 minutes, so you
 should not start it beside another run of that size.
@@ -161,6 +164,19 @@ threads. Area includes the macros.
      - 0
      - +457
      - +434.1
+   * - ``maint``
+     - 6,717
+     - 0
+     - 947
+     - +353.6
+     - 0
+     - +477
+     - +525.2
+
+The ``maint`` row was measured later by ``make synth-maint`` alone, on the
+RTL of the maintenance engine. Its ``ready`` inputs come from stage A of
+each slice, whose share of the period is only that of the constraints' input
+delay until the flat top is run again.
 
 In ``slice`` the macros take 912,249 um² (272 ``fakeram7_2048x39`` and 52
 ``fakeregfile_128x64``), and the standard cells about 66,000 um².
@@ -238,6 +254,11 @@ Worst paths
      - input ``psel``
      - ``u_errlog.corrected_q``
      - 25 cells of APB decode into the error log
+   * - ``maint``
+     - +353.6
+     - input ``ready`` (slice 3)
+     - ``tokens_q``
+     - 21 cells: slot take, load decision and the 16-bit token count
 
 Tag pipeline stages C and D
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
