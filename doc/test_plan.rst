@@ -68,8 +68,8 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - reset values, BUILD fields, absent slices and partitions read zero
    * - top_regs.refused_writes_answer_pslverr
      - default, min
-     - limits and band inverted, PERIOD 3 and 17, mode 3, partition beyond NUM_PARTS, empty mask, read-only, unmapped and unaligned offsets, maintenance registers
-     - PSLVERR and unchanged value
+     - limits and band inverted, PERIOD 3 and 17, mode 3, partition beyond NUM_PARTS, empty mask, read-only, unmapped and unaligned offsets, maintenance commands that break a field rule, all-ones writes to the maintenance bounds
+     - PSLVERR and unchanged value, bound fields
    * - top_regs.threshold_readback_follows_limits
      - default, min
      - limit writes, THRESH_INIT
@@ -386,6 +386,44 @@ model for 20,000 random cycles at 16, 24, 48 and 64 entries.
        uncorrectable word
    * - line_order_wait, reset_mid_traffic
      - Line-order replays and reset under traffic
+
+Maintenance engine testbench
+----------------------------
+
+``dv/unit/maint`` runs the register block and the maintenance engine
+(``tb_maint``) against Python stand-ins for the slices, with the engine's
+checker bound. A stand-in takes an op when its random ``ready`` is high,
+reports it four or more cycles later (replays add 5 to 39 cycles), asks for
+up to three re-entries of a set, and holds write-back entries for random
+times from reports and from background traffic. The tests run on three
+sizes (8 slices and 64 sets, 1 slice and 16 sets, 3 slices and 32 sets).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - range_line_ops, range_size_picks_the_method
+     - Ranges of 1 to ``NUM_SETS * NUM_WAYS`` lines go out as line ops, one
+       per cycle at most, in line order, each to its home slice. One line
+       more is a set walk with the range filter.
+   * - set_walk_with_reentries
+     - Whole-cache and partition scopes visit every set of every slice once
+       in order, plus one op for each re-entry asked for
+   * - idle_slices_take_one_op_per_cycle
+     - An always-ready slice takes a walk op in every cycle, and re-entries
+       add at most eight cycles
+   * - done_waits_for_write_backs
+     - ``BUSY`` falls one to three cycles after the last report and the fall
+       of every write-back busy at it, and entries taken later do not hold it
+   * - status_and_interrupt
+     - ``BUSY`` in the next transfer, ``DONE``, ``IRQ_STATUS`` bit 2 and
+       ``irq`` at done, W1C and the clear by a start
+   * - refused_starts
+     - Each refusal rule, a start in the transfer right after an accepted
+       one, bound writes while busy, reserved command bits
+   * - reset_mid_operation
+     - Reset in a walk and in a range, then a full operation
 
 Planned tests
 -------------
