@@ -885,3 +885,7 @@ Known limitations
 * Ops of the same set that are already between T and D when a correctable tag
   error is found read the same tag, so they replay and report the error too.
   One tag error can therefore be counted more than once.
+* A set walk that waits for a pending way wakes at every fill of its slice,
+  not only at the fill of that way, so under miss traffic it can take several
+  pipeline slots before it commits. In ``tag_pipe::maint_under_traffic`` the
+  maintenance ops replayed 662 times for 254 that committed.
