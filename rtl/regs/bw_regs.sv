@@ -173,7 +173,7 @@ module bw_regs #(
       .wb_event           (wb_event)
   );
 
-  // Attach maintenance registers
+  // Maintenance register decode
   logic [31:0] maint_read;
   logic maint_refused;
   logic [31:0] maint_write;
@@ -389,7 +389,10 @@ module bw_regs #(
 
   assign write_done = access && write_q;
   assign prdata = prdata_q;
+  assign pready = 1'b1;
+  assign pslverr = error_q;
 
+  // Attach maintenance registers
   bw_regs_maint #(
       .NUM_PARTS(NUM_PARTS)
   ) u_maint (
@@ -414,8 +417,6 @@ module bw_regs #(
       .busy       (maint_busy),
       .done       (maint_done)
   );
-  assign pready = 1'b1;
-  assign pslverr = error_q;
 
   // Apply accepted writes
   always_ff @(posedge clk) begin
