@@ -264,7 +264,7 @@ class MaintEnv:
                             (MAINT_END_LO, last_line << 6), (MAINT_END_HI, last_line >> 26)):
             assert not await self.write(addr, value & 0xFFFF_FFFF), f"write of bound {addr:#x} refused"
 
-    async def run_operation(self, value, limit=200000):
+    async def run_operation(self, value, limit=20000):
         """Start an operation, wait for done and return the start and done cycles."""
         request = await self.wait_request(self.submit(True, MAINT_CMD, value))
         assert not request["pslverr"], f"start {value:#x} refused"
@@ -273,7 +273,7 @@ class MaintEnv:
         self.check()
         return start_cycle, done_cycle
 
-    async def wait_idle(self, after, limit=200000):
+    async def wait_idle(self, after, limit=20000):
         """Return the first cycle after the given one with BUSY low."""
         for _ in range(limit):
             await self.cycles(1)
