@@ -99,4 +99,5 @@ weaknesses found by reasoning.
 | A second replay of one op is covered by reasoning only | The protocol models cannot reach it with two lines, and no directed test makes an op replay twice behind a younger op of its line. |
 | The reference model leaves out maintenance, RAM error injection and tag-error replays | Those outcomes are not predicted, so tests that would need them are not written. |
 | Mutants of four units survive their tests | Of the thirty drawn mutants (`dv/mutants/mutants.tsv`), these survive: M002, M013, M027 and M028 in the slice, M021 in the response unit, M030 in the register block. M021 makes each port offer one read entry at a time, which only the throughput test would notice. M028 and M030 look equivalent but are not proved so. Their units' shares stay out of CI until each survivor has a test that kills it or a proof. The cost unit's two survivors are equivalent and waived with their reasons in `dv/mutants/waivers.txt`. |
+| Two mutants of the maintenance engine survive | Of the twelve mutants drawn from `rtl/maint/bw_maint.sv` (M031 to M042), M034 and M039 survive the engine's unit test. M039 adds an unused element to the output slots and is proved equal to the design at the default parameters by `tools/mutant_equiv.py`. M034 resets `walk_done_q` to 1, which the setup cycle overwrites before any use, but two proof runs of 900 s ended undecided, so it is equivalent by reasoning only. The engine's share therefore stays out of CI. |
 | CI takes longer than its ten-minute aim | A trial run of `.ci/run` from a clean clone with an empty HOME took 17 minutes on 8 cores: 8 minutes in `make test` (356 tests), the rest in lint, elaboration and the mutants of the two units that have joined CI. |
