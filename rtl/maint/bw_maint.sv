@@ -69,7 +69,7 @@ module bw_maint
   assign span = cfg_q.last - cfg_q.first;
   assign span_fits = span < LINE_ADDR_W'(LINE_OPS_MAX);
 
-  // Output slots, one op per slice
+  // Take ops from the output slots
   logic [NUM_SLICES-1:0] valid_q;
   maint_req_t [NUM_SLICES-1:0] req_q;
   logic [NUM_SLICES-1:0] take;
@@ -78,7 +78,7 @@ module bw_maint
   assign take = valid_q & ready;
   assign slot_free = ~valid_q | take;
 
-  // Range cursor: the next line and its home slice
+  // Track the next line of a range and its home slice
   line_addr_t next_line_q;
   logic [SLICE_W-1:0] next_home_q;
   logic [COUNT_W-1:0] lines_left_q;
@@ -104,7 +104,7 @@ module bw_maint
     end
   end
 
-  // Per-slice walk, re-entry queue and credits
+  // Walk the sets of each slice
   logic [NUM_SLICES-1:0] walk_done_q;
   logic [NUM_SLICES-1:0] load;
   logic [NUM_SLICES-1:0] load_again;
@@ -215,7 +215,7 @@ module bw_maint
     end
   end
 
-  // Operation state
+  // Step the operation state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= IDLE;

@@ -49,7 +49,7 @@ module bw_regs_maint
   line_addr_t last_q;
   logic done_q;
 
-  // Read and check
+  // Decode reads and check writes
   logic [31:0] merged;
   maint_scope_e scope;
 
