@@ -6,6 +6,7 @@ from collections import defaultdict, deque
 
 from llc_model import LlcModel, ModelError
 from model_bursts import burst_shape
+from model_maint import MaintModel
 from model_defs import (
     BURST_INCR,
     FK_TRAIN,
@@ -18,6 +19,7 @@ from model_defs import (
     OP_WRITE,
     OUT_FILL,
     OUT_HIT,
+    OUT_MAINT,
     OUT_MERGE,
     OUT_MISS,
     OUTCOME_NAMES,
@@ -47,6 +49,7 @@ PRIORITY_MEM_B = 3
 PRIORITY_MEM = 4
 PRIORITY_COMMIT = 5
 PRIORITY_RESPONSE = 6
+PRIORITY_MAINT_DONE = 7
 
 
 def _trace_text(value):
@@ -179,8 +182,9 @@ class Scoreboard:
     that cycle (usually a hook of the next cycle). Otherwise mismatches are
     appended to ``errors`` and the scoreboard carries on with the model's
     own view; ``finish`` raises when the list is not empty. An event the
-    model cannot handle (a maintenance commit, a missing issued count) is an
-    error too, never a silent pass.
+    model cannot handle (a missing issued count, a maintenance start whose
+    PSLVERR is neither predictable nor given) is an error too, never a
+    silent pass.
     """
 
     def __init__(self, build="default", *, issued_at=None, raise_on_error=True, log=None, strict_replays=True, trace=None):
@@ -243,6 +247,7 @@ class Scoreboard:
         self.stats = getattr(self, "stats", None) or defaultdict(int)
         self.init_seen = False
         self.release_cycle = -(1 << 62)
+        self.maint = MaintModel(self)
 
     # Error reporting
 
@@ -330,7 +335,7 @@ class Scoreboard:
             self._flush()
             self.cycle = cycle
 
-    def reg_write(self, cycle, addr, data, strb=0xF):
+    def reg_write(self, cycle, addr, data, strb=0xF, pslverr=None):
         """Record an APB write and return the expected PSLVERR.
 
         cycle: the access-phase cycle in which PSEL, PENABLE and PREADY are
@@ -338,8 +343,17 @@ class Scoreboard:
         Returns True (refused, PSLVERR expected) or False (accepted).
         Refused writes change nothing. Writes to the interrupt status and
         the error log are accepted but not modelled.
+
+        A MAINT_CMD write starts an operation, so call this hook from the
+        cycle after the access phase, before any op of that operation can
+        commit. Its result is None while BUSY may or may not have fallen,
+        and then ``pslverr`` (the PSLVERR seen) decides whether the
+        operation started.
         """
         self._catch_up(cycle)
+        if self.maint.owns(addr):
+            self.stats["reg_writes"] += 1
+            return self.maint.reg_write(cycle, addr, data, strb, pslverr)
         refused, changes = self.registers.write(addr, data, strb)
         if changes:
             self.model.schedule(cycle + 2, 1, self.model.set_config, changes)
@@ -358,6 +372,8 @@ class Scoreboard:
         """
         self._catch_up(cycle)
         self.stats["reg_reads"] += 1
+        if self.maint.owns(addr):
+            return self.maint.reg_read(cycle, addr)
         block = self.registers.block(addr)
         if block == "slice" or addr == REG_INIT_STATUS:
             return self._status_read(cycle, addr)
@@ -393,10 +409,11 @@ class Scoreboard:
     def reg_read_error(self, cycle, addr):
         """Return the expected PSLVERR of an APB read.
 
-        Unmapped and unaligned offsets (the maintenance registers among
-        them) answer PSLVERR.
+        Unmapped and unaligned offsets answer PSLVERR.
         """
         self._catch_up(cycle)
+        if self.maint.owns(addr):
+            return False
         return self.registers.read_error(addr)
 
     def expected_slice_status(self, slice):
@@ -551,6 +568,25 @@ class Scoreboard:
         """
         self._enqueue(cycle, PRIORITY_MEM_B, self._on_mem_b, slice, id, resp)
 
+    def maint_done(self, cycle, how="done"):
+        """Record that the maintenance operation was seen done in ``cycle``.
+
+        cycle: the first cycle in which ``irq`` was seen high for the
+        maintenance cause, or the setup cycle of a MAINT_STATUS read that
+        showed BUSY clear. Every op of the operation must have committed
+        with outcome maintenance before ``cycle``, and every write-back
+        entry busy after the last of those commits must have had its B on
+        the memory port before ``cycle``.
+        """
+        self._enqueue(cycle, PRIORITY_MAINT_DONE, self._on_maint_done, how)
+
+    def _on_maint_done(self, cycle, how):
+        self.maint.done_seen(cycle, how)
+
+    def expected_memory(self):
+        """Memory contents the model knows, line -> (data, poisoned words), see MaintModel."""
+        return self.maint.expected_memory()
+
     # End of test
 
     def finish(self, cycle=None):
@@ -583,6 +619,7 @@ class Scoreboard:
                         self._error(cycle, "write-back not completed", f"slice {slice_model.index} line {entry.line:#x} evicted in cycle {entry.evict_cycle}", "AW, two W beats and B", self._write_back_state(entry))
             if self.mem_early_w[slice_model.index]:
                 self._error(cycle, "memory W beats without AW", f"slice {slice_model.index}", "none", f"{len(self.mem_early_w[slice_model.index])} beats")
+        self.maint.finish(cycle)
         if self.log:
             self.log(self.report())
         if self.errors:
@@ -745,8 +782,8 @@ class Scoreboard:
         if self.log and self.stats["commits"] % 10000 == 0:
             self.log(f"scoreboard: {self.stats['commits']} commits checked at cycle {cycle}")
 
-        if record.kind == OP_MAINT or record.outcome == 6:
-            self._error(cycle, "maintenance commit", f"slice {slice}", "maintenance is not modelled", record.describe())
+        if record.kind == OP_MAINT or record.outcome == OUT_MAINT:
+            self.maint.commit(cycle, slice, record)
             return
         if record.kind == OP_FILL:
             self._commit_fill(cycle, slice, record)

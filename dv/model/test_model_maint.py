@@ -1,0 +1,145 @@
+"""Maintenance ops in the model and the scoreboard."""
+
+import pytest
+
+from model_defs import OP_MAINT, OP_READ, OUT_MAINT, OUT_MISS, OUT_REPLAY, SRC_MEM
+from model_maint import (
+    OP_CLEAN,
+    OP_CLEAN_INVALIDATE,
+    OP_INVALIDATE,
+    REG_MAINT_ADDR_LO,
+    REG_MAINT_CMD,
+    REG_MAINT_END_LO,
+    REG_MAINT_STATUS,
+    SCOPE_ALL,
+    SCOPE_PART,
+    SCOPE_RANGE,
+    command,
+)
+from model_testkit import commit_fields, install
+from scoreboard import Scoreboard, ScoreboardError
+
+START = 300
+SETS = 16
+
+
+def board(parts=4):
+    scoreboard = Scoreboard({"slices": 1, "ways": 8, "sets": SETS, "mshrs": 16, "parts": parts,
+                             "hist_entries": 4096})
+    scoreboard.reset(0)
+    scoreboard.init_seen = True
+    return scoreboard
+
+
+def line_of(set_index, tag):
+    return tag * SETS + set_index
+
+
+def maint(scoreboard, cycle, key, outcome=OUT_MAINT, src=1, evict=0, way=0):
+    scoreboard.commit(cycle, 0, **commit_fields(OP_MAINT, outcome, key, src=src, evict=evict, way=way))
+
+
+def walk(scoreboard, cycle, special=None):
+    """Commit the ops of a set walk: (evict, way) pairs for the sets in ``special``, one empty op elsewhere."""
+    special = special or {}
+    for set_index in range(SETS):
+        for evict, way in special.get(set_index, [(0, 0)]):
+            maint(scoreboard, cycle, set_index, evict=evict, way=way)
+            cycle += 1
+    return cycle
+
+
+def write_back(scoreboard, cycle, line, awid):
+    scoreboard.mem_aw(cycle, 0, awid, line * 64, 1, 5, 1)
+    entry = next(entry for entry in scoreboard.model.evictions[0] if entry.line == line)
+    scoreboard.mem_w(cycle + 1, 0, entry.data & ((1 << 256) - 1), 0xFFFFFFFF, 0)
+    scoreboard.mem_w(cycle + 2, 0, entry.data >> 256, 0xFFFFFFFF, 1)
+    scoreboard.mem_b(cycle + 6, 0, awid, 0)
+    return cycle + 7
+
+
+def test_set_op_groups_by_partition_and_writes_back_the_lowest_dirty_way():
+    scoreboard = board()
+    model = scoreboard.model
+    lines = [line_of(3, tag) for tag in range(1, 6)]
+    install(model, 0, 3, 1, lines[0], part=2, dirty=False, data=11)
+    install(model, 0, 3, 2, lines[1], part=1, dirty=True, data=22)
+    install(model, 0, 3, 4, lines[2], part=2, dirty=True, data=33)
+    install(model, 0, 3, 5, lines[3], part=2, dirty=True, data=44)
+    install(model, 0, 3, 7, lines[4], part=1, dirty=False, data=55)
+    assert scoreboard.reg_write(START, REG_MAINT_CMD, command(OP_CLEAN_INVALIDATE, SCOPE_ALL)) is False
+
+    # Lead way 1 (partition 2) drops way 1 and writes back way 4, then way 2 leads, then way 5 is left
+    cycle = walk(scoreboard, START + 4, {3: [(1, 4), (1, 2), (1, 5)]})
+    for awid, line in enumerate((lines[2], lines[1], lines[3])):
+        cycle = write_back(scoreboard, cycle, line, awid)
+    assert scoreboard.expected_counters()["occupancy"][:3] == [0, 0, 0]
+    scoreboard.maint_done(cycle + 1, "irq")
+    stats = scoreboard.finish(cycle + 2)
+    assert stats["maint_again"] == 2
+    assert scoreboard.reg_read(cycle + 10, REG_MAINT_STATUS) == 0x2
+
+
+def test_clean_acts_on_the_lead_way_only_and_keeps_it_valid():
+    scoreboard = board()
+    model = scoreboard.model
+    install(model, 0, 5, 0, line_of(5, 1), part=0, dirty=True, data=1)
+    install(model, 0, 5, 6, line_of(5, 2), part=0, dirty=True, data=2)
+    scoreboard.reg_write(START, REG_MAINT_CMD, command(OP_CLEAN, SCOPE_PART, 0))
+    with pytest.raises(ScoreboardError, match="maintenance commit mismatch"):
+        cycle = walk(scoreboard, START + 4, {5: [(1, 0), (1, 0)]})
+        scoreboard.finish(cycle + 2)
+
+
+def test_invalidate_drops_dirty_data_without_a_write_back():
+    scoreboard = board()
+    model = scoreboard.model
+    install(model, 0, 2, 3, line_of(2, 7), part=1, dirty=True, data=9)
+    install(model, 0, 2, 4, line_of(2, 8), part=1, dirty=False, data=9)
+    scoreboard.reg_write(START, REG_MAINT_CMD, command(OP_INVALIDATE, SCOPE_PART, 1))
+    cycle = walk(scoreboard, START + 4, {2: [(0, 3)]})
+    scoreboard.maint_done(cycle + 2, "irq")
+    scoreboard.finish(cycle + 3)
+    assert not model.slices[0].data and model.evictions[0] == []
+
+
+def test_line_op_replays_on_a_live_miss_and_holds_line_order():
+    scoreboard = board()
+    line = line_of(6, 9)
+    scoreboard.reg_write(START - 20, REG_MAINT_ADDR_LO, line * 64)
+    scoreboard.reg_write(START - 18, REG_MAINT_END_LO, line * 64)
+    scoreboard.issued(START, [0] * 32)
+    scoreboard.ar_accepted(START, 0, 1, line * 64, 1, 5, 1, 0)
+    scoreboard.commit(START + 3, 0, **commit_fields(OP_READ, OUT_MISS, line, src=SRC_MEM, way=7, mshr=0))
+    scoreboard.reg_write(START + 4, REG_MAINT_CMD, command(OP_CLEAN_INVALIDATE, SCOPE_RANGE))
+    assert scoreboard.reg_write(START + 5, REG_MAINT_CMD, command(OP_CLEAN, SCOPE_ALL)) is True
+    maint(scoreboard, START + 8, line, outcome=OUT_REPLAY, src=0)
+    with pytest.raises(ScoreboardError, match="missing maintenance replay"):
+        maint(scoreboard, START + 9, line, src=0)
+        scoreboard.finish(START + 10)
+
+
+def test_done_before_the_b_of_an_evicted_line_is_caught():
+    scoreboard = board()
+    model = scoreboard.model
+    install(model, 0, 1, 2, line_of(1, 4), dirty=True, data=5)
+    scoreboard.reg_write(START, REG_MAINT_CMD, command(OP_CLEAN, SCOPE_ALL))
+    cycle = walk(scoreboard, START + 4, {1: [(1, 2)]})
+    scoreboard.mem_aw(cycle + 2, 0, 0, line_of(1, 4) * 64, 1, 5, 1)
+    assert scoreboard.reg_read(cycle + 4, REG_MAINT_STATUS) == 0x1
+    scoreboard.maint_done(cycle + 5, "irq")
+    with pytest.raises(ScoreboardError, match="maintenance done too early"):
+        scoreboard.finish(cycle + 6)
+
+
+def test_start_is_refused_before_initialization_and_for_bad_commands():
+    scoreboard = board()
+    assert scoreboard.reg_write(1, REG_MAINT_CMD, command(OP_CLEAN, SCOPE_ALL)) is True
+    assert scoreboard.reg_write(START, REG_MAINT_CMD, 0) is True
+    assert scoreboard.reg_write(START, REG_MAINT_CMD, command(OP_CLEAN, 3)) is True
+    assert scoreboard.reg_write(START, REG_MAINT_CMD, command(OP_CLEAN, SCOPE_PART, 4)) is True
+    scoreboard.reg_write(START, REG_MAINT_ADDR_LO, 0x1000)
+    scoreboard.reg_write(START, REG_MAINT_END_LO, 0x0FC0)
+    assert scoreboard.reg_write(START, REG_MAINT_CMD, command(OP_CLEAN, SCOPE_RANGE)) is True
+    assert scoreboard.reg_read(START + 2, REG_MAINT_CMD) == 0
+    scoreboard.finish(START + 4)
