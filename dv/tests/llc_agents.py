@@ -336,6 +336,7 @@ class MemorySlave:
         self.write_error_lines = set()
         self.read_error_prob = 0.0
         self.stall_writes_until = None
+        self.hold_b_until = None
         self.stats = {"reads": 0, "writes": 0, "r_beats": 0, "first_ar": None, "last_r": None}
         self.reset()
 
@@ -361,6 +362,8 @@ class MemorySlave:
     def requesting(self, cycle):
         """The cache still offers an address or data beat, or writes are held back."""
         if self.stall_writes_until is not None and cycle < self.stall_writes_until:
+            return True
+        if self.hold_b_until is not None and cycle < self.hold_b_until and self.bs:
             return True
         return any(self.pins.get(name) for name in ("arvalid", "awvalid", "wvalid"))
 
@@ -493,7 +496,7 @@ class MemorySlave:
                 env.event("mem_b", hs, self.index, self.b_cur.id, self.b_cur.resp)
             self.bs.remove(self.b_cur)
             self.b_cur = None
-        if self.b_cur is None:
+        if self.b_cur is None and not (self.hold_b_until is not None and cycle < self.hold_b_until):
             write = self._pick(self.bs, cycle, "accept_cycle")
             if write is not None:
                 self.b_cur = write
@@ -502,6 +505,8 @@ class MemorySlave:
                 pins.set("bvalid", 1)
             else:
                 pins.set("bvalid", 0)
+        elif self.b_cur is None:
+            pins.set("bvalid", 0)
 
         # Ready patterns
         stalled = self.stall_writes_until is not None and cycle < self.stall_writes_until

@@ -121,6 +121,8 @@ class ApbMaster:
             request["pslverr"] = int(dut.pslverr.value)
             request["rdata"] = int(dut.prdata.value)
             request["event"].set()
+            if request.get("on_done") is not None:
+                request["on_done"](request)
             self.current = None
             dut.psel.value = 0
             dut.penable.value = 0
@@ -238,6 +240,7 @@ class LlcEnv:
         self.commits = []
         self.commit_hooks = []
         self.cycle_hooks = []
+        self.work_checks = []
         self.events = []
         self.record_events = True
         self.log_commits = os.environ.get("BW_TB_LOG_COMMITS", "0") == "1"
@@ -308,6 +311,8 @@ class LlcEnv:
         while True:
             value = await self.reg_read(0x0008)
             if value & 1:
+                if self.scoreboard is not None:
+                    self.scoreboard.init_seen = True
                 break
             if self.cycle - start > limit:
                 raise WatchdogError(f"initialization not done after {limit} cycles")
@@ -359,7 +364,8 @@ class LlcEnv:
                         self.last_progress = cycle
         if m_fire:
             self.last_progress = cycle
-        if not (self.apb.pending or self.outstanding or any(port.pending for port in self.ports)):
+        if not (self.apb.pending or self.outstanding or any(port.pending for port in self.ports)
+                or any(check() for check in self.work_checks)):
             self.last_progress = cycle
         if cycle - self.last_progress > self.watchdog_cycles:
             raise WatchdogError(

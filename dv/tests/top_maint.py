@@ -1,0 +1,602 @@
+"""Maintenance operations at the ports."""
+
+import random
+
+import cocotb
+
+from llc_agents import TestbenchError, make_write, ready_pattern
+from llc_defs import BURST_INCR, LINE_BYTES, REGS, home_slice
+from llc_env import LlcEnv, WatchdogError
+from llc_stimulus import Stimulus
+
+CLEAN = 1
+INVALIDATE = 2
+CLEAN_INVALIDATE = 3
+OP_NAMES = {CLEAN: "clean", INVALIDATE: "invalidate", CLEAN_INVALIDATE: "clean-invalidate"}
+RANGE = 0
+PARTITION = 1
+ALL = 2
+IRQ_MAINT = 0x4
+BUSY = 0x1
+DONE = 0x2
+
+
+def command(op, scope, part=0):
+    return op | scope << 4 | part << 8
+
+
+class Maint:
+    """Register access that the scoreboard sees in the cycle it happens, and the done watch."""
+
+    def __init__(self, env):
+        if env.scoreboard is None:
+            raise TestbenchError("the maintenance tests need the scoreboard (BW_TB_SCOREBOARD=1)")
+        self.env = env
+        self.board = env.scoreboard
+        self.running = False
+        self.irq_level = 0
+        self.done_cycle = None
+        self.start_cycle = None
+        self.records = []
+        env.cycle_hooks.append(self._watch)
+        env.commit_hooks.append(self._commit)
+        env.work_checks.append(lambda: self.running)
+
+    def _watch(self, cycle):
+        level = int(self.env.dut.irq.value)
+        if level and not self.irq_level:
+            # irq is sampled at the edge that ends the previous cycle
+            self.done_cycle = cycle - 1
+            self.running = False
+            self.board.maint_done(cycle - 1, "irq rose")
+        self.irq_level = level
+
+    def _commit(self, record):
+        if record["kind_name"] == "maint":
+            self.records.append(record)
+
+    def forget(self):
+        self.running = False
+        self.irq_level = 0
+        self.done_cycle = None
+
+    def access(self, write, addr, data=0, strb=0xF):
+        """Submit an APB transfer, checked against the scoreboard as it completes."""
+        request = self.env.apb.submit(write, addr, data, strb)
+
+        def check(request):
+            if write:
+                refused = bool(request["pslverr"])
+                expected = self.board.reg_write(request["cycle"], addr, data, strb, pslverr=refused)
+                if expected is not None and bool(expected) != refused:
+                    raise TestbenchError(f"APB write {addr:#06x} = {data:#x} in cycle {request['cycle']}: PSLVERR "
+                                         f"{int(refused)}, expected {int(bool(expected))}")
+                if addr == REGS["maint_cmd"] and not refused:
+                    self.running = True
+                    self.done_cycle = None
+                    self.start_cycle = request["cycle"]
+            else:
+                expected = self.board.reg_read(request["cycle"], addr)
+                if expected is not None and expected != request["rdata"]:
+                    raise TestbenchError(f"APB read {addr:#06x} in cycle {request['cycle']}: {request['rdata']:#x}, "
+                                         f"expected {expected:#x}")
+
+        request["on_done"] = check
+        return request
+
+    async def write(self, addr, data, strb=0xF):
+        request = self.access(True, addr, data, strb)
+        await self.env._apb_wait(request)
+        return request["pslverr"]
+
+    async def read(self, addr):
+        request = self.access(False, addr)
+        await self.env._apb_wait(request)
+        if request["pslverr"]:
+            raise TestbenchError(f"APB read {addr:#06x} answered PSLVERR")
+        return request["rdata"]
+
+    async def bounds(self, first_line, last_line):
+        first = first_line * LINE_BYTES
+        last = last_line * LINE_BYTES
+        for name, value in (("maint_addr_lo", first & 0xFFFFFFFF), ("maint_addr_hi", first >> 32),
+                            ("maint_end_lo", last & 0xFFFFFFFF), ("maint_end_hi", last >> 32)):
+            assert not await self.write(REGS[name], value), f"write to {name} refused"
+
+    async def start(self, op, scope, part=0, lines=None):
+        if lines is not None:
+            await self.bounds(*lines)
+        refused = await self.write(REGS["maint_cmd"], command(op, scope, part))
+        if refused:
+            raise TestbenchError(f"start of {OP_NAMES[op]} scope {scope} refused")
+        self.env.log.info("%s of scope %d started in cycle %d", OP_NAMES[op], scope, self.start_cycle)
+
+    async def wait_done(self, limit):
+        """Wait for the interrupt; the limit is a cycle watchdog."""
+        env = self.env
+        begin = env.cycle
+        while self.running:
+            await env.cycles(1)
+            if env.cycle - begin > limit:
+                raise WatchdogError(f"maintenance not done {limit} cycles after cycle {begin}")
+        env.log.info("maintenance done in cycle %d, %d cycles after its start", self.done_cycle,
+                     self.done_cycle - self.start_cycle)
+        status = await self.read(REGS["maint_status"])
+        if status != DONE:
+            raise TestbenchError(f"MAINT_STATUS {status:#x} after done, expected DONE alone")
+        irq_status = await self.read(REGS["irq_status"])
+        if not irq_status & IRQ_MAINT:
+            raise TestbenchError(f"IRQ_STATUS {irq_status:#x} after done lacks the maintenance bit")
+        assert not await self.write(REGS["irq_status"], IRQ_MAINT)
+        assert not await self.write(REGS["maint_status"], DONE)
+        await env.cycles(4)
+        if int(env.dut.irq.value):
+            raise TestbenchError("irq still high after IRQ_STATUS bit 2 was cleared")
+        return self.done_cycle
+
+    def walk_limit(self):
+        build = self.env.build
+        return 8 * build.sets + 64 * build.ways + 4000
+
+
+async def setup(dut, watchdog=6000):
+    env = LlcEnv(dut)
+    env.watchdog_cycles = watchdog
+    await env.start()
+    maint = Maint(env)
+    assert not await maint.write(REGS["irq_enable"], IRQ_MAINT)
+    return env, maint, Stimulus(env, random.Random(env.seed + 91))
+
+
+async def set_part(maint, user, part):
+    addr = REGS["part_map_base"] + 4 * (user // 8)
+    value = await maint.read(addr)
+    shift = 4 * (user % 8)
+    assert not await maint.write(addr, (value & ~(0xF << shift)) | part << shift)
+
+
+def final_outcome(txn):
+    records = [record for record in txn.commits if record["outcome_name"] != "replay"]
+    if len(records) != 1:
+        raise TestbenchError(f"{txn.describe()} has {len(records)} commits other than replay")
+    record = records[0]
+    return record["outcome_name"] if record["outcome_name"] != "miss" else "miss_" + record["src_name"]
+
+
+def memory_bytes(env, line):
+    return bytes(env.mems[home_slice(line, env.slices)].line_data(line))
+
+
+def shadow_bytes(env, line):
+    return bytes(env.shadow.value(line * LINE_BYTES + offset) for offset in range(LINE_BYTES))
+
+
+def check_model_memory(env):
+    """Memory must hold what the model says, except poisoned words."""
+    checked = 0
+    for line, (data, poison) in env.scoreboard.expected_memory().items():
+        want = data.to_bytes(LINE_BYTES, "little")
+        seen = memory_bytes(env, line)
+        for word in range(8):
+            if poison >> word & 1:
+                continue
+            if seen[8 * word:8 * word + 8] != want[8 * word:8 * word + 8]:
+                raise TestbenchError(f"memory line {line:#x} word {word}: {seen[8 * word:8 * word + 8].hex()}, "
+                                     f"model {want[8 * word:8 * word + 8].hex()}")
+        checked += 1
+    env.log.info("memory matches the model on %d lines", checked)
+
+
+def resync_shadow(env):
+    """Take dropped dirty bytes out of the flat memory after an invalidate, with memory quiet."""
+    model = env.scoreboard.model
+    changed = 0
+    for addr in list(env.shadow.bytes):
+        line = addr // LINE_BYTES
+        slice_model = model.slices[home_slice(line, env.slices)]
+        if line in slice_model.data:
+            value = (slice_model.data[line][0] >> (8 * (addr % LINE_BYTES))) & 0xFF
+        else:
+            value = memory_bytes(env, line)[addr % LINE_BYTES]
+        if env.shadow.bytes[addr] != value:
+            changed += 1
+        env.shadow.bytes[addr] = value
+    return changed
+
+
+class Case:
+    """Lines of one directed case: in scope or not, dirty or clean."""
+
+    def __init__(self, env, stim, rng):
+        self.env = env
+        self.stim = stim
+        self.rng = rng
+        self.lines = {}
+
+    def add(self, line, in_scope, dirty, user=0):
+        self.lines[line] = (in_scope, dirty, user)
+
+    async def load(self):
+        env = self.env
+        for index, (line, (_, dirty, user)) in enumerate(self.lines.items()):
+            if dirty:
+                env.send(index % 4, self.stim.full_line_write(line, ident=index % 8, user=user))
+            else:
+                env.send(index % 4, self.stim.full_line_read(line, ident=index % 8, user=user))
+        await env.drain()
+
+    async def read_back(self):
+        env = self.env
+        reads = {}
+        for index, (line, (_, _, user)) in enumerate(self.lines.items()):
+            reads[line] = env.send(index % 4, self.stim.full_line_read(line, ident=8 + index % 8, user=user))
+        await env.drain()
+        return {line: final_outcome(txn) for line, txn in reads.items()}
+
+
+def pick_lines(rng, count, first, last):
+    """Both ends of a range and random lines between them."""
+    chosen = {first, last}
+    while len(chosen) < count:
+        chosen.add(rng.randrange(first, last + 1))
+    return sorted(chosen)
+
+
+def same_set_lines(env, first, last, set_index, count):
+    """Up to ``count`` lines of one set of one slice inside a range."""
+    sets = env.build.sets
+    by_slice = {}
+    for line in range(first + (set_index - first) % sets, last + 1, sets):
+        by_slice.setdefault(home_slice(line, env.slices), []).append(line)
+    best = max(by_slice.values(), key=len, default=[])
+    return best[:count]
+
+
+async def directed_case(env, maint, stim, rng, op, scope, large, base):
+    build = env.build
+    case = Case(env, stim, rng)
+    part_in = build.parts - 1
+    part_out = 0 if build.parts > 1 else None
+    user_in, user_out = 5, 6
+    await set_part(maint, user_in, part_in)
+    if part_out is not None:
+        await set_part(maint, user_out, part_out)
+
+    # Lines in and out of scope, dirty and clean
+    set_index = (base // 7) % build.sets
+    if scope == RANGE:
+        count = build.sets * build.ways + 100 if large else min(40, build.sets * build.ways)
+        first, last = base, base + count - 1
+        for index, line in enumerate(pick_lines(rng, min(24, count), first, last)):
+            case.add(line, True, index % 3 != 2, user_in)
+        case.add(first - 1, False, True, user_in)
+        case.add(last + 1, False, True, user_in)
+        if large:
+            for index, line in enumerate(same_set_lines(env, first, last, set_index, 3)):
+                case.add(line, True, index != 1, user_in)
+        kind = "line ops" if count <= build.sets * build.ways else "a set walk"
+    else:
+        first = last = None
+        for index in range(24):
+            case.add(base + 37 * index, True, index % 3 != 2, user_in)
+        if part_out is not None:
+            for index in range(8):
+                case.add(base + 37 * index + 5, scope == ALL, index % 2 == 0, user_out)
+        kind = "a set walk"
+
+        # Several lines of one set, from both partitions, to make the set op repeat
+        for tag in range(3):
+            case.add(env.addr_for(0, set_index, 0x300 + base % 97 * 8 + tag) // LINE_BYTES, True, tag != 1, user_in)
+            if part_out is not None:
+                other = env.addr_for(0, set_index, 0x380 + base % 97 * 8 + tag) // LINE_BYTES
+                case.add(other, scope == ALL, tag != 2, user_out)
+    await case.load()
+    env.log.info("%s of scope %d over %d lines as %s", OP_NAMES[op], scope, len(case.lines), kind)
+
+    # Run the operation with nothing else going on
+    await maint.start(op, scope, part_in, None if scope != RANGE else (first, last))
+    await maint.wait_done(maint.walk_limit())
+
+    # Every dirty line in scope of a clean reached memory by done
+    if op != INVALIDATE:
+        for line, (in_scope, dirty, _) in case.lines.items():
+            if in_scope and dirty and memory_bytes(env, line) != shadow_bytes(env, line):
+                raise TestbenchError(f"{OP_NAMES[op]}: memory of line {line:#x} at done misses the written data")
+    await env.drain_memory()
+    check_model_memory(env)
+    if op == INVALIDATE:
+        env.log.info("invalidate dropped %d written bytes", resync_shadow(env))
+
+    # A following read hits out of scope and after a clean, and misses otherwise
+    outcomes = await case.read_back()
+    for line, (in_scope, dirty, _) in case.lines.items():
+        expected = {"hit"} if not in_scope or op == CLEAN else {"miss_mem", "miss_wbuf"}
+        if outcomes[line] not in expected:
+            raise TestbenchError(f"{OP_NAMES[op]} of scope {scope}: read of line {line:#x} (in scope {in_scope}, "
+                                 f"dirty {dirty}) was a {outcomes[line]}, expected {sorted(expected)}")
+    occupancy = await maint.read(0x1000 + 32 * part_in + 0x18)
+    env.log.info("%s of scope %d: reads after done as expected, occupancy of partition %d is %d", OP_NAMES[op],
+                 scope, part_in, occupancy)
+
+
+@cocotb.test()
+async def every_operation_in_every_scope(dut):
+    env, maint, stim = await setup(dut)
+    rng = random.Random(env.seed + 93)
+    base = 0x4000000
+    for op in (CLEAN, INVALIDATE, CLEAN_INVALIDATE):
+        for scope, large in ((RANGE, False), (RANGE, True), (PARTITION, False), (ALL, False)):
+            base += 0x100000 + 1
+            await directed_case(env, maint, stim, rng, op, scope, large, base)
+
+            # Leave an empty cache for the next case
+            await maint.start(CLEAN_INVALIDATE, ALL)
+            await maint.wait_done(maint.walk_limit())
+    env.log.info("every operation and scope checked, %d maintenance records seen", len(maint.records))
+    await env.end()
+
+
+def random_traffic(env, stim, rng, pool, count, users):
+    for index in range(count):
+        txn = stim.burst(rng.choice(pool), rng.random() < 0.45, ident=rng.randrange(8), user=rng.choice(users),
+                         density=rng.choice([1.0, 0.5]))
+        env.send(rng.randrange(4), txn)
+
+
+@cocotb.test()
+async def operations_under_random_traffic(dut):
+    env, maint, stim = await setup(dut, watchdog=8000)
+    env.progress_every = 4000
+    rng = random.Random(env.seed + 95)
+    build = env.build
+    part = build.parts - 1
+    users = [1, 2, 3, 4]
+    for user in users[:2]:
+        await set_part(maint, user, part)
+
+    # Memory with random latency and stalls, random R and B ready
+    for mem in env.mems:
+        mem.read_latency = 20
+        mem.read_jitter = 60
+        mem.interleave = True
+        mem.ar_ready_prob = 0.7
+        mem.aw_ready_prob = 0.6
+        mem.w_ready_prob = 0.7
+    for port in env.ports:
+        port.rready_fn = ready_pattern(port.rng, 0.8)
+        port.bready_fn = ready_pattern(port.rng, 0.7)
+        port.ar_gap = 0.3
+        port.aw_gap = 0.3
+
+    # A few sets per slice with more lines than ways
+    pool = [env.addr_for(s, set_index, tag + 1) // LINE_BYTES for s in range(env.slices)
+            for set_index in (3, 17 % build.sets, build.sets - 1) for tag in range(build.ways + 3)]
+    random_traffic(env, stim, rng, pool, 300, users)
+    await env.cycles(200)
+
+    # Both operations start while traffic flows and run with more of it
+    for op, scope in ((CLEAN_INVALIDATE, ALL), (CLEAN, PARTITION), (CLEAN_INVALIDATE, ALL)):
+        random_traffic(env, stim, rng, pool, 300, users)
+        await env.cycles(rng.randrange(20, 120))
+        await maint.start(op, scope, part)
+        random_traffic(env, stim, rng, pool, 200, users)
+        await maint.wait_done(maint.walk_limit())
+        env.log.info("%s done under traffic, %d reads and %d writes checked so far", OP_NAMES[op],
+                     env.counts["reads_done"], env.counts["writes_done"])
+    await env.drain()
+    await env.drain_memory()
+    check_model_memory(env)
+    await env.end()
+
+
+@cocotb.test()
+async def partition_while_its_mask_shrinks(dut):
+    env, maint, stim = await setup(dut)
+    build = env.build
+    part = build.parts - 1
+    user = 7
+    await set_part(maint, user, part)
+    sets = [1, 6 % build.sets, build.sets // 2 + 1]
+
+    # Fill every way of a few sets from the partition, half of them dirty
+    lines = [env.addr_for(s, set_index, 0x40 + tag) // LINE_BYTES for s in range(env.slices) for set_index in sets
+             for tag in range(build.ways)]
+    for index, line in enumerate(lines):
+        maker = stim.full_line_write if index % 2 else stim.full_line_read
+        env.send(index % 4, maker(line, ident=index % 8, user=user))
+    await env.drain()
+
+    # Shrink the mask in the cycles around the start, and keep missing into the same sets
+    mask_address = REGS["way_mask_base"] + 4 * part
+    maint.access(True, mask_address, 0x3)
+    await maint.start(CLEAN_INVALIDATE, PARTITION, part)
+    maint.access(True, mask_address, 0x1)
+    newcomers = [env.addr_for(s, set_index, 0x200 + tag) // LINE_BYTES for s in range(env.slices) for set_index in sets
+                 for tag in range(2)]
+    for index, line in enumerate(newcomers):
+        env.send(index % 4, stim.full_line_write(line, ident=index % 8, user=user))
+    await maint.wait_done(maint.walk_limit())
+    await env.drain()
+    await env.drain_memory()
+    check_model_memory(env)
+
+    # Every line of the partition resident before the start, in any way, has left the cache
+    reads = [env.send(index % 4, stim.full_line_read(line, ident=index % 8, user=user)) for index, line in enumerate(lines)]
+    await env.drain()
+    hits = [txn for txn in reads if final_outcome(txn) == "hit"]
+    env.log.info("%d lines of partition %d read after done, %d hit", len(reads), part, len(hits))
+    if hits:
+        raise TestbenchError(f"{len(hits)} lines of the partition survived its clean-invalidate, first "
+                             f"{hits[0].describe()}")
+    assert not await maint.write(mask_address, (1 << build.ways) - 1)
+    await env.end()
+
+
+@cocotb.test()
+async def read_of_line_in_write_back_buffer(dut):
+    env, maint, stim = await setup(dut, watchdog=8000)
+    for s in range(env.slices):
+        line = env.lines_in_slice(s, 1, start=0x5000000 + 0x40 * s)[0]
+        env.send(0, stim.full_line_write(line, ident=1))
+        await env.drain()
+
+        # The clean-invalidate puts the line in the buffer, where memory refuses its write
+        stall_end = env.cycle + 500
+        env.mems[s].stall_writes_until = stall_end
+        mark = len(maint.records)
+        await maint.start(CLEAN_INVALIDATE, RANGE, lines=(line, line))
+        while not any(record["outcome_name"] == "maint" for record in maint.records[mark:]):
+            await env.cycles(1)
+        read = env.send(1, stim.full_line_read(line, ident=2))
+        await env.drain()
+        outcome = final_outcome(read)
+        if outcome != "miss_wbuf":
+            raise TestbenchError(f"read of line {line:#x} in the write-back buffer was a {outcome}")
+        done = await maint.wait_done(maint.walk_limit() + 500)
+        if done <= stall_end:
+            raise TestbenchError(f"done in cycle {done} while memory refused the write-back until {stall_end}")
+        env.log.info("slice %d: read answered from the buffer in cycle %d, done in cycle %d", s, read.done_cycle, done)
+    await env.drain_memory()
+    check_model_memory(env)
+    await env.end()
+
+
+@cocotb.test()
+async def partial_write_meets_clean_invalidate(dut):
+    env, maint, stim = await setup(dut)
+    rng = random.Random(env.seed + 97)
+    lines = env.lines_in_slice(0, 24, start=0x5100000)
+    replays = 0
+    for delay, line in enumerate(lines):
+        env.send(0, stim.full_line_write(line, ident=1))
+        await env.drain()
+        await maint.bounds(line, line)
+
+        # A 4-byte write lands on the dirty line a few cycles around the op of that line
+        mark = len(maint.records)
+        request = maint.access(True, REGS["maint_cmd"], command(CLEAN_INVALIDATE, RANGE))
+        await env.cycles(delay % 12)
+        addr = line * LINE_BYTES + 4 * rng.randrange(16)
+        values = {addr + index: rng.randrange(256) for index in range(4)}
+        env.send(1, make_write(addr & ~31, values, 0, 5, BURST_INCR, id=2))
+        await env._apb_wait(request)
+        await maint.wait_done(maint.walk_limit())
+        replays += sum(1 for record in maint.records[mark:] if record["outcome_name"] == "replay")
+        await env.drain()
+        read = env.send(2, stim.full_line_read(line, ident=3))
+        await env.drain()
+        env.log.info("write %d cycles after the start: read back as a %s", delay % 12, final_outcome(read))
+    env.log.info("%d maintenance replays seen over %d lines", replays, len(lines))
+    if not replays:
+        raise TestbenchError("no clean-invalidate met the self-fill of its line, the case was not reached")
+    await env.drain_memory()
+    check_model_memory(env)
+    await env.end()
+
+
+@cocotb.test()
+async def done_waits_for_b_of_evicted_line(dut):
+    env, maint, stim = await setup(dut, watchdog=8000)
+    build = env.build
+    set_index = build.sets - 1
+    ways_of = {}
+    env.commit_hooks.append(lambda record: ways_of.__setitem__(record["line"], record["way"])
+                            if record["outcome_name"] == "miss" else None)
+    line = env.addr_for(0, set_index, 0x11) // LINE_BYTES
+    env.send(0, stim.full_line_write(line, ident=1))
+    await env.drain()
+
+    # The memory of slice 0 holds every B while a miss evicts the dirty line during the walk
+    mask_address = REGS["way_mask_base"]
+    assert not await maint.write(mask_address, 1 << ways_of[line])
+    hold_end = env.cycle + build.sets + 1500
+    env.mems[0].hold_b_until = hold_end
+    mark = len(env.events)
+    await maint.start(CLEAN, ALL)
+    env.send(1, stim.full_line_read(env.addr_for(0, set_index, 0x12) // LINE_BYTES, ident=2))
+    done = await maint.wait_done(maint.walk_limit() + 1500)
+    b_cycles = [event[1] for event in env.events[mark:] if event[0] == "mem_b" and event[2] == 0]
+    last_op = max(record["cycle"] for record in maint.records if record["outcome_name"] == "maint")
+    env.log.info("last op in cycle %d, B of slice 0 in cycles %s, done in cycle %d", last_op, b_cycles, done)
+    if not b_cycles or done <= max(b_cycles):
+        raise TestbenchError(f"done in cycle {done} before the B of the evicted line (B cycles {b_cycles})")
+    if max(b_cycles) <= last_op:
+        raise TestbenchError("the held B arrived before the last op, so done was not held by it")
+    assert not await maint.write(mask_address, (1 << build.ways) - 1)
+    await env.drain_memory()
+    check_model_memory(env)
+    await env.end()
+
+
+@cocotb.test()
+async def start_refused_while_busy_and_during_initialization(dut):
+    env, maint, stim = await setup(dut, watchdog=8000)
+    build = env.build
+    lines = [env.addr_for(s, 2, 0x21 + tag) // LINE_BYTES for s in range(env.slices) for tag in range(3)]
+    for index, line in enumerate(lines):
+        env.send(index % 4, stim.full_line_write(line, ident=index % 8))
+    await env.drain()
+
+    # A second start while busy is refused and changes nothing; new bounds wait for the next start
+    first = command(CLEAN_INVALIDATE, ALL)
+    await maint.start(CLEAN_INVALIDATE, ALL)
+    if not await maint.write(REGS["maint_cmd"], command(INVALIDATE, ALL)):
+        raise TestbenchError("a start while BUSY was accepted")
+    assert not await maint.write(REGS["maint_addr_lo"], 0x1240)
+    status = await maint.read(REGS["maint_status"])
+    seen = await maint.read(REGS["maint_cmd"])
+    if status & BUSY != BUSY or seen != first:
+        raise TestbenchError(f"after a refused start MAINT_STATUS {status:#x}, MAINT_CMD {seen:#x}, expected busy and {first:#x}")
+    await maint.wait_done(maint.walk_limit())
+    await env.drain_memory()
+    check_model_memory(env)
+
+    # Reset in the middle of a walk, with writes to memory held back so it lasts
+    for index, line in enumerate(lines):
+        env.send(index % 4, stim.full_line_write(line, ident=index % 8))
+    await env.drain()
+    for mem in env.mems:
+        mem.hold_b_until = env.cycle + 4000
+    await maint.start(CLEAN, ALL)
+    await env.cycles(build.sets // 2 + 20)
+    env.log.info("reset with %d maintenance records seen", len(maint.records))
+    env.in_reset = True
+    env.dut.rst_n.value = 0
+    env._abandon()
+    maint.forget()
+    env.shadow.bytes.clear()
+    for mem in env.mems:
+        mem.lines.clear()
+        mem.hold_b_until = None
+    await env.cycles(4)
+
+    # A read and a start in the first cycle after reset: the start is refused, the read waits
+    line = env.lines_in_slice(0, 1, start=0x5200000)[0]
+    presented = {}
+
+    def present():
+        presented["read"] = env.send(0, stim.full_line_read(line, ident=1))
+        presented["start"] = maint.access(True, REGS["maint_cmd"], command(CLEAN, ALL))
+
+    await env.reset(cycles=0, wait_init=False, on_release=present)
+    start = presented["start"]
+    await env._apb_wait(start)
+    if not start["pslverr"]:
+        raise TestbenchError(f"start in cycle {start['cycle']} after reset, before initialization, was accepted")
+    await env.drain(limit=build.sets * 2 + build.hist_entries // 16 + 4000)
+    env.log.info("start refused in cycle %d, read accepted in cycle %d", start["cycle"], presented["read"].accept_cycle)
+    for name, value in (("maint_status", 0), ("maint_cmd", 0), ("irq_status", 0)):
+        seen = await maint.read(REGS[name])
+        if seen != value:
+            raise TestbenchError(f"{name} reads {seen:#x} after reset, expected {value:#x}")
+
+    # The first start after initialization runs, with an access in the same cycle
+    await env.wait_init()
+    assert not await maint.write(REGS["irq_enable"], IRQ_MAINT)
+    env.send(1, stim.full_line_write(line, ident=2))
+    await maint.start(CLEAN, ALL)
+    await maint.wait_done(maint.walk_limit())
+    await env.drain()
+    await env.drain_memory()
+    check_model_memory(env)
+    await env.end()
