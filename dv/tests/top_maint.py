@@ -495,6 +495,55 @@ async def partial_write_meets_clean_invalidate(dut):
 
 
 @cocotb.test()
+async def set_walk_waits_for_pending_ways(dut):
+    env, maint, stim = await setup(dut)
+    rng = random.Random(env.seed + 99)
+    build = env.build
+    miss_set, self_fill_set = 4 % build.sets, 9 % build.sets
+    for mem in env.mems:
+        mem.read_latency = 600
+
+    # Per slice: a dirty line beside a slow miss in one set, a dirty line under a self-fill in another
+    dirty, missing, partial = [], [], []
+    for s in range(env.slices):
+        dirty.append(env.addr_for(s, miss_set, 0x51) // LINE_BYTES)
+        missing.append(env.addr_for(s, miss_set, 0x52) // LINE_BYTES)
+        partial.append(env.addr_for(s, self_fill_set, 0x53) // LINE_BYTES)
+    for index, line in enumerate(dirty + partial):
+        env.send(index % 4, stim.full_line_write(line, ident=index % 8))
+    await env.drain()
+    for index, line in enumerate(missing):
+        env.send(0, stim.full_line_read(line, ident=1))
+    for index, line in enumerate(partial):
+        addr = line * LINE_BYTES + 8 * rng.randrange(8) + 2
+        env.send(1, make_write(addr & ~31, {addr: 0x5A, addr + 1: 0xA5}, 0, 5, BURST_INCR, id=2))
+    await env.cycles(30)
+
+    # The walk reaches both sets while their ways are pending
+    mark = len(maint.records)
+    await maint.start(CLEAN_INVALIDATE, ALL)
+    await maint.wait_done(maint.walk_limit() + 600)
+    await env.drain()
+    replayed = {(record["slice"], record["line"]) for record in maint.records[mark:]
+                if record["outcome_name"] == "replay"}
+    env.log.info("set ops replayed: %s", sorted(replayed))
+    for s in range(env.slices):
+        if (s, miss_set) not in replayed:
+            raise TestbenchError(f"set {miss_set} of slice {s} was not replayed behind its pending miss")
+    for line in dirty + partial:
+        if memory_bytes(env, line) != shadow_bytes(env, line):
+            raise TestbenchError(f"line {line:#x} was not written to memory by the walk")
+    reads = [env.send(index % 4, stim.full_line_read(line, ident=3)) for index, line in enumerate(missing + partial)]
+    await env.drain()
+    hits = [txn.describe() for txn in reads if final_outcome(txn) == "hit"]
+    if hits:
+        raise TestbenchError(f"lines filled during the walk survived it: {hits[:4]}")
+    await env.drain_memory()
+    check_model_memory(env)
+    await env.end()
+
+
+@cocotb.test()
 async def done_waits_for_b_of_evicted_line(dut):
     env, maint, stim = await setup(dut, watchdog=8000)
     build = env.build
