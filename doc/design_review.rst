@@ -69,12 +69,14 @@ Plan review
      - high
      - Done waits for the B of every write-back entry busy when the last op
        commits.
-     - not built: the maintenance engine is not built yet (known issue)
+     - ``top_maint::done_waits_for_b_of_evicted_line``,
+       ``top_maint::read_of_line_in_write_back_buffer``, done rule of the
+       scoreboard
    * - Maintenance starts right after reset, during the state RAM walk, and
        writes back lines with random tags.
      - high
      - Start is refused until initialization has finished.
-     - not built: the maintenance engine is not built yet (known issue)
+     - ``top_maint::start_refused_while_busy_and_during_initialization``
    * - Software raises the lower threshold limit above the live threshold in
        mid-period, so the threshold stays outside its limits. A threshold below
        8 that steps down wraps.
@@ -155,8 +157,9 @@ Second reading of the plan
      - high
      - A maintenance op replays while its line, or for a set walk any way of
        its set, has a live MSHR, and wakes when that MSHR retires.
-     - rule in the specification; the maintenance engine is not built yet
-       (known issue)
+     - ``top_maint::partial_write_meets_clean_invalidate`` (line op behind a
+       self-fill), ``top_maint::set_walk_waits_for_pending_ways`` (set op
+       behind a miss and a self-fill), replay causes of the scoreboard
    * - A write-back of a line whose memory read failed writes seven undefined
        words over memory data nobody wrote.
      - high

@@ -170,7 +170,7 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
 
 Every test also checks, on every cycle, that a valid that met a low ready stays high with the same payload (slave R and B, memory AR, AW and W), that no slave port takes AR or AW during reset, and that the run makes progress: a test fails when no request, response or non-replay commit happens for its stated number of cycles while work is outstanding.
 
-Not covered at the ports yet: maintenance (not built; its registers are checked for PSLVERR), tag and data ECC errors inside the arrays (they need error injection into the RAM models), the uncorrectable-error log, and the design-review cases on maintenance (done while the write channel stalls, start before initialization).
+Not covered at the ports yet: tag and data ECC errors inside the arrays (they need error injection into the RAM models) and the uncorrectable-error log. Maintenance has its own module, described below.
 
 Reference model and scoreboard
 ------------------------------
@@ -313,7 +313,7 @@ Not covered by these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 
-Maintenance operations, tag and data ECC errors injected in the RAMs, the error log and the interrupt are not modelled, so the scoreboard reports a maintenance commit as an error and reads of the interrupt and error registers are not predicted. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Replays for a corrected tag error are not modelled, so with ``strict_replays`` on such a replay is reported as a replay without a cause. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
+Tag and data ECC errors injected in the RAMs, the error log and the interrupt are not modelled, so reads of the interrupt and error registers are not predicted. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Replays for a corrected tag error are not modelled, so with ``strict_replays`` on such a replay is reported as a replay without a cause. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
 Error-path tests
 ----------------
 
@@ -387,23 +387,130 @@ model for 20,000 random cycles at 16, 24, 48 and 64 entries.
    * - line_order_wait, reset_mid_traffic
      - Line-order replays and reset under traffic
 
-Planned tests
--------------
+Maintenance tests
+-----------------
 
-These cases wait for the maintenance engine, which is not built yet. Their
-rules are in the interface specification.
+The maintenance model (``dv/model/model_maint.py``) decides every
+maintenance op from the model's own state at its commit, as the interface
+specification's tables say: the way of a line op, the lead way and the
+partition group of a set op, the lowest dirty way of a clean-invalidate, the
+write-back with its data and poisoned words, the occupancy change and the
+replay causes (live miss entry, line order, pending way in the set). The
+scoreboard compares ``src``, ``line``, ``evict`` and ``way`` of every record,
+predicts whether the engine must send another op for the same set, and checks
+that each slice receives its lines or sets in ascending order, that every
+line or set in scope commits with outcome maintenance and that nothing else
+does. Write-backs made by maintenance are then checked on the memory port like
+dirty victims.
+
+Done is checked when the testbench sees ``irq`` rise with only
+``IRQ_ENABLE`` bit 2 set, or a ``MAINT_STATUS`` read with ``BUSY`` clear.
+Every op must have committed before that cycle, and every write-back entry
+evicted up to the last op's commit must have had its B on the memory port
+before it. Because ``irq`` may follow ``IRQ_STATUS`` by one register, done
+in the cycle of such a B is not told apart from done one cycle later.
+``MAINT_STATUS`` reads are predicted while ``BUSY`` is sure to be set and
+after done was seen, and are not compared in between. A start whose
+acceptance cannot be predicted takes the PSLVERR seen. Maintenance register
+accesses go through ``Maint.access`` in ``top_maint``, which calls the
+scoreboard in the cycle after the access phase, before any op of the
+operation can commit.
 
 .. list-table::
    :header-rows: 1
 
-   * - Case
-     - Test to add
-   * - A clean of a range while traffic evicts a dirty line of that range and
-       the memory write channel is stalled
-     - Done must not rise before the B of that write-back
-   * - A maintenance start in the first cycle after reset, during the state
-       RAM walk
-     - The start is refused with an error status
-   * - A clean-invalidate of a line whose partial-word self-fill is still live,
-       and a whole-cache walk over a set with a live MSHR
-     - The op replays until the MSHR retires, and no dirty byte is lost
+   * - Test (``top_maint``)
+     - Builds
+     - What it drives
+     - What it checks
+   * - every_operation_in_every_scope
+     - default, min, odd
+     - clean, invalidate and clean-invalidate over a range of at most
+       ``NUM_SETS * NUM_WAYS`` lines (line ops), a larger range (set walk),
+       a partition and the whole cache, on dirty and clean lines in and out
+       of scope, with several lines of two partitions in one set; a
+       whole-cache clean-invalidate between cases
+     - memory holds every dirty line in scope at done, memory matches the
+       model after the write-backs, a following read hits out of scope and
+       after clean and misses otherwise (commit record), occupancy,
+       ``MAINT_STATUS``, ``IRQ_STATUS`` bit 2 and ``irq``
+   * - operations_under_random_traffic
+     - default, min, odd
+     - whole-cache clean-invalidate, partition clean and clean-invalidate
+       again, each started and run under random reads and writes on all
+       four ports, random memory latency, AR, AW and W backpressure on
+       memory, random R and B ready
+     - every read value (flat memory and scoreboard), memory against the
+       model at the end
+   * - partition_while_its_mask_shrinks
+     - default, min, odd
+     - every way of three sets per slice filled by one partition, its mask
+       shrunk to two ways and then one around the start of its
+       clean-invalidate, writes of the partition missing into those sets
+       during the walk
+     - no line of the partition that was resident before the start hits
+       afterwards
+   * - read_of_line_in_write_back_buffer
+     - default, min, odd
+     - clean-invalidate of one dirty line per slice while memory refuses
+       writes for 500 cycles, a read of the line right after its op
+     - the read takes the line from the write-back buffer, done comes after
+       the stall
+   * - partial_write_meets_clean_invalidate
+     - default, min, odd
+     - a 4-byte write to a dirty line sent 0 to 11 cycles after the start of
+       a clean-invalidate of that line
+     - the op replays behind the self-fill at least once over the sweep, and
+       no written byte is lost (read back, memory against the model)
+   * - set_walk_waits_for_pending_ways
+     - default, min, odd
+     - a whole-cache clean-invalidate while each slice has a 600-cycle miss
+       in one set beside a dirty line and a self-fill in another set
+     - the set op of the missing set replays in every slice, both dirty
+       lines reach memory, the lines filled during the walk are dropped
+   * - done_waits_for_b_of_evicted_line
+     - default, min, odd
+     - a dirty line in the last set evicted by a miss (one-way mask) while a
+       whole-cache clean runs, every B of slice 0 held back until well after
+       the last op
+     - done comes after that B, and the B comes after the last op
+   * - start_refused_while_busy_and_during_initialization
+     - default, min, odd
+     - a second start while busy, a bounds write while busy, a reset in the
+       middle of a walk, a start and a read in the first cycle after reset,
+       a start and a write right after initialization
+     - PSLVERR and unchanged ``MAINT_CMD`` while busy, PSLVERR before
+       initialization, no acceptance before initialization, zero
+       ``MAINT_STATUS``, ``MAINT_CMD`` and ``IRQ_STATUS`` after reset, the
+       first start after initialization runs to done
+
+The cycle budgets are the testbench's cycle watchdogs: no progress for the
+test's stated number of cycles while a request or a maintenance operation is
+outstanding, and done within ``8 * NUM_SETS + 64 * NUM_WAYS + 4000`` cycles
+of the wait (plus the length of a deliberate memory stall). The
+specification sets no duration for an operation, so no tighter bound is
+checked.
+
+.. list-table:: Model tests of maintenance (``dv/model/test_model_maint.py``)
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``test_set_op_groups_by_partition_and_writes_back_the_lowest_dirty_way``
+     - A clean-invalidate set op drops the clean ways of the lead way's
+       partition and writes back its lowest dirty way, repeats for the rest,
+       and empties the partitions' occupancy
+   * - ``test_clean_acts_on_the_lead_way_only_and_keeps_it_valid``
+     - A clean set op cleans only the lead way, so a record that cleans it
+       twice is caught
+   * - ``test_invalidate_drops_dirty_data_without_a_write_back``
+     - Invalidate drops the group and writes nothing
+   * - ``test_line_op_replays_on_a_live_miss_and_holds_line_order``
+     - A line op of a line with a live miss replays, a second start while
+       busy is refused, and a missing replay is caught
+   * - ``test_done_before_the_b_of_an_evicted_line_is_caught``
+     - ``MAINT_STATUS`` reads busy while a write-back waits for its B, and a
+       done before that B is caught
+   * - ``test_start_is_refused_before_initialization_and_for_bad_commands``
+     - Refused starts: during initialization, ``OP`` 0, ``SCOPE`` 3, a
+       partition beyond ``NUM_PARTS`` and an end line below the start line
