@@ -149,6 +149,7 @@ class MaintModel:
         self.history = []
         self.done_bit = False
         self.done_clear_cycle = None
+        self.unknown_start = None
 
     # Registers
 
@@ -158,6 +159,8 @@ class MaintModel:
     def busy_state(self, cycle):
         """True when BUSY is surely set in ``cycle``, False when surely clear, None when unknown."""
         operation = self.operation
+        if self.unknown_start is not None:
+            return None
         if operation is None or operation.done_cycle is not None:
             return False
         if cycle <= operation.start_cycle:
@@ -223,10 +226,12 @@ class MaintModel:
                     refused = None
         decided = refused if refused is not None else seen
         if decided is None:
-            self.board._error(cycle, "maintenance start not predictable", f"MAINT_CMD {value:#x}",
-                              "the PSLVERR seen, to follow the start", "none given")
+            # Without the PSLVERR seen the model cannot tell whether this started, so it stops predicting
+            self.unknown_start = cycle
+            self.board.stats["maint_start_unknown"] += 1
             return None
         if not decided:
+            self.unknown_start = None
             self.values[REG_MAINT_CMD] = value
             self.done_bit = False
             self.done_clear_cycle = cycle
@@ -248,6 +253,8 @@ class MaintModel:
 
     def reg_read(self, cycle, addr):
         """Expected read data, or None when it depends on the cycle of done."""
+        if addr == REG_MAINT_CMD and self.unknown_start is not None:
+            return None
         if addr != REG_MAINT_STATUS:
             return self.values[addr]
         # A read returns the contents of the setup-phase cycle
@@ -273,8 +280,10 @@ class MaintModel:
                          "kind 3 with outcome maintenance or replay", record.describe())
             return
         if operation is None or operation.done_cycle is not None:
-            board._error(cycle, "maintenance commit with no operation running", where, "no maintenance op",
-                         "an op")
+            note = "an op"
+            if self.unknown_start is not None:
+                note += f" (the start in cycle {self.unknown_start} was given no PSLVERR, so it is not followed)"
+            board._error(cycle, "maintenance commit with no operation running", where, "no maintenance op", note)
             return
         if record.tag_port or record.tag_write or record.tag_entry or record.seq or record.mshr:
             board._error(cycle, "maintenance commit fields", where, "tag, seq and mshr 0", record.describe())
