@@ -468,6 +468,13 @@ operation can commit.
        in one set beside a dirty line and a self-fill in another set
      - the set op of the missing set replays in every slice, both dirty
        lines reach memory, the lines filled during the walk are dropped
+   * - clean_writes_back_poisoned_words
+     - default, min, odd
+     - per slice, a line whose first memory beat failed, made dirty by a
+       one-byte write to the good half, then cleaned as a one-line range
+     - the write-back drives WSTRB low for the four poisoned words, the line
+       stays valid (a read hits and answers SLVERR), memory keeps its own
+       words
    * - done_waits_for_b_of_evicted_line
      - default, min, odd
      - a dirty line in the last set evicted by a miss (one-way mask) while a

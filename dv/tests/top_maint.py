@@ -5,7 +5,7 @@ import random
 import cocotb
 
 from llc_agents import TestbenchError, make_write, ready_pattern
-from llc_defs import BURST_INCR, LINE_BYTES, REGS, home_slice
+from llc_defs import BURST_INCR, LINE_BYTES, REGS, RESP_SLVERR, home_slice
 from llc_env import LlcEnv, WatchdogError
 from llc_stimulus import Stimulus
 
@@ -538,6 +538,44 @@ async def set_walk_waits_for_pending_ways(dut):
     hits = [txn.describe() for txn in reads if final_outcome(txn) == "hit"]
     if hits:
         raise TestbenchError(f"lines filled during the walk survived it: {hits[:4]}")
+    await env.drain_memory()
+    check_model_memory(env)
+    await env.end()
+
+
+@cocotb.test()
+async def clean_writes_back_poisoned_words(dut):
+    env, maint, stim = await setup(dut)
+    rng = random.Random(env.seed + 101)
+    for s in range(env.slices):
+        line = env.lines_in_slice(s, 1, start=0x5300000 + 0x80 * s)[0]
+        mem = env.mems[s]
+
+        # A fill whose first beat fails, then a write to the good half makes the line dirty
+        mem.read_error_lines[line] = {0}
+        first = stim.full_line_read(line, ident=1)
+        first.expect_resp = RESP_SLVERR
+        env.send(0, first)
+        await env.drain()
+        del mem.read_error_lines[line]
+        addr = line * LINE_BYTES + 40 + rng.randrange(8)
+        env.send(1, make_write(addr & ~31, {addr: rng.randrange(256)}, 0, 5, BURST_INCR, id=2))
+        await env.drain()
+
+        # The clean writes the line back with the strobes of the poisoned words low
+        mark = len(env.events)
+        await maint.start(CLEAN, RANGE, lines=(line, line))
+        await maint.wait_done(maint.walk_limit())
+        strobes = [event[4] for event in env.events[mark:] if event[0] == "mem_w" and event[2] == s]
+        env.log.info("slice %d: write-back strobes %s", s, [hex(value) for value in strobes])
+        if len(strobes) != 2 or strobes[0] != 0:
+            raise TestbenchError(f"clean of a line with a poisoned beat wrote strobes {strobes}")
+        again = stim.full_line_read(line, ident=3)
+        again.expect_resp = RESP_SLVERR
+        env.send(2, again)
+        await env.drain()
+        if final_outcome(again) != "hit":
+            raise TestbenchError(f"read after the clean was a {final_outcome(again)}")
     await env.drain_memory()
     check_model_memory(env)
     await env.end()
