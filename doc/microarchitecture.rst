@@ -875,8 +875,6 @@ outcome), and its timing has not been measured.
 Known limitations
 -----------------
 
-* The maintenance engine is not built yet. The slices take maintenance ops,
-  but the top level holds their maintenance ports idle.
 * A slice reports a tag error and a data error on one ``ecc_evt`` port. When
   both are reported in the same cycle, the data error is kept and the tag
   error is neither counted nor logged.

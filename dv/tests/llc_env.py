@@ -46,12 +46,15 @@ class WatchdogError(TestbenchError):
 class ShadowMemory:
     """Flat memory view of the cache: a read returns the newest write or the memory pattern.
 
-    A byte written by a write that overlaps the read in time may hold either value.
+    A byte written by a write that overlaps the read in time may hold either value. So may a byte of
+    two writes that overlapped each other in time, because their commit order is free and their B
+    responses may leave in either order.
     """
 
     def __init__(self):
         self.bytes = {}
         self.inflight = defaultdict(list)
+        self.rivals = {}
 
     def value(self, addr):
         if addr in self.bytes:
@@ -64,7 +67,7 @@ class ShadowMemory:
         for addr, value in txn.written_bytes().items():
             self.inflight[addr].append((txn, value))
 
-    def write_done(self, txn):
+    def write_done(self, txn, cycle):
         if not txn.supported:
             return
         for addr, value in txn.written_bytes().items():
@@ -73,10 +76,20 @@ class ShadowMemory:
             if not entries:
                 del self.inflight[addr]
             if txn.resp == RESP_OKAY:
+                # Writes answered before this one was accepted are older in commit order, later ones may not be
+                rivals = [entry for entry in self.rivals.get(addr, ()) if entry[1] >= txn.accept_cycle]
+                self.rivals[addr] = rivals + [(value, cycle)]
                 self.bytes[addr] = value
+
+    def settle(self, addr, value):
+        """Set a byte whose value is known, with no rival writes."""
+        self.bytes[addr] = value
+        self.rivals.pop(addr, None)
 
     def allowed(self, addr, read):
         values = {self.value(addr)}
+        if addr in self.bytes:
+            values.update(value for value, _ in self.rivals.get(addr, ()))
         for txn, value in self.inflight.get(addr, ()):
             values.add(value)
         for value in read.overlap.get(addr, ()):
@@ -85,6 +98,7 @@ class ShadowMemory:
 
     def reset_inflight(self):
         self.inflight.clear()
+        self.rivals.clear()
 
 
 class ApbMaster:
@@ -489,7 +503,7 @@ class LlcEnv:
         if self.scoreboard is not None:
             self.scoreboard.b_resp(hs, port, ident, resp)
         self._note_overlap(txn)
-        self.shadow.write_done(txn)
+        self.shadow.write_done(txn, hs)
         self._finish(hs, txn)
 
     def _note_overlap(self, write):
@@ -502,7 +516,7 @@ class LlcEnv:
             if txn.write or not txn.supported or txn.addr // LINE_BYTES not in lines:
                 continue
             for addr in written:
-                txn.overlap[addr].add(self.shadow.value(addr))
+                txn.overlap[addr].update(self.shadow.allowed(addr, txn))
 
     def _finish(self, hs, txn):
         txn.done_cycle = hs

@@ -200,7 +200,7 @@ def resync_shadow(env):
             value = memory_bytes(env, line)[addr % LINE_BYTES]
         if env.shadow.bytes[addr] != value:
             changed += 1
-        env.shadow.bytes[addr] = value
+        env.shadow.settle(addr, value)
     return changed
 
 
