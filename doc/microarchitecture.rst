@@ -114,9 +114,8 @@ Units
        ``macros/`` (PDK macro tiling)
      -
 
-The maintenance engine feeds the last arbitration slot of stage A in every
-slice (see `Maintenance engine`_). The slice side is described in
-`Maintenance ops`_.
+The maintenance engine feeds the maintenance port of every slice (see
+`Maintenance engine`_). The slice side is described in `Maintenance ops`_.
 
 The top registers ``core_issued_count`` once (``issued_q``). The ingress takes
 the snapshot from it, and each slice's write-back unit takes the current count
