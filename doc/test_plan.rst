@@ -13,7 +13,7 @@ Top-level tests
 ---------------
 
 
-Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, one build per build name, seed 1, random initial state). The expected values come from the flat-memory check of the testbench (every read returns the newest committed write or the memory pattern, with bytes of overlapping writes allowed either value) and from the scoreboard of the reference model, which checks every port and commit record.
+Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, one build per build name, seed 1, random initial state). The expected values come from the flat-memory check of the testbench (every read returns the newest answered write or the memory pattern, and a byte may also hold the value of a write that overlapped the read, or overlapped the newest write, in time) and from the scoreboard of the reference model, which checks every port and commit record.
 
 .. list-table::
    :header-rows: 1
