@@ -480,8 +480,8 @@ line or set in scope commits with outcome maintenance and that nothing else
 does. Write-backs made by maintenance are then checked on the memory port like
 dirty victims. The specification gives the ascending order for sending, and
 the scoreboard checks it at the commit point on the first record of each line
-or set, which holds because stage A to D keeps its order and a replay comes
-only after a first decision.
+or set. That check assumes that a slice decides its ops in the order they
+enter stage A, which no document states.
 
 Done is checked when the testbench sees ``irq`` rise with only
 ``IRQ_ENABLE`` bit 2 set, or a ``MAINT_STATUS`` read with ``BUSY`` clear.
