@@ -522,6 +522,11 @@ operation can commit.
        memory, random R and B ready
      - every read value (flat memory and scoreboard), memory against the
        model at the end
+   * - operations_under_random_traffic_seed_5
+     - default, min, odd
+     - the same with the testbench seed 5 instead of 1
+     - as above. On the min build a miss takes a line from its write-back
+       entry two cycles after the entry's B (known issue)
    * - partition_while_its_mask_shrinks
      - default, min, odd
      - every way of three sets per slice filled by one partition, its mask

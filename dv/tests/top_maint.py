@@ -139,8 +139,8 @@ class Maint:
         return 8 * build.sets + 64 * build.ways + 4000
 
 
-async def setup(dut, watchdog=6000):
-    env = LlcEnv(dut)
+async def setup(dut, watchdog=6000, seed=None):
+    env = LlcEnv(dut, seed=seed)
     env.watchdog_cycles = watchdog
     await env.start()
     maint = Maint(env)
@@ -345,7 +345,17 @@ def random_traffic(env, stim, rng, pool, count, users):
 
 @cocotb.test()
 async def operations_under_random_traffic(dut):
-    env, maint, stim = await setup(dut, watchdog=8000)
+    await traffic_case(dut)
+
+
+@cocotb.test()
+async def operations_under_random_traffic_seed_5(dut):
+    # Seed 5 on the min build once took a line from a write-back entry two cycles after its B
+    await traffic_case(dut, seed=5)
+
+
+async def traffic_case(dut, seed=None):
+    env, maint, stim = await setup(dut, watchdog=8000, seed=seed)
     env.progress_every = 4000
     rng = random.Random(env.seed + 95)
     build = env.build
