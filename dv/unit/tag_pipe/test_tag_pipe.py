@@ -108,14 +108,14 @@ MAINT_TESTS = [
 
 @pytest.mark.parametrize("testcase", MAINT_TESTS)
 def test_maint(testcase):
-    run("small", testcase, module="maint_tests")
+    run("small", testcase, module="slice_maint_tests")
 
 
 @pytest.mark.parametrize("testcase", ["maint_under_traffic", "set_ops"])
 def test_maint_odd(testcase):
-    run("odd", testcase, module="maint_tests")
+    run("odd", testcase, module="slice_maint_tests")
 
 
 @pytest.mark.parametrize("testcase", ["line_ops", "miss_behind_clean_invalidate"])
 def test_maint_default(testcase):
-    run("default", testcase, module="maint_tests")
+    run("default", testcase, module="slice_maint_tests")
