@@ -439,9 +439,12 @@ Write-back entry lifetime
 
 Only the newest entry of a line matches. Stage C sees it from the cycle after
 the eviction's decision through the cycle of its B handshake, and the op
-directly behind the eviction sees it through the recheck in D. At D this is
-the window given in the interface specification, section "Write-back
-buffer". A draining entry is released only when no copy ordered from it is
+directly behind the eviction sees it through the recheck in D. A hold from
+stage O can keep a miss in D after that, so D also requires the matched entry
+to be ``findable``, that is not past its B or past it by one cycle
+(``b_last_q``). Otherwise the miss reads memory. At D this is the window
+given in the interface specification, section "Write-back buffer". A
+draining entry is released only when no copy ordered from it is
 unread, no copy is being ordered in the same cycle, and no op in C or D can
 still name it. The last rule is kept by marking an entry that the line in C
 hits, or that is allocated for that line, and keeping the mark until the line

@@ -525,8 +525,9 @@ operation can commit.
    * - operations_under_random_traffic_seed_5
      - default, min, odd
      - the same with the testbench seed 5 instead of 1
-     - as above. On the min build a miss takes a line from its write-back
-       entry two cycles after the entry's B (known issue)
+     - as above. On the min build it found a miss that stage O held in D
+       and that then took its line from a write-back entry two cycles after
+       the entry's B.
    * - partition_while_its_mask_shrinks
      - default, min, odd
      - every way of three sets per slice filled by one partition, its mask

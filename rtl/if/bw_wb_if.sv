@@ -11,6 +11,9 @@ interface bw_wb_if;
   logic match_hit;
   logic [WB_W-1:0] match_entry;
 
+  // Entries a miss in D may still take: not past their B, or B in the cycle before
+  logic [WB_ENTRIES-1:0] findable;
+
   // Stage D allocation of the entry offered in alloc_entry
   logic alloc;
   logic [WB_W-1:0] alloc_entry;
@@ -27,6 +30,7 @@ interface bw_wb_if;
       output match_line,
       input match_hit,
       input match_entry,
+      input findable,
       output alloc,
       input alloc_entry,
       output alloc_line,
@@ -40,6 +44,7 @@ interface bw_wb_if;
       input match_line,
       output match_hit,
       output match_entry,
+      output findable,
       input alloc,
       output alloc_entry,
       input alloc_line,

@@ -415,7 +415,7 @@ module bw_tag_pipe
       .d_same_set_ahead       (d_same_set_ahead),
       .d_mshr_hit             (d_mshr_hit),
       .d_mshr_idx             (d_mshr_idx),
-      .d_wb_hit               (d_wb_hit),
+      .d_wb_hit               (d_wb_hit && wb.findable[d_wb_entry]),
       .d_wb_entry             (d_wb_entry),
       .d_rq_hit               (d_rq_hit),
       .d_maint_scope          (d_maint_scope),

@@ -150,6 +150,22 @@ module bw_writeback #(
   assign fetch_read = fetch.valid && fetch.fetch.src == SRC_MEM;
   assign fetch_copy = fetch.valid && fetch.fetch.src == SRC_WBUF;
 
+  // Keep an entry findable for one cycle after its B. A miss held in D by stage O can commit after
+  // that, and must then read memory.
+  logic [ENTRIES-1:0] b_last_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_last_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        b_last_q[entry] <= b_fire && b_entry == WB_W'(entry);
+      end
+    end
+  end
+
+  assign pipe.findable = matchable | b_last_q;
+
   // An entry past its B stays until its copies are read and no op in C or D can still name it.
   // A hit, or an eviction of the line in C, stays marked while that line sits in C and through
   // the next change of line for the op in D. This relies on match_line holding still while the
