@@ -302,7 +302,9 @@ causes are a fifth read target, no eligible way (every way of the mask is
 pending), line order and a corrected tag error. Line order means that another
 operation to the same line replayed at an earlier decision and had not yet
 committed with another outcome two or more cycles before this decision, so an
-operation that commits in the cycle just ahead still counts. Replayed
+operation that commits in the cycle just ahead still counts. A maintenance set
+op that replays counts in the same way for every read, write and line op of
+its set (see `Maintenance`_). Fills never replay for line order. Replayed
 operations of one line commit in the order of their first replay. Replays are
 not visible at the ports except as latency and in the commit record.
 
@@ -482,7 +484,10 @@ lines of one scope while the slave ports keep running. You write the bounds
 The engine sends maintenance ops into the tag pipelines of the slices, where
 they enter stage A round-robin with the four port inputs, behind fills and
 replays. An idle slice takes one op per cycle, and under traffic each port
-input keeps its round-robin share. A range of at most ``NUM_SETS *
+input keeps its round-robin share. A maintenance op is admitted only while
+more than four replay-queue slots are free beyond those that the ops between
+stages A and D may take, so that maintenance ops waiting in the replay queue
+never hold every slot that port requests need. A range of at most ``NUM_SETS *
 NUM_WAYS`` lines is sent as one op per line, in ascending line order, each to
 the line's home slice. A larger range, and every partition or whole-cache
 operation, is a set walk: every slice gets one op for each of its sets in
@@ -501,14 +506,19 @@ changes nothing, in these cases:
 * A set op that finds any pending way in its set, in scope or not. It waits
   for a fill to commit in its slice. Because the line of a pending way is
   not known until its fill, the op never skips such a way and never frees
-  it.
+  it. While the set op waits, it fences its set: every later read, write
+  or line op of the set replays for line order until the set op has
+  committed with outcome maintenance (see `Cache behaviour`_), so no new miss
+  can make another way of the set pending and the wait ends within one
+  memory round trip.
 * Either op that finds a correctable tag error on a valid way of the set. It
   waits for the corrected tag to be written.
 
-A line op acts on its line's way. A set op acts on a group of the ways to be
-acted on, chosen as follows. The lead way is the lowest-numbered such way,
-and the group is every such way whose recorded partition equals the lead
-way's.
+A line op acts on its line's way. A set op carries a start way, which is 0
+for the first op of each set, and acts only on ways at or above it. Among
+those, it acts on a group of the ways to be acted on, chosen as follows. The
+lead way is the lowest-numbered such way, and the group is every such way
+at or above the start way whose recorded partition equals the lead way's.
 
 .. list-table:: What one op does
    :header-rows: 1
@@ -527,9 +537,14 @@ way's.
        group, become invalid and clean
      - That dirty way, if the group has one
 
-When ways to be acted on are left after a set op, the engine sends another
-op for the same set, so a set with several dirty lines in scope is entered
-once for each further write-back, and once more for each further partition.
+When ways to be acted on are left above the lead way after a set op, the
+engine sends another op for the same set whose start way is one above the
+lead way. A set with several dirty lines in scope is therefore entered once
+for each further write-back and once more for each further partition, and
+at most ``NUM_WAYS`` times in all, even while traffic writes the ways that
+earlier ops of the set cleaned. A way below the start way that traffic makes
+dirty again after its op has committed is outside the operation, as the
+section below states for every line.
 A line that is written back goes to a write-back entry exactly as a dirty
 victim does, with its poisoned words (see `Memory errors and ECC`_), and a
 later miss on the line takes it from that entry within the window given in
@@ -543,7 +558,11 @@ and every write-back entry that held a line, in any slice, in the cycle
 after the last of those commits has received its B. Done therefore also
 covers dirty lines of the scope that traffic evicted during the walk. In the
 cycle of done, ``MAINT_STATUS.BUSY`` falls, ``MAINT_STATUS.DONE`` is set and
-``IRQ_STATUS`` bit 2 is set.
+``IRQ_STATUS`` bit 2 is set. A write-back that receives an error response,
+or carries poisoned words with ``wstrb`` low, still counts as written for
+done. Such a write-back is logged and raises the interrupt as section
+`Memory errors and ECC`_ states, so you read the write-back error log to
+learn that memory does not hold that line.
 
 Ports and maintenance on one line
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -559,10 +578,13 @@ is free, and each outcome follows the commit order:
      - Maintenance op commits first
      - Request commits first
    * - Read
-     - After clean, a hit. After an invalidate, a miss that reads memory.
-       After clean-invalidate, a miss that takes the line from its
-       write-back entry or from memory. The data is the same in each case,
-       except after invalidate of a dirty line, whose data is gone.
+     - After clean, a hit. After an invalidate or a clean-invalidate, a
+       miss that fetches the line by the rule of `Write-back buffer`_, so
+       from a write-back entry of the line within its window and otherwise
+       from memory. After clean-invalidate the data is the line's as the op
+       found it, except that a poisoned word read from the write-back entry
+       is answered with SLVERR, while memory kept its own data for that
+       word. After invalidate of a dirty line, its data is gone.
      - A hit or a miss as usual, and the op then acts on the line as it
        finds it
    * - Write
@@ -649,8 +671,8 @@ merge, ``mshr`` names the entry and the other two fields carry no meaning.
 
 A maintenance op has kind 3 and outcome 6, or 4 when it replays. ``src`` is 0
 for a line op and 1 for a set op. For a line op, ``line`` is its line. For a
-set op, ``line`` holds the set in its low ``log2(NUM_SETS)`` bits and zero
-above. ``evict`` marks a write-back and ``way`` then names the way written
+set op, ``line`` holds the set in its low ``log2(NUM_SETS)`` bits, the start
+way in the next four bits and zero above. ``evict`` marks a write-back and ``way`` then names the way written
 back. Otherwise ``way`` names the lead way, or is 0 when the op acted on no
 way. ``tag``, ``seq`` and ``mshr`` are 0.
 

@@ -284,9 +284,11 @@ same phase would return it. The start and end lines are the lines held in
 ``MAINT_ADDR`` and ``MAINT_END`` then, whatever the scope of earlier
 commands. An accepted write sets ``BUSY`` at once, so the next transfer
 already sees it and a start in that transfer is refused, and clears
-``DONE``. The engine takes the bounds at the start, so writes to
-``MAINT_ADDR`` and ``MAINT_END`` while ``BUSY`` is set are accepted and act
-on the next operation only.
+``DONE``. The operation uses exactly the start and end lines that the
+checks used, even when a write to ``MAINT_ADDR`` or ``MAINT_END`` takes
+effect between the setup phase and the start. Writes to ``MAINT_ADDR`` and
+``MAINT_END`` while ``BUSY`` is set are accepted and act on the next
+operation only.
 
 A read of ``MAINT_CMD`` returns the last accepted command with its reserved
 bits at zero, and 0 after reset. The byte strobes merge a write with that
