@@ -33,6 +33,8 @@ module bw_maint
 );
 
   localparam int unsigned SET_W = $clog2(NUM_SETS);
+  localparam int unsigned START_W = 4;
+  localparam int unsigned ENTRY_W = SET_W + START_W;
   localparam int unsigned LINE_OPS_MAX = NUM_SETS * NUM_WAYS;
   localparam int unsigned COUNT_W = $clog2(LINE_OPS_MAX + 1);
   localparam int unsigned QUEUE_COUNT_W = $clog2(CREDITS + 1);
@@ -117,30 +119,30 @@ module bw_maint
     logic [SET_W-1:0] walk_set_q;
     logic queue_push;
     logic queue_valid;
-    logic [SET_W-1:0] queue_set;
+    logic [ENTRY_W-1:0] queue_entry;
     logic [QUEUE_COUNT_W-1:0] queue_count;
     logic queue_ready;
     logic line_here;
     logic unused_queue;
 
-    // Queue sets that still have ways to act on
+    // Queue sets that still have ways to act on, with the way to start from
     assign queue_push = run_walk && report[s] && again[s];
 
     bw_fifo #(
-        .WIDTH(SET_W),
+        .WIDTH(ENTRY_W),
         .DEPTH(CREDITS)
     ) u_again (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (queue_push),
         .in_ready (queue_ready),
-        .in_data  (report_line[s][SET_W-1:0]),
+        .in_data  (report_line[s][ENTRY_W-1:0]),
         .out_valid(queue_valid),
         .out_ready(load_again[s]),
-        .out_data (queue_set),
+        .out_data (queue_entry),
         .count    (queue_count)
     );
-    assign unused_queue = ^{queue_ready, queue_count, report_line[s][LINE_ADDR_W-1:SET_W]};
+    assign unused_queue = ^{queue_ready, queue_count, report_line[s][LINE_ADDR_W-1:ENTRY_W]};
 
     // Pick a re-entry first, then the next set while credits last
     assign line_here = line_load && next_home_q == SLICE_W'(s);
@@ -182,7 +184,7 @@ module bw_maint
         end else begin
           req_q[s] <= '{
               set_walk: 1'b1,
-              line: LINE_ADDR_W'(load_again[s] ? queue_set : walk_set_q)
+              line: load_again[s] ? LINE_ADDR_W'(queue_entry) : LINE_ADDR_W'(walk_set_q)
           };
         end
       end else if (take[s]) begin

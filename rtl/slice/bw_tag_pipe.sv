@@ -9,7 +9,8 @@ module bw_tag_pipe
     parameter int unsigned NUM_MSHRS = 48,
     localparam int unsigned SET_W = $clog2(NUM_SETS),
     localparam int unsigned WAY_IDX_W = $clog2(NUM_WAYS),
-    localparam int unsigned TAG_W = LINE_ADDR_W - SET_W
+    localparam int unsigned TAG_W = LINE_ADDR_W - SET_W,
+    localparam int unsigned START_W = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -224,7 +225,8 @@ module bw_tag_pipe
     end else if (source_grant[NUM_PORTS]) begin
       a_op.kind = OP_MAINT;
       a_op.set_walk = maint_req.set_walk;
-      a_op.line = maint_req.set_walk ? LINE_ADDR_W'(maint_req.line[SET_W-1:0]) : maint_req.line;
+      a_op.line = maint_req.set_walk ? LINE_ADDR_W'(maint_req.line[SET_W+START_W-1:0]) :
+          maint_req.line;
     end else begin
       a_op.kind = in_req[port_idx].write ? OP_WRITE : OP_READ;
       a_op.req  = in_req[port_idx];
@@ -323,16 +325,20 @@ module bw_tag_pipe
     maint_cfg_q <= maint_cfg;
   end
 
-  // Compare the stored line of each way with the range of a set walk. D only reads the result,
-  // because these compares would not fit in D.
+  // Compare the stored line of each way with the range of a set walk, and drop the ways below its
+  // start way. D only reads the result, because these compares would not fit in D.
   line_addr_t [NUM_WAYS-1:0] c_way_line;
+  logic [START_W-1:0] c_start_way;
   logic [NUM_WAYS-1:0] c_maint_scope;
+
+  assign c_start_way = c_op.set_walk ? c_line[SET_W+:START_W] : '0;
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
       c_way_line[w] = {tag_stored[w], c_line[SET_W-1:0]};
-      c_maint_scope[w] = maint_cfg_q.filter != FILTER_RANGE ||
-          (c_way_line[w] >= maint_cfg_q.first && c_way_line[w] <= maint_cfg_q.last);
+      c_maint_scope[w] = (START_W + 1)'(w) >= (START_W + 1)'(c_start_way) &&
+          (maint_cfg_q.filter != FILTER_RANGE ||
+           (c_way_line[w] >= maint_cfg_q.first && c_way_line[w] <= maint_cfg_q.last));
     end
   end
 
@@ -384,6 +390,7 @@ module bw_tag_pipe
   logic maint_left;
   logic [WAY_W:0] maint_drop_count;
   logic [PART_W-1:0] maint_drop_part;
+  logic [WAY_W-1:0] maint_next_start;
 
   assign d_line = d_op.line;
   assign d_set  = d_line[SET_W-1:0];
@@ -448,7 +455,8 @@ module bw_tag_pipe
       .maint_write            (maint_write),
       .maint_left             (maint_left),
       .maint_drop_count       (maint_drop_count),
-      .maint_drop_part        (maint_drop_part)
+      .maint_drop_part        (maint_drop_part),
+      .maint_next_start       (maint_next_start)
   );
   assign entry_idx = d_op.kind == OP_FILL ? d_op.fill.mshr : mshr_idx;
 
@@ -551,9 +559,11 @@ module bw_tag_pipe
     end
   end
 
+  // Hand back a set op with the way above its lead as the start of the next entry
   always_ff @(posedge clk) begin
     if (maint_finish) begin
-      maint_done_line <= d_line;
+      maint_done_line <= d_op.set_walk ?
+          LINE_ADDR_W'({START_W'(maint_next_start), d_set}) : d_line;
     end
   end
 

@@ -59,7 +59,8 @@ module bw_tag_pipe_decide
     output logic         [NUM_WAYS-1:0] maint_write,
     output logic                        maint_left,
     output logic         [     WAY_W:0] maint_drop_count,
-    output logic         [  PART_W-1:0] maint_drop_part
+    output logic         [  PART_W-1:0] maint_drop_part,
+    output logic         [   WAY_W-1:0] maint_next_start
 );
 
   localparam cost_t COST_MAX = '1;
@@ -123,6 +124,7 @@ module bw_tag_pipe_decide
   logic [NUM_WAYS-1:0] maint_done_ways;
   logic [WAY_W-1:0] maint_way;
   logic [PART_W-1:0] lead_part;
+  logic [WAY_W-1:0] lead_way;
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
@@ -130,7 +132,7 @@ module bw_tag_pipe_decide
       if (!d_op.set_walk) begin
         maint_scope[w] = hit_ways[w];
       end else if (maint_filter == FILTER_PART) begin
-        maint_scope[w] = valid_ways[w] && d_row[w].part == maint_part;
+        maint_scope[w] = valid_ways[w] && d_maint_scope[w] && d_row[w].part == maint_part;
       end else begin
         maint_scope[w] = valid_ways[w] && d_maint_scope[w];
       end
@@ -142,13 +144,17 @@ module bw_tag_pipe_decide
   always_comb begin
     maint_lead = '0;
     lead_part  = '0;
+    lead_way   = '0;
     for (int w = NUM_WAYS - 1; w >= 0; w--) begin
       if (maint_ways[w]) begin
         maint_lead = NUM_WAYS'(1) << w;
         lead_part  = d_row[w].part;
+        lead_way   = WAY_W'(w);
       end
     end
   end
+
+  assign maint_next_start = lead_way + 1'b1;
 
   // Choose the ways to write back and to drop
   always_comb begin

@@ -100,12 +100,15 @@ class SliceStandIn:
         _, _, set_walk, line = entry
         again = 0
         if set_walk:
-            key = line
+            # Hand a re-entry back with a start way above the one this op carried
+            key = line % self.sets
+            start_way = line // self.sets
             if key not in self.agains:
                 self.agains[key] = self.rng.choice(self.settings["agains"])
-            if self.agains[key] > 0:
+            if self.agains[key] > 0 and start_way < 14:
                 self.agains[key] -= 1
                 again = 1
+                line = key + min(15, start_way + self.rng.randrange(1, 4)) * self.sets
         if self.rng.random() < self.settings["write_back"]:
             self.allocate(cycle, self.rng.randrange(*self.settings["wb_hold"]))
         self.reports.append((cycle, set_walk, line, again))
@@ -134,6 +137,8 @@ class MaintEnv:
         self.rng = random.Random(seed)
         self.settings = dict(DEFAULT_SETTINGS, **settings)
         self.stand_ins = [SliceStandIn(s, self.rng, self.settings) for s in range(self.slices)]
+        for stand_in in self.stand_ins:
+            stand_in.sets = self.sets
         self.cycle = 0
         self.in_reset = True
         self.apb_queue = []
@@ -339,15 +344,26 @@ class MaintEnv:
             assert all(op[1] for op in ops), f"slice {s}: line op in a set walk"
             counts = {}
             order = []
+            sent = {}
             for _, _, line in ops:
-                assert line < self.sets, f"slice {s}: set op with line {line:#x} beyond the sets"
-                counts[line] = counts.get(line, 0) + 1
-                if counts[line] == 1:
-                    order.append(line)
+                set_index = line % self.sets
+                assert line < self.sets * 16, f"slice {s}: set op with line {line:#x} beyond the start ways"
+                counts[set_index] = counts.get(set_index, 0) + 1
+                sent.setdefault(set_index, []).append(line)
+                if counts[set_index] == 1:
+                    assert line == set_index, f"slice {s}: first op of set {set_index} starts at {line:#x}"
+                    order.append(set_index)
             assert order == list(range(self.sets)), f"slice {s}: first visits {order[:8]}... not in set order"
             agains = {}
+            asked = {}
             for _, _, line, again in reports[s]:
-                agains[line] = agains.get(line, 0) + again
+                agains[line % self.sets] = agains.get(line % self.sets, 0) + again
+                if again:
+                    asked.setdefault(line % self.sets, []).append(line)
+            for set_index, lines in asked.items():
+                assert sent[set_index][1:] == lines, (
+                    f"slice {s} set {set_index}: re-entries {[hex(x) for x in sent[set_index][1:]]}, "
+                    f"asked for {[hex(x) for x in lines]}")
             for set_index in range(self.sets):
                 expected = 1 + agains.get(set_index, 0)
                 assert counts[set_index] == expected, (

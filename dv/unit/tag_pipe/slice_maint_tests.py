@@ -179,9 +179,43 @@ async def set_op_again(dut):
                       len(commits), len(dirty_parts), sorted(parts), agains)
         assert len(commits) == expected_ops, f"{len(commits)} ops, expected {expected_ops}"
         assert agains == [1] * (expected_ops - 1) + [0], agains
-        assert all(line == set_index for _, line, _ in done), "done line is not the set"
+        assert all(line % env.num_sets == set_index for _, line, _ in done), \
+            "done line is not the set"
+        starts = [c["line"] // env.num_sets for c in commits]
+        assert starts[0] == 0 and starts == sorted(set(starts)), f"start ways {starts}"
         check_scope_done(env, {set_index}, op)
         await read_back(env, lines)
+    env.check()
+
+
+@cocotb.test()
+async def set_op_hot_writer(dut):
+    """A clean of a set that a writer keeps dirtying ends within one entry per way."""
+    env = SliceEnv(dut, latency=20)
+    await env.start()
+    rng = random.Random(53)
+    set_index = 3
+    lines = await fill_set(env, rng, set_index, env.num_ways, dirty_every=1)
+    env.set_maint_cfg(MAINT_CLEAN, FILTER_ALL)
+    start = len(env.commits)
+    env.maint_set(set_index)
+    writes = 0
+    for _ in range(4000):
+        if not env.maint_queue and not env.maint_inflight:
+            break
+        if not any(env.queues):
+            for port in range(4):
+                env.write(port, lines[(writes + port) % 4], random_data(rng))
+            writes += 4
+        await env.cycles(1)
+    await env.wait_idle()
+    commits = maint_commits(env, start)
+    done = [c for c in commits if c["outcome"] == OUT_MAINT]
+    starts = [c["line"] // env.num_sets for c in done]
+    dut._log.info("%d writes to the low ways, %d entries, start ways %s", writes, len(done), starts)
+    assert len(done) <= env.num_ways, f"{len(done)} entries for {env.num_ways} ways"
+    assert starts == sorted(set(starts)), f"start ways not rising: {starts}"
+    assert writes > len(done), "the writer did not run during the walk"
     env.check()
 
 

@@ -100,7 +100,7 @@ def test_default(testcase):
 
 
 MAINT_TESTS = [
-    "line_ops", "set_ops", "set_op_again", "replay_live_mshr", "poisoned_writeback",
+    "line_ops", "set_ops", "set_op_again", "set_op_hot_writer", "replay_live_mshr", "poisoned_writeback",
     "occupancy_events", "miss_behind_clean_invalidate", "maint_under_traffic",
     "idle_rate_and_wb_busy",
 ]
