@@ -47,7 +47,8 @@ module bw_writeback_chk #(
     input bw_pkg::line_addr_t line[bw_pkg::WB_ENTRIES],
     input logic read_in_ready,
     input logic copy_in_ready,
-    input logic [bw_pkg::WB_ENTRIES-1:0] busy
+    input logic [bw_pkg::WB_ENTRIES-1:0] busy,
+    input logic [bw_pkg::WB_ENTRIES-1:0] findable
 );
 
   import bw_pkg::*;
@@ -196,6 +197,11 @@ module bw_writeback_chk #(
       fetch_valid && fetch.src == SRC_WBUF |->
       matchable[fetch.wb_entry] || has_data[fetch.wb_entry]);
 
+  // A copy is ordered no later than one cycle after the entry's B
+  a_copy_window :
+  assert property (@(posedge clk) disable iff (checks_off)
+      fetch_valid && fetch.src == SRC_WBUF |-> findable[fetch.wb_entry]);
+
   a_order_room :
   assert property (@(posedge clk) disable iff (checks_off)
       fetch_valid |->
@@ -279,5 +285,6 @@ bind bw_writeback bw_writeback_chk #(
     .line         (line_q),
     .read_in_ready(read_in_ready),
     .copy_in_ready(copy_in_ready),
-    .busy         (busy)
+    .busy         (busy),
+    .findable     (pipe.findable)
 );
