@@ -243,23 +243,31 @@ Maintenance ops
 The maintenance engine sends ops to a slice on ``bw_maint_if``. Stage A
 serves the maintenance port as the fifth source of the round-robin that
 serves the port FIFOs, so it waits behind fills and replays like a new
-request. An op is admitted like a new request, and ``ready`` is high in the
-cycle it is taken. An idle slice takes one op per cycle. Stages C and D read
+request. An op is admitted like a new request, but only while more than four
+replay-queue slots are free beyond the new ops in T, C and D, and ``ready``
+is high in the cycle it is taken. An idle slice takes one op per cycle. Stages C and D read
 a registered copy of ``cfg``, which keeps the input off their paths. The
 engine must therefore drive ``cfg`` from the cycle in which it offers the
 first op and hold it until the last op has reported ``done``.
 
 An op moves through the stages with kind ``OP_MAINT``. A line op carries its
 line. A set walk has ``set_walk`` set and carries its set in the low line
-bits, with zeros above. Because a set walk has no line, it is kept out of
-every line match. C clears its MSHR, write-back and replay-queue matches, the
-replay queue neither matches a queued set walk nor links it to other entries,
-and the same-line flag for the recheck in D is cleared when either op is a set
-walk. A line op takes part in all of them like a read.
+bits and its start way in the next four bits, with zeros above. Because a set
+walk has no line, it is kept out of every line match. C clears its MSHR,
+write-back and replay-queue matches, and the same-line flag for the recheck
+in D is cleared when either op is a set walk. A line op takes part in all of
+them like a read.
+
+A set walk in the replay queue fences its set. The queue matches it against
+the set of every other op in C, and links a later op of the set behind it, so
+that op replays for line order until the set walk leaves the queue. The op
+directly behind a set walk that replays in D is caught by the recheck in D
+(``d_fence_ahead``). Fills are decided before line order and pass the fence.
 
 Stage C compares the line of each way (the raw stored tag joined with the
-set) with ``cfg.first`` and ``cfg.last`` for the range filter and registers
-the result for D, because these compares do not fit in D. The partition
+set) with ``cfg.first`` and ``cfg.last`` for the range filter, drops the ways
+below the start way and registers the result for D, because these compares
+do not fit in D. The partition
 filter is applied in D to the forwarded row, because a fill one ahead can
 change the partition of a way.
 
@@ -307,7 +315,9 @@ no hit or miss.
      - With ``done``, when ways to act on are left in the set after the op.
        Always low for a line op.
    * - ``done_line``
-     - With ``done``, the line field of the op (the set for a set walk)
+     - With ``done``, the line field of the op. For a set walk with
+       ``again``, the start way is replaced by the lead way plus one, so the
+       field is that of the next op of the set.
    * - ``wb_busy[e]``
      - Decoded from the state flops of write-back entry ``e``. High while the
        entry is filling, queued or writing, that is from the cycle after the

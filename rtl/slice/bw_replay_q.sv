@@ -4,7 +4,8 @@ module bw_replay_q
   import bw_pkg::*;
   import bw_tag_pipe_pkg::*;
 #(
-    parameter int unsigned DEPTH = RQ_DEPTH
+    parameter int unsigned DEPTH = RQ_DEPTH,
+    parameter int unsigned SET_W = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -84,11 +85,13 @@ module bw_replay_q
   assign out_valid = |ready;
   assign out_op = op_q[pick_idx];
 
-  // Match a line against older entries. Set walks have no line and take no part.
+  // Match a line against older entries. A set walk has no line, but fences every other op of its
+  // set while it waits.
   always_comb begin
     match_hit = 1'b0;
     for (int unsigned j = 0; j < DEPTH; j++) begin
-      if (valid_q[j] && !op_q[j].set_walk && op_q[j].line == match_line &&
+      if (valid_q[j] && (op_q[j].set_walk ? op_q[j].line[SET_W-1:0] == match_line[SET_W-1:0] :
+                         op_q[j].line == match_line) &&
           (!match_self_valid || older_q[j][match_self_idx])) begin
         match_hit = 1'b1;
       end
@@ -104,8 +107,8 @@ module bw_replay_q
       end
     end
     for (int unsigned j = 0; j < DEPTH; j++) begin
-      new_same_line[j] = valid_q[j] && !op_q[j].set_walk && !enq_op.set_walk &&
-          op_q[j].line == enq_op.line;
+      new_same_line[j] = valid_q[j] && !enq_op.set_walk && (op_q[j].set_walk ?
+          op_q[j].line[SET_W-1:0] == enq_op.line[SET_W-1:0] : op_q[j].line == enq_op.line);
     end
   end
   assign requeue   = enq_valid && enq_op.replay;

@@ -86,6 +86,7 @@ module bw_tag_pipe
   logic d_same_set_ahead;
   logic d_same_set_two_ahead;
   logic d_same_set_three_ahead;
+  logic d_fence_ahead;
   logic [NUM_WAYS-1:0] d_maint_scope;
 
   // Stage M view for rechecks and forwarding
@@ -182,12 +183,17 @@ module bw_tag_pipe
       wb.free_count > (WB_W + 1)'(reserved_all);
   assign admit_new = admit_replay && rq_free > (RQ_W + 1)'(reserved_new);
 
+  // Keep four replay-queue slots for port requests, so that waiting maintenance ops never hold
+  // every slot
+  logic admit_maint;
+  assign admit_maint = admit_new && rq_free > (RQ_W + 1)'(reserved_new) + (RQ_W + 1)'(4);
+
   // Pick fills, then replays, then new requests
   assign a_block = hold || !walk_done || !cost_init_done || fix_pending_q;
   assign pick_fill = !a_block && fill.valid;
   assign pick_replay = !a_block && !fill.valid && rq_out_valid && admit_replay;
   assign pick_new = !a_block && !fill.valid && !rq_out_valid && admit_new &&
-      (|in_valid || maint_valid);
+      (|in_valid || (maint_valid && admit_maint));
 
   // Round-robin over the ports, with maintenance ops in the last slot
   bw_rr_arb #(
@@ -195,7 +201,7 @@ module bw_tag_pipe
   ) u_port_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      ({maint_valid, in_valid}),
+      .req      ({maint_valid && admit_maint, in_valid}),
       .take     (pick_new),
       .grant    (source_grant),
       .grant_idx(source_idx)
@@ -224,7 +230,8 @@ module bw_tag_pipe
     end else if (source_grant[NUM_PORTS]) begin
       a_op.kind = OP_MAINT;
       a_op.set_walk = maint_req.set_walk;
-      a_op.line = maint_req.set_walk ? LINE_ADDR_W'(maint_req.line[SET_W-1:0]) : maint_req.line;
+      a_op.line = maint_req.set_walk ? LINE_ADDR_W'(maint_req.line[SET_W+WAY_W-1:0]) :
+          maint_req.line;
     end else begin
       a_op.kind = in_req[port_idx].write ? OP_WRITE : OP_READ;
       a_op.req  = in_req[port_idx];
@@ -323,16 +330,19 @@ module bw_tag_pipe
     maint_cfg_q <= maint_cfg;
   end
 
-  // Compare the stored line of each way with the range of a set walk. D only reads the result,
-  // because these compares would not fit in D.
+  // Compare the stored line of each way with the range of a set walk, and drop the ways below its
+  // start way. D only reads the result, because these compares would not fit in D.
   line_addr_t [NUM_WAYS-1:0] c_way_line;
   logic [NUM_WAYS-1:0] c_maint_scope;
+  logic [WAY_W-1:0] c_start_way;
+
+  assign c_start_way = c_line[SET_W+:WAY_W];
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
       c_way_line[w] = {tag_stored[w], c_line[SET_W-1:0]};
-      c_maint_scope[w] = maint_cfg_q.filter != FILTER_RANGE ||
-          (c_way_line[w] >= maint_cfg_q.first && c_way_line[w] <= maint_cfg_q.last);
+      c_maint_scope[w] = WAY_W'(w) >= c_start_way && (maint_cfg_q.filter != FILTER_RANGE ||
+          (c_way_line[w] >= maint_cfg_q.first && c_way_line[w] <= maint_cfg_q.last));
     end
   end
 
@@ -361,6 +371,8 @@ module bw_tag_pipe
       d_rq_hit <= rq_match_hit && !c_op.set_walk;
       d_same_line_ahead <= d_valid && d_op.line == c_line && !d_op.set_walk && !c_op.set_walk;
       d_same_set_ahead <= d_valid && d_op.line[SET_W-1:0] == c_line[SET_W-1:0];
+      d_fence_ahead <= d_valid && d_op.set_walk && !c_op.set_walk &&
+          d_op.line[SET_W-1:0] == c_line[SET_W-1:0];
       d_same_set_two_ahead <= m_valid && m_op.line[SET_W-1:0] == c_line[SET_W-1:0];
       d_same_set_three_ahead <= e_valid && e_set == c_line[SET_W-1:0];
       d_maint_scope <= c_maint_scope;
@@ -381,6 +393,7 @@ module bw_tag_pipe
   logic fix_request;
   logic [WB_W-1:0] fetch_entry;
   logic [NUM_WAYS-1:0] maint_write;
+  logic [WAY_W-1:0] maint_lead_way;
   logic maint_left;
   logic [WAY_W:0] maint_drop_count;
   logic [PART_W-1:0] maint_drop_part;
@@ -413,6 +426,7 @@ module bw_tag_pipe
       .d_uncorrectable        (d_uncorrectable),
       .d_same_line_ahead      (d_same_line_ahead),
       .d_same_set_ahead       (d_same_set_ahead),
+      .d_fence_ahead          (d_fence_ahead),
       .d_mshr_hit             (d_mshr_hit),
       .d_mshr_idx             (d_mshr_idx),
       .d_wb_hit               (d_wb_hit && wb.findable[d_wb_entry]),
@@ -446,6 +460,7 @@ module bw_tag_pipe
       .mshr_alloc_info        (mshr_alloc_info),
       .mshr_alloc_target_valid(mshr_alloc_target_valid),
       .maint_write            (maint_write),
+      .maint_lead_way         (maint_lead_way),
       .maint_left             (maint_left),
       .maint_drop_count       (maint_drop_count),
       .maint_drop_part        (maint_drop_part)
@@ -551,9 +566,14 @@ module bw_tag_pipe
     end
   end
 
+  // Report the line field of the next op of a set that has ways left, with the start way above the
+  // lead way, so the engine sends the report back as it is
   always_ff @(posedge clk) begin
     if (maint_finish) begin
       maint_done_line <= d_line;
+      if (d_op.set_walk && maint_left) begin
+        maint_done_line[SET_W+:WAY_W] <= maint_lead_way + 1'b1;
+      end
     end
   end
 
@@ -716,7 +736,8 @@ module bw_tag_pipe
   );
 
   bw_replay_q #(
-      .DEPTH(RQ_DEPTH)
+      .DEPTH(RQ_DEPTH),
+      .SET_W(SET_W)
   ) u_replay_q (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -15,6 +15,7 @@ module bw_tag_pipe_decide
     input logic       [NUM_WAYS-1:0] d_uncorrectable,
     input logic                      d_same_line_ahead,
     input logic                      d_same_set_ahead,
+    input logic                      d_fence_ahead,
     input logic                      d_mshr_hit,
     input logic       [  MSHR_W-1:0] d_mshr_idx,
     input logic                      d_wb_hit,
@@ -57,6 +58,7 @@ module bw_tag_pipe_decide
     output mshr_info_t                  mshr_alloc_info,
     output logic                        mshr_alloc_target_valid,
     output logic         [NUM_WAYS-1:0] maint_write,
+    output logic         [   WAY_W-1:0] maint_lead_way,
     output logic                        maint_left,
     output logic         [     WAY_W:0] maint_drop_count,
     output logic         [  PART_W-1:0] maint_drop_part
@@ -102,8 +104,8 @@ module bw_tag_pipe_decide
   // Recheck against the op one ahead. Stage C matched the MSHR file, the write-back buffer and the replay
   // queue before that op changed them.
   assign ahead_alloc_same = ahead_valid && ahead.mshr_alloc && d_same_line_ahead;
-  assign ahead_replay_same = ahead_valid && ahead.outcome == OUT_REPLAY && d_same_line_ahead &&
-      !d_op.replay;
+  assign ahead_replay_same = ahead_valid && ahead.outcome == OUT_REPLAY &&
+      (d_same_line_ahead || d_fence_ahead) && !d_op.replay;
   assign ahead_evict_same = ahead_valid && ahead.evict_dirty && d_same_set_ahead &&
       d_raw_match[ahead.way[WAY_IDX_W-1:0]];
   assign mshr_idx = ahead_alloc_same ? ahead.mshr : d_mshr_idx;
@@ -130,7 +132,7 @@ module bw_tag_pipe_decide
       if (!d_op.set_walk) begin
         maint_scope[w] = hit_ways[w];
       end else if (maint_filter == FILTER_PART) begin
-        maint_scope[w] = valid_ways[w] && d_row[w].part == maint_part;
+        maint_scope[w] = valid_ways[w] && d_maint_scope[w] && d_row[w].part == maint_part;
       end else begin
         maint_scope[w] = valid_ways[w] && d_maint_scope[w];
       end
@@ -141,10 +143,12 @@ module bw_tag_pipe_decide
   // Find the lead way and its partition
   always_comb begin
     maint_lead = '0;
+    maint_lead_way = '0;
     lead_part  = '0;
     for (int w = NUM_WAYS - 1; w >= 0; w--) begin
       if (maint_ways[w]) begin
         maint_lead = NUM_WAYS'(1) << w;
+        maint_lead_way = WAY_W'(w);
         lead_part  = d_row[w].part;
       end
     end

@@ -468,8 +468,9 @@ class SliceEnv:
         expect = self.maint_expect.pop(0) if self.maint_expect else None
         self.maint_done.append((self.cycle, line, again))
         self.maint_inflight -= 1
-        if line != previous["line"]:
-            self.error(f"done line {line:#x} for commit of line {previous['line']:#x}")
+        done_line = expect["done_line"] if expect is not None else previous["line"]
+        if line != done_line:
+            self.error(f"done line {line:#x}, expected {done_line:#x} after {previous}")
         if expect is not None:
             if again != expect["again"]:
                 self.error(f"again {again}, expected {expect['again']} for {previous}")
@@ -498,10 +499,13 @@ class SliceEnv:
         if outcome not in (OUT_MAINT, OUT_REPLAY):
             self.error(f"maintenance op with outcome {OUTCOME_NAMES[outcome]}")
             return
+        set_bits = self.num_sets.bit_length() - 1
+        start = 0
         if set_walk:
-            set_index = commit["line"]
-            if set_index >= self.num_sets:
-                self.error(f"set walk record with line field {set_index:#x}")
+            set_index = commit["line"] % self.num_sets
+            start = (commit["line"] >> set_bits) & 0xF
+            if commit["line"] >> (set_bits + 4):
+                self.error(f"set walk record with line field {commit['line']:#x}")
                 return
             if outcome == OUT_REPLAY:
                 commit["maint"] = "replay"
@@ -509,7 +513,7 @@ class SliceEnv:
             pending = [w for (s, w) in self.pending_ways if s == set_index]
             if pending:
                 self.error(f"set walk of set {set_index} committed with pending ways {pending}")
-            scope = [w for w in range(self.num_ways) if (set_index, w) in self.occupant
+            scope = [w for w in range(start, self.num_ways) if (set_index, w) in self.occupant
                      and self._maint_in_scope(self.occupant[(set_index, w)],
                                               self.occupant_part.get((set_index, w), 0))]
         else:
@@ -550,7 +554,10 @@ class SliceEnv:
             self.error(f"maintenance op evict {commit['evict']} way {commit['way']}, expected "
                        f"write-back way {write} lead {lead} (set {set_index}, in scope {scope}): {commit}")
         commit["maint"] = {"act": act, "write": write, "drop": sorted(drop), "again": again}
-        self.maint_expect.append({"again": again, "dropped": len(drop),
+        done_line = commit["line"]
+        if set_walk and again:
+            done_line = set_index | ((lead + 1) << set_bits)
+        self.maint_expect.append({"again": again, "dropped": len(drop), "done_line": done_line,
                                   "part": self.occupant_part.get((set_index, lead), 0)})
         if write is not None:
             victim = self.occupant[(set_index, write)]

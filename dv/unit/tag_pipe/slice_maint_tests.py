@@ -179,7 +179,7 @@ async def set_op_again(dut):
                       len(commits), len(dirty_parts), sorted(parts), agains)
         assert len(commits) == expected_ops, f"{len(commits)} ops, expected {expected_ops}"
         assert agains == [1] * (expected_ops - 1) + [0], agains
-        assert all(line == set_index for _, line, _ in done), "done line is not the set"
+        assert all(line % env.num_sets == set_index for _, line, _ in done), "done line is not the set"
         check_scope_done(env, {set_index}, op)
         await read_back(env, lines)
     env.check()
@@ -231,17 +231,24 @@ async def replay_live_mshr(dut):
     assert names(got)[0] == "REPLAY" and names(got)[-1] == "MAINT", names(got)
     assert got[-1]["evict"] == 1, "the self-filled line was not written back"
 
-    dut._log.info("set walk behind a miss in its set")
+    dut._log.info("set walk behind a miss in its set, fencing a later read of the set")
     set_index = 3
-    await fill_set(env, rng, set_index, 3)
+    resident = await fill_set(env, rng, set_index, 3)
     env.read(1, line_in_set(env, set_index, 8))
     await env.cycles(8)
     start = len(env.commits)
     env.maint_set(set_index)
+    await env.cycles(8)
+    env.read(2, resident[1])
     await env.wait_idle()
     got = names(maint_commits(env, start))
     dut._log.info("set walk: %s", got)
     assert got[0] == "REPLAY" and got[-1] == "MAINT", got
+    fenced = [c for c in env.commits[start:] if c["kind"] == OP_READ and c["line"] == resident[1]]
+    first_done = [c for c in maint_commits(env, start) if c["outcome"] == OUT_MAINT][0]
+    dut._log.info("fenced read: %s", names(fenced))
+    assert fenced[0]["outcome"] == OUT_REPLAY, "the read passed a waiting set walk of its set"
+    assert fenced[-1]["cycle"] > first_done["cycle"], "the read committed before the set walk"
     assert not lines_in(env, set_index) or lines_in(env, set_index) == [line_in_set(env, set_index, 8)]
 
     dut._log.info("set walk behind a self-fill in its set")
