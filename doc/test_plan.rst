@@ -392,11 +392,13 @@ copy on the way to memory.
        misses.
    * - set_op_again
      - Maintenance: one op per write-back and per partition group, with
-       ``again`` on every op but the last
+       ``again`` on every op but the last and the next start way in
+       ``done_line``
    * - replay_live_mshr
      - Maintenance: a line op replays on a live miss, a live self-fill and
        line order, a set walk on a way pending for a miss or a self-fill, and
-       both on a correctable tag error. The later write-back carries the
+       both on a correctable tag error. A read of a set whose set walk waits
+       replays until the walk commits. The later write-back carries the
        merged bytes.
    * - poisoned_writeback
      - Maintenance: a clean writes an uncorrectable word back with its strobes
