@@ -468,9 +468,9 @@ class SliceEnv:
         expect = self.maint_expect.pop(0) if self.maint_expect else None
         self.maint_done.append((self.cycle, line, again))
         self.maint_inflight -= 1
-        expect_line = expect["line"] if expect is not None else previous["line"]
-        if line != expect_line:
-            self.error(f"done line {line:#x}, expected {expect_line:#x} for {previous}")
+        done_line = expect["done_line"] if expect is not None else previous["line"]
+        if line != done_line:
+            self.error(f"done line {line:#x}, expected {done_line:#x} after {previous}")
         if expect is not None:
             if again != expect["again"]:
                 self.error(f"again {again}, expected {expect['again']} for {previous}")
@@ -499,11 +499,12 @@ class SliceEnv:
         if outcome not in (OUT_MAINT, OUT_REPLAY):
             self.error(f"maintenance op with outcome {OUTCOME_NAMES[outcome]}")
             return
-        start_way = 0
+        set_bits = self.num_sets.bit_length() - 1
+        start = 0
         if set_walk:
             set_index = commit["line"] % self.num_sets
-            start_way = commit["line"] // self.num_sets
-            if start_way >= 16:
+            start = (commit["line"] >> set_bits) & 0xF
+            if commit["line"] >> (set_bits + 4):
                 self.error(f"set walk record with line field {commit['line']:#x}")
                 return
             if outcome == OUT_REPLAY:
@@ -512,7 +513,7 @@ class SliceEnv:
             pending = [w for (s, w) in self.pending_ways if s == set_index]
             if pending:
                 self.error(f"set walk of set {set_index} committed with pending ways {pending}")
-            scope = [w for w in range(start_way, self.num_ways) if (set_index, w) in self.occupant
+            scope = [w for w in range(start, self.num_ways) if (set_index, w) in self.occupant
                      and self._maint_in_scope(self.occupant[(set_index, w)],
                                               self.occupant_part.get((set_index, w), 0))]
         else:
@@ -554,9 +555,9 @@ class SliceEnv:
                        f"write-back way {write} lead {lead} (set {set_index}, in scope {scope}): {commit}")
         commit["maint"] = {"act": act, "write": write, "drop": sorted(drop), "again": again}
         done_line = commit["line"]
-        if set_walk:
-            done_line = set_index + (((lead if lead is not None else 0) + 1) % 16) * self.num_sets
-        self.maint_expect.append({"again": again, "dropped": len(drop), "line": done_line,
+        if set_walk and again:
+            done_line = set_index | ((lead + 1) << set_bits)
+        self.maint_expect.append({"again": again, "dropped": len(drop), "done_line": done_line,
                                   "part": self.occupant_part.get((set_index, lead), 0)})
         if write is not None:
             victim = self.occupant[(set_index, write)]
