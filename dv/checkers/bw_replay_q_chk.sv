@@ -18,7 +18,8 @@ module bw_replay_q_chk
     input logic release_valid,
     input logic [RQ_W-1:0] release_idx,
     input logic out_valid,
-    input logic out_take
+    input logic out_take,
+    input op_t [DEPTH-1:0] op_q
 );
 
   a_free_count :
@@ -42,6 +43,19 @@ module bw_replay_q_chk
 
   a_single_exit :
   assert property (@(posedge clk) disable iff (!rst_n) !(enq_valid && release_valid));
+
+  // Leave the last slots to port requests
+  localparam int unsigned MAINT_KEEP = 4;
+  logic [DEPTH-1:0] maint_entry;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      maint_entry[i] = valid_q[i] && op_q[i].kind == OP_MAINT;
+    end
+  end
+
+  a_maint_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(maint_entry) <= DEPTH - MAINT_KEEP);
 
   // No entry waits forever
   for (genvar i = 0; i < DEPTH; i++) begin : g_wait
@@ -74,5 +88,6 @@ bind bw_replay_q bw_replay_q_chk #(
     .release_valid(release_valid),
     .release_idx  (release_idx),
     .out_valid    (out_valid),
-    .out_take     (out_take)
+    .out_take     (out_take),
+    .op_q         (op_q)
 );

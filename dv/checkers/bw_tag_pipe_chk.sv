@@ -35,6 +35,8 @@ module bw_tag_pipe_chk
     input logic [WB_W:0] wb_free,
     input logic maint_valid,
     input logic maint_ready,
+    input logic [RQ_W:0] rq_free,
+    input logic [1:0] reserved_new,
     input logic maint_done,
     input logic d_set_walk,
     input outcome_e d_outcome,
@@ -46,6 +48,8 @@ module bw_tag_pipe_chk
     input logic [NUM_WAYS-1:0] d_uncorrectable,
     input logic mshr_live
 );
+
+  localparam int unsigned MAINT_KEEP = 4;
 
   logic [WAY_IDX_W-1:0] victim;
   logic [WAY_IDX_W-1:0] fill_way;
@@ -100,6 +104,11 @@ module bw_tag_pipe_chk
   // Maintenance ops are taken like a port request
   a_maint_take :
   assert property (@(posedge clk) disable iff (!rst_n) maint_ready |-> maint_valid && in_take == '0);
+
+  // Keep the last replay slots for port requests
+  a_maint_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint_ready |-> 32'(rq_free) > 32'(reserved_new) + MAINT_KEEP);
 
   // Maintenance ops allocate nothing, fetch nothing, train nothing and never step the LFSR
   logic d_maint;
@@ -198,6 +207,8 @@ bind bw_tag_pipe bw_tag_pipe_chk #(
     .wb_free(wb.free_count),
     .maint_valid(maint_valid),
     .maint_ready(maint_ready),
+    .rq_free(rq_free),
+    .reserved_new(reserved_new),
     .maint_done(maint_done),
     .d_set_walk(d_op.set_walk),
     .d_outcome(d_res.outcome),

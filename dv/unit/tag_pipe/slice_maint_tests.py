@@ -219,6 +219,100 @@ async def set_op_hot_writer(dut):
 
 
 @cocotb.test()
+async def set_fence(dut):
+    """Reads and writes of a set wait while its set op waits for a fill, then commit after it."""
+    env = SliceEnv(dut, latency=150)
+    await env.start()
+    rng = random.Random(59)
+    set_index = 6
+    lines = await fill_set(env, rng, set_index, 4, dirty_every=2)
+    env.set_maint_cfg(MAINT_CLEAN, FILTER_ALL)
+
+    # Leave a way pending, then send the set op behind the miss
+    env.read(0, line_in_set(env, set_index, 8))
+    await env.cycles(8)
+    start = len(env.commits)
+    env.maint_set(set_index)
+    for _ in range(40):
+        if any(c["outcome"] == OUT_REPLAY for c in maint_commits(env, start)):
+            break
+        await env.cycles(1)
+    replayed = [c for c in maint_commits(env, start) if c["outcome"] == OUT_REPLAY]
+    assert replayed, "the set op did not wait for the pending way"
+    dut._log.info("set op of set %d waits from cycle %d", set_index, replayed[0]["cycle"])
+
+    # Send traffic to the fenced set and to another set
+    fenced_from = len(env.commits)
+    env.read(1, lines[0])
+    env.write(2, lines[1], random_data(rng))
+    env.read(3, line_in_set(env, set_index, 9))
+    other = line_in_set(env, set_index + 1, 0)
+    env.read(0, other)
+    await env.wait_idle()
+
+    commits = env.commits[fenced_from:]
+    maint_index = next(i for i, c in enumerate(commits)
+                       if c["kind"] == OP_MAINT and c["outcome"] == OUT_MAINT)
+    fenced = [lines[0], lines[1], line_in_set(env, set_index, 9)]
+    for line in fenced:
+        ops = [(i, c) for i, c in enumerate(commits) if c["kind"] in (OP_READ, OP_WRITE)
+               and c["line"] == line]
+        outcomes = [OUTCOME_NAMES[c["outcome"]] for _, c in ops]
+        dut._log.info("line %#x: %s, set op committed at %d", line, outcomes, maint_index)
+        assert ops[0][1]["outcome"] == OUT_REPLAY, f"line {line:#x} was not fenced: {outcomes}"
+        assert ops[-1][0] > maint_index, f"line {line:#x} committed ahead of the set op"
+    other_ops = [i for i, c in enumerate(commits) if c["kind"] == OP_READ and c["line"] == other
+                 and c["outcome"] != OUT_REPLAY]
+    assert other_ops and other_ops[0] < maint_index, "a read of another set waited for the fence"
+    env.check()
+
+
+@cocotb.test()
+async def maint_keeps_replay_slots(dut):
+    """Set ops that wait for fills never hold more than all but four replay slots."""
+    env = SliceEnv(dut, latency=200)
+    await env.start()
+    rng = random.Random(61)
+    env.set_maint_cfg(MAINT_INV, FILTER_ALL)
+
+    # Leave a way pending in every set, then walk them all
+    for set_index in range(env.num_sets):
+        env.read(set_index % 4, line_in_set(env, set_index, 0))
+    await env.cycles(env.num_sets + 8)
+    start = len(env.commits)
+    for set_index in range(env.num_sets):
+        env.maint_set(set_index)
+
+    # Let the set ops fill their share of the queue, then keep reads of other lines coming
+    waiting = set()
+    most = 0
+    seen = start
+    reads = 0
+    cycles = 0
+    while env.maint_queue or env.maint_inflight:
+        cycles += 1
+        if (most == 4 or cycles > 100) and not any(env.queues) and reads < 64:
+            env.read(reads % 4, line_in_set(env, rng.randrange(env.num_sets), 1 + reads % 3))
+            reads += 1
+        await env.cycles(1)
+        for commit in env.commits[seen:]:
+            if commit["kind"] != OP_MAINT:
+                continue
+            key = (commit["src"], commit["line"])
+            if commit["outcome"] == OUT_REPLAY:
+                waiting.add(key)
+            else:
+                waiting.discard(key)
+        seen = len(env.commits)
+        most = max(most, len(waiting))
+    await env.wait_idle()
+    dut._log.info("at most %d set ops waited in the replay queue, %d reads sent", most, reads)
+    assert most <= 4, f"{most} maintenance ops held replay slots"
+    assert most == 4, "the set ops never reached the limit"
+    env.check()
+
+
+@cocotb.test()
 async def replay_live_mshr(dut):
     """A line op replays on its line's live miss and on line order, a set walk on a pending way."""
     env = SliceEnv(dut, latency=60)
