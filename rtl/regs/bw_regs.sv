@@ -398,6 +398,7 @@ module bw_regs #(
   ) u_maint (
       .clk        (clk),
       .rst_n      (rst_n),
+      .setup      (setup),
       .read_index (paddr[4:2]),
       .wdata      (pwdata),
       .byte_mask  (byte_mask),

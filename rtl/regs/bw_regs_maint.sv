@@ -9,6 +9,7 @@ module bw_regs_maint
     input logic rst_n,
 
     // Setup-phase decode of offsets 0x100 to 0x114
+    input logic setup,
     input logic [2:0] read_index,
     input logic [31:0] wdata,
     input logic [31:0] byte_mask,
@@ -112,6 +113,20 @@ module bw_regs_maint
     end
   end
 
+  // Capture the bounds that the refusal check reads, because a bound write can land before the start
+  line_addr_t checked_first_q;
+  line_addr_t checked_last_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      checked_first_q <= '0;
+      checked_last_q  <= '0;
+    end else if (setup && read_index == CMD) begin
+      checked_first_q <= first_q;
+      checked_last_q  <= last_q;
+    end
+  end
+
   // Keep DONE when the done event meets its clear
   logic done_clear;
 
@@ -130,8 +145,8 @@ module bw_regs_maint
   assign start_op = maint_op_e'(write_data[1:0]);
   assign start_scope = maint_scope_e'(write_data[5:4]);
   assign start_part = write_data[11:8];
-  assign start_first = first_q;
-  assign start_last = last_q;
+  assign start_first = checked_first_q;
+  assign start_last = checked_last_q;
 
   logic unused_data;
   assign unused_data = ^{write_data[3:2], write_data[7:6]};
