@@ -265,7 +265,7 @@ directly behind a set walk that replays in D is caught by the recheck in D
 (``d_fence_ahead``). Fills are decided before line order and pass the fence.
 
 Stage C compares the line of each way (the raw stored tag joined with the
-set) with ``cfg.first`` and ``cfg.last`` for the range filter, drops the ways
+set bits) with ``cfg.first`` and ``cfg.last`` for the range filter, drops the ways
 below the start way and registers the result for D, because these compares
 do not fit in D. The partition
 filter is applied in D to the forwarded row, because a fill one ahead can
@@ -385,10 +385,12 @@ that replays again keeps its place among the ops of its line.
    * - Cause
      - Wait state
      - Ready when
-   * - Line order (an older op of the line is in the queue, or the op ahead
-       replayed on the line)
+   * - Line order (an older op of the line or an older set walk of the set
+       is in the queue, or the op ahead replayed on the line or was a set
+       walk of the set that replayed)
      - ``WAIT_LINE``
-     - no older entry of the same line is left in the queue
+     - no older entry of the same line, and no older set walk of the set, is
+       left in the queue
    * - Fifth read target of an MSHR
      - ``WAIT_FILL``
      - any fill op leaves D in this slice
@@ -601,8 +603,9 @@ Maintenance engine
 ------------------
 
 The register block checks a ``MAINT_CMD`` write in its setup phase and
-pulses ``maint_start`` with the command and the stored bounds in the access
-phase. The engine latches them into ``cfg``, which every slice reads until
+pulses ``maint_start`` with the command in the access phase. The bounds that
+the check read are captured in the setup phase and sent with the start, so a
+bound write that lands in between cannot change them. The engine latches them into ``cfg``, which every slice reads until
 done, and sets ``busy`` at the same edge. In the next cycle (``SETUP``) it
 sizes the range and chooses between line ops and a set walk. The engine
 then runs (``RUN``) until the last report, and waits (``DRAIN``) for the
@@ -626,9 +629,12 @@ op, which keeps an idle slice at one op per cycle.
      - The slot waits while its slice is not ready. A count of lines left
        ends the walk.
    * - Set walk
-     - Each slice walks its sets from 0 and sends a set again when its report
-       has ``again`` set. A queue of ``CREDITS`` sets per slice holds these
-       re-entries, and a re-entry goes before the next new set.
+     - Each slice walks its sets from 0, each with start way 0, and sends a
+       set again when its report has ``again`` set, with the set and start
+       way of ``done_line``. A queue of ``CREDITS`` entries per slice holds
+       these re-entries, and a re-entry goes before the next new set. The
+       start way rises with every re-entry, so a set is entered at most
+       ``NUM_WAYS`` times.
      - A slice holds ``CREDITS`` (8) tokens. A new set takes one, and a
        report without ``again`` returns it. A re-entry keeps the token of the
        op that asked for it, so the queue cannot overflow.
