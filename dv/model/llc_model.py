@@ -253,6 +253,7 @@ class SliceModel:
         self.status_log = [(-(1 << 62), THRESH_RESET, True)]
         self.occupancy = [0] * 16
         self.line_replays = {}
+        self.set_fences = {}
 
     def set_ways(self, line):
         set_index = line & (self.build.sets - 1)
@@ -308,6 +309,43 @@ class SliceModel:
             return entry
         return None
 
+    def set_fence_blocker(self, request, cycle):
+        """Waiting set op that fences the set of ``request`` in ``cycle``, or None.
+
+        A set op that replays blocks the reads, writes and line ops of its set
+        by the line-order rule, as if it were an op of each of their lines.
+        """
+        set_index = request.line & (self.build.sets - 1)
+        fences = self.set_fences.get(set_index)
+        if not fences:
+            return None
+        fences[:] = [entry for entry in fences if entry.done_cycle is None or entry.done_cycle >= cycle - 1]
+        if not fences:
+            del self.set_fences[set_index]
+            return None
+        own = next((entry for entry in self.line_replays.get(request.line, ()) if entry.request is request), None)
+        for entry in fences:
+            if entry.first_cycle >= cycle:
+                continue
+            if own is not None and entry.first_cycle >= own.first_cycle:
+                continue
+            return entry
+        return None
+
+    def note_set_replay(self, op, set_index, cycle):
+        """Fence entry of a set op that replays, opened at its first replay."""
+        fences = self.set_fences.setdefault(set_index, [])
+        entry = next((entry for entry in fences if entry.request is op), None)
+        if entry is None:
+            entry = ReplayEntry(op, cycle)
+            fences.append(entry)
+        return entry
+
+    def note_set_done(self, op, set_index, cycle):
+        for entry in self.set_fences.get(set_index, ()):
+            if entry.request is op and entry.done_cycle is None:
+                entry.done_cycle = cycle
+
     def note_replay(self, request, cycle):
         entries = self.line_replays.setdefault(request.line, [])
         if not any(entry.request is request for entry in entries):
@@ -324,8 +362,12 @@ class SliceModel:
         line = request.line
         if line_order:
             blocker = self.line_order_blocker(request, cycle)
+            what = "op"
+            if blocker is None:
+                blocker = self.set_fence_blocker(request, cycle)
+                what = "set op"
             if blocker is not None:
-                reason = f"line order behind the op first replayed in cycle {blocker.first_cycle}"
+                reason = f"line order behind the {what} first replayed in cycle {blocker.first_cycle}"
                 if blocker.done_cycle is not None:
                     reason += f", committed in cycle {blocker.done_cycle}"
                 return Decision(OUT_REPLAY, reason=reason)

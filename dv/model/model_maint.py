@@ -38,9 +38,11 @@ class MaintOp:
     """One op in flight: a line of a range or a set of a walk.
 
     ``line`` is what line order compares, so a set op carries None there.
+    ``start`` is the start way the next op of a set must carry, and
+    ``fence`` the fence entry of a set op that waits.
     """
 
-    __slots__ = ("key", "line", "first_cycle", "replays", "commits")
+    __slots__ = ("key", "line", "first_cycle", "replays", "commits", "start", "fence")
 
     def __init__(self, key, line, cycle):
         self.key = key
@@ -48,10 +50,12 @@ class MaintOp:
         self.first_cycle = cycle
         self.replays = 0
         self.commits = 0
+        self.start = 0
+        self.fence = None
 
 
 class MaintDecision:
-    __slots__ = ("replay", "reason", "way", "evict", "clean", "invalidate", "write_back", "again", "ways")
+    __slots__ = ("replay", "reason", "way", "evict", "clean", "invalidate", "write_back", "again", "ways", "lead")
 
     def __init__(self, replay=False, reason=""):
         self.replay = replay
@@ -63,6 +67,7 @@ class MaintDecision:
         self.write_back = None
         self.again = False
         self.ways = None
+        self.lead = None
 
     def describe(self):
         if self.replay:
@@ -302,11 +307,19 @@ class MaintModel:
                 board._error(cycle, "line op in the wrong slice", where,
                              f"home slice {self.model.home(record.line)}", f"slice {slice_index}")
                 return
-        elif record.line >= self.build.sets:
-            board._error(cycle, "set op beyond the sets", where, f"set below {self.build.sets}, zero above",
-                         f"line field {record.line:#x}")
-            return
-        key = (slice_index, record.line)
+        set_index = record.line
+        start = 0
+        if not operation.line_ops:
+            # Split the line field into set and start way
+            set_bits = self.build.sets.bit_length() - 1
+            set_index = record.line & (self.build.sets - 1)
+            start = record.line >> set_bits & 0xF
+            if record.line >> (set_bits + 4) or start >= self.build.ways:
+                board._error(cycle, "set op line field out of range", where,
+                             f"set below {self.build.sets}, start way below {self.build.ways}, zero above",
+                             f"line field {record.line:#x}")
+                return
+        key = (slice_index, set_index)
         if key in operation.closed:
             board._error(cycle, "maintenance op after the last op of its line or set", where,
                          "no further op", "another op")
@@ -314,19 +327,22 @@ class MaintModel:
         op = operation.open.get(key)
         if op is None:
             newest = operation.newest_key[slice_index]
-            if newest is not None and record.line <= newest:
+            if newest is not None and set_index <= newest:
                 board._error(cycle, "maintenance ops out of ascending order", where,
-                             f"a line or set above {newest:#x} in slice {slice_index}", f"{record.line:#x}")
-            operation.newest_key[slice_index] = record.line
+                             f"a line or set above {newest:#x} in slice {slice_index}", f"{set_index:#x}")
+            operation.newest_key[slice_index] = set_index
             op = MaintOp(key, record.line if operation.line_ops else None, cycle)
             operation.open[key] = op
+        if not operation.line_ops and start != op.start:
+            board._error(cycle, "set op with the wrong start way", where + f" of {operation.describe()}",
+                         f"start way {op.start}", f"start way {start}")
 
         # Decide and compare
         slice_model = self.model.slices[slice_index]
         if operation.line_ops:
             decision = self.decide_line(operation, slice_model, op, cycle)
         else:
-            decision = self.decide_set(operation, slice_model, record.line)
+            decision = self.decide_set(operation, slice_model, set_index, op.start)
         if record.outcome == OUT_REPLAY:
             op.replays += 1
             operation.replays += 1
@@ -335,6 +351,8 @@ class MaintModel:
                 board._error(cycle, "maintenance replay without a cause", where, decision.describe(), "replay")
             if op.line is not None:
                 slice_model.note_replay(op, cycle)
+            elif op.fence is None:
+                op.fence = slice_model.note_set_replay(op, set_index, cycle)
             return
         if decision.replay:
             board._error(cycle, "missing maintenance replay", where, decision.describe(), "maintenance")
@@ -353,6 +371,11 @@ class MaintModel:
         self.apply(operation, slice_model, decision, cycle)
         if op.line is not None:
             slice_model.note_done(op, cycle)
+        elif op.fence is not None:
+            slice_model.note_set_done(op, set_index, cycle)
+            op.fence = None
+        if decision.ways is not None and decision.lead is not None:
+            op.start = decision.lead + 1
         op.commits += 1
         operation.commits += 1
         operation.last_commit = cycle
@@ -367,6 +390,10 @@ class MaintModel:
             blocker = slice_model.line_order_blocker(op, cycle)
             if blocker is not None:
                 return MaintDecision(True, f"line order behind the op first replayed in cycle {blocker.first_cycle}")
+            blocker = slice_model.set_fence_blocker(op, cycle)
+            if blocker is not None:
+                return MaintDecision(True, f"line order behind the set op first replayed in cycle "
+                                           f"{blocker.first_cycle}")
         if op.line in slice_model.mshr_by_line:
             mshr = slice_model.mshr_by_line[op.line]
             return MaintDecision(True, f"live miss entry {mshr.index}")
@@ -390,17 +417,20 @@ class MaintModel:
         decision.evict = int(decision.write_back is not None)
         return decision
 
-    def decide_set(self, operation, slice_model, set_index):
+    def decide_set(self, operation, slice_model, set_index, start=0):
         ways = slice_model.set_ways(set_index)
         pending = [number for number, way in enumerate(ways) if way.pending]
         if pending:
             return MaintDecision(True, f"pending ways {pending}")
         decision = MaintDecision()
         decision.ways = ways
-        acting = [number for number, way in enumerate(ways) if operation.to_act(way)]
+
+        # Act only at or above the start way
+        acting = [number for number, way in enumerate(ways) if number >= start and operation.to_act(way)]
         if not acting:
             return decision
         lead = acting[0]
+        decision.lead = lead
         group = [number for number in acting if ways[number].part == ways[lead].part]
         decision.way = lead
         if operation.op == OP_CLEAN:
@@ -416,7 +446,8 @@ class MaintModel:
             decision.way = decision.write_back
             decision.evict = 1
         changed = set(decision.clean) | set(decision.invalidate)
-        decision.again = any(operation.to_act(way) for number, way in enumerate(ways) if number not in changed)
+        decision.again = any(operation.to_act(way) for number, way in enumerate(ways)
+                             if number > lead and number not in changed)
         return decision
 
     def apply(self, operation, slice_model, decision, cycle):

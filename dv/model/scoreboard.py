@@ -880,6 +880,10 @@ class Scoreboard:
     def _replay_unexplained(self, cycle, request, recent):
         if self.strict_replays:
             return True
+        # Tolerate a replay behind a waiting set op of the set
+        if self.model.slices[request.slice].set_fence_blocker(request, cycle) is not None:
+            return False
+
         # Tolerate a replay behind another request of the line or a commit of the line in the last four cycles
         neighbour = recent is not None and recent[1] is not request and cycle - recent[0] <= LINE_ORDER_WINDOW
         return self.line_requests[request.line] < 2 and not neighbour
