@@ -7,6 +7,7 @@ import cocotb
 from llc_agents import TestbenchError, make_write, ready_pattern
 from llc_defs import BURST_INCR, LINE_BYTES, REGS, RESP_SLVERR, home_slice
 from llc_env import LlcEnv, WatchdogError
+from llc_errors import IRQ_WRITE_BACK, WB_RESP_ERR, WB_VALID, word_write
 from llc_stimulus import Stimulus
 
 CLEAN = 1
@@ -694,6 +695,210 @@ async def start_refused_while_busy_and_during_initialization(dut):
     await maint.start(CLEAN, ALL)
     await maint.wait_done(maint.walk_limit())
     await env.drain()
+    await env.drain_memory()
+    check_model_memory(env)
+    await env.end()
+
+
+def track_ways(env):
+    ways_of = {}
+    env.commit_hooks.append(lambda record: ways_of.__setitem__(record["line"], record["way"])
+                            if record["outcome_name"] == "miss" else None)
+    return ways_of
+
+
+def set_op_commits(maint, mark, slice_index, set_index, sets):
+    return [record for record in maint.records[mark:]
+            if record["slice"] == slice_index and record["outcome_name"] == "maint"
+            and record["src"] == 1 and record["line"] & (sets - 1) == set_index]
+
+
+@cocotb.test()
+async def clean_of_all_under_a_hot_writer(dut):
+    env, maint, stim = await setup(dut, watchdog=8000)
+    rng = random.Random(env.seed + 103)
+    build = env.build
+    set_index = 5 % build.sets
+    ways_of = track_ways(env)
+
+    # Make two lines of one set dirty
+    pair = [env.addr_for(0, set_index, 0x61 + tag) // LINE_BYTES for tag in range(2)]
+    for index, line in enumerate(pair):
+        env.send(index, stim.full_line_write(line, ident=index))
+    await env.drain()
+
+    # Aim the writer at the lower way, which a walk restarting at way 0 would meet again and again
+    hot, quiet = sorted(pair, key=lambda line: ways_of[line])
+    env.log.info("hot line %#x in way %d, quiet line %#x in way %d", hot, ways_of[hot], quiet, ways_of[quiet])
+    running = [True]
+    sent = [0]
+
+    async def writer():
+        while running[0]:
+            env.send(2 + sent[0] % 2, word_write(hot, rng.randrange(8), rng.getrandbits(64), ident=3))
+            sent[0] += 1
+            await env.cycles(rng.randrange(1, 4))
+
+    # Start the clean of all with the writer already hammering
+    task = cocotb.start_soon(writer())
+    await env.cycles(20)
+    mark = len(maint.records)
+    await maint.start(CLEAN, ALL)
+    limit = maint.walk_limit()
+    try:
+        done = await maint.wait_done(limit)
+        quiet_written = memory_bytes(env, quiet) == shadow_bytes(env, quiet)
+    finally:
+        running[0] = False
+        await task
+    entries = set_op_commits(maint, mark, 0, set_index, build.sets)
+    env.log.info("done in cycle %d with %d writes of the hot line sent, set %d entered %d times", done, sent[0],
+                 set_index, len(entries))
+    if not quiet_written:
+        raise TestbenchError(f"clean of all under a hot writer: line {quiet:#x} not in memory at done")
+    if len(entries) > build.ways:
+        raise TestbenchError(f"set {set_index} entered {len(entries)} times, more than its {build.ways} ways")
+    await env.drain()
+    await env.drain_memory()
+    check_model_memory(env)
+    await env.end()
+
+
+@cocotb.test()
+async def clean_of_all_beside_a_stream_of_misses(dut):
+    env, maint, stim = await setup(dut, watchdog=8000)
+    build = env.build
+    set_index = 7 % build.sets
+    latency = 300
+    for mem in env.mems:
+        mem.read_latency = latency
+    dirty = env.addr_for(0, set_index, 0x71) // LINE_BYTES
+    env.send(0, stim.full_line_write(dirty, ident=1))
+    await env.drain()
+
+    # Keep ways of the set pending with reads of new lines, about one new miss per way and round trip
+    running = [True]
+    sent = [0]
+
+    async def stream():
+        tag = 0x400
+        while running[0]:
+            line = env.addr_for(0, set_index, tag) // LINE_BYTES
+            env.send(2 + tag % 2, stim.full_line_read(line, ident=tag % 8))
+            tag += 1
+            sent[0] += 1
+            await env.cycles(max(4, latency // build.ways))
+
+    task = cocotb.start_soon(stream())
+    await env.cycles(latency)
+    mark = len(maint.records)
+    await maint.start(CLEAN, ALL)
+
+    # Allow the walk, its wait for the misses it fenced out, and the write-back
+    limit = maint.walk_limit() + 4 * latency
+    try:
+        done = await maint.wait_done(limit)
+        dirty_written = memory_bytes(env, dirty) == shadow_bytes(env, dirty)
+    finally:
+        running[0] = False
+        await task
+    replays = [record for record in maint.records[mark:] if record["outcome_name"] == "replay"
+               and record["src"] == 1 and record["line"] & (build.sets - 1) == set_index]
+    env.log.info("done in cycle %d, %d misses sent, set op of set %d replayed %d times", done, sent[0], set_index,
+                 len(replays))
+    if not dirty_written:
+        raise TestbenchError(f"clean of all beside a miss stream: line {dirty:#x} not in memory at done")
+    if not replays:
+        raise TestbenchError(f"the set op of set {set_index} never met a pending way, the case was not reached")
+    await env.drain()
+    await env.drain_memory()
+    check_model_memory(env)
+    await env.end()
+
+
+@cocotb.test()
+async def start_uses_the_bounds_it_checked(dut):
+    env, maint, stim = await setup(dut)
+    base = 0x150000
+    lines = list(range(base, base + 24))
+    for index, line in enumerate(lines):
+        env.send(index % 4, stim.full_line_write(line, ident=index % 8))
+    await env.drain()
+
+    # List old bounds, new start line, PSLVERR and the lines the clean must reach
+    cases = [
+        ((base, base + 7), base + 4, False, range(base + 4, base + 8)),
+        ((base + 8, base + 11), base + 12, True, range(0)),
+        ((base + 20, base + 18), base + 16, False, range(base + 16, base + 19)),
+    ]
+    for (first, last), new_first, refused, cleaned in cases:
+        await maint.bounds(first, last)
+        setting = maint.access(True, REGS["maint_addr_lo"], new_first * LINE_BYTES)
+        start = maint.access(True, REGS["maint_cmd"], command(CLEAN, RANGE))
+        await env._apb_wait(start)
+        env.log.info("bounds %#x..%#x, start line %#x written in cycle %d, start in cycle %d with PSLVERR %d",
+                     first, last, new_first, setting["cycle"], start["cycle"], start["pslverr"])
+        if start["cycle"] != setting["cycle"] + 2:
+            raise TestbenchError(f"MAINT_CMD write in cycle {start['cycle']} did not follow the MAINT_ADDR_LO write "
+                                 f"of cycle {setting['cycle']} back to back")
+        if bool(start["pslverr"]) != refused:
+            raise TestbenchError(f"start after MAINT_ADDR_LO = line {new_first:#x} with end line {last:#x}: "
+                                 f"PSLVERR {start['pslverr']}, expected {int(refused)}")
+        if refused:
+            continue
+        await maint.wait_done(maint.walk_limit())
+        await env.drain_memory()
+
+        # Check that exactly the lines the checks covered reach memory
+        for line in range(first if first <= last else new_first, max(first, last) + 1):
+            written = memory_bytes(env, line) == shadow_bytes(env, line)
+            if written != (line in cleaned):
+                raise TestbenchError(f"clean of lines {new_first:#x}..{last:#x}: line {line:#x} "
+                                     f"{'written' if written else 'not written'} to memory")
+    check_model_memory(env)
+    await env.end()
+
+
+@cocotb.test()
+async def done_after_a_failed_write_back(dut):
+    env, maint, stim = await setup(dut, watchdog=8000)
+    line = env.lines_in_slice(0, 1, start=0x5500000)[0]
+    env.send(0, stim.full_line_write(line, ident=1))
+    await env.drain()
+
+    # Answer SLVERR to the write-back of the clean
+    env.mems[0].write_error_lines.add(line)
+    mark = len(env.events)
+    await maint.start(CLEAN, RANGE, lines=(line, line))
+    done = await maint.wait_done(maint.walk_limit())
+    env.mems[0].write_error_lines.discard(line)
+    b_cycles = [event[1] for event in env.events[mark:] if event[0] == "mem_b" and event[2] == 0]
+    status = await maint.read(REGS["err_status"])
+    address = await maint.read(REGS["wb_err_addr_lo"]) | (await maint.read(REGS["wb_err_addr_hi"]) & 0xFFFF) << 32
+    irq_status = await maint.read(REGS["irq_status"])
+    env.log.info("done in cycle %d, B in cycles %s, ERR_STATUS %#x, address %#x, IRQ_STATUS %#x", done, b_cycles,
+                 status, address, irq_status)
+    if not b_cycles or done <= max(b_cycles):
+        raise TestbenchError(f"done in cycle {done} before the failed B (B cycles {b_cycles})")
+    if status & (WB_VALID | WB_RESP_ERR) != WB_VALID | WB_RESP_ERR or address != line * LINE_BYTES:
+        raise TestbenchError(f"write-back error log after a failed maintenance write-back of line {line:#x}: "
+                             f"ERR_STATUS {status:#x}, address {address:#x}")
+    if not irq_status & IRQ_WRITE_BACK:
+        raise TestbenchError(f"IRQ_STATUS {irq_status:#x} lacks the write-back error bit")
+
+    # Enable the bit with the done watch off, since the pin now rises for the error
+    env.cycle_hooks.remove(maint._watch)
+    assert not await maint.write(REGS["irq_enable"], IRQ_MAINT | IRQ_WRITE_BACK)
+    await env.cycles(2)
+    if not int(dut.irq.value):
+        raise TestbenchError("irq low with the write-back error bit set and enabled")
+    assert not await maint.write(REGS["irq_status"], IRQ_WRITE_BACK)
+    assert not await maint.write(REGS["err_status"], WB_VALID | WB_RESP_ERR)
+    await env.cycles(4)
+    if int(dut.irq.value):
+        raise TestbenchError("irq still high after the write-back error was cleared")
+    maint.irq_level = 0
+    env.cycle_hooks.append(maint._watch)
     await env.drain_memory()
     check_model_memory(env)
     await env.end()
