@@ -205,3 +205,86 @@ Protocol models
      - An entry is freed no earlier than the end of the cycle after its B and
        not before every copy ordered from it has read it.
      - protocol pipeline model; ``bw_writeback_chk``
+
+Review of maintenance and error handling
+----------------------------------------
+
+A review of the maintenance engine and the error handling, made after both
+were written, found the cases below. Cases without a fix stay open in the
+known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A writer keeps writing a line in a low way of a set while a clean of
+       all runs. Each re-entry of the set op starts again at way 0, finds
+       that line dirty again and writes it back, so a second dirty line of
+       the set is never reached and done never comes.
+     - high
+     - A set op carries a start way, and a re-entry starts one above the
+       lead way of the op before it, so a set is entered at most
+       ``NUM_WAYS`` times.
+     - ``top_maint::clean_of_all_under_a_hot_writer``,
+       ``tag_pipe::set_op_hot_writer``, start-way check of the scoreboard
+   * - A stream of read misses to new lines of one set keeps some way of the
+       set pending at every moment. The set op replays for a pending way
+       forever.
+     - high
+     - A set op that waits fences its set. Later reads, writes and line ops
+       of the set replay for line order until it commits, so the wait ends
+       within one memory round trip.
+     - ``top_maint::clean_of_all_beside_a_stream_of_misses``,
+       ``tag_pipe::replay_live_mshr``, fence check of the scoreboard
+   * - Set ops that wait for pending ways fill the replay queue, and port
+       requests that need a replay slot are locked out.
+     - medium
+     - A maintenance op is admitted only while more than four replay-queue
+       slots stay free for port requests.
+     - Not checked yet. ``tag_pipe::maint_under_traffic`` runs set ops among
+       port traffic but does not measure the free slots.
+   * - A dirty line whose tag has an uncorrectable error is dropped without
+       a report when a data error is reported in the same cycle.
+     - high
+     - Tag errors have their own report path.
+     - ECC tests on the error-handling branch
+   * - Done suggests that memory holds every line in scope, although the B
+       of a write-back answered with an error.
+     - medium
+     - Done counts a failed write-back as written. The write-back error log
+       holds the line and ``IRQ_STATUS`` bit 0 is set.
+     - ``top_maint::done_after_a_failed_write_back``
+   * - A tag bit stuck at a wrong value gives a correctable error on every
+       read of its set, so every op of the set replays for the tag
+       correction forever.
+     - medium
+     - None yet. The case is a known issue.
+     - Not tested
+   * - Occupancy counters drift when a way with an uncorrectable tag is
+       dropped.
+     - medium
+     - A dropped way gives back its occupancy.
+     - ECC tests on the error-handling branch
+   * - The refusal check reads the bounds in one cycle and the engine
+       captures them in another, so a ``MAINT_ADDR`` write just before the
+       start changes the operation after it was checked.
+     - medium
+     - The engine captures the bounds in the cycle of the check.
+     - ``top_maint::start_uses_the_bounds_it_checked``
+   * - A read that follows a clean-invalidate of a line with a poisoned word
+       gets SLVERR or memory's own word, depending on whether it takes the
+       line from the write-back entry or from memory.
+     - low
+     - The specification states both outcomes.
+     - Not tested yet
+   * - The rule that a miss after an invalidate reads memory contradicted
+       the write-back window, in which a miss takes the line from its
+       write-back entry.
+     - low
+     - The specification refers to the write-back window rule.
+     - Not tested. The reference model applies the window rule to every
+       miss.

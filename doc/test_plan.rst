@@ -469,20 +469,22 @@ sizes (8 slices and 64 sets, 1 slice and 16 sets, 3 slices and 32 sets).
 Top-level maintenance tests
 ---------------------------
 
-The maintenance model (``dv/model/model_maint.py``) decides every
-maintenance op from the model's own state at its commit, as the interface
-specification's tables say: the way of a line op, the lead way and the
-partition group of a set op, the lowest dirty way of a clean-invalidate, the
-write-back with its data and poisoned words, the occupancy change and the
-replay causes (live miss entry, line order, pending way in the set). The
-scoreboard compares ``src``, ``line``, ``evict`` and ``way`` of every record,
-predicts whether the engine must send another op for the same set, and checks
-that each slice receives its lines or sets in ascending order, that every
-line or set in scope commits with outcome maintenance and that nothing else
-does. Write-backs made by maintenance are then checked on the memory port like
-dirty victims. The specification gives the ascending order for sending, and
-the scoreboard checks it at the commit point on the first record of each line
-or set. That check assumes that a slice decides its ops in the order they
+The maintenance model (``dv/model/model_maint.py``) decides every maintenance
+op from the model's own state at its commit, as the interface specification's
+tables say: the way of a line op, the lead way at or above the start way of a
+set op and its partition group, the lowest dirty way of a clean-invalidate,
+the write-back with its data and poisoned words, the occupancy change and the
+replay causes (live miss entry, line order, pending way in the set). A set op
+that waits fences its set, and the model replays later reads, writes and line
+ops of that set for line order until it commits. The scoreboard compares
+``src``, ``line``, ``evict`` and ``way`` of every record, predicts whether the
+engine must send another op for the same set and with which start way, and
+checks that each slice receives its lines or sets in ascending order, that
+every line or set in scope commits with outcome maintenance and that nothing
+else does. Write-backs made by maintenance are then checked on the memory port
+like dirty victims. The specification gives the ascending order for sending,
+and the scoreboard checks it at the commit point on the first record of each
+line or set. That check assumes that a slice decides its ops in the order they
 enter stage A, which no document states.
 
 Done is checked when the testbench sees ``irq`` rise with only
@@ -578,6 +580,32 @@ operation can commit.
        initialization, no acceptance before initialization, zero
        ``MAINT_STATUS``, ``MAINT_CMD`` and ``IRQ_STATUS`` after reset, the
        first start after initialization runs to done
+   * - clean_of_all_under_a_hot_writer
+     - default, min, odd
+     - a clean of all while an aligned 8-byte write hits the lower of two
+       dirty lines of one set every 1 to 3 cycles, from two ports
+     - done within the walk budget, the other dirty line in memory at done,
+       the set entered at most ``NUM_WAYS`` times
+   * - clean_of_all_beside_a_stream_of_misses
+     - default, min, odd
+     - a clean of all beside a dirty line while reads of new lines of the
+       same set miss with 300-cycle memory latency, about one new miss per
+       way and round trip
+     - done within the walk budget plus four round trips, the dirty line in
+       memory at done, the set op replayed at least once
+   * - start_uses_the_bounds_it_checked
+     - default, min, odd
+     - a ``MAINT_ADDR_LO`` write followed back to back by a ``MAINT_CMD``
+       write of a range clean, for a valid range made smaller, a valid range
+       made empty and an empty range made valid
+     - PSLVERR as the new start line decides, and exactly the lines between
+       the new start line and the end line reach memory
+   * - done_after_a_failed_write_back
+     - default, min, odd
+     - a range clean of one dirty line whose write-back memory answers with
+       SLVERR
+     - done after that B, ``ERR_STATUS`` write-back bits and address,
+       ``IRQ_STATUS`` bit 0 and ``irq`` once the bit is enabled
 
 The cycle budgets are the testbench's cycle watchdogs: no progress for the
 test's stated number of cycles while a request or a maintenance operation is
@@ -609,3 +637,14 @@ checked.
    * - ``test_start_is_refused_before_initialization_and_for_bad_commands``
      - Refused starts: during initialization, ``OP`` 0, ``SCOPE`` 3, a
        partition beyond ``NUM_PARTS`` and an end line below the start line
+   * - ``test_re_entry_starts_above_the_lead_way_and_skips_ways_dirtied_below``
+     - A re-entry carries the start way one above the lead way before it and
+       leaves a way below it that was dirtied again
+   * - ``test_re_entry_with_the_wrong_start_way_is_caught``
+     - A re-entry that repeats start way 0 is caught
+   * - ``test_waiting_set_op_fences_reads_of_its_set``
+     - A read of a set whose set op waits replays for line order
+   * - ``test_miss_past_a_waiting_set_op_is_caught``
+     - A read that misses past a waiting set op of its set is caught
+   * - ``test_fence_does_not_reach_other_sets``
+     - A read of another set is not held by the fence
