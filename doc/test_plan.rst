@@ -577,6 +577,13 @@ operation can commit.
        ``MAINT_STATUS``, ``MAINT_CMD`` and ``IRQ_STATUS`` after reset, the
        first start after initialization runs to done
 
+The model follows the interface specification as it stood before set ops
+carried a start way and fenced their set while they wait. It expects the set
+alone in the ``line`` field of a set op, every way of the set in reach of a
+repeated op, another op while any way is left to act on, and no replay of a
+read, write or line op behind a waiting set op. These rules are not modelled
+yet, so the maintenance tests fail once the design follows them.
+
 The cycle budgets are the testbench's cycle watchdogs: no progress for the
 test's stated number of cycles while a request or a maintenance operation is
 outstanding, and done within ``8 * NUM_SETS + 64 * NUM_WAYS + 4000`` cycles
