@@ -579,12 +579,11 @@ operation can commit.
        ``MAINT_STATUS``, ``MAINT_CMD`` and ``IRQ_STATUS`` after reset, the
        first start after initialization runs to done
 
-The model follows the interface specification as it stood before set ops
-carried a start way and fenced their set while they wait. It expects the set
-alone in the ``line`` field of a set op, every way of the set in reach of a
-repeated op, another op while any way is left to act on, and no replay of a
-read, write or line op behind a waiting set op. These rules are not modelled
-yet, so the maintenance tests fail once the design follows them.
+The model follows the start way of a set op and the fence of a waiting set
+op. The first op of each set must carry start way 0 and a repeated op the way
+one above the lead way of the op before, and a read, write or line op of a set
+whose set op waits replays for line order, as the interface specification
+states.
 
 The cycle budgets are the testbench's cycle watchdogs: no progress for the
 test's stated number of cycles while a request or a maintenance operation is
@@ -613,6 +612,9 @@ checked.
    * - ``test_done_before_the_b_of_an_evicted_line_is_caught``
      - ``MAINT_STATUS`` reads busy while a write-back waits for its B, and a
        done before that B is caught
+   * - ``test_waiting_set_op_fences_its_set``
+     - A read of a resident line in a set whose set op waits behind a miss
+       must replay
    * - ``test_start_is_refused_before_initialization_and_for_bad_commands``
      - Refused starts: during initialization, ``OP`` 0, ``SCOPE`` 3, a
        partition beyond ``NUM_PARTS`` and an end line below the start line

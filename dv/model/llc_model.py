@@ -253,6 +253,7 @@ class SliceModel:
         self.status_log = [(-(1 << 62), THRESH_RESET, True)]
         self.occupancy = [0] * 16
         self.line_replays = {}
+        self.set_fences = {}
 
     def set_ways(self, line):
         set_index = line & (self.build.sets - 1)
@@ -293,13 +294,21 @@ class SliceModel:
         only by ops whose first replay came before its own.
         """
         entries = self.line_replays.get(request.line)
-        if not entries:
+        if entries:
+            entries[:] = [entry for entry in entries if entry.done_cycle is None or entry.done_cycle >= cycle - 1]
+            if not entries:
+                del self.line_replays[request.line]
+        # A waiting maintenance set op fences its whole set in the same way
+        fence = self.set_fences.get(request.line & (self.build.sets - 1))
+        if fence is not None and fence.done_cycle is not None and fence.done_cycle < cycle - 1:
+            del self.set_fences[request.line & (self.build.sets - 1)]
+            fence = None
+        if not entries and fence is None:
             return None
-        entries[:] = [entry for entry in entries if entry.done_cycle is None or entry.done_cycle >= cycle - 1]
-        if not entries:
-            del self.line_replays[request.line]
-            return None
+        entries = list(entries or ())
         own = next((entry for entry in entries if entry.request is request), None)
+        if fence is not None:
+            entries.append(fence)
         for entry in entries:
             if entry is own or entry.first_cycle >= cycle:
                 continue

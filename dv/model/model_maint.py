@@ -2,6 +2,7 @@
 
 from __future__ import annotations
 
+from llc_model import ReplayEntry
 from model_defs import LINE_ADDR_BITS, OUT_MAINT, OUT_REPLAY, OUTCOME_NAMES
 
 # Register offsets and fields
@@ -40,7 +41,7 @@ class MaintOp:
     ``line`` is what line order compares, so a set op carries None there.
     """
 
-    __slots__ = ("key", "line", "first_cycle", "replays", "commits")
+    __slots__ = ("key", "line", "first_cycle", "replays", "commits", "start_way", "fence")
 
     def __init__(self, key, line, cycle):
         self.key = key
@@ -48,10 +49,12 @@ class MaintOp:
         self.first_cycle = cycle
         self.replays = 0
         self.commits = 0
+        self.start_way = 0
+        self.fence = None
 
 
 class MaintDecision:
-    __slots__ = ("replay", "reason", "way", "evict", "clean", "invalidate", "write_back", "again", "ways")
+    __slots__ = ("replay", "reason", "way", "evict", "clean", "invalidate", "write_back", "again", "ways", "lead")
 
     def __init__(self, replay=False, reason=""):
         self.replay = replay
@@ -63,6 +66,7 @@ class MaintDecision:
         self.write_back = None
         self.again = False
         self.ways = None
+        self.lead = 0
 
     def describe(self):
         if self.replay:
@@ -302,11 +306,13 @@ class MaintModel:
                 board._error(cycle, "line op in the wrong slice", where,
                              f"home slice {self.model.home(record.line)}", f"slice {slice_index}")
                 return
-        elif record.line >= self.build.sets:
-            board._error(cycle, "set op beyond the sets", where, f"set below {self.build.sets}, zero above",
-                         f"line field {record.line:#x}")
+        elif record.line >> (self.build.set_bits + 4):
+            board._error(cycle, "set op beyond the sets", where,
+                         f"set below {self.build.sets}, start way above it, zero above that", f"line field {record.line:#x}")
             return
-        key = (slice_index, record.line)
+        where_key = record.line if operation.line_ops else record.line & (self.build.sets - 1)
+        start_way = 0 if operation.line_ops else record.line >> self.build.set_bits
+        key = (slice_index, where_key)
         if key in operation.closed:
             board._error(cycle, "maintenance op after the last op of its line or set", where,
                          "no further op", "another op")
@@ -314,19 +320,22 @@ class MaintModel:
         op = operation.open.get(key)
         if op is None:
             newest = operation.newest_key[slice_index]
-            if newest is not None and record.line <= newest:
+            if newest is not None and where_key <= newest:
                 board._error(cycle, "maintenance ops out of ascending order", where,
-                             f"a line or set above {newest:#x} in slice {slice_index}", f"{record.line:#x}")
-            operation.newest_key[slice_index] = record.line
+                             f"a line or set above {newest:#x} in slice {slice_index}", f"{where_key:#x}")
+            operation.newest_key[slice_index] = where_key
             op = MaintOp(key, record.line if operation.line_ops else None, cycle)
             operation.open[key] = op
+        if start_way != op.start_way:
+            board._error(cycle, "set op with the wrong start way", where, f"start way {op.start_way}",
+                         f"start way {start_way}")
 
         # Decide and compare
         slice_model = self.model.slices[slice_index]
         if operation.line_ops:
             decision = self.decide_line(operation, slice_model, op, cycle)
         else:
-            decision = self.decide_set(operation, slice_model, record.line)
+            decision = self.decide_set(operation, slice_model, where_key, op.start_way)
         if record.outcome == OUT_REPLAY:
             op.replays += 1
             operation.replays += 1
@@ -335,6 +344,9 @@ class MaintModel:
                 board._error(cycle, "maintenance replay without a cause", where, decision.describe(), "replay")
             if op.line is not None:
                 slice_model.note_replay(op, cycle)
+            elif op.fence is None:
+                op.fence = ReplayEntry(op, cycle)
+                slice_model.set_fences[where_key] = op.fence
             return
         if decision.replay:
             board._error(cycle, "missing maintenance replay", where, decision.describe(), "maintenance")
@@ -353,11 +365,15 @@ class MaintModel:
         self.apply(operation, slice_model, decision, cycle)
         if op.line is not None:
             slice_model.note_done(op, cycle)
+        if op.fence is not None:
+            op.fence.done_cycle = cycle
+            op.fence = None
         op.commits += 1
         operation.commits += 1
         operation.last_commit = cycle
         if decision.again:
             board.stats["maint_again"] += 1
+            op.start_way = decision.lead + 1
         else:
             del operation.open[key]
             operation.closed.add(key)
@@ -390,19 +406,20 @@ class MaintModel:
         decision.evict = int(decision.write_back is not None)
         return decision
 
-    def decide_set(self, operation, slice_model, set_index):
+    def decide_set(self, operation, slice_model, set_index, start_way=0):
         ways = slice_model.set_ways(set_index)
         pending = [number for number, way in enumerate(ways) if way.pending]
         if pending:
             return MaintDecision(True, f"pending ways {pending}")
         decision = MaintDecision()
         decision.ways = ways
-        acting = [number for number, way in enumerate(ways) if operation.to_act(way)]
+        acting = [number for number, way in enumerate(ways) if number >= start_way and operation.to_act(way)]
         if not acting:
             return decision
         lead = acting[0]
         group = [number for number in acting if ways[number].part == ways[lead].part]
         decision.way = lead
+        decision.lead = lead
         if operation.op == OP_CLEAN:
             decision.clean = [lead]
             decision.write_back = lead
@@ -416,7 +433,8 @@ class MaintModel:
             decision.way = decision.write_back
             decision.evict = 1
         changed = set(decision.clean) | set(decision.invalidate)
-        decision.again = any(operation.to_act(way) for number, way in enumerate(ways) if number not in changed)
+        decision.again = any(operation.to_act(way) for number, way in enumerate(ways)
+                             if number > lead and number not in changed)
         return decision
 
     def apply(self, operation, slice_model, decision, cycle):

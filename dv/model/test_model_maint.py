@@ -40,11 +40,11 @@ def maint(scoreboard, cycle, key, outcome=OUT_MAINT, src=1, evict=0, way=0):
 
 
 def walk(scoreboard, cycle, special=None):
-    """Commit the ops of a set walk: (evict, way) pairs for the sets in ``special``, one empty op elsewhere."""
+    """Commit the ops of a set walk: (evict, way, start way) for the sets in ``special``, one empty op elsewhere."""
     special = special or {}
     for set_index in range(SETS):
-        for evict, way in special.get(set_index, [(0, 0)]):
-            maint(scoreboard, cycle, set_index, evict=evict, way=way)
+        for evict, way, start in special.get(set_index, [(0, 0, 0)]):
+            maint(scoreboard, cycle, set_index | start << 4, evict=evict, way=way)
             cycle += 1
     return cycle
 
@@ -70,7 +70,7 @@ def test_set_op_groups_by_partition_and_writes_back_the_lowest_dirty_way():
     assert scoreboard.reg_write(START, REG_MAINT_CMD, command(OP_CLEAN_INVALIDATE, SCOPE_ALL)) is False
 
     # Lead way 1 (partition 2) drops way 1 and writes back way 4, then way 2 leads, then way 5 is left
-    cycle = walk(scoreboard, START + 4, {3: [(1, 4), (1, 2), (1, 5)]})
+    cycle = walk(scoreboard, START + 4, {3: [(1, 4, 0), (1, 2, 2), (1, 5, 3)]})
     for awid, line in enumerate((lines[2], lines[1], lines[3])):
         cycle = write_back(scoreboard, cycle, line, awid)
     assert scoreboard.expected_counters()["occupancy"][:3] == [0, 0, 0]
@@ -87,7 +87,7 @@ def test_clean_acts_on_the_lead_way_only_and_keeps_it_valid():
     install(model, 0, 5, 6, line_of(5, 2), part=0, dirty=True, data=2)
     scoreboard.reg_write(START, REG_MAINT_CMD, command(OP_CLEAN, SCOPE_PART, 0))
     with pytest.raises(ScoreboardError, match="maintenance commit mismatch"):
-        cycle = walk(scoreboard, START + 4, {5: [(1, 0), (1, 0)]})
+        cycle = walk(scoreboard, START + 4, {5: [(1, 0, 0), (1, 0, 1)]})
         scoreboard.finish(cycle + 2)
 
 
@@ -97,7 +97,7 @@ def test_invalidate_drops_dirty_data_without_a_write_back():
     install(model, 0, 2, 3, line_of(2, 7), part=1, dirty=True, data=9)
     install(model, 0, 2, 4, line_of(2, 8), part=1, dirty=False, data=9)
     scoreboard.reg_write(START, REG_MAINT_CMD, command(OP_INVALIDATE, SCOPE_PART, 1))
-    cycle = walk(scoreboard, START + 4, {2: [(0, 3)]})
+    cycle = walk(scoreboard, START + 4, {2: [(0, 3, 0)]})
     scoreboard.maint_done(cycle + 2, "irq")
     scoreboard.finish(cycle + 3)
     assert not model.slices[0].data and model.evictions[0] == []
@@ -124,7 +124,7 @@ def test_done_before_the_b_of_an_evicted_line_is_caught():
     model = scoreboard.model
     install(model, 0, 1, 2, line_of(1, 4), dirty=True, data=5)
     scoreboard.reg_write(START, REG_MAINT_CMD, command(OP_CLEAN, SCOPE_ALL))
-    cycle = walk(scoreboard, START + 4, {1: [(1, 2)]})
+    cycle = walk(scoreboard, START + 4, {1: [(1, 2, 0)]})
     scoreboard.mem_aw(cycle + 2, 0, 0, line_of(1, 4) * 64, 1, 5, 1)
     assert scoreboard.reg_read(cycle + 4, REG_MAINT_STATUS) == 0x1
     scoreboard.maint_done(cycle + 5, "irq")
@@ -143,3 +143,23 @@ def test_start_is_refused_before_initialization_and_for_bad_commands():
     assert scoreboard.reg_write(START, REG_MAINT_CMD, command(OP_CLEAN, SCOPE_RANGE)) is True
     assert scoreboard.reg_read(START + 2, REG_MAINT_CMD) == 0
     scoreboard.finish(START + 4)
+
+
+def test_waiting_set_op_fences_its_set():
+    scoreboard = board()
+    miss_line, resident = line_of(6, 9), line_of(6, 10)
+    install(scoreboard.model, 0, 6, 2, resident, data=3)
+    scoreboard.issued(START, [0] * 32)
+    scoreboard.ar_accepted(START, 0, 1, miss_line * 64, 1, 5, 1, 0)
+    scoreboard.commit(START + 3, 0, **commit_fields(OP_READ, OUT_MISS, miss_line, src=SRC_MEM, way=7, mshr=0))
+    scoreboard.reg_write(START + 4, REG_MAINT_CMD, command(OP_CLEAN, SCOPE_ALL))
+    cycle = START + 8
+    for set_index in range(6):
+        maint(scoreboard, cycle + set_index, set_index)
+    cycle += 6
+    maint(scoreboard, cycle, 6, outcome=OUT_REPLAY)
+    scoreboard.issued(cycle + 1, [0] * 32)
+    scoreboard.ar_accepted(cycle + 1, 1, 2, resident * 64, 1, 5, 1, 0)
+    with pytest.raises(ScoreboardError, match="missing replay"):
+        scoreboard.commit(cycle + 4, 0, **commit_fields(OP_READ, 0, resident, port=1, way=2))
+        scoreboard.finish(cycle + 6)
