@@ -4,7 +4,6 @@
 import argparse
 import concurrent.futures
 import os
-import re
 import shutil
 import subprocess
 import sys
@@ -39,8 +38,7 @@ def apply(copy, row):
 
 def build_failed(output):
     """True when the test stopped while building the simulation rather than in a test."""
-    failing_call = re.search(r"^>\s+.*\.build\(", output, re.MULTILINE)
-    return "Command failed with return code" in output and failing_call is not None
+    return "SimBuildError" in output
 
 
 def run_test(copy, command, timeout, log):

@@ -1,7 +1,5 @@
 """Simulation builds of the top level and the runner around them."""
 
-import fcntl
-import hashlib
 import json
 import os
 import re
@@ -9,6 +7,7 @@ import shlex
 import sys
 from pathlib import Path
 
+import sim_build
 from llc_defs import REPO, Build
 
 DECISION_BUILDS = {
@@ -114,7 +113,6 @@ def verilator_args(build):
         "--x-assign", "unique",
         "--x-initial", "unique",
         "-Wno-fatal",
-        "-CFLAGS", "-O2",
         "-CFLAGS", "-Wno-unused",
     ]
     for filelist in file_lists():
@@ -123,51 +121,23 @@ def verilator_args(build):
     return args
 
 
-def _stamp(build, args):
-    digest = hashlib.sha256()
-    digest.update(repr((build, args)).encode())
+def _depends():
     sources = [TB_DIR / "bw_llc_tb.sv", TB_DIR / "bw_llc_tb.vlt"]
     for filelist in file_lists():
         sources.append(filelist)
         sources += _list_sources(filelist)
-    for path in sources:
-        digest.update(str(path).encode())
-        digest.update(path.read_bytes())
-    return digest.hexdigest()
+    return sources
 
 
 def ensure_built(build):
     """Build the top level once per build; later calls reuse it while the sources are unchanged."""
-    from cocotb_tools.runner import get_runner
-
     directory = build_root() / build.name
-    directory.mkdir(parents=True, exist_ok=True)
-    args = verilator_args(build)
-    with open(directory / ".lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        stamp = _stamp(build, args)
-        stamp_file = directory / "build.stamp"
-        binary = directory / TOPLEVEL
-        if binary.exists() and stamp_file.exists() and stamp_file.read_text() == stamp:
-            print(f"build {build.name}: up to date in {directory}", flush=True)
-            return directory
-        if binary.exists() and os.environ.get("BW_TB_REUSE_BUILD") == "1":
-            print(f"build {build.name}: sources changed, reusing the old build as BW_TB_REUSE_BUILD asks",
-                  flush=True)
-            return directory
-        print(f"build {build.name}: compiling {build.parameters} into {directory}", flush=True)
-        runner = get_runner("verilator")
-        runner.build(
-            sources=[TB_DIR / "bw_llc_tb.sv"],
-            hdl_toplevel=TOPLEVEL,
-            build_dir=directory,
-            build_args=args,
-            parameters=build.parameters,
-            always=True,
-            log_file=directory / "build.log",
-        )
-        stamp_file.write_text(stamp)
+    binary = directory / TOPLEVEL
+    if os.environ.get("BW_TB_REUSE_BUILD") == "1" and binary.exists():
+        print(f"build {build.name}: reusing the old build as BW_TB_REUSE_BUILD asks", flush=True)
         return directory
+    return sim_build.build([TB_DIR / "bw_llc_tb.sv"], TOPLEVEL, directory, args=verilator_args(build),
+                           parameters=build.parameters, depends=_depends(), label=build.name)
 
 
 def list_tests(module):
@@ -208,7 +178,8 @@ def run(build, module, test=None, seed=SIM_SEED, extra_env=None):
         build_dir=directory,
         test_dir=run_dir,
         extra_env=env,
-        plusargs=[f"+verilator+seed+{seed}", f"+verilator+rand+reset+{os.environ.get('BW_TB_RAND_RESET', '2')}"],
+        plusargs=[f"+verilator+seed+{seed}", f"+verilator+rand+reset+{os.environ.get('BW_TB_RAND_RESET', '2')}"]
+        + sim_build.coverage_plusargs(f"top-{build.name}-{name}-seed{seed}"),
         results_xml=str(run_dir / "results.xml"),
         log_file=run_dir / "sim.log",
     )

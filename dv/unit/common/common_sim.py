@@ -6,6 +6,8 @@ from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
 
+import sim_build
+
 ROOT = Path(__file__).resolve().parents[3]
 RTL = ROOT / "rtl"
 BUILD = ROOT / "build" / "unit" / "common"
@@ -37,28 +39,22 @@ def primitive_sources(macros=False):
 def run(name, toplevel, test_module, sources, parameters=None, defines=None, seed=1,
         testcase=None):
     """Build into build/unit/common/<name>, run the test module and fail on any failed test."""
-    build_dir = BUILD / name
-    print(f"[{name}] building {toplevel} in {build_dir}", flush=True)
-    runner = get_runner("verilator")
-    runner.build(
-        sources=[str(source) for source in sources],
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        defines=defines or {},
-        build_args=["--assert", "-O2", "--x-assign", "unique", "--x-initial", "unique"],
-        build_dir=build_dir,
-        always=True,
-        log_file=build_dir / "build.log",
-    )
+    print(f"[{name}] building {toplevel}", flush=True)
+    build_dir = sim_build.build(sources, toplevel, BUILD / name, parameters=parameters, defines=defines,
+                                args=["--assert", "-O2", "--x-assign", "unique", "--x-initial", "unique"],
+                                label=name)
     print(f"[{name}] running {test_module}", flush=True)
+    runner = get_runner("verilator")
     results = runner.test(
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         test_module=test_module,
         testcase=testcase,
         build_dir=build_dir,
         test_dir=build_dir,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+        + sim_build.coverage_plusargs(f"unit-{name}-{testcase or test_module}-seed{seed}"),
         extra_env={
             "COCOTB_LOG_LEVEL": os.environ.get("COCOTB_LOG_LEVEL", "INFO"),
             "BW_PARAMS": json.dumps(parameters or {}),

@@ -1,10 +1,11 @@
 """Build the slice unit testbench and run its cocotb tests."""
 
-import fcntl
 from pathlib import Path
 
 import pytest
 from cocotb_tools.runner import get_runner
+
+import sim_build
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
@@ -39,35 +40,24 @@ def sources():
 
 
 def build(name):
-    runner = get_runner("verilator")
-    build_dir = BUILD / name
-    build_dir.mkdir(parents=True, exist_ok=True)
-    print(f"building {name} in {build_dir}", flush=True)
     # Parallel test workers share one build per parameter set
-    with open(build_dir / "build.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        runner.build(
-            sources=sources(),
-            hdl_toplevel="tb_slice",
-            parameters=BUILDS[name],
-            build_dir=build_dir,
-            build_args=["--assert", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign",
-                        "unique", "-CFLAGS", "-O2"],
-            always=False,
-        )
-    return runner, build_dir
+    return sim_build.build(sources(), "tb_slice", BUILD / name, parameters=BUILDS[name], label=f"slice {name}",
+                           args=["--assert", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign",
+                                 "unique"])
 
 
 def run(name, testcase, extra_env=None):
-    runner, build_dir = build(name)
-    results = runner.test(
+    build_dir = build(name)
+    results = get_runner("verilator").test(
         hdl_toplevel="tb_slice",
+        hdl_toplevel_lang="verilog",
         test_module="slice_tests",
         testcase=testcase,
         build_dir=build_dir,
         test_dir=build_dir / testcase,
         extra_env=extra_env or {},
         test_args=[],
+        plusargs=sim_build.coverage_plusargs(f"slice-{name}-{testcase}"),
     )
     print(f"results in {results}", flush=True)
 
