@@ -3,6 +3,7 @@
 import fcntl
 import hashlib
 import os
+import shutil
 import subprocess
 import time
 from pathlib import Path
@@ -33,6 +34,29 @@ def coverage_plusargs(name):
     folder.mkdir(parents=True, exist_ok=True)
     safe = "".join(char if char.isalnum() or char in "-_." else "_" for char in name)
     return [f"+verilator+coverage+file+{folder / safe}.dat"]
+
+
+def _relative(path):
+    """Path below the tree as a relative one, so that copies of the tree generate the same code."""
+    text = str(path)
+    try:
+        return str(Path(text).resolve().relative_to(REPO))
+    except ValueError:
+        return text
+
+
+def _relative_args(args):
+    return [_relative(arg) if Path(arg).is_absolute() and Path(arg).exists() else arg for arg in args]
+
+
+def _compile_cache():
+    """Make variables and environment that route compiles through ccache, when it is installed."""
+    if shutil.which("ccache") is None:
+        return [], dict(os.environ)
+    environment = dict(os.environ)
+    environment.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
+    environment["CCACHE_BASEDIR"] = str(REPO)
+    return ["OBJCACHE=ccache"], environment
 
 
 def _jobs():
@@ -71,32 +95,33 @@ def build(sources, toplevel, build_dir, args=(), parameters=None, defines=None, 
     ]
     if coverage_dir() is not None:
         command += COVERAGE_ARGS
-    command += list(args)
+    command += _relative_args(args)
     command += [f"-D{key}={value}" for key, value in (defines or {}).items()]
     command += [f"-G{key}={value}" for key, value in (parameters or {}).items()]
     command.append(str(cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp"))
-    command += [str(source) for source in sources]
+    command += [_relative(source) for source in sources]
+    cache_flags, environment = _compile_cache()
     make = ["make", "-j", _jobs(), "-C", str(build_dir), "-f", "Vtop.mk", "VM_TRACE=0"] + OPT_FLAGS
 
     with open(build_dir / ".lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        stamp = _stamp(command + make, list(sources) + list(depends))
+        stamp = _stamp(command + make, [REPO / _relative(source) for source in sources] + list(depends))
         stamp_file = build_dir / "build.stamp"
         binary = build_dir / toplevel
         if binary.exists() and stamp_file.exists() and stamp_file.read_text() == stamp:
             print(f"build {label}: up to date in {build_dir}", flush=True)
             return build_dir
 
-        # Compile and log both steps
+        # Verilate from the top of the tree, so that copies of it generate the same code for ccache
         stamp_file.unlink(missing_ok=True)
         print(f"build {label}: compiling {toplevel} {parameters or {}} into {build_dir}", flush=True)
         start = time.monotonic()
         log_file = build_dir / "build.log"
         with open(log_file, "w") as log:
-            for step in (command, make):
+            for step in (command, make + cache_flags):
                 log.write(" ".join(step) + "\n")
                 log.flush()
-                result = subprocess.run(step, stdout=log, stderr=subprocess.STDOUT)
+                result = subprocess.run(step, cwd=REPO, env=environment, stdout=log, stderr=subprocess.STDOUT)
                 if result.returncode != 0:
                     tail = log_file.read_text().splitlines()[-30:]
                     raise SimBuildError(f"build {label} failed, see {log_file}:\n" + "\n".join(tail))

@@ -118,6 +118,9 @@ def main():
     work = root / "build" / "mutants"
     work.mkdir(parents=True, exist_ok=True)
 
+    # Share one compiler cache between the copies, so that unchanged modules compile once
+    os.environ.setdefault("CCACHE_DIR", str(root / "build" / "ccache"))
+
     # The unmutated tests must pass, or a failure says nothing about a mutant
     names = sorted({row.unit for row in rows})
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
