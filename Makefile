@@ -19,7 +19,7 @@ MACRO_DEFINE := BW_ASAP7_MACROS
 include rtl/builds.mk
 include tools/tools.mk
 
-.PHONY: all lint test elab synth model mutants mutants-ci clean
+.PHONY: all lint test coverage elab synth model mutants mutants-ci clean
 
 all: lint test elab
 
@@ -51,13 +51,19 @@ lint-dv:
 	@echo "lint default with checkers: slang"
 	slang -q -Werror -F $(RTL_LIST) -F $(DV_LIST) --top $(TOP) $(BUILD_default)
 
-# Unit, model and top-level tests in parallel; listed known issues are expected to fail
+# Unit, model and top-level tests in parallel; listed known issues are expected to fail.
+# Every simulation writes coverage data, so that the coverage report needs no second run.
 TESTS ?= dv
+COVERAGE_DATA := $(OUT)/coverage/data
 test:
-	@mkdir -p $(OUT)/test
-	PYTHONPATH=$(CURDIR)/dv$${PYTHONPATH:+:$$PYTHONPATH} $(PYTHON) -m pytest -p known_issues \
-	  -p no:cacheprovider --rootdir=$(CURDIR) -n $(JOBS) -v -rfEX \
-	  --junitxml=$(OUT)/test/results.xml $(TESTS)
+	@rm -rf $(COVERAGE_DATA) && mkdir -p $(OUT)/test $(COVERAGE_DATA)
+	BW_COVERAGE_DIR=$(CURDIR)/$(COVERAGE_DATA) PYTHONPATH=$(CURDIR)/dv$${PYTHONPATH:+:$$PYTHONPATH} \
+	  $(PYTHON) -m pytest -p known_issues -p no:cacheprovider --rootdir=$(CURDIR) -n $(JOBS) -v -rfEX \
+	  --dist worksteal --junitxml=$(OUT)/test/results.xml $(TESTS)
+
+# Line, branch and cover-point coverage of the whole test run
+coverage: test
+	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_DATA) --out $(OUT)/coverage
 
 # Synthesis reads every build and refuses latches, loops, undriven and multiply driven nets
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS)) elab-asap7

@@ -13,3 +13,5 @@ checkers/bw_rob_order_chk.sv
 checkers/bw_rsp_xbar_chk.sv
 checkers/bw_tag_pipe_chk.sv
 checkers/bw_writeback_chk.sv
+checkers/bw_tag_pipe_cover.sv
+checkers/bw_cost_cover.sv

@@ -1,0 +1,38 @@
+// Cost learning cover points
+
+module bw_cost_cover
+  import bw_pkg::*;
+(
+    input logic   clk,
+    input logic   rst_n,
+    input logic   commit_valid,
+    input fill_kind_e commit_kind,
+    input count_t commit_snapshot,
+    input count_t commit_now,
+    input logic   period_end,
+    input logic   train_valid,
+    input logic   train_high
+);
+
+  // Train on a fill whose issued count wrapped while it was missing
+  c_issued_count_wraps_during_miss :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && commit_kind == FK_TRAIN && commit_now < commit_snapshot);
+
+  // End a period in the cycle a high-cost fill updates the count
+  c_period_end_with_high_cost_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) period_end && train_valid && train_high);
+
+endmodule
+
+bind bw_cost bw_cost_cover u_bw_cost_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .commit_valid   (cls.commit_valid),
+    .commit_kind    (cls.commit.kind),
+    .commit_snapshot(cls.commit.snapshot),
+    .commit_now     (cls.commit.now),
+    .period_end     (u_period.end_q),
+    .train_valid    (u_period.train_valid),
+    .train_high     (u_period.train_high)
+);

@@ -1,0 +1,78 @@
+// Tag pipeline cover points
+
+module bw_tag_pipe_cover
+  import bw_pkg::*;
+#(
+    parameter int unsigned NUM_WAYS = 16
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        commit_valid,
+    input op_kind_e                    commit_kind,
+    input outcome_e                    commit_outcome,
+    input logic         [   WAY_W-1:0] commit_way,
+    input logic                        fetch_valid,
+    input fill_src_e                   fetch_src,
+    input logic                        repl_advance,
+    input logic         [NUM_WAYS-1:0] repl_valid,
+    input logic         [NUM_WAYS-1:0] repl_pending,
+    input logic         [NUM_WAYS-1:0] repl_mask,
+    input cost_t        [NUM_WAYS-1:0] repl_cost,
+    input logic                        hit_ahead_same_set
+);
+
+  // Classify the eligible ways of the op in stage D
+  logic [NUM_WAYS-1:0] eligible;
+  logic all_eligible_at_three;
+
+  assign eligible = repl_mask & ~repl_pending;
+
+  always_comb begin
+    all_eligible_at_three = |eligible && (eligible & ~repl_valid) == '0;
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      if (eligible[way] && repl_cost[way] != cost_t'(3)) begin
+        all_eligible_at_three = 1'b0;
+      end
+    end
+  end
+
+  // Allocate while every eligible way is at cost 3 and a hit ahead raises one of the set
+  c_all_ways_at_cost_three_while_hit_raises_one :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      repl_advance && all_eligible_at_three && hit_ahead_same_set);
+
+  // Read a line that waits in the write-back buffer
+  c_read_of_line_in_write_back_buffer :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fetch_valid && fetch_src == SRC_WBUF && commit_kind == OP_READ);
+
+  // Hit a resident line outside a shrunk mask, and allocate beside such a line
+  c_hit_outside_way_mask :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && commit_outcome == OUT_HIT && commit_kind != OP_FILL
+      && !repl_mask[commit_way[$clog2(NUM_WAYS)-1:0]]);
+
+  c_miss_beside_lines_outside_way_mask :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      repl_advance && |(repl_valid & ~repl_mask));
+
+endmodule
+
+bind bw_tag_pipe bw_tag_pipe_cover #(
+    .NUM_WAYS(NUM_WAYS)
+) u_bw_tag_pipe_cover (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .commit_valid      (commit_valid),
+    .commit_kind       (commit.kind),
+    .commit_outcome    (commit.outcome),
+    .commit_way        (d_res.way),
+    .fetch_valid       (fetch.valid),
+    .fetch_src         (fetch.fetch.src),
+    .repl_advance      (repl_advance),
+    .repl_valid        (repl_valid),
+    .repl_pending      (repl_pending),
+    .repl_mask         (repl_mask),
+    .repl_cost         (repl_cost),
+    .hit_ahead_same_set(m_valid && m_res.state_we && m_res.outcome == OUT_HIT && d_same_set_ahead)
+);
