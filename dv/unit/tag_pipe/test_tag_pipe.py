@@ -47,18 +47,18 @@ def build(name):
                                  "unique"])
 
 
-def run(name, testcase, extra_env=None):
+def run(name, testcase, extra_env=None, module="slice_tests"):
     build_dir = build(name)
     results = get_runner("verilator").test(
         hdl_toplevel="tb_slice",
         hdl_toplevel_lang="verilog",
-        test_module="slice_tests",
+        test_module=module,
         testcase=testcase,
         build_dir=build_dir,
         test_dir=build_dir / testcase,
         extra_env=extra_env or {},
         test_args=[],
-        plusargs=sim_build.coverage_plusargs(f"slice-{name}-{testcase}"),
+        plusargs=sim_build.coverage_plusargs(f"slice-{name}-{module}-{testcase}"),
     )
     print(f"results in {results}", flush=True)
 
@@ -88,3 +88,25 @@ def test_odd(testcase):
 @pytest.mark.parametrize("testcase", ["main_path", "streaming_misses"])
 def test_default(testcase):
     run("default", testcase)
+
+
+MAINT_TESTS = [
+    "line_ops", "set_ops", "set_op_again", "replay_live_mshr", "poisoned_writeback",
+    "occupancy_events", "miss_behind_clean_invalidate", "maint_under_traffic",
+    "idle_rate_and_wb_busy",
+]
+
+
+@pytest.mark.parametrize("testcase", MAINT_TESTS)
+def test_maint(testcase):
+    run("small", testcase, module="maint_tests")
+
+
+@pytest.mark.parametrize("testcase", ["maint_under_traffic", "set_ops"])
+def test_maint_odd(testcase):
+    run("odd", testcase, module="maint_tests")
+
+
+@pytest.mark.parametrize("testcase", ["line_ops", "miss_behind_clean_invalidate"])
+def test_maint_default(testcase):
+    run("default", testcase, module="maint_tests")
