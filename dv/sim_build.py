@@ -96,6 +96,9 @@ def build(sources, toplevel, build_dir, args=(), parameters=None, defines=None, 
     if coverage_dir() is not None:
         command += COVERAGE_ARGS
     command += _relative_args(args)
+
+    # Testbenches pass -Wno-fatal, which would let an elaboration-time $error through as a warning
+    command.append("-Werror-USERERROR")
     command += [f"-D{key}={value}" for key, value in (defines or {}).items()]
     command += [f"-G{key}={value}" for key, value in (parameters or {}).items()]
     command.append(str(cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp"))
