@@ -68,6 +68,31 @@ def baseline(root, work, unit, timeout):
     return status == "passed"
 
 
+def prove_mutant(root, work, row, proof, timeout):
+    """Run the equivalence proof of a survivor for every parameter set it was proved at."""
+    flow_home = os.environ.get("FLOW_HOME")
+    if not flow_home:
+        print(f"mutants: {row.id}: FLOW_HOME is not set, so the proof cannot run", flush=True)
+        return "proof not run", 0.0
+    start = time.monotonic()
+    for index, parameters in enumerate(proof.parameter_sets):
+        command = [sys.executable, str(root / "tools" / "mutant_equiv.py"), row.id, "--top", proof.top,
+                   "--flow-home", flow_home, "--out", str(work / "equiv" / str(index)),
+                   "--sources", *proof.sources]
+        if parameters:
+            command += ["--param", *parameters]
+        log = work / f"{row.id}-proof{index}.log"
+        try:
+            with open(log, "w") as out:
+                status = subprocess.run(command, cwd=root, stdout=out, stderr=subprocess.STDOUT,
+                                        timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return "proof timeout", time.monotonic() - start
+        if status != 0:
+            return "proof failed", time.monotonic() - start
+    return "equivalent", time.monotonic() - start
+
+
 def run_mutant(root, work, row, timeout):
     copy = work / row.id
     copy_tree(root, copy)
@@ -96,6 +121,7 @@ def main():
     rows = table.read_table(root)
     units = table.read_units(root)
     waivers = table.read_waivers(root)
+    proofs = table.read_equivalent(root)
     if args.ci:
         joined = table.read_joined(root)
         if not joined:
@@ -122,7 +148,7 @@ def main():
     os.environ.setdefault("CCACHE_DIR", str(root / "build" / "ccache"))
 
     # The unmutated tests must pass, or a failure says nothing about a mutant
-    names = sorted({row.unit for row in rows})
+    names = sorted({row.unit for row in rows if row.id not in proofs})
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         passed = dict(zip(names, pool.map(lambda name: baseline(root, work, units[name], args.timeout), names)))
     failed = [name for name in names if not passed[name]]
@@ -135,7 +161,8 @@ def main():
     print(f"mutants: running {len(rows)} mutants, {args.jobs} at a time", flush=True)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_mutant, root, work, row, args.timeout): row for row in rows}
+        futures = {pool.submit(prove_mutant, root, work, row, proofs[row.id], args.timeout) if row.id in proofs
+                   else pool.submit(run_mutant, root, work, row, args.timeout): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome, seconds = future.result()
@@ -154,7 +181,7 @@ def main():
     for outcome, _ in results.values():
         counts[outcome] = counts.get(outcome, 0) + 1
     print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
-    bad = [row.id for row in rows if results[row.id][0] != "killed"
+    bad = [row.id for row in rows if results[row.id][0] not in ("killed", "equivalent")
            and not (results[row.id][0] == "survived" and row.id in waivers)]
     if bad:
         print(f"mutants: not killed: {' '.join(bad)} (results in {work}/results.tsv)")

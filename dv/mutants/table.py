@@ -9,6 +9,7 @@ TABLE_FILE = FOLDER / "mutants.tsv"
 UNITS_FILE = FOLDER / "units.txt"
 JOINED_FILE = FOLDER / "joined.txt"
 WAIVERS_FILE = FOLDER / "waivers.txt"
+EQUIVALENT_FILE = FOLDER / "equivalent.txt"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
 TABLE_HEADER = (
     "# Deliberate test bugs. Each row is a one-line fault that dv/mutants/run.py applies to a copy of\n"
@@ -79,6 +80,23 @@ def read_waivers(root):
     if len(waivers) > 2:
         raise SystemExit(f"{WAIVERS_FILE}: at most two survivors may be waived")
     return waivers
+
+
+@dataclasses.dataclass
+class Proof:
+    top: str
+    sources: list
+    parameter_sets: list
+
+
+def read_equivalent(root):
+    """Survivors proved equal to the design: id, top module, sources and the parameter sets proved."""
+    proofs = {}
+    for number, text in listed_lines(root / EQUIVALENT_FILE):
+        mutant, top, sources, parameters = split_fields(EQUIVALENT_FILE, number, text, 4)
+        sets = [] if parameters == "-" else [part.split() for part in parameters.split(";")]
+        proofs[mutant] = Proof(top, sources.split(), sets or [[]])
+    return proofs
 
 
 def read_table(root):
