@@ -4,7 +4,8 @@ import random
 
 import cocotb
 
-from llc_agents import held_low
+from llc_agents import Txn, held_low
+from llc_defs import BURST_INCR, LINE_BYTES
 from llc_env import LlcEnv
 from llc_stimulus import Stimulus
 
@@ -90,3 +91,31 @@ async def stalled_port_does_not_block_others(dut):
     assert done_during_stall == len(others), "ports 1 to 3 stalled behind port 0"
     await env.drain()
     await env.end()
+
+
+@cocotb.test()
+async def reads_on_one_port_accepted_back_to_back(dut):
+    env = LlcEnv(dut)
+    env.watchdog_cycles = 3000
+    await env.start()
+    stim = Stimulus(env, random.Random(env.seed + 23))
+
+    # Make sixteen lines resident
+    lines = [0x640000 + index for index in range(16)]
+    for index, line in enumerate(lines):
+        env.send(index % 4, stim.full_line_write(line, ident=index))
+    await env.drain()
+    await env.drain_memory()
+
+    # Read them from one port with distinct IDs and AR held valid throughout
+    reads = [env.send(0, Txn(False, line * LINE_BYTES, 0, 5, BURST_INCR, id=index))
+             for index, line in enumerate(lines)]
+    await env.drain()
+    span = reads[-1].accept_cycle - reads[0].accept_cycle
+    gaps = [later.accept_cycle - earlier.accept_cycle for earlier, later in zip(reads, reads[1:])]
+    env.log.info("%d single-beat read hits accepted in %d cycles, largest gap %d", len(reads), span + 1,
+                 max(gaps))
+    await env.end()
+
+    # Each port may hold several reads in flight, so AR must not wait for earlier R beats
+    assert span <= 2 * len(reads), f"{len(reads)} reads took {span + 1} cycles to be accepted"
