@@ -62,6 +62,10 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - all
      - R and B ready of port 0 low for 3,000 cycles
      - every request on ports 1 to 3 completes during the stall
+   * - top_order.reads_on_one_port_accepted_back_to_back
+     - all
+     - 16 resident lines read from port 0 as single-beat reads with distinct IDs, AR held valid
+     - all 16 AR handshakes within 32 cycles, so a port does not wait for earlier R beats before it accepts the next read
    * - top_regs.reset_values_and_write_back
      - default, min
      - reads of every configuration register, writes, PSTRB
@@ -463,6 +467,48 @@ sizes (8 slices and 64 sets, 1 slice and 16 sets, 3 slices and 32 sets).
        one, bound writes while busy, reserved command bits
    * - reset_mid_operation
      - Reset in a walk and in a range, then a full operation
+
+Coverage
+--------
+
+``make test`` builds every simulation model with Verilator's line and
+user coverage counters, and each run writes its own data file, so that
+``make coverage`` needs no second run of the suite. The report merges the
+data of every build of every testbench, top level and units alike, and counts
+the points of files under ``rtl/`` only. Line coverage counts Verilator's
+line points (one per statement block, ``if`` and ``case`` arm) and branch
+coverage counts its branch points (an ``if`` without ``else`` and each side of
+a conditional operator). Both must reach 90%. A point may be left out only by
+a line of ``dv/coverage/exclusions.txt``, which gives its reason, and the
+report lists every point so excluded. An exclusion that matches no point fails
+the report, as do missing data and a cover point that is missed or not
+listed.
+
+The cover points are cover properties bound into the design by
+``dv/checkers/bw_tag_pipe_cover.sv`` and ``dv/checkers/bw_cost_cover.sv``,
+and ``dv/coverage/cover_points.txt`` lists them. Each is reported as hit or
+missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Hit when
+   * - c_all_ways_at_cost_three_while_hit_raises_one
+     - a miss allocates while every eligible way of its set is valid at cost 3,
+       and the op one stage ahead is a hit on the same set that writes the row
+   * - c_read_of_line_in_write_back_buffer
+     - a read miss is fetched from the write-back buffer
+   * - c_hit_outside_way_mask
+     - a read or write hits a way outside its partition's current mask
+   * - c_miss_beside_lines_outside_way_mask
+     - a miss allocates in a set that holds valid lines outside the
+       requester's mask
+   * - c_issued_count_wraps_during_miss
+     - a trained fill commits with an issued count below its snapshot
+   * - c_period_end_with_high_cost_fill
+     - a period ends in the cycle a high-cost fill is counted, which starts
+       the new period's high-cost count
 
 Top-level maintenance tests
 ---------------------------

@@ -61,6 +61,22 @@ the test command:
 make lint test elab mutants-ci
 ```
 
+`make test` builds every simulation model with coverage counters, so that
+`make coverage` only adds the report of the same run (`build/coverage/report.txt`,
+with annotated sources in `build/coverage/annotated/`). The report fails when
+line or branch coverage of `rtl/` is below 90%, when a cover point of
+`dv/coverage/cover_points.txt` is missed, or when data is missing. Exclusions
+and their reasons are listed in `dv/coverage/exclusions.txt`, which is empty.
+Compiles go through ccache when it is installed, with the cache in
+`build/ccache`.
+
+`make mutants` applies every row of `dv/mutants/mutants.tsv` to a copy of the
+tree and runs the row's test, and `make mutants-ci` runs the rows of the units
+in `dv/mutants/joined.txt`. Survivors that were proved equal to the design are
+listed in `dv/mutants/equivalent.txt`, and their proofs are rerun in place of
+their tests. Survivors that no tool could decide are waived in
+`dv/mutants/waivers.txt`.
+
 `make model` runs the protocol models of the slice. Synthesis and layout
 targets are described in `tools/README.rst`.
 
@@ -93,11 +109,12 @@ weaknesses found by reasoning.
 | The maintenance engine's `ready` path is timed only alone | `make synth` meets the clock in the engine unit by 353.6 ps with each slice's `ready` arriving at the input delay of the constraints. In the chip that input comes from the stage A arbitration of a slice, and the flat top has not been synthesized again since the engine was connected. |
 | 450 MHz is not met in synthesis | After two attempts the slice built alone misses by 133 ps (121 ps at 256 KiB) on the path from the way-mask input through victim choice in stage D, and the flat top misses by 342 ps in the response units' order logic, where wire loads are estimated over the whole die. Units built alone meet the clock apart from the slice. |
 | No layout, equivalence check or netlist simulation | `make pnr`, the equivalence run and the netlist test from unknown state are not written. |
-| No coverage or formal targets | Line and branch coverage and the SymbiYosys proofs of MSHR uniqueness and victim legality are not written yet. They join CI once every unit, the maintenance engine included, runs at the top level. |
+| No formal targets | The SymbiYosys proofs of MSHR uniqueness and victim legality are not written yet. |
+| Coverage has not been measured over the whole suite | `make coverage` is written, but its one run over the whole suite (three jobs on a shared machine) did not finish in time, so no line or branch figure is known and the target is not in CI. On the 16 slice testbench runs of `test_small` alone the report gave 94.0% of line points and 93.3% of branch points, with four of the six cover points missed, as expected for that testbench. |
 | Tag error reporting is imprecise | A tag error reported in the same cycle as a data error is dropped. An uncorrectable tag is reported again by every op on its set until the way is rewritten, and ops already between T and D can count one correctable tag error more than once. A way dropped for an uncorrectable tag sends no occupancy decrement. Tag errors are counted in the data error registers. |
 | Data SECDED errors are injected only in the slice testbench | The specification names no RAM observation point, so the top-level tests inject errors at the memory ports only. |
-| A second replay of one op is covered by reasoning only | The protocol models cannot reach it with two lines, and no directed test makes an op replay twice behind a younger op of its line. |
+| A second replay of one op is covered by reasoning only | The protocol models cannot reach it with two lines, and no directed test makes an op replay twice behind a younger op of its line. The directed test of that case and the test of drained write-back entries held out of the free count while the pipeline is idle are not written. |
 | The reference model leaves out maintenance, RAM error injection and tag-error replays | Those outcomes are not predicted, so tests that would need them are not written. |
-| Mutants of four units survive their tests | Of the thirty drawn mutants (`dv/mutants/mutants.tsv`), these survive: M002, M013, M027 and M028 in the slice, M021 in the response unit, M030 in the register block. M021 makes each port offer one read entry at a time, which only the throughput test would notice. M028 and M030 look equivalent but are not proved so. Their units' shares stay out of CI until each survivor has a test that kills it or a proof. The cost unit's two survivors are equivalent and waived with their reasons in `dv/mutants/waivers.txt`. |
-| Two mutants of the maintenance engine survive | Of the twelve mutants drawn from `rtl/maint/bw_maint.sv` (M031 to M042), M034 and M039 survive the engine's unit test. M039 adds an unused element to the output slots and is proved equal to the design at the default parameters by `tools/mutant_equiv.py`. M034 resets `walk_done_q` to 1, which the setup cycle overwrites before any use, but two proof runs of 900 s ended undecided, so it is equivalent by reasoning only. The engine's share therefore stays out of CI. |
-| CI takes longer than its ten-minute aim | A trial run of `.ci/run` from a clean clone with an empty HOME took 17 minutes on 8 cores: 8 minutes in `make test` (356 tests), the rest in lint, elaboration and the mutants of the two units that have joined CI. |
+| Mutants of the slice survive | M002, M013 and M028 in the slice survive the slice testbench, and the slice rows do not yet run top-level tests. M027 narrows an index that is cut back to its width anyway. `tools/mutant_equiv.py` proved it equal at 16 and 32 MSHRs, but runs of 300 s at 24, 48 and 64 MSHRs ended undecided, so it is not listed as equivalent. M021, which makes each port offer one read entry at a time, is killed by `top_order.reads_on_one_port_accepted_back_to_back` on the min build that its row names: the 16 reads took 166 cycles to be accepted instead of 16. M017 and M030 are proved equal (M030 at four parameter sets). M011 was waived as equivalent, which was wrong: its condition holds for every legal build, because != binds looser than >, and the testbenches built it only because -Wno-fatal turned the elaboration error into a warning. Simulation builds now stop on that error, so M011 no longer builds and has left the table. `make mutants` is not in CI until every row is killed, proved or waived. |
+| A mutant of the maintenance engine is waived | Of the twelve mutants drawn from `rtl/maint/bw_maint.sv` (M031 to M042), M034 and M039 survive the engine's unit test. M039 adds an unused element to the output slots and is proved equal to the design at the default parameters, and the mutant run repeats that proof. M034 resets `walk_done_q` to 1, which the setup cycle overwrites before any use, but two proof runs of 900 s ended undecided, so it is waived as equivalent by reasoning. The engine's share stays out of CI until a mutant run of its rows passes. |
+| CI time is not measured after the changes | A trial run of `.ci/run` on 8 cores took 17 minutes, 8 of them in `make test`. Compiling the simulation models was the largest waste: the default build took 790 s of CPU time at -O2, and 330 s now that the model is compiled at -O1 with its start-up code unoptimized and the Verilator runtime shared through ccache (odd: 314 s before, 193 s after). The models run no slower, because cocotb's Python side sets the pace. Coverage counters add about 15% to a compile and nothing measurable to a run, so `make test` collects coverage and `make coverage` runs nothing twice. The 45 tests of the default build each spend about 2,070 cycles in the reset walk of 2,048 sets, and `top_bursts.every_offset_of_every_shape` is the longest test. `.ci/run` was not run, and the machine was shared by eight jobs during every measurement, so no CI time is stated. |
