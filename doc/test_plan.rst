@@ -365,8 +365,8 @@ one answer per request, one MSHR per line, victims inside the mask and the
 commit order per line. ``dv/unit/mshr`` checks the MSHR file against a Python
 model for 20,000 random cycles at 16, 24, 48 and 64 entries.
 
-The maintenance tests (``maint_tests.py``) drive the maintenance port as the
-engine does and send an op again when its report has ``again`` set. The
+The maintenance tests (``slice_maint_tests.py``) drive the maintenance port
+as the engine does and send an op again when its report has ``again`` set. The
 reference predicts each maintenance op from the lines, dirty state and
 partitions it tracks, and checks the way and write-back of the commit record,
 ``done``, ``again``, ``done_line``, the occupancy event and that no hit or
@@ -571,8 +571,9 @@ operation can commit.
    * - operations_under_random_traffic_seed_5
      - default, min, odd
      - the same with the testbench seed 5 instead of 1
-     - as above. On the min build a miss takes a line from its write-back
-       entry two cycles after the entry's B (known issue)
+     - as above. On the min build it found a miss that stage O held in D
+       and that then took its line from a write-back entry two cycles after
+       the entry's B.
    * - partition_while_its_mask_shrinks
      - default, min, odd
      - every way of three sets per slice filled by one partition, its mask
