@@ -115,6 +115,6 @@ weaknesses found by reasoning.
 | Data SECDED errors are injected only in the slice testbench | The specification names no RAM observation point, so the top-level tests inject errors at the memory ports only. |
 | A second replay of one op is covered by reasoning only | The protocol models cannot reach it with two lines, and no directed test makes an op replay twice behind a younger op of its line. The directed test of that case and the test of drained write-back entries held out of the free count while the pipeline is idle are not written. |
 | The reference model leaves out maintenance, RAM error injection and tag-error replays | Those outcomes are not predicted, so tests that would need them are not written. |
-| Mutants of the slice survive | M002, M013 and M028 in the slice survive the slice testbench. The slice rows now also run `top_basic`, `top_review` and `top_errors` on the min build, and whether the three survive those was not run. M027 narrows an index that is cut back to its width anyway. `tools/mutant_equiv.py` proved it equal at 16 and 32 MSHRs, but runs of 300 s at 24, 48 and 64 MSHRs ended undecided, so it is not listed as equivalent. M021, which makes each port offer one read entry at a time, is killed by `top_order.reads_on_one_port_accepted_back_to_back` on the min build that its row names: the 16 reads took 166 cycles to be accepted instead of 16. M017 and M030 are proved equal (M030 at four parameter sets). M011 was waived as equivalent, which was wrong: its condition holds for every legal build, because != binds looser than >, and the testbenches built it only because -Wno-fatal turned the elaboration error into a warning. Simulation builds now stop on that error, so M011 no longer builds and has left the table. `make mutants` is not in CI until every row is killed, proved or waived. |
+| Mutants of the slice survive | M002, M013 and M028 in the slice survive the slice testbench. The slice rows now also run `top_basic`, `top_review` and `top_errors` on the min build, and whether the three survive those was not run. M027 widens an index that the assignment cuts back to its width, so it is waived as equivalent by reasoning: `tools/mutant_equiv.py` proved it equal at 16 and 32 MSHRs, but a run of 900 s at 24 MSHRs and runs of 300 s at 48 and 64 ended undecided. M021, which makes each port offer one read entry at a time, is killed by `top_order.reads_on_one_port_accepted_back_to_back` on the min build that its row names: the 16 reads took 166 cycles to be accepted instead of 16. M017 and M030 are proved equal (M030 at four parameter sets). M011 was waived as equivalent, which was wrong: its condition holds for every legal build, because != binds looser than >, and the testbenches built it only because -Wno-fatal turned the elaboration error into a warning. Simulation builds now stop on that error, so M011 no longer builds and has left the table. `make mutants` is not in CI until every row is killed, proved or waived. |
 | A mutant of the maintenance engine is waived | Of the twelve mutants drawn from `rtl/maint/bw_maint.sv` (M031 to M042), M034 and M039 survive the engine's unit test. M039 adds an unused element to the output slots and is proved equal to the design at the default parameters, and the mutant run repeats that proof. M034 resets `walk_done_q` to 1, which the setup cycle overwrites before any use, but two proof runs of 900 s ended undecided, so it is waived as equivalent by reasoning. The engine's share stays out of CI until a mutant run of its rows passes. |
 | CI time is not measured after the changes | A trial run of `.ci/run` on 8 cores took 17 minutes, 8 of them in `make test`. Compiling the simulation models was the largest waste: the default build took 790 s of CPU time at -O2, and 330 s now that the model is compiled at -O1 with its start-up code unoptimized and the Verilator runtime shared through ccache (odd: 314 s before, 193 s after). The models run no slower, because cocotb's Python side sets the pace. Coverage counters add about 15% to a compile and nothing measurable to a run, so `make test` collects coverage and `make coverage` runs nothing twice. The 45 tests of the default build each spend about 2,070 cycles in the reset walk of 2,048 sets, and `top_bursts.every_offset_of_every_shape` is the longest test. `.ci/run` was not run, and the machine was shared by eight jobs during every measurement, so no CI time is stated. |
