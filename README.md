@@ -110,7 +110,7 @@ weaknesses found by reasoning.
 | 450 MHz is not met in synthesis | After two attempts the slice built alone misses by 133 ps (121 ps at 256 KiB) on the path from the way-mask input through victim choice in stage D, and the flat top misses by 342 ps in the response units' order logic, where wire loads are estimated over the whole die. Units built alone meet the clock apart from the slice. |
 | No layout, equivalence check or netlist simulation | `make pnr`, the equivalence run and the netlist test from unknown state are not written. |
 | No formal targets | The SymbiYosys proofs of MSHR uniqueness and victim legality are not written yet. |
-| Coverage has not been measured over the whole suite | `make coverage` is written, but its one run over the whole suite (three jobs on a shared machine) did not finish in time, so no line or branch figure is known and the target is not in CI. On the 16 slice testbench runs of `test_small` alone the report gave 94.0% of line points and 93.3% of branch points, with four of the six cover points missed, as expected for that testbench. |
+| Coverage has not been measured over the whole suite | `make coverage` is written, but its one run over the whole suite (three jobs on a shared machine) did not finish in time, so no line or branch figure is known and the target is not in CI. On the 16 slice testbench runs of `test_small` alone the report gave 94.0% of line points and 93.3% of branch points, with four of the six cover points missed. The cut-off run of the whole suite finished 14 top-level simulations, which gave 91.4% of line points and 93.5% of branch points with four cover points missed. Neither is a figure of the whole suite. In that partial run `top_review.all_ways_at_cost_three_while_hit_raises_one` on the min build did not reach the cover point of its own case (a hit one stage ahead of the miss on the same set), which the slice testbench's `cost_saturated` reaches 42 times. |
 | Tag error reporting is imprecise | A tag error reported in the same cycle as a data error is dropped. An uncorrectable tag is reported again by every op on its set until the way is rewritten, and ops already between T and D can count one correctable tag error more than once. A way dropped for an uncorrectable tag sends no occupancy decrement. Tag errors are counted in the data error registers. |
 | Data SECDED errors are injected only in the slice testbench | The specification names no RAM observation point, so the top-level tests inject errors at the memory ports only. |
 | A second replay of one op is covered by reasoning only | The protocol models cannot reach it with two lines, and no directed test makes an op replay twice behind a younger op of its line. The directed test of that case and the test of drained write-back entries held out of the free count while the pipeline is idle are not written. |
