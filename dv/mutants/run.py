@@ -4,7 +4,6 @@
 import argparse
 import concurrent.futures
 import os
-import re
 import shutil
 import subprocess
 import sys
@@ -39,8 +38,7 @@ def apply(copy, row):
 
 def build_failed(output):
     """True when the test stopped while building the simulation rather than in a test."""
-    failing_call = re.search(r"^>\s+.*\.build\(", output, re.MULTILINE)
-    return "Command failed with return code" in output and failing_call is not None
+    return "SimBuildError" in output
 
 
 def run_test(copy, command, timeout, log):
@@ -68,6 +66,31 @@ def baseline(root, work, unit, timeout):
     status, seconds = run_test(copy, unit.test, timeout, work / f"baseline-{unit.name}.log")
     print(f"mutants: baseline {unit.name}: {status} ({seconds:.0f} s)", flush=True)
     return status == "passed"
+
+
+def prove_mutant(root, work, row, proof, timeout):
+    """Run the equivalence proof of a survivor for every parameter set it was proved at."""
+    flow_home = os.environ.get("FLOW_HOME")
+    if not flow_home:
+        print(f"mutants: {row.id}: FLOW_HOME is not set, so the proof cannot run", flush=True)
+        return "proof not run", 0.0
+    start = time.monotonic()
+    for index, parameters in enumerate(proof.parameter_sets):
+        command = [sys.executable, str(root / "tools" / "mutant_equiv.py"), row.id, "--top", proof.top,
+                   "--flow-home", flow_home, "--out", str(work / "equiv" / str(index)),
+                   "--sources", *proof.sources]
+        if parameters:
+            command += ["--param", *parameters]
+        log = work / f"{row.id}-proof{index}.log"
+        try:
+            with open(log, "w") as out:
+                status = subprocess.run(command, cwd=root, stdout=out, stderr=subprocess.STDOUT,
+                                        timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return "proof timeout", time.monotonic() - start
+        if status != 0:
+            return "proof failed", time.monotonic() - start
+    return "equivalent", time.monotonic() - start
 
 
 def run_mutant(root, work, row, timeout):
@@ -98,6 +121,7 @@ def main():
     rows = table.read_table(root)
     units = table.read_units(root)
     waivers = table.read_waivers(root)
+    proofs = table.read_equivalent(root)
     if args.ci:
         joined = table.read_joined(root)
         if not joined:
@@ -120,8 +144,11 @@ def main():
     work = root / "build" / "mutants"
     work.mkdir(parents=True, exist_ok=True)
 
+    # Share one compiler cache between the copies, so that unchanged modules compile once
+    os.environ.setdefault("CCACHE_DIR", str(root / "build" / "ccache"))
+
     # The unmutated tests must pass, or a failure says nothing about a mutant
-    names = sorted({row.unit for row in rows})
+    names = sorted({row.unit for row in rows if row.id not in proofs})
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         passed = dict(zip(names, pool.map(lambda name: baseline(root, work, units[name], args.timeout), names)))
     failed = [name for name in names if not passed[name]]
@@ -134,7 +161,8 @@ def main():
     print(f"mutants: running {len(rows)} mutants, {args.jobs} at a time", flush=True)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_mutant, root, work, row, args.timeout): row for row in rows}
+        futures = {pool.submit(prove_mutant, root, work, row, proofs[row.id], args.timeout) if row.id in proofs
+                   else pool.submit(run_mutant, root, work, row, args.timeout): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome, seconds = future.result()
@@ -153,7 +181,7 @@ def main():
     for outcome, _ in results.values():
         counts[outcome] = counts.get(outcome, 0) + 1
     print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
-    bad = [row.id for row in rows if results[row.id][0] != "killed"
+    bad = [row.id for row in rows if results[row.id][0] not in ("killed", "equivalent")
            and not (results[row.id][0] == "survived" and row.id in waivers)]
     if bad:
         print(f"mutants: not killed: {' '.join(bad)} (results in {work}/results.tsv)")

@@ -1,11 +1,12 @@
 """Build the maintenance engine with the register block and run its tests at several sizes."""
 
-import fcntl
 import json
 from pathlib import Path
 
 import pytest
 from cocotb_tools.runner import get_results, get_runner
+
+import sim_build
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
@@ -32,19 +33,15 @@ def sources():
 
 @pytest.mark.parametrize("name", list(BUILDS))
 def test_maint(name):
-    runner = get_runner("verilator")
-    build_dir = BUILD / name
-    build_dir.mkdir(parents=True, exist_ok=True)
-    print(f"building {name} in {build_dir}", flush=True)
-    with open(build_dir / "build.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        runner.build(sources=sources(), hdl_toplevel="tb_maint", parameters=BUILDS[name], build_dir=build_dir,
-                     build_args=["--assert", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign",
-                                 "unique"],
-                     always=True)
+    print(f"building {name}", flush=True)
+    build_dir = sim_build.build(sources(), "tb_maint", BUILD / name, parameters=BUILDS[name], label=f"maint {name}",
+                                args=["--assert", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign",
+                                      "unique"])
     print(f"running the maintenance tests on {name}", flush=True)
-    results = runner.test(hdl_toplevel="tb_maint", test_module="maint_tests", build_dir=build_dir,
-                          test_dir=build_dir, extra_env={"BW_PARAMS": json.dumps(BUILDS[name])}, test_args=[])
+    results = get_runner("verilator").test(
+        hdl_toplevel="tb_maint", hdl_toplevel_lang="verilog", test_module="maint_tests", build_dir=build_dir,
+        test_dir=build_dir, extra_env={"BW_PARAMS": json.dumps(BUILDS[name])}, test_args=[],
+        plusargs=sim_build.coverage_plusargs(f"maint-{name}"))
     tests, failed = get_results(results)
     print(f"{name}: {tests} cocotb tests, {failed} failed", flush=True)
     assert tests > 0, f"{name}: no cocotb test ran"
