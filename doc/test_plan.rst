@@ -62,6 +62,10 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - all
      - R and B ready of port 0 low for 3,000 cycles
      - every request on ports 1 to 3 completes during the stall
+   * - top_order.reads_on_one_port_accepted_back_to_back
+     - all
+     - 16 resident lines read from port 0 as single-beat reads with distinct IDs, AR held valid
+     - all 16 AR handshakes within 32 cycles, so a port does not wait for earlier R beats before it accepts the next read
    * - top_regs.reset_values_and_write_back
      - default, min
      - reads of every configuration register, writes, PSTRB
@@ -466,6 +470,48 @@ sizes (8 slices and 64 sets, 1 slice and 16 sets, 3 slices and 32 sets).
    * - reset_mid_operation
      - Reset in a walk and in a range, then a full operation
 
+Coverage
+--------
+
+``make test`` builds every simulation model with Verilator's line and
+user coverage counters, and each run writes its own data file, so that
+``make coverage`` needs no second run of the suite. The report merges the
+data of every build of every testbench, top level and units alike, and counts
+the points of files under ``rtl/`` only. Line coverage counts Verilator's
+line points (one per statement block, ``if`` and ``case`` arm) and branch
+coverage counts its branch points (an ``if`` without ``else`` and each side of
+a conditional operator). Both must reach 90%. A point may be left out only by
+a line of ``dv/coverage/exclusions.txt``, which gives its reason, and the
+report lists every point so excluded. An exclusion that matches no point fails
+the report, as do missing data and a cover point that is missed or not
+listed.
+
+The cover points are cover properties bound into the design by
+``dv/checkers/bw_tag_pipe_cover.sv`` and ``dv/checkers/bw_cost_cover.sv``,
+and ``dv/coverage/cover_points.txt`` lists them. Each is reported as hit or
+missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Hit when
+   * - c_all_ways_at_cost_three_while_hit_raises_one
+     - a miss allocates while every eligible way of its set is valid at cost 3,
+       and the op one stage ahead is a hit on the same set that writes the row
+   * - c_read_of_line_in_write_back_buffer
+     - a read miss is fetched from the write-back buffer
+   * - c_hit_outside_way_mask
+     - a read or write hits a way outside its partition's current mask
+   * - c_miss_beside_lines_outside_way_mask
+     - a miss allocates in a set that holds valid lines outside the
+       requester's mask
+   * - c_issued_count_wraps_during_miss
+     - a trained fill commits with an issued count below its snapshot
+   * - c_period_end_with_high_cost_fill
+     - a period ends in the cycle a high-cost fill is counted, which starts
+       the new period's high-cost count
+
 Top-level maintenance tests
 ---------------------------
 
@@ -478,8 +524,9 @@ replay causes (live miss entry, line order, pending way in the set). A set op
 that waits fences its set, and the model replays later reads, writes and line
 ops of that set for line order until it commits. The scoreboard compares
 ``src``, ``line``, ``evict`` and ``way`` of every record, predicts whether the
-engine must send another op for the same set and with which start way, and
-checks that each slice receives its lines or sets in ascending order, that
+engine must send another op for the same set and with which start way (0 for
+the first op of a set, one above the lead way of the op before for the next),
+and checks that each slice receives its lines or sets in ascending order, that
 every line or set in scope commits with outcome maintenance and that nothing
 else does. Write-backs made by maintenance are then checked on the memory port
 like dirty victims. The specification gives the ascending order for sending,
@@ -634,6 +681,9 @@ checked.
    * - ``test_done_before_the_b_of_an_evicted_line_is_caught``
      - ``MAINT_STATUS`` reads busy while a write-back waits for its B, and a
        done before that B is caught
+   * - ``test_waiting_set_op_fences_its_set``
+     - A read of a resident line in a set whose set op waits behind a miss
+       must replay
    * - ``test_start_is_refused_before_initialization_and_for_bad_commands``
      - Refused starts: during initialization, ``OP`` 0, ``SCOPE`` 3, a
        partition beyond ``NUM_PARTS`` and an end line below the start line
@@ -644,7 +694,5 @@ checked.
      - A re-entry that repeats start way 0 is caught
    * - ``test_waiting_set_op_fences_reads_of_its_set``
      - A read of a set whose set op waits replays for line order
-   * - ``test_miss_past_a_waiting_set_op_is_caught``
-     - A read that misses past a waiting set op of its set is caught
    * - ``test_fence_does_not_reach_other_sets``
      - A read of another set is not held by the fence

@@ -2,6 +2,7 @@
 
 from __future__ import annotations
 
+from llc_model import ReplayEntry
 from model_defs import LINE_ADDR_BITS, OUT_MAINT, OUT_REPLAY, OUTCOME_NAMES
 
 # Register offsets and fields
@@ -38,11 +39,9 @@ class MaintOp:
     """One op in flight: a line of a range or a set of a walk.
 
     ``line`` is what line order compares, so a set op carries None there.
-    ``start`` is the start way the next op of a set must carry, and
-    ``fence`` the fence entry of a set op that waits.
     """
 
-    __slots__ = ("key", "line", "first_cycle", "replays", "commits", "start", "fence")
+    __slots__ = ("key", "line", "first_cycle", "replays", "commits", "start_way", "fence")
 
     def __init__(self, key, line, cycle):
         self.key = key
@@ -50,7 +49,7 @@ class MaintOp:
         self.first_cycle = cycle
         self.replays = 0
         self.commits = 0
-        self.start = 0
+        self.start_way = 0
         self.fence = None
 
 
@@ -67,7 +66,7 @@ class MaintDecision:
         self.write_back = None
         self.again = False
         self.ways = None
-        self.lead = None
+        self.lead = 0
 
     def describe(self):
         if self.replay:
@@ -307,19 +306,13 @@ class MaintModel:
                 board._error(cycle, "line op in the wrong slice", where,
                              f"home slice {self.model.home(record.line)}", f"slice {slice_index}")
                 return
-        set_index = record.line
-        start = 0
-        if not operation.line_ops:
-            # Split the line field into set and start way
-            set_bits = self.build.sets.bit_length() - 1
-            set_index = record.line & (self.build.sets - 1)
-            start = record.line >> set_bits & 0xF
-            if record.line >> (set_bits + 4) or start >= self.build.ways:
-                board._error(cycle, "set op line field out of range", where,
-                             f"set below {self.build.sets}, start way below {self.build.ways}, zero above",
-                             f"line field {record.line:#x}")
-                return
-        key = (slice_index, set_index)
+        elif record.line >> (self.build.set_bits + 4):
+            board._error(cycle, "set op beyond the sets", where,
+                         f"set below {self.build.sets}, start way above it, zero above that", f"line field {record.line:#x}")
+            return
+        where_key = record.line if operation.line_ops else record.line & (self.build.sets - 1)
+        start_way = 0 if operation.line_ops else record.line >> self.build.set_bits
+        key = (slice_index, where_key)
         if key in operation.closed:
             board._error(cycle, "maintenance op after the last op of its line or set", where,
                          "no further op", "another op")
@@ -327,22 +320,22 @@ class MaintModel:
         op = operation.open.get(key)
         if op is None:
             newest = operation.newest_key[slice_index]
-            if newest is not None and set_index <= newest:
+            if newest is not None and where_key <= newest:
                 board._error(cycle, "maintenance ops out of ascending order", where,
-                             f"a line or set above {newest:#x} in slice {slice_index}", f"{set_index:#x}")
-            operation.newest_key[slice_index] = set_index
+                             f"a line or set above {newest:#x} in slice {slice_index}", f"{where_key:#x}")
+            operation.newest_key[slice_index] = where_key
             op = MaintOp(key, record.line if operation.line_ops else None, cycle)
             operation.open[key] = op
-        if not operation.line_ops and start != op.start:
-            board._error(cycle, "set op with the wrong start way", where + f" of {operation.describe()}",
-                         f"start way {op.start}", f"start way {start}")
+        if start_way != op.start_way:
+            board._error(cycle, "set op with the wrong start way", where, f"start way {op.start_way}",
+                         f"start way {start_way}")
 
         # Decide and compare
         slice_model = self.model.slices[slice_index]
         if operation.line_ops:
             decision = self.decide_line(operation, slice_model, op, cycle)
         else:
-            decision = self.decide_set(operation, slice_model, set_index, op.start)
+            decision = self.decide_set(operation, slice_model, where_key, op.start_way)
         if record.outcome == OUT_REPLAY:
             op.replays += 1
             operation.replays += 1
@@ -352,7 +345,8 @@ class MaintModel:
             if op.line is not None:
                 slice_model.note_replay(op, cycle)
             elif op.fence is None:
-                op.fence = slice_model.note_set_replay(op, set_index, cycle)
+                op.fence = ReplayEntry(op, cycle)
+                slice_model.set_fences[where_key] = op.fence
             return
         if decision.replay:
             board._error(cycle, "missing maintenance replay", where, decision.describe(), "maintenance")
@@ -371,16 +365,15 @@ class MaintModel:
         self.apply(operation, slice_model, decision, cycle)
         if op.line is not None:
             slice_model.note_done(op, cycle)
-        elif op.fence is not None:
-            slice_model.note_set_done(op, set_index, cycle)
+        if op.fence is not None:
+            op.fence.done_cycle = cycle
             op.fence = None
-        if decision.ways is not None and decision.lead is not None:
-            op.start = decision.lead + 1
         op.commits += 1
         operation.commits += 1
         operation.last_commit = cycle
         if decision.again:
             board.stats["maint_again"] += 1
+            op.start_way = decision.lead + 1
         else:
             del operation.open[key]
             operation.closed.add(key)
@@ -390,10 +383,6 @@ class MaintModel:
             blocker = slice_model.line_order_blocker(op, cycle)
             if blocker is not None:
                 return MaintDecision(True, f"line order behind the op first replayed in cycle {blocker.first_cycle}")
-            blocker = slice_model.set_fence_blocker(op, cycle)
-            if blocker is not None:
-                return MaintDecision(True, f"line order behind the set op first replayed in cycle "
-                                           f"{blocker.first_cycle}")
         if op.line in slice_model.mshr_by_line:
             mshr = slice_model.mshr_by_line[op.line]
             return MaintDecision(True, f"live miss entry {mshr.index}")
@@ -417,22 +406,20 @@ class MaintModel:
         decision.evict = int(decision.write_back is not None)
         return decision
 
-    def decide_set(self, operation, slice_model, set_index, start=0):
+    def decide_set(self, operation, slice_model, set_index, start_way=0):
         ways = slice_model.set_ways(set_index)
         pending = [number for number, way in enumerate(ways) if way.pending]
         if pending:
             return MaintDecision(True, f"pending ways {pending}")
         decision = MaintDecision()
         decision.ways = ways
-
-        # Act only at or above the start way
-        acting = [number for number, way in enumerate(ways) if number >= start and operation.to_act(way)]
+        acting = [number for number, way in enumerate(ways) if number >= start_way and operation.to_act(way)]
         if not acting:
             return decision
         lead = acting[0]
-        decision.lead = lead
         group = [number for number in acting if ways[number].part == ways[lead].part]
         decision.way = lead
+        decision.lead = lead
         if operation.op == OP_CLEAN:
             decision.clean = [lead]
             decision.write_back = lead

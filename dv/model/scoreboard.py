@@ -881,7 +881,9 @@ class Scoreboard:
         if self.strict_replays:
             return True
         # Tolerate a replay behind a waiting set op of the set
-        if self.model.slices[request.slice].set_fence_blocker(request, cycle) is not None:
+        slice_model = self.model.slices[request.slice]
+        fence = slice_model.set_fences.get(request.line & (slice_model.build.sets - 1))
+        if fence is not None and fence.first_cycle < cycle and (fence.done_cycle is None or fence.done_cycle >= cycle - 1):
             return False
 
         # Tolerate a replay behind another request of the line or a commit of the line in the last four cycles

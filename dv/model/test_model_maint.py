@@ -44,11 +44,11 @@ def set_key(set_index, start=0):
 
 
 def walk(scoreboard, cycle, special=None, sets=range(SETS)):
-    """Commit the ops of a set walk: (evict, way, start) for the sets in ``special``, one empty op elsewhere."""
+    """Commit the ops of a set walk: (evict, way, start way) for the sets in ``special``, one empty op elsewhere."""
     special = special or {}
     for set_index in sets:
         for evict, way, start in special.get(set_index, [(0, 0, 0)]):
-            maint(scoreboard, cycle, set_key(set_index, start), evict=evict, way=way)
+            maint(scoreboard, cycle, set_index | start << 4, evict=evict, way=way)
             cycle += 1
     return cycle
 
@@ -149,6 +149,26 @@ def test_start_is_refused_before_initialization_and_for_bad_commands():
     scoreboard.finish(START + 4)
 
 
+def test_waiting_set_op_fences_its_set():
+    scoreboard = board()
+    miss_line, resident = line_of(6, 9), line_of(6, 10)
+    install(scoreboard.model, 0, 6, 2, resident, data=3)
+    scoreboard.issued(START, [0] * 32)
+    scoreboard.ar_accepted(START, 0, 1, miss_line * 64, 1, 5, 1, 0)
+    scoreboard.commit(START + 3, 0, **commit_fields(OP_READ, OUT_MISS, miss_line, src=SRC_MEM, way=7, mshr=0))
+    scoreboard.reg_write(START + 4, REG_MAINT_CMD, command(OP_CLEAN, SCOPE_ALL))
+    cycle = START + 8
+    for set_index in range(6):
+        maint(scoreboard, cycle + set_index, set_index)
+    cycle += 6
+    maint(scoreboard, cycle, 6, outcome=OUT_REPLAY)
+    scoreboard.issued(cycle + 1, [0] * 32)
+    scoreboard.ar_accepted(cycle + 1, 1, 2, resident * 64, 1, 5, 1, 0)
+    with pytest.raises(ScoreboardError, match="missing replay"):
+        scoreboard.commit(cycle + 4, 0, **commit_fields(OP_READ, 0, resident, port=1, way=2))
+        scoreboard.finish(cycle + 6)
+
+
 def test_re_entry_starts_above_the_lead_way_and_skips_ways_dirtied_below():
     scoreboard = board()
     model = scoreboard.model
@@ -201,17 +221,6 @@ def test_waiting_set_op_fences_reads_of_its_set():
     scoreboard.commit(cycle + 3, 0, **commit_fields(OP_READ, OUT_REPLAY, other, seq=1))
     scoreboard._flush()
     assert scoreboard.stats["replays_line_order"] == 1
-
-
-def test_miss_past_a_waiting_set_op_is_caught():
-    scoreboard = board()
-    cycle = fenced_set(scoreboard)
-    other = line_of(6, 10)
-    scoreboard.issued(cycle, [0] * 32)
-    scoreboard.ar_accepted(cycle, 0, 2, other * 64, 1, 5, 1, 0)
-    with pytest.raises(ScoreboardError, match="missing replay"):
-        scoreboard.commit(cycle + 3, 0, **commit_fields(OP_READ, OUT_MISS, other, seq=1, src=SRC_MEM, way=0, mshr=1))
-        scoreboard.finish(cycle + 4)
 
 
 def test_fence_does_not_reach_other_sets():
