@@ -239,14 +239,14 @@ known-issues list.
        of the set replay for line order until it commits, so the wait ends
        within one memory round trip.
      - ``top_maint::clean_of_all_beside_a_stream_of_misses``,
-       ``tag_pipe::replay_live_mshr``, fence check of the scoreboard
+       ``tag_pipe::set_fence``, fence check of the scoreboard
    * - Set ops that wait for pending ways fill the replay queue, and port
        requests that need a replay slot are locked out.
      - medium
      - A maintenance op is admitted only while more than four replay-queue
        slots stay free for port requests.
-     - Not checked yet. ``tag_pipe::maint_under_traffic`` runs set ops among
-       port traffic but does not measure the free slots.
+     - ``tag_pipe::maint_keeps_replay_slots``, checker
+       ``bw_replay_q_chk``
    * - A dirty line whose tag has an uncorrectable error is dropped without
        a report when a data error is reported in the same cycle.
      - high
