@@ -19,7 +19,7 @@ MACRO_DEFINE := BW_ASAP7_MACROS
 include rtl/builds.mk
 include tools/tools.mk
 
-.PHONY: all lint test elab synth model mutants mutants-ci clean
+.PHONY: all lint test elab synth model formal mutants mutants-ci clean
 
 all: lint test elab
 
@@ -73,6 +73,15 @@ include dv/protocol/model.mk
 else
 model:
 	@echo "model: dv/protocol/model.mk is missing, so the protocol models cannot run" >&2
+	@exit 1
+endif
+
+# Formal proofs
+ifneq ($(wildcard dv/formal/formal.mk),)
+include dv/formal/formal.mk
+else
+formal:
+	@echo "formal: dv/formal/formal.mk is missing, so the proofs cannot run" >&2
 	@exit 1
 endif
 

@@ -1,0 +1,189 @@
+// Reorder entry proof harness
+
+module bw_rob_order_fv
+  import bw_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 4,
+    parameter int unsigned ID_BITS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic alloc,
+    input rob_info_t alloc_fields,
+    input logic [ID_BITS-1:0] alloc_id,
+    input logic arrive,
+    input logic [$clog2(ENTRIES)-1:0] arrive_index,
+    input logic arrive_err,
+    input logic use_bypass,
+    input logic take
+);
+
+  localparam int unsigned INDEX_W = $clog2(ENTRIES);
+
+  logic avail;
+  rob_info_t alloc_info;
+  logic [ROB_W-1:0] arrive_entry;
+  logic [ROB_W-1:0] entry;
+  logic complete;
+  logic bypass;
+  logic query_head;
+  rob_info_t query_info;
+  logic select_valid;
+  logic [ROB_W-1:0] select_entry;
+  rob_info_t select_info;
+
+  // Use a few IDs only
+  always_comb begin
+    alloc_info = alloc_fields;
+    alloc_info.id = AXI_ID_W'(alloc_id);
+  end
+  assign arrive_entry = ROB_W'(arrive_index);
+
+  assign bypass = arrive && use_bypass && query_head;
+  assign complete = arrive && !bypass;
+
+  bw_rob_order #(
+      .ENTRIES(ENTRIES)
+  ) u_order (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .avail         (avail),
+      .entry         (entry),
+      .alloc         (alloc),
+      .alloc_info    (alloc_info),
+      .complete      (complete),
+      .complete_entry(arrive_entry),
+      .complete_err  (arrive_err),
+      .query_entry   (arrive_entry),
+      .query_head    (query_head),
+      .query_info    (query_info),
+      .bypass        (bypass),
+      .select_valid  (select_valid),
+      .select_entry  (select_entry),
+      .select_info   (select_info),
+      .take          (take)
+  );
+
+  // Start in reset
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  // Shadow every entry from allocation to its leave
+  logic [ENTRIES-1:0] live_q;
+  logic [ENTRIES-1:0] answered_q;
+  logic [ENTRIES-1:0] settled_q;
+  logic [ENTRIES-1:0] young_q;
+  logic [ENTRIES-1:0][AXI_ID_W-1:0] id_q;
+  logic [ENTRIES-1:0][ENTRIES-1:0] older_q;
+  logic [ENTRIES-1:0][INDEX_W:0] starved_q;
+  logic [ENTRIES-1:0] eligible;
+  logic [ENTRIES-1:0] leaving;
+  logic select_leave;
+  logic [INDEX_W-1:0] new_index;
+  logic [INDEX_W-1:0] select_index;
+  logic unused_info;
+
+  assign select_leave = select_valid && take;
+  assign new_index = entry[INDEX_W-1:0];
+  assign select_index = select_entry[INDEX_W-1:0];
+  assign unused_info = ^{query_info, select_info};
+
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      leaving[e] = (select_leave && 32'(select_entry) == e) || (bypass && 32'(arrive_entry) == e);
+      eligible[e] = live_q[e] && answered_q[e] && settled_q[e];
+      for (int unsigned o = 0; o < ENTRIES; o++) begin
+        if (live_q[o] && older_q[o][e] && id_q[o] == id_q[e]) begin
+          eligible[e] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_q <= '0;
+      answered_q <= '0;
+      settled_q <= '0;
+      young_q <= '0;
+      older_q <= '0;
+      starved_q <= '0;
+    end else begin
+      settled_q <= settled_q | (live_q & young_q);
+      young_q <= '0;
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        starved_q[e] <= eligible[e] && take && !leaving[e] ? starved_q[e] + 1'b1 : '0;
+        if (leaving[e]) begin
+          live_q[e] <= 1'b0;
+          settled_q[e] <= 1'b0;
+        end
+      end
+      if (arrive) begin
+        answered_q[arrive_index] <= 1'b1;
+      end
+      if (alloc && avail) begin
+        live_q[new_index] <= 1'b1;
+        answered_q[new_index] <= alloc_info.err;
+        young_q[new_index] <= 1'b1;
+        settled_q[new_index] <= 1'b0;
+        id_q[new_index] <= alloc_info.id;
+        for (int unsigned o = 0; o < ENTRIES; o++) begin
+          older_q[o][new_index] <= live_q[o] && !leaving[o];
+          older_q[new_index][o] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Environment: the ingress allocates only what is offered, and the slice answers a live entry once,
+  // no sooner than two cycles after its allocation
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+    assume (!alloc || avail);
+    if (arrive) begin
+      assume (live_q[arrive_index] && !answered_q[arrive_index] &&
+              settled_q[arrive_index]);
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (started_q && rst_n) begin
+      if (alloc && avail) begin
+        a_offer_free : assert (32'(entry) < ENTRIES && !live_q[new_index]);
+      end
+      if (select_leave) begin
+        a_select_answered : assert (32'(select_entry) < ENTRIES && live_q[select_index] &&
+                                    answered_q[select_index]);
+      end
+      if (bypass) begin
+        a_bypass_live : assert (live_q[arrive_index] && !answered_q[arrive_index]);
+      end
+      if (select_leave && bypass) begin
+        a_one_leave_each : assert (select_entry != arrive_entry);
+      end
+    end
+  end
+
+  for (genvar o = 0; o < ENTRIES; o++) begin : g_entry
+    always_comb begin
+      if (started_q && rst_n) begin
+        if (select_leave) begin
+          a_select_order : assert (!(live_q[o] && older_q[o][select_index] &&
+                                     id_q[o] == id_q[select_index]));
+        end
+        if (bypass) begin
+          a_bypass_order : assert (!(live_q[o] && older_q[o][arrive_index] &&
+                                     id_q[o] == id_q[arrive_index]));
+        end
+        a_no_starving : assert (32'(starved_q[o]) < ENTRIES);
+      end
+    end
+  end
+
+endmodule

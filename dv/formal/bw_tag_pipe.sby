@@ -1,0 +1,14 @@
+[options]
+mode bmc
+depth 20
+timeout 540
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -f ../../rtl.f bw_tag_pipe_fv.sv --top bw_tag_pipe_fv -G NUM_WAYS=2 -G NUM_SETS=2 -G NUM_MSHRS=2 -G LINE_BITS=2
+prep -top bw_tag_pipe_fv
+
+[files]
+dv/formal/bw_tag_pipe_fv.sv

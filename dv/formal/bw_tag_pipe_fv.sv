@@ -1,0 +1,222 @@
+// Tag pipeline proof harness
+
+module bw_tag_pipe_fv
+  import bw_pkg::*;
+  import bw_tag_pipe_pkg::*;
+#(
+    parameter int unsigned NUM_WAYS  = 2,
+    parameter int unsigned NUM_SETS  = 2,
+    parameter int unsigned NUM_MSHRS = 2,
+    parameter int unsigned LINE_BITS = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [MAX_PARTS-1:0][MAX_WAYS-1:0] way_mask,
+    input logic cost_init_done,
+    input logic [NUM_PORTS-1:0] in_valid,
+    input req_t [NUM_PORTS-1:0] in_fields,
+    input logic [NUM_PORTS-1:0][LINE_BITS-1:0] in_line,
+    input logic fill_valid,
+    input fill_t fill_fields,
+    input logic [$clog2(NUM_MSHRS)-1:0] fill_entry,
+    input line_data_t data_rdata,
+    input word_mask_t data_corrected,
+    input word_mask_t data_uncorrectable,
+    input logic [WORDS-1:0][WORD_CHECK_W-1:0] data_syndrome,
+    input line_data_t fb_rd_data,
+    input byte_mask_t fb_rd_merged,
+    input word_mask_t fb_rd_poison,
+    input logic [WB_W:0] wb_free_count,
+    input logic wb_match_hit,
+    input logic [WB_W-1:0] wb_match_entry,
+    input logic [WB_W-1:0] wb_alloc_entry,
+    input cost_t fill_cost,
+    input logic [NUM_PORTS-1:0] rsp_space
+);
+
+  localparam int unsigned WAY_IDX_W = $clog2(NUM_WAYS);
+
+  bw_fill_if fill ();
+  bw_data_if data ();
+  bw_fb_if fb ();
+  bw_wb_if wb ();
+  bw_fetch_if fetch ();
+  bw_classify_if cls ();
+
+  logic walk_done;
+  req_t [NUM_PORTS-1:0] in_req;
+  fill_t fill_data;
+  logic [NUM_PORTS-1:0] in_take;
+  logic [NUM_WAYS-1:0] repl_valid;
+  logic [NUM_WAYS-1:0] repl_pending;
+  logic [NUM_WAYS-1:0] repl_mask;
+  cost_t [NUM_WAYS-1:0] repl_cost;
+  logic repl_advance;
+  logic repl_found;
+  logic [WAY_W-1:0] repl_victim;
+  logic repl_victim_valid;
+  cost_t [NUM_WAYS-1:0] repl_cost_after;
+  logic [LFSR_W-1:0] repl_lfsr;
+  logic [NUM_PORTS-1:0] rsp_push;
+  rsp_t [NUM_PORTS-1:0] rsp_data;
+  logic commit_valid;
+  commit_t commit;
+  slice_evt_t evt;
+  ecc_evt_t ecc_evt;
+
+  // Use a few lines only
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      in_req[p] = in_fields[p];
+      in_req[p].line = LINE_ADDR_W'(in_line[p]);
+    end
+    fill_data = fill_fields;
+    fill_data.mshr = MSHR_W'(fill_entry);
+  end
+
+  // Drive the data path side
+  assign fill.valid = fill_valid;
+  assign fill.fill = fill_data;
+  assign data.rdata = data_rdata;
+  assign data.corrected = data_corrected;
+  assign data.uncorrectable = data_uncorrectable;
+  assign data.syndrome = data_syndrome;
+  assign fb.rd_data = fb_rd_data;
+  assign fb.rd_merged = fb_rd_merged;
+  assign fb.rd_poison = fb_rd_poison;
+  assign wb.free_count = wb_free_count;
+  assign wb.match_hit = wb_match_hit;
+  assign wb.match_entry = wb_match_entry;
+  assign wb.alloc_entry = wb_alloc_entry;
+  assign cls.cost = fill_cost;
+
+  bw_tag_pipe #(
+      .NUM_WAYS (NUM_WAYS),
+      .NUM_SETS (NUM_SETS),
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_pipe (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .way_mask       (way_mask),
+      .cost_init_done (cost_init_done),
+      .walk_done      (walk_done),
+      .in_valid       (in_valid),
+      .in_req         (in_req),
+      .in_take        (in_take),
+      .fill           (fill),
+      .data           (data),
+      .fb             (fb),
+      .wb             (wb),
+      .fetch          (fetch),
+      .cls            (cls),
+      .repl_valid     (repl_valid),
+      .repl_pending   (repl_pending),
+      .repl_mask      (repl_mask),
+      .repl_cost      (repl_cost),
+      .repl_advance   (repl_advance),
+      .repl_found     (repl_found),
+      .repl_victim    (repl_victim),
+      .repl_cost_after(repl_cost_after),
+      .rsp_push       (rsp_push),
+      .rsp_data       (rsp_data),
+      .rsp_space      (rsp_space),
+      .commit_valid   (commit_valid),
+      .commit         (commit),
+      .evt            (evt),
+      .ecc_evt        (ecc_evt)
+  );
+
+  bw_repl #(
+      .NUM_WAYS(NUM_WAYS)
+  ) u_repl (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .valid       (repl_valid),
+      .pending     (repl_pending),
+      .mask        (repl_mask),
+      .cost        (repl_cost),
+      .advance     (repl_advance),
+      .found       (repl_found),
+      .victim      (repl_victim),
+      .victim_valid(repl_victim_valid),
+      .cost_after  (repl_cost_after),
+      .lfsr        (repl_lfsr)
+  );
+
+  // Start in reset
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  // Shadow the MSHR file from the commit record
+  logic [NUM_MSHRS-1:0] live_q;
+  line_addr_t [NUM_MSHRS-1:0] line_q;
+  logic [NUM_MSHRS-1:0] fill_sent_q;
+  logic allocates;
+  logic releases;
+  logic [WAY_IDX_W-1:0] victim;
+  logic [$clog2(NUM_MSHRS)-1:0] alloc_entry;
+  logic [$clog2(NUM_MSHRS)-1:0] commit_entry;
+
+  assign allocates = commit_valid && (commit.outcome == OUT_MISS || commit.outcome == OUT_SELF_FILL);
+  assign releases = commit_valid && commit.kind == OP_FILL;
+  assign victim = repl_victim[WAY_IDX_W-1:0];
+  assign alloc_entry = fb.alloc_idx[$clog2(NUM_MSHRS)-1:0];
+  assign commit_entry = commit.mshr[$clog2(NUM_MSHRS)-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_q <= '0;
+      fill_sent_q <= '0;
+    end else begin
+      if (releases) begin
+        live_q[commit_entry] <= 1'b0;
+        fill_sent_q[commit_entry] <= 1'b0;
+      end
+      if (allocates) begin
+        live_q[commit_entry] <= 1'b1;
+        line_q[commit_entry] <= commit.line;
+      end
+      if (fill_valid && fill.ready) begin
+        fill_sent_q[fill_entry] <= 1'b1;
+      end
+    end
+  end
+
+  // Environment
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+    if (fill_valid) begin
+      assume (live_q[fill_entry] && !fill_sent_q[fill_entry]);
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (started_q && rst_n) begin
+      for (int unsigned i = 0; i < NUM_MSHRS; i++) begin
+        for (int unsigned j = i + 1; j < NUM_MSHRS; j++) begin
+          a_mshr_unique : assert (!(live_q[i] && live_q[j] && line_q[i] == line_q[j]));
+        end
+      end
+      a_alloc_matches : assert (fb.alloc == allocates);
+      if (fb.alloc) begin
+        a_alloc_free : assert (32'(fb.alloc_idx) < NUM_MSHRS && !live_q[alloc_entry] &&
+                               commit.mshr == fb.alloc_idx);
+      end
+      if (releases) begin
+        a_release_live : assert (32'(commit.mshr) < NUM_MSHRS && live_q[commit_entry]);
+      end
+      if (repl_advance) begin
+        a_victim_legal : assert (repl_found && 32'(repl_victim) < NUM_WAYS && repl_mask[victim] &&
+                                 !repl_pending[victim]);
+      end
+    end
+  end
+
+endmodule

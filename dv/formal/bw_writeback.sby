@@ -1,0 +1,13 @@
+[options]
+mode prove
+timeout 540
+
+[engines]
+abc pdr
+
+[script]
+read_slang -f ../../rtl.f bw_writeback_fv.sv --top bw_writeback_fv -G NUM_MSHRS=2 -G LINE_BITS=2
+prep -top bw_writeback_fv
+
+[files]
+dv/formal/bw_writeback_fv.sv
