@@ -58,9 +58,10 @@ The CI entry point is `.ci/run`, which installs what it needs and then runs
 the test command:
 
 ```
-make lint test elab mutants-ci
+make lint test elab formal mutants-ci
 ```
 
+`make formal` runs the SymbiYosys proofs described in `doc/formal.rst`, and
 `make model` runs the protocol models of the slice. Synthesis and layout
 targets are described in `tools/README.rst`.
 
