@@ -35,6 +35,82 @@ module bw_rob_order_chk
 
   assign select_leave = select_valid && take;
 
+  // Order and progress of every entry
+  localparam int unsigned INDEX_W = $clog2(ENTRIES);
+
+  logic [INDEX_W-1:0] select_index;
+  logic [INDEX_W-1:0] query_index;
+  logic [INDEX_W-1:0] new_index;
+  logic [ENTRIES-1:0] young_q;
+  logic [ENTRIES-1:0] settled_q;
+  logic [ENTRIES-1:0][INDEX_W:0] ahead_q;
+  logic [ENTRIES-1:0][INDEX_W:0] starved_q;
+  logic [ENTRIES-1:0] leaving;
+  logic [INDEX_W:0] ahead_new;
+  logic starving;
+
+  assign select_index = select_entry[INDEX_W-1:0];
+  assign query_index = query_entry[INDEX_W-1:0];
+  assign new_index = entry[INDEX_W-1:0];
+
+  always_comb begin
+    ahead_new = '0;
+    starving  = 1'b0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      leaving[e] = (select_leave && select_index == INDEX_W'(e)) ||
+          (bypass && query_index == INDEX_W'(e));
+      if (live_q[e] && !leaving[e] && id_q[e] == alloc_id) begin
+        ahead_new = ahead_new + 1'b1;
+      end
+      if (32'(starved_q[e]) >= ENTRIES) begin
+        starving = 1'b1;
+      end
+    end
+  end
+
+  // Count the live entries of its ID ahead of each entry, and the takes that an answered entry at the
+  // head of its ID sits out
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      young_q <= '0;
+      settled_q <= '0;
+      starved_q <= '0;
+    end else begin
+      settled_q <= (settled_q | young_q) & ~leaving;
+      young_q <= '0;
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        ahead_q[e] <= ahead_q[e]
+            - (INDEX_W + 1)'(select_leave && live_q[e] && id_q[e] == id_q[select_index] &&
+                             age_q[select_index] < age_q[e])
+            - (INDEX_W + 1)'(bypass && live_q[e] && id_q[e] == id_q[query_index] &&
+                             age_q[query_index] < age_q[e]);
+        if (live_q[e] && done_q[e] && settled_q[e] && ahead_q[e] == '0 && take && !leaving[e]) begin
+          starved_q[e] <= starved_q[e] + (INDEX_W + 1)'(32'(starved_q[e]) < ENTRIES);
+        end else begin
+          starved_q[e] <= '0;
+        end
+      end
+      if (alloc && avail) begin
+        young_q[new_index] <= 1'b1;
+        settled_q[new_index] <= 1'b0;
+        ahead_q[new_index] <= ahead_new;
+      end
+    end
+  end
+
+  a_select_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      select_leave |-> live_q[select_index] && done_q[select_index]);
+  a_bypass_unanswered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bypass |-> live_q[query_index] && !done_q[query_index]);
+  a_select_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) select_leave |-> ahead_q[select_index] == '0);
+  a_bypass_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) bypass |-> ahead_q[query_index] == '0);
+  a_no_starving :
+  assert property (@(posedge clk) disable iff (!rst_n) !starving);
+
   a_alloc_avail :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> avail);
   a_offer_range :

@@ -35,11 +35,13 @@ module bw_writeback_chk #(
     // Pipeline side
     input logic [bw_pkg::WB_W:0] free_count,
     input logic alloc,
+    input logic [bw_pkg::WB_W-1:0] alloc_entry,
     input logic data_valid,
     input logic [bw_pkg::WB_W-1:0] data_entry,
     input logic fetch_valid,
     input bw_pkg::fetch_t fetch,
     // Entry state
+    input logic [bw_pkg::WB_ENTRIES-1:0] free,
     input logic [bw_pkg::WB_ENTRIES-1:0] matchable,
     input logic [bw_pkg::WB_ENTRIES-1:0] has_data,
     input logic [bw_pkg::WB_ENTRIES-1:0] newest,
@@ -204,6 +206,28 @@ module bw_writeback_chk #(
       fetch_valid && (fetch.src == SRC_MEM || fetch.src == SRC_WBUF) |->
       32'(fetch.mshr) < NUM_MSHRS);
 
+  // Keep each entry owed from its allocation to the B of its write
+  logic [WB_ENTRIES-1:0] owed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      if (b_fire) begin
+        owed_q[bid[WB_W-1:0]] <= 1'b0;
+      end
+      if (alloc) begin
+        owed_q[alloc_entry] <= 1'b1;
+      end
+    end
+  end
+
+  a_alloc_not_owed :
+  assert property (@(posedge clk) disable iff (checks_off) alloc |-> !owed_q[alloc_entry]);
+
+  a_free_not_owed :
+  assert property (@(posedge clk) disable iff (checks_off) (owed_q & free) == '0);
+
   // A line in the buffer is never read from memory, and has one newest entry
   always_comb begin
     if (reset_seen && rst_n) begin
@@ -255,10 +279,12 @@ bind bw_writeback bw_writeback_chk #(
     .rlast        (mem.rlast),
     .free_count   (pipe.free_count),
     .alloc        (pipe.alloc),
+    .alloc_entry  (pipe.alloc_entry),
     .data_valid   (pipe.data_valid),
     .data_entry   (pipe.data_entry),
     .fetch_valid  (fetch.valid),
     .fetch        (fetch.fetch),
+    .free         (free),
     .matchable    (matchable),
     .has_data     (has_data),
     .newest       (newest_q),
