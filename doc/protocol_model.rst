@@ -7,7 +7,9 @@ later operation to the same line sees. Two Murphi models check these rules at
 the smallest size at which requests collide. The message model treats each
 decision as one atomic step and lets every other event happen in any order.
 The pipeline model steps stages A, T, C, D and M one clock at a time, so the
-one-cycle gaps between a match in C and a decision in D are visible.
+one-cycle gaps between a match in C and a decision in D are visible. A third
+run, the maintenance model, is the pipeline model with set ops,
+clean-invalidate and the done of a maintenance operation switched on.
 
 Both models use two requesters, two lines in one set, two ways, two MSHRs,
 two write-back entries and a replay queue of two entries. Requester 0 has a
@@ -15,14 +17,18 @@ partition mask of way 0 only and may keep two requests in flight. Requester 1
 may use both ways and keeps one request in flight. One maintenance op (clean
 or invalidate of one line) can be in flight. A read target limit of one
 stands in for the limit of four, so the second read to a missing line takes
-the fifth-target replay.
+the fifth-target replay. The maintenance model keeps these sizes, allows two
+requests instead of three, and runs one maintenance operation of any kind
+(clean, invalidate or clean-invalidate) on one line or as a walk of the set.
 
 Running the models
 ------------------
 
-You run both models with ``make model``. The make fragment copies each model
-into ``build/protocol``, generates a verifier with rumur, compiles it with
-``cc -O2 -mcx16`` and runs it with a limit of 300 seconds. A model fails on
+You run every model with ``make model``. The make fragment copies each model
+into ``build/protocol`` (for the maintenance model, a copy of the pipeline
+model with ``MAINT_FULL`` set and a request budget of two), generates a
+verifier with rumur, compiles it with ``cc -O2 -mcx16`` and runs it with a
+limit of 300 seconds. A model fails on
 any error, on a time-out and on a log without rumur's final "No error found"
 line. Set ``MODEL_THREADS`` to use more threads (the default is 2).
 
@@ -47,9 +53,17 @@ product.
      - every order and timing of 3 requests and 1 maintenance op from reset
      - 2,057,096
      - no error
+   * - ``slice_maint`` (``slice_pipeline.m`` with ``MAINT_FULL``)
+     - every order and timing of 2 requests and 1 maintenance operation of
+       any kind and scope from reset
+     - 315,339
+     - no error
 
-Each model took between 80 and 100 seconds on the shared build machine with
-two threads. The state counts do not depend on the machine.
+The message and pipeline models took between 80 and 100 seconds on the shared
+build machine with two threads, and up to 215 seconds while it was heavily
+loaded. The maintenance model took 17 to 62 seconds. The state counts do not
+depend on the machine. With three requests the maintenance model passed 4.9
+million states without finishing in three minutes, so it keeps two.
 
 Properties
 ----------
@@ -82,9 +96,13 @@ write touches group 0 only and the full-line write touches both.
        write-back entry. The pipeline model checks this when stages T to M
        are empty.
    * - every request answered
-     - Once the request budget is spent, every request is answered and every
-       MSHR and write-back entry is freed (rumur liveness, checked from every
-       reachable state).
+     - Once the request budget is spent, every request is answered, the
+       maintenance operation is done and every MSHR and write-back entry is
+       freed (rumur liveness, checked from every reachable state).
+   * - done never early (maintenance model)
+     - When a clean or clean-invalidate is done, memory holds the latest value
+       of every line in scope that its last op found dirty or still on its
+       way to memory, unless a later write replaced that value.
 
 Every event also checks that the state it meets expects it. A fill op into a
 way that is not reserved for its line, a copy from a freed or reused
@@ -147,6 +165,18 @@ A line-order replay is ready when no op to its line is ahead of it in the
 queue or between A and D. Other replays wake when a fill op leaves D. A
 replayed op keeps its queue entry until it commits.
 
+A maintenance op enters A behind fills and replays, like a new request, and
+needs the same reservations. A line op replays on a live MSHR or for line
+order. A set op replays while any way of the set is pending and otherwise acts
+on the ways to be acted on. Clean writes back the lowest dirty way.
+Invalidate drops every valid way. Clean-invalidate drops the clean ways and
+writes back and drops the lowest dirty way. A write-back allocates a
+write-back entry in D, and the entry takes the way's data in M, exactly as
+for a dirty victim. When ways to act on remain, the engine sends the set op
+again after the op leaves M. After the last op commits, the engine notes every
+write-back entry that is held or issued in the next cycle and is done once
+each has had its B and the last op has left M.
+
 The pipeline model leaves out everything the message model leaves out, and
 also:
 
@@ -154,6 +184,10 @@ also:
 - more than three requests
 - memory latency as a number (beats, B responses and copies may come after
   any number of cycles, including none)
+
+The maintenance model also leaves out partitions, so the group of a set op
+is every way to be acted on, range scopes of more than one line, tag errors
+and a third request.
 
 Findings
 --------
@@ -204,6 +238,28 @@ Findings
        bytes.
      - A read target is answered with the line as its fill leaves it. The
        reference model evaluates targets at the fill's commit.
+   * - A read one op behind a maintenance write-back
+     - Maintenance model. A clean-invalidate writes back and drops a dirty
+       line while a read of that line is in C. C found no write-back entry, so
+       the read misses to memory and returns stale data.
+     - A maintenance write-back counts as an eviction in the recheck of D,
+       exactly as a dirty victim does.
+   * - A set op that skips pending ways
+     - Maintenance model. A set clean commits while a merged write waits in
+       the MSHR of a pending way. The fill makes the line dirty after done,
+       so memory lacks the write.
+     - A set op replays while any way of its set is pending.
+   * - Done without the B
+     - Maintenance model. A clean is reported done while its write-back is
+       still in the buffer, so memory lacks the line.
+     - Done waits for the B of every write-back entry busy in the cycle after
+       the last commit.
+   * - A maintenance op at one MSHR
+     - Maintenance model with one MSHR. Admission reserves an MSHR for every
+       op except a fill, so a maintenance op never enters while a miss is
+       live, and a set op never meets a pending way. The skipping set op
+       above passes at that size.
+     - No rule changed. The maintenance model uses two MSHRs.
    * - An op that replays twice
      - Found by reasoning, not by the models. If a replayed op re-entered the
        queue at its tail, a younger op of the same requester and line would be
@@ -226,6 +282,14 @@ The RTL must follow them, or the models no longer describe it.
   and until every copy ordered from it has read its data.
 - An invalidate that drops a dirty line makes the newest write-back entry for
   the line, or memory, the latest value. A later read returns that value.
+- A maintenance op needs a free MSHR and write-back entry at admission, like
+  any op but a fill.
+- A maintenance write-back sets the eviction flag that D of the op behind
+  rechecks.
+- The engine sends the next op of a set after the previous one leaves M, and
+  reports done no earlier than the cycle after the last op leaves M. The
+  entries that done waits for are those held or issued in the cycle after the
+  last commit. An entry in its B cycle or later has already had its B.
 
 Earlier rules
 -------------
@@ -260,6 +324,15 @@ rule, switched on by a constant in a copy of the model.
    * - pipeline
      - ``WB_FREED_IN_B_CYCLE``
      - copy ordered from a free write-back entry
+   * - maintenance
+     - ``DONE_WITHOUT_B``
+     - maintenance done before its write-backs reached memory
+   * - maintenance
+     - ``SET_OP_SKIPS_PENDING``
+     - maintenance done before its write-backs reached memory
+   * - maintenance
+     - ``MAINT_WB_NOT_RECHECKED``
+     - read returned a value other than the latest committed write
 
 Counterexamples as tests
 ------------------------
@@ -294,3 +367,17 @@ requester 0 has a partition mask of one way, and requester 1 may use both.
    * - Read target and merge
      - Read A (miss), then write A before the fill. The read returns the
        written bytes.
+   * - Read behind a maintenance write-back
+     - Write part of a word of A (miss) and let the fill commit, so A is
+       dirty. Start a whole-cache clean-invalidate, and read A so that its C
+       falls in the cycle in which the set op commits. The read takes A from
+       the new write-back entry and returns the written bytes.
+   * - Set op and pending way
+     - Read A (miss), write part of a word of A while the miss is outstanding,
+       and start a whole-cache clean before the fill returns. The set op
+       replays until the fill commits. At done, memory holds the written
+       bytes.
+   * - Done and the B
+     - Write all of A and let its fill commit, then clean the range of A alone
+       while memory holds back B. Done stays low until B, and memory then
+       holds A.

@@ -8,7 +8,7 @@ MODEL_CFLAGS   ?= -O2 -mcx16
 MODEL_THREADS  ?= 2
 MODEL_TIMEOUT  ?= 300
 
-PROTOCOL_MODELS := slice_message slice_pipeline
+PROTOCOL_MODELS := slice_message slice_pipeline slice_maint
 RUMUR_FLAGS     := --deadlock-detection off --pack-state off --threads $(MODEL_THREADS)
 
 .PHONY: model model-variants
@@ -25,6 +25,12 @@ $(PROTOCOL_BUILD)/%.bin: $(PROTOCOL_BUILD)/%.c
 
 $(PROTOCOL_BUILD)/%.m: $(PROTOCOL_DIR)/%.m | $(PROTOCOL_BUILD)
 	cp $< $@
+
+# Switch on set ops, clean-invalidate and the done check in the pipeline model, with two requests
+$(PROTOCOL_BUILD)/slice_maint.m: $(PROTOCOL_DIR)/slice_pipeline.m | $(PROTOCOL_BUILD)
+	sed -e 's/^  MAINT_FULL: false;/  MAINT_FULL: true;/' -e 's/^  REQUEST_BUDGET: 3;/  REQUEST_BUDGET: 2;/' $< > $@
+	grep -q '^  MAINT_FULL: true;' $@
+	grep -q '^  REQUEST_BUDGET: 2;' $@
 
 # Run one verifier and require a clean finish inside the time limit
 $(PROTOCOL_BUILD)/%.pass: $(PROTOCOL_BUILD)/%.bin
@@ -44,7 +50,7 @@ model: $(foreach m,$(PROTOCOL_MODELS),$(PROTOCOL_BUILD)/$(m).pass)
 
 # Earlier rules must fail. Arguments: model, constant, expected text.
 define protocol_variant
-$(PROTOCOL_BUILD)/$(1)__$(2).m: $(PROTOCOL_DIR)/$(1).m | $(PROTOCOL_BUILD)
+$(PROTOCOL_BUILD)/$(1)__$(2).m: $(PROTOCOL_BUILD)/$(1).m | $(PROTOCOL_BUILD)
 	sed 's/^  $(2): false;/  $(2): true;/' $$< > $$@
 	grep -q '^  $(2): true;' $$@
 
@@ -71,6 +77,9 @@ $(eval $(call protocol_variant,slice_pipeline,LINE_REPLAY_WAITS_FOR_FILL,every r
 $(eval $(call protocol_variant,slice_pipeline,MAINT_IGNORES_MSHR,no dirty data lost))
 $(eval $(call protocol_variant,slice_pipeline,NO_RECHECK_IN_D,one MSHR per line))
 $(eval $(call protocol_variant,slice_pipeline,WB_FREED_IN_B_CYCLE,copy ordered from a free write-back entry))
+$(eval $(call protocol_variant,slice_maint,DONE_WITHOUT_B,done before its write-backs reached memory))
+$(eval $(call protocol_variant,slice_maint,SET_OP_SKIPS_PENDING,done before its write-backs reached memory))
+$(eval $(call protocol_variant,slice_maint,MAINT_WB_NOT_RECHECKED,other than the latest committed write))
 
 model-variants: $(PROTOCOL_VARIANT_RESULTS)
 	@echo "model-variants: every earlier rule fails as expected"

@@ -19,6 +19,12 @@ const
   MAINT_IGNORES_MSHR: false;
   NO_RECHECK_IN_D: false;
   WB_FREED_IN_B_CYCLE: false;
+  SET_OP_SKIPS_PENDING: false;
+  DONE_WITHOUT_B: false;
+  MAINT_WB_NOT_RECHECKED: false;
+
+  -- Set ops, clean-invalidate and the done check, switched on by the maintenance target in a copy
+  MAINT_FULL: false;
 
 type
   requester_t: 0..REQUESTERS-1;
@@ -39,9 +45,10 @@ type
   maint_budget_t: 0..MAINT_BUDGET;
   line_data_t: array [group_t] of boolean;
 
-  kind_t: enum { READ, WRITE_PARTIAL, WRITE_FULL, CLEAN, INVALIDATE };
+  kind_t: enum { READ, WRITE_PARTIAL, WRITE_FULL, CLEAN, INVALIDATE, CLEAN_INVALIDATE };
   op_state_t: enum { IDLE, INPUT, QUEUED, PIPE, COMMITTED, TARGET };
   wait_t: enum { WAIT_LINE, WAIT_EVENT };
+  engine_t: enum { ENGINE_IDLE, ENGINE_RUN, ENGINE_DRAIN, ENGINE_DONE };
   source_t: enum { SRC_MEM, SRC_WBUF, SRC_SELF, SRC_FULL };
   mshr_state_t: enum { MSHR_FREE, MSHR_FETCH, MSHR_READY, MSHR_FILLING };
   wb_state_t: enum { WB_FREE, WB_HELD, WB_ISSUED, WB_B_CYCLE, WB_GRACE, WB_DONE };
@@ -52,6 +59,7 @@ type
   op_rec_t: record
     state: op_state_t;
     kind: kind_t;
+    walk: boolean;
     line: line_t;
     age: slot_t;
   end;
@@ -106,9 +114,13 @@ type
     line_wait: boolean;
     wb_hit: boolean;
     entry: wb_t;
+    walk: boolean;
     outcome: outcome_t;
     way: way_t;
     evict: boolean;
+    dropped: array [way_t] of boolean;
+    dropped_line: array [way_t] of line_t;
+    resend: boolean;
   end;
 
   -- what the op in D did, for the recheck of the op behind it
@@ -136,6 +148,12 @@ var
   last_d: recheck_rec_t;
   requests_left: budget_t;
   maint_left: maint_budget_t;
+  engine: engine_t;
+  engine_kind: kind_t;
+  engine_walk: boolean;
+  engine_line: line_t;
+  wait_b: array [wb_t] of boolean;
+  owed: array [line_t] of boolean;
 
 -- Helpers
 
@@ -172,7 +190,24 @@ end;
 
 function is_maint(k: kind_t): boolean;
 begin
-  return k = CLEAN | k = INVALIDATE;
+  return k = CLEAN | k = INVALIDATE | k = CLEAN_INVALIDATE;
+end;
+
+function writes_back(k: kind_t): boolean;
+begin
+  return k = CLEAN | k = CLEAN_INVALIDATE;
+end;
+
+-- a set op of a whole-cache walk: every valid way is in scope
+function to_act(k: kind_t; w: way_t): boolean;
+begin
+  return ways[w].valid & (k != CLEAN | ways[w].dirty)
+         & !(SET_OP_SKIPS_PENDING & ways[w].pending);
+end;
+
+function in_scope(l: line_t): boolean;
+begin
+  return engine_walk | engine_line = l;
 end;
 
 function live_mshr(l: line_t): boolean;
@@ -286,7 +321,7 @@ end;
 
 function stage_line_is(s: stage_t; l: line_t): boolean;
 begin
-  return pipe[s].busy & pipe[s].line = l;
+  return pipe[s].busy & !pipe[s].walk & pipe[s].line = l;
 end;
 
 function line_between_a_and_d(l: line_t): boolean;
@@ -294,11 +329,14 @@ begin
   return stage_line_is(ST_A, l) | stage_line_is(ST_T, l) | stage_line_is(ST_C, l) | stage_line_is(ST_D, l);
 end;
 
+function queued_line(p: queue_index_t; l: line_t): boolean;
+begin
+  return p < queue_count & !ops[queue[p].op].walk & ops[queue[p].op].line = l;
+end;
+
 function queued_ahead(q: queue_index_t; l: line_t): boolean;
 begin
-  return exists p: queue_index_t do
-    p < q & p < queue_count & ops[queue[p].op].line = l
-  endexists;
+  return exists p: queue_index_t do p < q & queued_line(p, l) endexists;
 end;
 
 function queue_ready(q: queue_index_t): boolean;
@@ -309,6 +347,9 @@ begin
   endif;
   if queue[q].in_flight then
     return false;
+  endif;
+  if ops[queue[q].op].walk then
+    return queue[q].woken;
   endif;
   l := ops[queue[q].op].line;
   if queued_ahead(q, l) then
@@ -392,7 +433,7 @@ function mshr_live_in_d(): boolean;
 var l: line_t;
 begin
   l := pipe[ST_D].line;
-  if NO_RECHECK_IN_D | !last_d.valid | last_d.line != l then
+  if NO_RECHECK_IN_D | !last_d.valid | isundefined(last_d.line) | last_d.line != l then
     return pipe[ST_D].mshr_hit;
   endif;
   if last_d.allocated then
@@ -406,7 +447,8 @@ end;
 
 function mshr_in_d(): mshr_t;
 begin
-  if !NO_RECHECK_IN_D & last_d.valid & last_d.line = pipe[ST_D].line & last_d.allocated then
+  if !NO_RECHECK_IN_D & last_d.valid & !isundefined(last_d.line) & last_d.line = pipe[ST_D].line
+     & last_d.allocated then
     return last_d.mshr;
   endif;
   return pipe[ST_D].mshr;
@@ -414,7 +456,8 @@ end;
 
 function line_wait_in_d(): boolean;
 begin
-  if !NO_RECHECK_IN_D & last_d.valid & last_d.line = pipe[ST_D].line & last_d.replayed then
+  if !NO_RECHECK_IN_D & last_d.valid & !isundefined(last_d.line) & last_d.line = pipe[ST_D].line
+     & last_d.replayed then
     return true;
   endif;
   return pipe[ST_D].line_wait;
@@ -446,6 +489,14 @@ begin
   endif;
   i := pipe[ST_D].op;
   k := ops[i].kind;
+
+  -- a set op waits on any pending way, whose line is not known until its fill
+  if pipe[ST_D].walk then
+    if !SET_OP_SKIPS_PENDING & exists w: way_t do ways[w].pending endexists then
+      return OUT_REPLAY_EVENT;
+    endif;
+    return OUT_MAINT;
+  endif;
   l := pipe[ST_D].line;
 
   if line_wait_in_d() then
@@ -497,6 +548,7 @@ end;
 procedure supersede(l: line_t; g: group_t);
 begin
   memory[l][g] := false;
+  owed[l] := false;
   for e: wb_t do
     if entries[e].state != WB_FREE & entries[e].line = l & entries[e].data_valid then
       entries[e].data[g] := false;
@@ -545,6 +597,7 @@ begin
   endif;
   ops[i].state := IDLE;
   undefine ops[i].kind;
+  undefine ops[i].walk;
   undefine ops[i].line;
   undefine ops[i].age;
 end;
@@ -610,6 +663,7 @@ begin
     endif;
   endfor;
   entries[e].state := WB_FREE;
+  wait_b[e] := false;
   undefine entries[e].line;
   undefine entries[e].data;
   undefine entries[e].data_valid;
@@ -680,6 +734,33 @@ begin
   pipe[s].busy := false;
 end;
 
+-- an op drops a way in D, and M makes memory or the newest entry the latest copy
+procedure drop_way(w: way_t);
+begin
+  pipe[ST_D].dropped[w] := true;
+  pipe[ST_D].dropped_line[w] := ways[w].line;
+  ways[w].valid := false;
+  ways[w].dirty := false;
+  if !ways[w].pending then
+    undefine ways[w].line;
+  endif;
+end;
+
+procedure write_back_way(w: way_t);
+var e: wb_t;
+begin
+  e := alloc_entry(ways[w].line);
+  pipe[ST_D].evict := true;
+  pipe[ST_D].entry := e;
+  pipe[ST_D].way := w;
+  ways[w].dirty := false;
+  if !MAINT_WB_NOT_RECHECKED then
+    last_d.evicted := true;
+    last_d.evicted_line := ways[w].line;
+    last_d.entry := e;
+  endif;
+end;
+
 -- Stage M: data RAM, fill buffer merges and responses
 
 procedure stage_m();
@@ -692,7 +773,9 @@ begin
   if !pipe[ST_M].busy then
     return;
   endif;
-  l := pipe[ST_M].line;
+  if !pipe[ST_M].walk then
+    l := pipe[ST_M].line;
+  endif;
   if !isundefined(pipe[ST_M].op) then
     i := pipe[ST_M].op;
     k := ops[i].kind;
@@ -746,13 +829,32 @@ begin
     endif;
 
   case OUT_MAINT:
-    if k = INVALIDATE & pipe[ST_M].evict = false & !isundefined(pipe[ST_M].way) then
-      reload_latest(l);
-      if !ways[w].pending then
-        undefine ways[w].data;
+    for v: way_t do
+      if pipe[ST_M].dropped[v] then
+        reload_latest(pipe[ST_M].dropped_line[v]);
+        if !ways[v].pending then
+          undefine ways[v].data;
+        endif;
       endif;
+    endfor;
+
+    -- note each line in scope whose latest value has not reached memory
+    if MAINT_FULL & writes_back(k) then
+      for x: line_t do
+        if in_scope(x) & !(forall g: group_t do memory[x][g] endforall)
+           & !(has_way(x) & ways[way_for(x)].dirty) then
+          owed[x] := true;
+        endif;
+      endfor;
     endif;
     free_op(i);
+
+    -- the engine sends the set again while ways to act on are left
+    if pipe[ST_M].resend then
+      ops[i].state := INPUT;
+      ops[i].kind := engine_kind;
+      ops[i].walk := true;
+    endif;
 
   case OUT_FILL:
     for g: group_t do
@@ -782,6 +884,9 @@ var i: op_t;
     matched: mshr_t;
     wb_hit: boolean;
     wb_entry: wb_t;
+    k: kind_t;
+    lead: way_t;
+    lead_found: boolean;
 begin
   if !pipe[ST_D].busy then
     undefine last_d;
@@ -793,17 +898,21 @@ begin
   if result = OUT_TARGET | result = OUT_MERGE then
     matched := mshr_in_d();
   endif;
-  wb_hit := !pipe[ST_D].is_fill & wb_hit_in_d();
+  wb_hit := !pipe[ST_D].is_fill & !pipe[ST_D].walk & wb_hit_in_d();
   if wb_hit then
     wb_entry := wb_in_d();
   endif;
   undefine last_d;
-  l := pipe[ST_D].line;
   if !pipe[ST_D].is_fill then i := pipe[ST_D].op; endif;
   pipe[ST_D].outcome := result;
   pipe[ST_D].evict := false;
+  pipe[ST_D].resend := false;
+  for v: way_t do pipe[ST_D].dropped[v] := false; endfor;
   last_d.valid := true;
-  last_d.line := l;
+  if !pipe[ST_D].walk then
+    l := pipe[ST_D].line;
+    last_d.line := l;
+  endif;
   last_d.allocated := false;
   last_d.freed := false;
   last_d.replayed := false;
@@ -928,22 +1037,52 @@ begin
       last_d.mshr := m;
 
     case OUT_MAINT:
-      if has_way(l) then
-        w := way_for(l);
-        pipe[ST_D].way := w;
-        if ways[w].dirty & ops[i].kind = CLEAN then
-          e := alloc_entry(l);
-          pipe[ST_D].evict := true;
-          pipe[ST_D].entry := e;
-          ways[w].dirty := false;
-        endif;
-        if ops[i].kind = INVALIDATE then
-          ways[w].valid := false;
-          ways[w].dirty := false;
-          if !ways[w].pending then
-            undefine ways[w].line;
+      k := ops[i].kind;
+      if pipe[ST_D].walk then
+        -- act on the lowest way, or on the whole group, which is every way to act on without partitions
+        lead_found := false;
+        for v: way_t do
+          if !lead_found & to_act(k, v) then
+            lead := v;
+            lead_found := true;
           endif;
+        endfor;
+        if lead_found & k = CLEAN then
+          write_back_way(lead);
+        elsif lead_found then
+          for v: way_t do
+            if to_act(k, v) then
+              if k = CLEAN_INVALIDATE & ways[v].dirty & !pipe[ST_D].evict then
+                write_back_way(v);
+                drop_way(v);
+              elsif k = INVALIDATE | !ways[v].dirty then
+                drop_way(v);
+              endif;
+            endif;
+          endfor;
         endif;
+        pipe[ST_D].resend := exists v: way_t do to_act(k, v) endexists;
+      elsif has_way(l) then
+        w := way_for(l);
+        if ways[w].dirty & writes_back(k) then
+          write_back_way(w);
+        endif;
+        if k != CLEAN then
+          drop_way(w);
+        endif;
+      endif;
+
+      -- done waits for the B of every entry busy in the cycle after the last commit
+      if !pipe[ST_D].resend & !MAINT_FULL then
+        engine := ENGINE_DONE;
+        undefine engine_kind;
+        undefine engine_walk;
+        undefine engine_line;
+      elsif !pipe[ST_D].resend then
+        engine := ENGINE_DRAIN;
+        for f: wb_t do
+          wait_b[f] := !DONE_WITHOUT_B & (entries[f].state = WB_HELD | entries[f].state = WB_ISSUED);
+        endfor;
       endif;
     endswitch;
   endswitch;
@@ -958,10 +1097,16 @@ begin
   if !pipe[ST_C].busy then
     return;
   endif;
-  l := pipe[ST_C].line;
   if pipe[ST_C].is_fill then
     return;
   endif;
+  if pipe[ST_C].walk then
+    pipe[ST_C].mshr_hit := false;
+    pipe[ST_C].wb_hit := false;
+    pipe[ST_C].line_wait := false;
+    return;
+  endif;
+  l := pipe[ST_C].line;
   pipe[ST_C].mshr_hit := live_mshr(l);
   if pipe[ST_C].mshr_hit then
     pipe[ST_C].mshr := mshr_for(l);
@@ -974,7 +1119,7 @@ begin
     q := queue_slot_of(pipe[ST_C].op);
     pipe[ST_C].line_wait := queued_ahead(q, l);
   else
-    pipe[ST_C].line_wait := exists p: queue_index_t do p < queue_count & ops[queue[p].op].line = l endexists;
+    pipe[ST_C].line_wait := exists p: queue_index_t do queued_line(p, l) endexists;
   endif;
 end;
 
@@ -1002,23 +1147,49 @@ ruleset r: requester_t; k: kind_t; l: line_t do
     endfor;
     ops[i].state := INPUT;
     ops[i].kind := k;
+    ops[i].walk := false;
     ops[i].line := l;
     ops[i].age := count;
     requests_left := requests_left - 1;
   end;
 endruleset;
 
-ruleset k: kind_t; l: line_t do
+ruleset k: kind_t; l: line_t; walk: boolean do
   rule "issue maintenance op"
-    maint_left > 0 & is_maint(k) & ops[maint_op()].state = IDLE
+    maint_left > 0 & is_maint(k) & engine = ENGINE_IDLE & ops[maint_op()].state = IDLE
+    & (MAINT_FULL | !walk & k != CLEAN_INVALIDATE)
   ==>
   begin
     ops[maint_op()].state := INPUT;
     ops[maint_op()].kind := k;
-    ops[maint_op()].line := l;
+    ops[maint_op()].walk := walk;
+    engine := ENGINE_RUN;
+    engine_kind := k;
+    engine_walk := walk;
+    if !walk then
+      ops[maint_op()].line := l;
+      engine_line := l;
+    endif;
     maint_left := maint_left - 1;
   end;
 endruleset;
+
+rule "maintenance done"
+  engine = ENGINE_DRAIN & ops[maint_op()].state = IDLE & forall e: wb_t do !wait_b[e] endforall
+==>
+begin
+  if writes_back(engine_kind) then
+    for l: line_t do
+      assert !owed[l] | forall g: group_t do memory[l][g] endforall
+        "maintenance done before its write-backs reached memory";
+    endfor;
+  endif;
+  engine := ENGINE_DONE;
+  undefine engine_kind;
+  undefine engine_walk;
+  undefine engine_line;
+  for l: line_t do owed[l] := false; endfor;
+end;
 
 ruleset m: mshr_t do
   rule "memory read beat"
@@ -1077,6 +1248,7 @@ ruleset e: wb_t do
   begin
     memory[entries[e].line] := entries[e].data;
     entries[e].state := WB_B_CYCLE;
+    wait_b[e] := false;
   end;
 endruleset;
 
@@ -1153,6 +1325,7 @@ ruleset source: source_index_t; victim: way_t do
     if take_fill then
       pipe[ST_A].busy := true;
       pipe[ST_A].is_fill := true;
+      pipe[ST_A].walk := false;
       pipe[ST_A].mshr := fill_mshr;
       pipe[ST_A].line := mshrs[fill_mshr].line;
       pipe[ST_A].from_queue := false;
@@ -1161,7 +1334,10 @@ ruleset source: source_index_t; victim: way_t do
       pipe[ST_A].busy := true;
       pipe[ST_A].is_fill := false;
       pipe[ST_A].op := replayed;
-      pipe[ST_A].line := ops[replayed].line;
+      pipe[ST_A].walk := ops[replayed].walk;
+      if !ops[replayed].walk then
+        pipe[ST_A].line := ops[replayed].line;
+      endif;
       pipe[ST_A].from_queue := true;
       queue[queue_slot_of(replayed)].in_flight := true;
       ops[replayed].state := PIPE;
@@ -1169,7 +1345,10 @@ ruleset source: source_index_t; victim: way_t do
       pipe[ST_A].busy := true;
       pipe[ST_A].is_fill := false;
       pipe[ST_A].op := i;
-      pipe[ST_A].line := ops[i].line;
+      pipe[ST_A].walk := ops[i].walk;
+      if !ops[i].walk then
+        pipe[ST_A].line := ops[i].line;
+      endif;
       pipe[ST_A].from_queue := false;
       ops[i].state := PIPE;
     endif;
@@ -1181,6 +1360,7 @@ begin
   for i: op_t do
     ops[i].state := IDLE;
     undefine ops[i].kind;
+    undefine ops[i].walk;
     undefine ops[i].line;
     undefine ops[i].age;
   endfor;
@@ -1196,6 +1376,7 @@ begin
   endfor;
   for e: wb_t do
     entries[e].state := WB_FREE;
+    wait_b[e] := false;
     undefine entries[e].line;
     undefine entries[e].data;
     undefine entries[e].data_valid;
@@ -1216,6 +1397,11 @@ begin
   last_d.valid := false;
   requests_left := REQUEST_BUDGET;
   maint_left := MAINT_BUDGET;
+  engine := ENGINE_IDLE;
+  undefine engine_kind;
+  undefine engine_walk;
+  undefine engine_line;
+  for l: line_t do owed[l] := false; endfor;
 end;
 
 -- Ownership
@@ -1250,7 +1436,7 @@ invariant "no dirty data lost"
 
 -- Progress: once the budget is spent, every op is answered and the slice drains.
 liveness "every request answered"
-  requests_left = 0 & maint_left = 0
+  requests_left = 0 & maint_left = 0 & engine = ENGINE_DONE
   & forall i: op_t do ops[i].state = IDLE endforall
   & forall m: mshr_t do mshrs[m].state = MSHR_FREE endforall
   & forall e: wb_t do entries[e].state = WB_FREE endforall
