@@ -47,7 +47,8 @@ module bw_writeback_chk #(
     input logic [bw_pkg::WB_ENTRIES-1:0] newest,
     input bw_pkg::line_addr_t line[bw_pkg::WB_ENTRIES],
     input logic read_in_ready,
-    input logic copy_in_ready
+    input logic copy_in_ready,
+    input logic [bw_pkg::WB_ENTRIES-1:0] busy
 );
 
   import bw_pkg::*;
@@ -228,6 +229,18 @@ module bw_writeback_chk #(
   a_free_not_owed :
   assert property (@(posedge clk) disable iff (checks_off) (owed_q & free) == '0);
 
+
+  // Busy from the cycle after allocation, and low in the cycle after the B
+  for (genvar e = 0; e < WB_ENTRIES; e++) begin : g_busy
+    a_busy_alloc :
+    assert property (@(posedge clk) disable iff (checks_off)
+        alloc && alloc_entry == WB_W'(e) |=> busy[e]);
+
+    a_busy_b :
+    assert property (@(posedge clk) disable iff (checks_off)
+        b_fire && bid == MEM_ID_W'(e) |=> !busy[e]);
+  end
+
   // A line in the buffer is never read from memory, and has one newest entry
   always_comb begin
     if (reset_seen && rst_n) begin
@@ -290,5 +303,6 @@ bind bw_writeback bw_writeback_chk #(
     .newest       (newest_q),
     .line         (line_q),
     .read_in_ready(read_in_ready),
-    .copy_in_ready(copy_in_ready)
+    .copy_in_ready(copy_in_ready),
+    .busy         (busy)
 );

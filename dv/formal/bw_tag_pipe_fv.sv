@@ -17,6 +17,10 @@ module bw_tag_pipe_fv
     input logic [NUM_PORTS-1:0] in_valid,
     input req_t [NUM_PORTS-1:0] in_fields,
     input logic [NUM_PORTS-1:0][LINE_BITS-1:0] in_line,
+    input maint_cfg_t maint_cfg,
+    input logic maint_valid,
+    input maint_req_t maint_fields,
+    input logic [LINE_BITS-1:0] maint_line,
     input logic fill_valid,
     input fill_t fill_fields,
     input logic [$clog2(NUM_MSHRS)-1:0] fill_entry,
@@ -46,6 +50,11 @@ module bw_tag_pipe_fv
 
   logic walk_done;
   req_t [NUM_PORTS-1:0] in_req;
+  maint_req_t maint_req;
+  logic maint_ready;
+  logic maint_done;
+  logic maint_again;
+  line_addr_t maint_done_line;
   fill_t fill_data;
   logic [NUM_PORTS-1:0] in_take;
   logic [NUM_WAYS-1:0] repl_valid;
@@ -71,6 +80,8 @@ module bw_tag_pipe_fv
       in_req[p] = in_fields[p];
       in_req[p].line = LINE_ADDR_W'(in_line[p]);
     end
+    maint_req = maint_fields;
+    maint_req.line = LINE_ADDR_W'(maint_line);
     fill_data = fill_fields;
     fill_data.mshr = MSHR_W'(fill_entry);
   end
@@ -104,6 +115,13 @@ module bw_tag_pipe_fv
       .in_valid       (in_valid),
       .in_req         (in_req),
       .in_take        (in_take),
+      .maint_cfg      (maint_cfg),
+      .maint_valid    (maint_valid),
+      .maint_req      (maint_req),
+      .maint_ready    (maint_ready),
+      .maint_done     (maint_done),
+      .maint_again    (maint_again),
+      .maint_done_line(maint_done_line),
       .fill           (fill),
       .data           (data),
       .fb             (fb),

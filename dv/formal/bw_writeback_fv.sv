@@ -37,6 +37,7 @@ module bw_writeback_fv
   bw_fb_wr_if fb ();
   bw_axi_mem_if mem ();
   wb_err_t wb_err;
+  logic [WB_ENTRIES-1:0] busy;
 
   // Use a few lines only
   assign pipe.match_line = LINE_ADDR_W'(match_line);
@@ -76,7 +77,8 @@ module bw_writeback_fv
       .fetch (fetch),
       .fb    (fb),
       .mem   (mem),
-      .wb_err(wb_err)
+      .wb_err(wb_err),
+      .busy  (busy)
   );
 
   // Start in reset
