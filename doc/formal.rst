@@ -19,8 +19,8 @@ fragment ``dv/formal/formal.mk`` writes an absolute file list of the RTL into
 ``build/formal``, runs each proof in its own folder there, two at a time
 (``FORMAL_JOBS``), and passes only when SymbiYosys reports ``PASS`` for every
 job. A counterexample, an undecided result, a tool error and a time-out all
-fail the target. Each job has a limit of 540 seconds inside SymbiYosys and 600
-seconds outside it.
+fail the target. Each job has a limit of 540 seconds inside SymbiYosys (300
+for the victim choice) and 600 seconds outside it.
 
 The proof front end has no ``$onehot``, so the make fragment copies the SECDED
 decoder with ``$onehot(syndrome)`` spelled out as ``syndrome != 0 &&
@@ -48,21 +48,21 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - 3 to 5 s each
+     - 1 to 3 s each
    * - Same-ID order, every entry answered once, no starving entry
      - ``bw_rob_order``
      - 4 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 83 s
+     - 77 s
    * - No write-back entry allocated or counted free before its B
      - ``bw_writeback``
      - 16 entries, 2 MSHRs, 4 lines
      - abc pdr
      - unbounded
      - proved
-     - 33 s
+     - 26 s
    * - One live MSHR per line, allocation of a free MSHR, victim legality in
        the pipeline
      - ``bw_tag_pipe`` with ``bw_mshr``, ``bw_replay_q`` and ``bw_repl``
@@ -70,11 +70,13 @@ Results
      - smtbmc bitwuzla
      - bounded, 20 cycles
      - no failure
-     - 50 s
+     - 178 s
 
-Every row is measured by ``make formal``. The run times were taken with one
-job at a time on the shared build machine while it was lightly loaded. Under
-heavy load the same jobs took up to five times as long.
+Every row is measured by ``make formal``, run one job at a time on the shared
+build machine while its load average was about 40 on 8 cores. The whole
+target took 722 seconds that way, before the reorder entry job was cut from
+510 to 77 seconds by the start values described below. On a quiet machine the
+jobs took between a third and a half of these times.
 
 Properties and assumptions
 --------------------------
@@ -107,15 +109,17 @@ following at every cycle:
   answered exactly once.
 
 The ingress allocates only when ``avail`` is high, and the slice answers each
-live entry once, no sooner than two cycles after its allocation (an entry is
-linked in the cycle after allocation, and the shortest path through a slice
-is far longer). Entries with ``err`` set are answered at allocation and get no
+live entry once, no sooner than two cycles after its allocation. The shortest
+path through a slice is far longer. Note that an answer in the cycle after
+allocation would be lost, because linking writes the entry's done flag in that
+cycle, and the entry would never leave. Entries with ``err`` set are answered at allocation and get no
 slice answer. A bypass is offered only when ``query_head`` is high, as
 ``bw_resp`` does. The harness uses IDs 0 and 1, which is enough for an
 entry of another ID to sit between two of one ID. The proof sets the start
-value of the link record (``link_info_q``) to zero so that the other 254 ID
-tails drop out of the model. That register is read only after an allocation
-has written it. The proof covers ``bw_rob_order`` alone, not the R register
+values of the link record (``link_info_q``), the burst records (``info_q``)
+and the tail flags (``tail_valid_q``) to zero, so that the other 254 ID tails
+drop out of the model. The two records are read only after a link has written
+them, and the tail flags are reset in the first cycle. The proof covers ``bw_rob_order`` alone, not the R register
 and RAM stage of ``bw_resp``. The response unit's stage ordering is checked
 in simulation by ``bw_resp_chk``.
 
@@ -145,7 +149,9 @@ commit record agree, that an allocation takes a free MSHR and a fill frees a
 live one, and that every victim taken lies in the requester's way mask and is
 not pending.
 
-The four port inputs carry any request on 4 lines. The data path is free:
+The four port inputs carry any request on 4 lines, and the maintenance port
+carries any line op on those lines or any set op, with any settings. The data
+path is free:
 fill-ready events come at any time after a miss for any live MSHR without a
 fill op in flight, the fill buffer, data array, write-back buffer and cost
 learning return any values, and the output queues may refuse answers at any

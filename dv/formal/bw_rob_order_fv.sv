@@ -76,7 +76,7 @@ module bw_rob_order_fv
   logic [ENTRIES-1:0] answered_q;
   logic [ENTRIES-1:0] settled_q;
   logic [ENTRIES-1:0] young_q;
-  logic [ENTRIES-1:0][AXI_ID_W-1:0] id_q;
+  logic [ENTRIES-1:0][ID_BITS-1:0] id_q;
   logic [ENTRIES-1:0][ENTRIES-1:0] older_q;
   logic [ENTRIES-1:0][INDEX_W:0] starved_q;
   logic [ENTRIES-1:0] eligible;
@@ -129,7 +129,7 @@ module bw_rob_order_fv
         answered_q[new_index] <= alloc_info.err;
         young_q[new_index] <= 1'b1;
         settled_q[new_index] <= 1'b0;
-        id_q[new_index] <= alloc_info.id;
+        id_q[new_index] <= alloc_id;
         for (int unsigned o = 0; o < ENTRIES; o++) begin
           older_q[o][new_index] <= live_q[o] && !leaving[o];
           older_q[new_index][o] <= 1'b0;
