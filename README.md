@@ -94,7 +94,10 @@ weaknesses found by reasoning.
 | The maintenance engine's `ready` path is timed only alone | `make synth` meets the clock in the engine unit by 353.6 ps with each slice's `ready` arriving at the input delay of the constraints. In the chip that input comes from the stage A arbitration of a slice, and the flat top has not been synthesized again since the engine was connected. |
 | 450 MHz is not met in synthesis | After two attempts the slice built alone misses by 133 ps (121 ps at 256 KiB) on the path from the way-mask input through victim choice in stage D, and the flat top misses by 342 ps in the response units' order logic, where wire loads are estimated over the whole die. Units built alone meet the clock apart from the slice. |
 | No layout, equivalence check or netlist simulation | `make pnr`, the equivalence run and the netlist test from unknown state are not written. |
-| No coverage or formal targets | Line and branch coverage and the SymbiYosys proofs of MSHR uniqueness and victim legality are not written yet. They join CI once every unit, the maintenance engine included, runs at the top level. |
+| No coverage target | Line and branch coverage are not measured yet. |
+| MSHR uniqueness is proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs. An unbounded run did not finish in ten minutes. The reorder entry proof covers `bw_rob_order` at 4 entries, not the R register stage of the response unit. See `doc/formal.rst`. |
+| A reorder answer in the cycle after allocation would be lost | Linking writes an entry's done flag in the cycle after allocation, so an answer arriving in that cycle is overwritten and the entry never leaves. No slice answers that fast, and the proof assumes answers two or more cycles after allocation. |
+| Reads past the end of arrays whose size is not a power of two | `make elab` reported 16 such reads in the default build and 21 in `mid` before the maintenance engine was merged (MSHR file read ports, fill buffer reads, FIFO outputs, the write-back requester table and the tag pipeline's way selects). None is guarded yet, so what such a read returns still depends on the tool. |
 | Tag error reporting is imprecise | A tag error reported in the same cycle as a data error is dropped. An uncorrectable tag is reported again by every op on its set until the way is rewritten, and ops already between T and D can count one correctable tag error more than once. A way dropped for an uncorrectable tag sends no occupancy decrement. Tag errors are counted in the data error registers. |
 | Data SECDED errors are injected only in the slice testbench | The specification names no RAM observation point, so the top-level tests inject errors at the memory ports only. |
 | A second replay of one op is covered by reasoning only | The protocol models cannot reach it with two lines, and no directed test makes an op replay twice behind a younger op of its line. |
