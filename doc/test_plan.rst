@@ -7,7 +7,10 @@ cache is tested through its ports by cocotb on Verilator, checked against the
 transaction-level reference model in ``dv/model``. Every test runs from random
 initial state with the bound checkers of ``dv/dv.f`` on, on fixed seeds, and
 ``make test`` runs them all. The design review guide names the test that
-covers each review case.
+covers each review case. A few safety rules are also proved on small
+instances of their units with ``make formal`` (formal proof guide), and the
+slice's ordering rules are checked by the protocol models with ``make model``
+(protocol model guide).
 
 Top-level tests
 ---------------

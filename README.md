@@ -61,7 +61,7 @@ the test command:
 make lint test elab formal mutants-ci
 ```
 
-`make formal` runs the SymbiYosys proofs described in `doc/formal.rst`, and
+`make formal` runs the SymbiYosys proofs described in the formal proof guide, and
 `make model` runs the protocol models of the slice. Synthesis and layout
 targets are described in `tools/README.rst`.
 
@@ -95,7 +95,7 @@ weaknesses found by reasoning.
 | 450 MHz is not met in synthesis | After two attempts the slice built alone misses by 133 ps (121 ps at 256 KiB) on the path from the way-mask input through victim choice in stage D, and the flat top misses by 342 ps in the response units' order logic, where wire loads are estimated over the whole die. Units built alone meet the clock apart from the slice. |
 | No layout, equivalence check or netlist simulation | `make pnr`, the equivalence run and the netlist test from unknown state are not written. |
 | No coverage target | Line and branch coverage are not measured yet. |
-| MSHR uniqueness is proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs. An unbounded run did not finish in ten minutes. The reorder entry proof covers `bw_rob_order` at 4 entries, not the R register stage of the response unit. See `doc/formal.rst`. |
+| MSHR uniqueness is proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs. An unbounded run did not finish in ten minutes. The reorder entry proof covers `bw_rob_order` at 4 entries, not the R register stage of the response unit. See the formal proof guide. |
 | A reorder answer in the cycle after allocation would be lost | Linking writes an entry's done flag in the cycle after allocation, so an answer arriving in that cycle is overwritten and the entry never leaves. No slice answers that fast, and the proof assumes answers two or more cycles after allocation. |
 | Reads past the end of arrays whose size is not a power of two | `make elab` reported 16 such reads in the default build and 21 in `mid` before the maintenance engine was merged (MSHR file read ports, fill buffer reads, FIFO outputs, the write-back requester table and the tag pipeline's way selects). None is guarded yet, so what such a read returns still depends on the tool. |
 | Tag error reporting is imprecise | A tag error reported in the same cycle as a data error is dropped. An uncorrectable tag is reported again by every op on its set until the way is rewritten, and ops already between T and D can count one correctable tag error more than once. A way dropped for an uncorrectable tag sends no occupancy decrement. Tag errors are counted in the data error registers. |
