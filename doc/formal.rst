@@ -19,8 +19,9 @@ fragment ``dv/formal/formal.mk`` writes an absolute file list of the RTL into
 ``build/formal``, runs each proof in its own folder there, two at a time
 (``FORMAL_JOBS``), and passes only when SymbiYosys reports ``PASS`` for every
 job. A counterexample, an undecided result, a tool error and a time-out all
-fail the target. Each job has a limit of 540 seconds inside SymbiYosys (300
-for the victim choice) and 600 seconds outside it.
+fail the target. Each job has a limit of 900 seconds inside SymbiYosys (300
+for the victim choice) and 960 seconds outside it, which leaves room for a
+heavily loaded machine.
 
 The proof front end has no ``$onehot``, so the make fragment copies the SECDED
 decoder with ``$onehot(syndrome)`` spelled out as ``syndrome != 0 &&
@@ -48,21 +49,21 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - 1 to 3 s each
+     - under 1 s each (2 to 3 s)
    * - Same-ID order, every entry answered once, no starving entry
      - ``bw_rob_order``
      - 4 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 77 s
+     - 152 s (503 s)
    * - No write-back entry allocated or counted free before its B
      - ``bw_writeback``
      - 16 entries, 2 MSHRs, 4 lines
      - abc pdr
      - unbounded
      - proved
-     - 26 s
+     - 13 s (45 s)
    * - One live MSHR per line, allocation of a free MSHR, victim legality in
        the pipeline
      - ``bw_tag_pipe`` with ``bw_mshr``, ``bw_replay_q`` and ``bw_repl``
@@ -70,13 +71,14 @@ Results
      - smtbmc bitwuzla
      - bounded, 20 cycles
      - no failure
-     - 178 s
+     - 98 s (454 s)
 
-Every row is measured by ``make formal``, run one job at a time on the shared
-build machine while its load average was about 40 on 8 cores. The whole
-target took 722 seconds that way, before the reorder entry job was cut from
-510 to 77 seconds by the start values described below. On a quiet machine the
-jobs took between a third and a half of these times.
+Every row is measured by ``make formal``, which prints the processor time that
+SymbiYosys reports for each job and the wall time in parentheses. The run
+took one job at a time on the shared build machine while its load average was
+about 60 on 8 cores, and the whole target took 1,026 seconds of wall time. On
+that machine under a load of about 40, the reorder entry job took 77 seconds
+and the tag pipeline job 178 seconds of wall time.
 
 Properties and assumptions
 --------------------------

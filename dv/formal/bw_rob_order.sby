@@ -1,6 +1,6 @@
 [options]
 mode prove
-timeout 540
+timeout 900
 
 [engines]
 abc pdr

@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 20
-timeout 540
+timeout 900
 
 [engines]
 smtbmc bitwuzla

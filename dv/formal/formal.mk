@@ -4,7 +4,7 @@ FORMAL_DIR     := dv/formal
 FORMAL_BUILD   := $(OUT)/formal
 SBY            ?= sby
 FORMAL_JOBS    ?= 2
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 960
 
 # Job name, proof file and task
 FORMAL_JOBS_LIST := repl_ways8 repl_ways10 repl_ways12 repl_ways16 rob_order writeback tag_pipe
@@ -49,5 +49,6 @@ $(FORMAL_BUILD)/%.pass: $(FORMAL_BUILD)/rtl.f $(FORMAL_DIR)/*.sby $(FORMAL_DIR)/
 	if [ $$status -ne 0 ] || ! grep -q 'DONE (PASS, rc=0)' $(FORMAL_BUILD)/$*.log; then \
 	  grep -E 'Assert failed|failed assertion|summary|ERROR|error' $(FORMAL_BUILD)/$*.log | head -12; \
 	  echo "formal $*: FAIL, see $(FORMAL_BUILD)/$*.log"; exit 1; fi; \
-	echo "formal $*: pass in $$seconds s"
+	cpu=$$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' $(FORMAL_BUILD)/$*.log | tail -1); \
+	echo "formal $*: pass in $$seconds s, $${cpu:-unknown} s of processor time"
 	@touch $@
