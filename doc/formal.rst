@@ -41,7 +41,7 @@ Results
      - Engine
      - Bound
      - Result
-     - Run time
+     - Processor time (wall)
    * - Victim inside the way mask and never pending, victim found whenever
        an eligible way exists
      - ``bw_repl``
@@ -78,7 +78,9 @@ SymbiYosys reports for each job and the wall time in parentheses. The run
 took one job at a time on the shared build machine while its load average was
 about 60 on 8 cores, and the whole target took 1,026 seconds of wall time. On
 that machine under a load of about 40, the reorder entry job took 77 seconds
-and the tag pipeline job 178 seconds of wall time.
+and the tag pipeline job 178 seconds of wall time. From the processor times,
+the target should take about three minutes on two free cores, which has not
+been measured.
 
 Properties and assumptions
 --------------------------
