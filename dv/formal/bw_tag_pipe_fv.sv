@@ -35,6 +35,7 @@ module bw_tag_pipe_fv
     input logic wb_match_hit,
     input logic [WB_W-1:0] wb_match_entry,
     input logic [WB_W-1:0] wb_alloc_entry,
+    input logic [WB_ENTRIES-1:0] wb_findable,
     input cost_t fill_cost,
     input logic [NUM_PORTS-1:0] rsp_space
 );
@@ -100,6 +101,7 @@ module bw_tag_pipe_fv
   assign wb.match_hit = wb_match_hit;
   assign wb.match_entry = wb_match_entry;
   assign wb.alloc_entry = wb_alloc_entry;
+  assign wb.findable = wb_findable;
   assign cls.cost = fill_cost;
 
   bw_tag_pipe #(
