@@ -187,7 +187,11 @@ also:
 
 The maintenance model also leaves out partitions, so the group of a set op
 is every way to be acted on, range scopes of more than one line, tag errors
-and a third request.
+and a third request. It was written before the specification gave a set op a
+start way, a fence on its set while it waits and a margin of replay-queue
+slots at admission. A set op sent again in the model starts from way 0, later
+ops of the set do not replay behind a waiting set op, and a maintenance op is
+admitted like a new request.
 
 Findings
 --------
