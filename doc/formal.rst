@@ -49,21 +49,21 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - under 1 s each (2 to 3 s)
+     - under 1 s each (1 to 2 s)
    * - Same-ID order, every entry answered once, no starving entry
      - ``bw_rob_order``
      - 4 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 152 s (503 s)
+     - 78 s (347 s)
    * - No write-back entry allocated or counted free before its B
      - ``bw_writeback``
      - 16 entries, 2 MSHRs, 4 lines
      - abc pdr
      - unbounded
      - proved
-     - 13 s (45 s)
+     - 11 s (32 s)
    * - One live MSHR per line, allocation of a free MSHR, victim legality in
        the pipeline
      - ``bw_tag_pipe`` with ``bw_mshr``, ``bw_replay_q`` and ``bw_repl``
@@ -71,12 +71,12 @@ Results
      - smtbmc bitwuzla
      - bounded, 20 cycles
      - no failure
-     - 98 s (454 s)
+     - 99 s (413 s)
 
 Every row is measured by ``make formal``, which prints the processor time that
 SymbiYosys reports for each job and the wall time in parentheses. The run
-took one job at a time on the shared build machine while its load average was
-about 60 on 8 cores, and the whole target took 1,026 seconds of wall time. On
+took two jobs at a time on the shared build machine while its load average was
+about 60 on 8 cores, and the whole target took 450 seconds of wall time. On
 that machine under a load of about 40, the reorder entry job took 77 seconds
 and the tag pipeline job 178 seconds of wall time. From the processor times,
 the target should take about three minutes on two free cores, which has not
