@@ -37,7 +37,6 @@ module bw_rob_order
   logic [ENTRIES-1:0] wait_q;
   logic [ENTRIES-1:0][INDEX_W-1:0] prev_q;
   rob_info_t [ENTRIES-1:0] info_q;
-  logic [NUM_IDS-1:0] tail_valid_q;
   logic [NUM_IDS-1:0][INDEX_W-1:0] tail_q;
 
   logic offer_valid_q;
@@ -49,8 +48,16 @@ module bw_rob_order
   logic link_valid_q;
   logic [INDEX_W-1:0] link_entry_q;
   rob_info_t link_info_q;
+  logic [NUM_IDS-1:0] tail_live_q;
+  logic [NUM_IDS-1:0] tail_leaving;
   logic [INDEX_W-1:0] link_tail;
   logic link_behind;
+
+  logic [ENTRIES-1:0] join_hot_q;
+  rob_info_t join_info_q;
+  logic [INDEX_W-1:0] join_tail_q;
+  logic join_behind_q;
+  logic [ENTRIES-1:0][INDEX_W-1:0] clear_prev;
 
   logic [ENTRIES-1:0] ready;
   logic [ENTRIES-1:0] unused_grant;
@@ -100,9 +107,9 @@ module bw_rob_order
   assign avail = offer_valid_q;
   assign entry = ROB_W'(offer_q);
 
-  // Link a new entry a cycle after allocation, behind the youngest live entry of its ID
-  // A tail that leaves in the linking cycle does not count, because its successor would miss
-  // the leave.
+  // Link a new entry in two steps after allocation. The first finds the youngest live entry of
+  // its ID and makes the new entry the tail, the second joins the new entry behind it. Splitting
+  // them keeps the tail lookup apart from the per-entry updates, which fan out to every entry.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       link_valid_q <= 1'b0;
@@ -119,23 +126,61 @@ module bw_rob_order
     end
   end
 
-  assign link_tail = tail_q[link_info_q.id];
-  assign link_behind = tail_valid_q[link_info_q.id] && linked_q[link_tail]
-      && info_q[link_tail].id == link_info_q.id
-      && !(select_leave && select_index == link_tail)
-      && !(bypass_leave && query_index == link_tail);
+  // Find the tail. A tail that leaves in this cycle does not count, because its successor would
+  // miss the leave.
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IDS; i++) begin
+      tail_leaving[i] = (select_leave && select_index == tail_q[i])
+          || (bypass_leave && query_index == tail_q[i]);
+    end
+  end
 
+  assign link_tail = tail_q[link_info_q.id];
+  assign link_behind = tail_live_q[link_info_q.id] && !tail_leaving[link_info_q.id];
+
+  // Track whether the tail of each ID is still live, so the lookup needs no entry state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tail_valid_q <= '0;
-    end else if (link_valid_q) begin
-      tail_valid_q[link_info_q.id] <= 1'b1;
+      tail_live_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_IDS; i++) begin
+        if (link_valid_q && link_info_q.id == AXI_ID_W'(i)) begin
+          tail_live_q[i] <= 1'b1;
+        end else if (tail_leaving[i]) begin
+          tail_live_q[i] <= 1'b0;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (link_valid_q) begin
       tail_q[link_info_q.id] <= link_entry_q;
+    end
+  end
+
+  // Hand the join its own registers, the entry as a one-hot vector
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      join_hot_q <= '0;
+    end else begin
+      join_hot_q <= '0;
+      join_hot_q[link_entry_q] <= link_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_valid_q) begin
+      join_info_q <= link_info_q;
+      join_tail_q <= link_tail;
+      join_behind_q <= link_behind;
+    end
+  end
+
+  // Check a joining entry against its new predecessor, which may leave in the join cycle
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      clear_prev[e] = join_hot_q[e] ? join_tail_q : prev_q[e];
     end
   end
 
@@ -148,9 +193,11 @@ module bw_rob_order
       wait_q   <= '0;
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        if (wait_q[e] && ((select_leave && prev_q[e] == select_index)
-            || (bypass_leave && prev_q[e] == query_index))) begin
+        if ((select_leave && clear_prev[e] == select_index)
+            || (bypass_leave && clear_prev[e] == query_index)) begin
           wait_q[e] <= 1'b0;
+        end else if (join_hot_q[e]) begin
+          wait_q[e] <= join_behind_q;
         end
       end
 
@@ -158,10 +205,11 @@ module bw_rob_order
         done_q[complete_index] <= 1'b1;
       end
 
-      if (link_valid_q) begin
-        linked_q[link_entry_q] <= 1'b1;
-        done_q[link_entry_q]   <= link_info_q.err;
-        wait_q[link_entry_q]   <= link_behind;
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (join_hot_q[e]) begin
+          linked_q[e] <= 1'b1;
+          done_q[e]   <= join_info_q.err;
+        end
       end
 
       if (alloc && offer_valid_q) begin
@@ -186,9 +234,11 @@ module bw_rob_order
     if (complete) begin
       info_q[complete_index].err <= info_q[complete_index].err | complete_err;
     end
-    if (link_valid_q) begin
-      prev_q[link_entry_q] <= link_tail;
-      info_q[link_entry_q] <= link_info_q;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (join_hot_q[e]) begin
+        prev_q[e] <= join_tail_q;
+        info_q[e] <= join_info_q;
+      end
     end
   end
 
