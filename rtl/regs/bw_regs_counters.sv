@@ -109,8 +109,6 @@ module bw_regs_counters
   logic read_low;
   logic read_counter;
   logic [LO_W-1:0] selected_lo;
-  logic [HI_W-1:0] selected_hi;
-  logic selected_carry;
   logic [HI_W-1:0] selected_latch;
   logic [OCC_W-1:0] selected_occupancy;
 
@@ -121,8 +119,6 @@ module bw_regs_counters
   always_comb begin
     read_counter = 1'b0;
     selected_lo = '0;
-    selected_hi = '0;
-    selected_carry = 1'b0;
     selected_latch = '0;
     selected_occupancy = '0;
     for (int unsigned p = 0; p < NUM_PARTS; p++) begin
@@ -132,8 +128,6 @@ module bw_regs_counters
           if (read_kind == 2'(k)) begin
             read_counter = 1'b1;
             selected_lo = count_lo_q[p][k];
-            selected_hi = count_hi_q[p][k];
-            selected_carry = carry_q[p][k];
             selected_latch = latch_q[p][k];
           end
         end
@@ -141,15 +135,35 @@ module bw_regs_counters
     end
   end
 
-  // Latch the high half when the low half is read
+  // Latch the high half a cycle after the low half is read, from the registered address. The high
+  // half then already holds the carry of the read cycle, so no add is needed.
+  logic latch_take_q;
+  logic [PART_W-1:0] latch_part_q;
+  logic [1:0] latch_kind_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      latch_take_q <= 1'b0;
+    end else begin
+      latch_take_q <= read_sample && read_low && read_counter;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_sample && read_low) begin
+      latch_part_q <= read_part;
+      latch_kind_q <= read_kind;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       latch_q <= '0;
-    end else if (read_sample && read_low) begin
+    end else if (latch_take_q) begin
       for (int unsigned p = 0; p < NUM_PARTS; p++) begin
         for (int unsigned k = 0; k < KINDS; k++) begin
-          if (read_part == PART_W'(p) && read_kind == 2'(k)) begin
-            latch_q[p][k] <= selected_hi + HI_W'(selected_carry);
+          if (latch_part_q == PART_W'(p) && latch_kind_q == 2'(k)) begin
+            latch_q[p][k] <= count_hi_q[p][k];
           end
         end
       end
