@@ -35,6 +35,7 @@ regs/bw_regs_errlog.sv
 regs/bw_regs.sv
 cost/bw_cost_period.sv
 cost/bw_cost.sv
+slice/bw_repl_eligible.sv
 slice/bw_repl.sv
 slice/bw_data_array.sv
 slice/bw_fill_buf.sv

@@ -384,4 +384,24 @@ package bw_pkg;
     return {lfsr[LFSR_W-2:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
   endfunction
 
+  // Configuration after reset, every implemented way in every partition
+  function automatic cfg_t cfg_reset_value(int unsigned ways, int unsigned parts);
+    cfg_t value;
+    value = '0;
+    value.mode = MODE_AUTO;
+    value.thresh_init = THRESH_RESET;
+    value.thresh_lo = THRESH_LO_RESET;
+    value.thresh_hi = THRESH_HI_RESET;
+    value.band_lo = BAND_LO_RESET;
+    value.band_hi = BAND_HI_RESET;
+    value.period_log2 = PERIOD_LOG2_RESET;
+    value.tolerance = TOLERANCE_RESET;
+    for (int unsigned p = 0; p < MAX_PARTS; p++) begin
+      for (int unsigned w = 0; w < MAX_WAYS; w++) begin
+        value.way_mask[p][w] = p < parts && w < ways;
+      end
+    end
+    return value;
+  endfunction
+
 endpackage

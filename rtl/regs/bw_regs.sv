@@ -439,40 +439,23 @@ module bw_regs #(
 
   assign irq = |(irq_status_q & irq_enable_q);
 
-  // Distribute the configuration one stage later
-  cfg_t cfg_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cfg_q <= '0;
-      cfg_q.mode <= MODE_AUTO;
-      cfg_q.thresh_init <= THRESH_RESET;
-      cfg_q.thresh_lo <= THRESH_LO_RESET;
-      cfg_q.thresh_hi <= THRESH_HI_RESET;
-      cfg_q.band_lo <= BAND_LO_RESET;
-      cfg_q.band_hi <= BAND_HI_RESET;
-      cfg_q.period_log2 <= PERIOD_LOG2_RESET;
-      cfg_q.tolerance <= TOLERANCE_RESET;
-      for (int unsigned p = 0; p < NUM_PARTS; p++) begin
-        cfg_q.way_mask[p] <= WAYS_IMPLEMENTED;
-      end
-    end else begin
-      cfg_q.mode <= mode_q;
-      cfg_q.thresh_load <= thresh_load_q;
-      cfg_q.thresh_init <= thresh_init_q;
-      cfg_q.thresh_lo <= thresh_lo_q;
-      cfg_q.thresh_hi <= thresh_hi_q;
-      cfg_q.band_lo <= band_lo_q;
-      cfg_q.band_hi <= band_hi_q;
-      cfg_q.period_log2 <= period_log2_q;
-      cfg_q.tolerance <= tolerance_q;
-      cfg_q.io_high <= io_high_q;
-      cfg_q.way_mask <= way_mask_q;
-      cfg_q.part_map <= part_map_q;
-    end
+  // Drive the configuration from the stored registers. Each reader registers it at its own edge,
+  // so a write reaches every reader in the second cycle after the access phase.
+  always_comb begin
+    cfg = '0;
+    cfg.mode = mode_q;
+    cfg.thresh_load = thresh_load_q;
+    cfg.thresh_init = thresh_init_q;
+    cfg.thresh_lo = thresh_lo_q;
+    cfg.thresh_hi = thresh_hi_q;
+    cfg.band_lo = band_lo_q;
+    cfg.band_hi = band_hi_q;
+    cfg.period_log2 = period_log2_q;
+    cfg.tolerance = tolerance_q;
+    cfg.io_high = io_high_q;
+    cfg.way_mask = way_mask_q;
+    cfg.part_map = part_map_q;
   end
-
-  assign cfg = cfg_q;
 
   // Ignore PPROT
   logic unused_inputs;

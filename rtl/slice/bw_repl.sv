@@ -10,6 +10,12 @@ module bw_repl #(
     input logic [NUM_WAYS-1:0] pending,
     input logic [NUM_WAYS-1:0] mask,
     input bw_pkg::cost_t [NUM_WAYS-1:0] cost,
+    input logic early_ok,
+    input logic [NUM_WAYS-1:0] early_eligible,
+    input logic [NUM_WAYS-1:0] early_invalid,
+    input logic [NUM_WAYS-1:0] early_candidates,
+    input bw_pkg::cost_t early_minimum,
+    input logic early_decrement,
     input logic advance,
     output logic found,
     output logic [bw_pkg::WAY_W-1:0] victim,
@@ -21,7 +27,6 @@ module bw_repl #(
   import bw_pkg::*;
 
   localparam int unsigned PICK_W = NUM_WAYS > 1 ? $clog2(NUM_WAYS) : 1;
-  localparam int unsigned COST_LEVELS = 2 ** COST_W;
   localparam logic [LFSR_W-1:0] SEED = LFSR_SEED_BASE + LFSR_W'(SLICE_INDEX);
 
   if (NUM_WAYS < 2 || NUM_WAYS > MAX_WAYS) begin : g_bad_ways
@@ -29,43 +34,57 @@ module bw_repl #(
   end
 
   logic [NUM_WAYS-1:0] eligible;
-  logic [NUM_WAYS-1:0] eligible_invalid;
-  logic [COST_LEVELS-1:0][NUM_WAYS-1:0] eligible_at;
-  logic [COST_LEVELS-1:0] level_used;
+  logic [NUM_WAYS-1:0] late_eligible;
+  logic [NUM_WAYS-1:0] late_invalid;
+  logic [NUM_WAYS-1:0] late_candidates;
+  cost_t late_minimum;
+  logic late_decrement;
+  logic [NUM_WAYS-1:0] lost_valid;
+  logic [NUM_WAYS-1:0] early_now_invalid;
+  logic early_use_invalid;
+  logic [NUM_WAYS-1:0] candidates;
   logic use_invalid;
   logic decrement;
   cost_t minimum;
-  logic [NUM_WAYS-1:0] candidates;
   logic [PICK_W-1:0] start;
   logic [PICK_W-1:0] pick;
 
-  // Sort eligible ways by state and cost
-  assign eligible = mask & ~pending;
-  assign eligible_invalid = eligible & ~valid;
-  assign use_invalid = |eligible_invalid;
+  // Sort the ways again from the row of this stage
+  bw_repl_eligible #(
+      .NUM_WAYS(NUM_WAYS)
+  ) u_late (
+      .valid           (valid),
+      .pending         (pending),
+      .mask            (mask),
+      .cost            (cost),
+      .eligible        (late_eligible),
+      .eligible_invalid(late_invalid),
+      .candidates      (late_candidates),
+      .minimum         (late_minimum),
+      .decrement       (late_decrement)
+  );
+
+  // Correct the sort of the stage before for ways that have since become invalid. An eligible
+  // way that turns invalid joins the invalid candidates, which always win over the cost levels.
+  assign lost_valid = early_eligible & ~early_invalid & ~valid;
+  assign early_now_invalid = early_invalid | lost_valid;
+  assign early_use_invalid = |early_now_invalid;
 
   always_comb begin
-    for (int unsigned level = 0; level < COST_LEVELS; level++) begin
-      for (int unsigned way = 0; way < NUM_WAYS; way++) begin
-        eligible_at[level][way] = eligible[way] && valid[way] && cost[way] == cost_t'(level);
-      end
-      level_used[level] = |eligible_at[level];
+    if (early_ok) begin
+      eligible = early_eligible;
+      use_invalid = early_use_invalid;
+      candidates = early_use_invalid ? early_now_invalid : early_candidates;
+      minimum = early_minimum;
+      decrement = early_decrement && !(|lost_valid);
+    end else begin
+      eligible = late_eligible;
+      use_invalid = |late_invalid;
+      candidates = late_candidates;
+      minimum = late_minimum;
+      decrement = late_decrement;
     end
   end
-
-  // Find the lowest cost present
-  always_comb begin
-    minimum = cost_t'(COST_LEVELS - 1);
-    for (int level = COST_LEVELS - 2; level >= 0; level--) begin
-      if (level_used[level]) begin
-        minimum = cost_t'(level);
-      end
-    end
-  end
-
-  // Choose the candidate set
-  assign candidates = use_invalid ? eligible_invalid : eligible_at[minimum];
-  assign decrement  = !use_invalid && !level_used[0] && |eligible;
 
   // Lower every eligible way by the minimum
   always_comb begin

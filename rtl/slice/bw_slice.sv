@@ -63,12 +63,30 @@ module bw_slice
   logic [NUM_WAYS-1:0] repl_pending;
   logic [NUM_WAYS-1:0] repl_mask;
   cost_t [NUM_WAYS-1:0] repl_cost;
+  logic repl_early_ok;
+  logic [NUM_WAYS-1:0] repl_early_eligible;
+  logic [NUM_WAYS-1:0] repl_early_invalid;
+  logic [NUM_WAYS-1:0] repl_early_candidates;
+  cost_t repl_early_minimum;
+  logic repl_early_decrement;
   logic repl_advance;
   logic repl_found;
   logic [WAY_W-1:0] repl_victim;
   logic repl_victim_valid;
   cost_t [NUM_WAYS-1:0] repl_cost_after;
   logic [LFSR_W-1:0] repl_lfsr;
+
+  // Register the configuration at the slice edge. Stage C reads the way masks before this
+  // register, for the op's next cycle in stage D.
+  cfg_t cfg_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_q <= cfg_reset_value(NUM_WAYS, NUM_PARTS);
+    end else begin
+      cfg_q <= cfg;
+    end
+  end
 
   bw_fill_if fill_ready ();
   bw_data_if data ();
@@ -121,7 +139,7 @@ module bw_slice
   ) u_pipe (
       .clk            (clk),
       .rst_n          (rst_n),
-      .way_mask       (cfg.way_mask),
+      .next_way_mask  (cfg.way_mask),
       .cost_init_done (cost_init_done),
       .walk_done      (walk_done),
       .in_valid       (in_valid),
@@ -137,6 +155,12 @@ module bw_slice
       .repl_pending   (repl_pending),
       .repl_mask      (repl_mask),
       .repl_cost      (repl_cost),
+      .repl_early_ok  (repl_early_ok),
+      .repl_early_eligible(repl_early_eligible),
+      .repl_early_invalid(repl_early_invalid),
+      .repl_early_candidates(repl_early_candidates),
+      .repl_early_minimum(repl_early_minimum),
+      .repl_early_decrement(repl_early_decrement),
       .repl_advance   (repl_advance),
       .repl_found     (repl_found),
       .repl_victim    (repl_victim),
@@ -174,6 +198,12 @@ module bw_slice
       .pending     (repl_pending),
       .mask        (repl_mask),
       .cost        (repl_cost),
+      .early_ok    (repl_early_ok),
+      .early_eligible(repl_early_eligible),
+      .early_invalid(repl_early_invalid),
+      .early_candidates(repl_early_candidates),
+      .early_minimum(repl_early_minimum),
+      .early_decrement(repl_early_decrement),
       .advance     (repl_advance),
       .found       (repl_found),
       .victim      (repl_victim),
@@ -219,7 +249,7 @@ module bw_slice
   ) u_cost (
       .clk           (clk),
       .rst_n         (rst_n),
-      .cfg           (cfg),
+      .cfg           (cfg_q),
       .cls           (cls),
       .init_done     (cost_init_done),
       .cs_on         (cs_on),

@@ -14,7 +14,8 @@ module bw_tag_pipe
     input logic clk,
     input logic rst_n,
 
-    input logic [MAX_PARTS-1:0][MAX_WAYS-1:0] way_mask,
+    // Way masks that take effect in the next cycle, read in stage C for the op's next cycle in D
+    input logic [MAX_PARTS-1:0][MAX_WAYS-1:0] next_way_mask,
     input logic cost_init_done,
     output logic walk_done,
 
@@ -35,6 +36,12 @@ module bw_tag_pipe
     output logic  [NUM_WAYS-1:0] repl_pending,
     output logic  [NUM_WAYS-1:0] repl_mask,
     output cost_t [NUM_WAYS-1:0] repl_cost,
+    output logic                 repl_early_ok,
+    output logic  [NUM_WAYS-1:0] repl_early_eligible,
+    output logic  [NUM_WAYS-1:0] repl_early_invalid,
+    output logic  [NUM_WAYS-1:0] repl_early_candidates,
+    output cost_t                repl_early_minimum,
+    output logic                 repl_early_decrement,
     output logic                 repl_advance,
     input  logic                 repl_found,
     input  logic  [   WAY_W-1:0] repl_victim,
@@ -67,7 +74,14 @@ module bw_tag_pipe
   logic [NUM_WAYS-1:0][TAG_W-1:0] d_stored_tag;
   logic [NUM_WAYS-1:0][TAG_W-1:0] d_corrected_tag;
   logic [NUM_WAYS-1:0][WORD_CHECK_W-1:0] d_syndrome;
-  way_state_t [NUM_WAYS-1:0] d_read_row;
+  way_state_t [NUM_WAYS-1:0] d_early_row;
+  logic [NUM_WAYS-1:0] d_mask;
+  logic d_mask_changed;
+  logic [NUM_WAYS-1:0] d_early_eligible;
+  logic [NUM_WAYS-1:0] d_early_invalid;
+  logic [NUM_WAYS-1:0] d_early_candidates;
+  cost_t d_early_minimum;
+  logic d_early_decrement;
   logic d_mshr_hit;
   logic [MSHR_W-1:0] d_mshr_idx;
   logic d_wb_hit;
@@ -75,8 +89,6 @@ module bw_tag_pipe
   logic d_rq_hit;
   logic d_same_line_ahead;
   logic d_same_set_ahead;
-  logic d_same_set_two_ahead;
-  logic d_same_set_three_ahead;
 
   // Stage M view for rechecks and forwarding
   logic m_valid;
@@ -296,8 +308,60 @@ module bw_tag_pipe
   // Stage C, compare and match
 
   line_addr_t c_line;
+  logic [SET_W-1:0] c_set;
+  way_state_t [NUM_WAYS-1:0] c_row;
+  logic [NUM_WAYS-1:0] c_mask;
+  logic [NUM_WAYS-1:0] c_valid_ways;
+  logic [NUM_WAYS-1:0] c_pending_ways;
+  cost_t [NUM_WAYS-1:0] c_cost;
+  logic [NUM_WAYS-1:0] c_eligible;
+  logic [NUM_WAYS-1:0] c_eligible_invalid;
+  logic [NUM_WAYS-1:0] c_candidates;
+  cost_t c_minimum;
+  logic c_decrement;
+  logic [NUM_WAYS-1:0] d_next_mask;
+
   assign c_line = c_op.line;
+  assign c_set = c_line[SET_W-1:0];
   assign wb.match_line = c_line;
+
+  // Forward rows written after this op's read, except that of the op now in D. The op in E wrote
+  // during the read and the RAM returned its old row. The op in D is forwarded in stage D.
+  always_comb begin
+    c_row = state_read_row;
+    if (e_valid && e_state_we && e_set == c_set) begin
+      c_row = e_row;
+    end
+    if (m_valid && m_res.state_we && m_op.line[SET_W-1:0] == c_set) begin
+      c_row = m_row;
+    end
+  end
+
+  // Sort the ways for victim choice ahead of stage D, with the mask that D will see. Stage D takes
+  // this sort unless the op ahead changes the row or the mask changes while the op waits in D.
+  assign c_mask = next_way_mask[c_op.req.part][NUM_WAYS-1:0];
+
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      c_valid_ways[w] = c_row[w].valid;
+      c_pending_ways[w] = c_row[w].pending;
+      c_cost[w] = c_row[w].cost;
+    end
+  end
+
+  bw_repl_eligible #(
+      .NUM_WAYS(NUM_WAYS)
+  ) u_early (
+      .valid           (c_valid_ways),
+      .pending         (c_pending_ways),
+      .mask            (c_mask),
+      .cost            (c_cost),
+      .eligible        (c_eligible),
+      .eligible_invalid(c_eligible_invalid),
+      .candidates      (c_candidates),
+      .minimum         (c_minimum),
+      .decrement       (c_decrement)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -316,16 +380,40 @@ module bw_tag_pipe
       d_stored_tag <= tag_stored;
       d_corrected_tag <= tag_corrected;
       d_syndrome <= tag_syndrome;
-      d_read_row <= state_read_row;
+      d_early_row <= c_row;
+      d_early_eligible <= c_eligible;
+      d_early_invalid <= c_eligible_invalid;
+      d_early_candidates <= c_candidates;
+      d_early_minimum <= c_minimum;
+      d_early_decrement <= c_decrement;
       d_mshr_hit <= mshr_lookup_hit;
       d_mshr_idx <= mshr_lookup_idx;
       d_wb_hit <= wb.match_hit;
       d_wb_entry <= wb.match_entry;
       d_rq_hit <= rq_match_hit;
       d_same_line_ahead <= d_valid && d_op.line == c_line;
-      d_same_set_ahead <= d_valid && d_op.line[SET_W-1:0] == c_line[SET_W-1:0];
-      d_same_set_two_ahead <= m_valid && m_op.line[SET_W-1:0] == c_line[SET_W-1:0];
-      d_same_set_three_ahead <= e_valid && e_set == c_line[SET_W-1:0];
+      d_same_set_ahead <= d_valid && d_op.line[SET_W-1:0] == c_set;
+    end
+  end
+
+  // Follow the mask of the op in D while it waits, and note a change
+  assign d_next_mask = next_way_mask[d_op.req.part][NUM_WAYS-1:0];
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      d_mask <= c_mask;
+    end else begin
+      d_mask <= d_next_mask;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d_mask_changed <= 1'b0;
+    end else if (advance) begin
+      d_mask_changed <= 1'b0;
+    end else if (d_next_mask != d_mask) begin
+      d_mask_changed <= 1'b1;
     end
   end
 
@@ -346,20 +434,10 @@ module bw_tag_pipe
   assign d_line = d_op.line;
   assign d_set  = d_line[SET_W-1:0];
 
-  // Forward rows written after this op's read, youngest last. The op that was in M during this op's
-  // T read is in O now, and the RAM returned its old row. Stage C compared the sets.
-  always_comb begin
-    d_row = d_read_row;
-    if (o_valid && o_state_we && d_same_set_three_ahead) begin
-      d_row = o_row;
-    end
-    if (e_valid && e_state_we && d_same_set_two_ahead) begin
-      d_row = e_row;
-    end
-    if (m_valid && m_res.state_we && d_same_set_ahead) begin
-      d_row = m_row;
-    end
-  end
+  // Forward the row of the op one ahead. Stage C forwarded the older ones and compared the sets.
+  logic d_forward;
+  assign d_forward = m_valid && m_res.state_we && d_same_set_ahead;
+  assign d_row = d_forward ? m_row : d_early_row;
 
   bw_tag_pipe_decide #(
       .NUM_WAYS(NUM_WAYS)
@@ -407,10 +485,17 @@ module bw_tag_pipe
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
       repl_valid[w] = valid_ways[w];
       repl_pending[w] = d_row[w].pending;
-      repl_mask[w] = way_mask[d_op.req.part][w];
+      repl_mask[w] = d_mask[w];
       repl_cost[w] = d_row[w].cost;
     end
   end
+
+  assign repl_early_ok = !d_forward && !d_mask_changed;
+  assign repl_early_eligible = d_early_eligible;
+  assign repl_early_invalid = d_early_invalid;
+  assign repl_early_candidates = d_early_candidates;
+  assign repl_early_minimum = d_early_minimum;
+  assign repl_early_decrement = d_early_decrement;
 
   // Read target of this op
   assign op_target = '{
@@ -591,7 +676,8 @@ module bw_tag_pipe
 
   // Fields of the op ahead that no recheck needs
   logic unused_ahead;
-  assign unused_ahead = ^{m_op, m_res, source_grant[NUM_PORTS], source_idx, hit_ways};
+  assign unused_ahead = ^{m_op, m_res, source_grant[NUM_PORTS], source_idx, hit_ways, o_valid,
+      o_state_we, o_row};
 
   // MSHR file and replay queue
 

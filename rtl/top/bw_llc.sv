@@ -148,6 +148,7 @@ module bw_llc
 
   // Configuration and status
   cfg_t cfg;
+  logic [NUM_REQUESTERS-1:0][PART_W-1:0] part_map_q;
   logic init_done;
   slice_status_t [NUM_SLICES-1:0] slice_status;
   slice_evt_t [NUM_SLICES-1:0] slice_evt;
@@ -182,6 +183,15 @@ module bw_llc
       .init_done(init_done),
       .irq(irq)
   );
+
+  // Register the requester map for the ports, as each slice registers its configuration
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      part_map_q <= '0;
+    end else begin
+      part_map_q <= cfg.part_map;
+    end
+  end
 
   // Unit interfaces
   bw_axi_slave_if slave[NUM_PORTS] ();
@@ -239,7 +249,7 @@ module bw_llc
         .enable(init_done),
         .axi(slave[p]),
         .issued(issued_q),
-        .part_map(cfg.part_map),
+        .part_map(part_map_q),
         .rob(rob[p]),
         .req(port_req[p])
     );

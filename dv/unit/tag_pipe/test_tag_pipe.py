@@ -26,8 +26,8 @@ def sources():
     files += sorted((rtl / "if").glob("*.sv"))
     files += sorted(p for p in (rtl / "common").glob("bw_*.sv") if "pkg" not in p.name)
     files += sorted((rtl / "cost").glob("*.sv"))
-    for name in ["bw_data_array", "bw_repl", "bw_fill_buf", "bw_writeback", "bw_mshr",
-                 "bw_replay_q", "bw_out_q", "bw_tag_pipe_tags", "bw_tag_pipe_state",
+    for name in ["bw_data_array", "bw_repl_eligible", "bw_repl", "bw_fill_buf", "bw_writeback",
+                 "bw_mshr", "bw_replay_q", "bw_out_q", "bw_tag_pipe_tags", "bw_tag_pipe_state",
                  "bw_tag_pipe_decide", "bw_tag_pipe_back", "bw_tag_pipe", "bw_slice"]:
         files.append(rtl / "slice" / f"{name}.sv")
     checkers = ROOT / "dv" / "checkers"
