@@ -99,28 +99,29 @@ module bw_regs_chk
   a_load_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cfg.thresh_load |=> !cfg.thresh_load);
 
-  // Check write effects two cycles after the access phase
+  // Check write effects in the cycle after the access phase. The block drives its stored
+  // registers, and every reader registers them again, so a write acts there a cycle later.
   a_refused_write_keeps_cfg :
-  assert property (@(posedge clk) disable iff (!rst_n) refused_write |=> ##1 cfg_settled == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) refused_write |=> cfg_settled == $past(
       cfg_settled
   ));
 
   a_mode_write_effect :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accepted_write && paddr == REG_POLICY_MODE && pstrb[0] |-> ##2 cfg.mode == $past(
-      pwdata[1:0], 2
+      accepted_write && paddr == REG_POLICY_MODE && pstrb[0] |=> cfg.mode == $past(
+      pwdata[1:0]
   ));
 
   a_limits_write_effect :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accepted_write && paddr == REG_THRESH_LIMITS && pstrb == 4'hF |-> ##2
+      accepted_write && paddr == REG_THRESH_LIMITS && pstrb == 4'hF |=>
       {cfg.thresh_hi, cfg.thresh_lo} == $past(
-      pwdata, 2
+      pwdata
   ));
 
   a_thresh_init_load :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accepted_write && paddr == REG_THRESH_INIT |-> ##2 cfg.thresh_load);
+      accepted_write && paddr == REG_THRESH_INIT |=> cfg.thresh_load);
 
   // Check the interrupt level
   a_irq_level :
