@@ -49,9 +49,14 @@ module bw_rob_order
   logic [INDEX_W-1:0] link_entry_q;
   rob_info_t link_info_q;
   logic [NUM_IDS-1:0] tail_live_q;
-  logic [NUM_IDS-1:0] tail_leaving;
+  logic [NUM_IDS-1:0] tail_left;
   logic [INDEX_W-1:0] link_tail;
   logic link_behind;
+
+  logic left_select_q;
+  logic left_bypass_q;
+  logic [INDEX_W-1:0] left_select_index_q;
+  logic [INDEX_W-1:0] left_query_index_q;
 
   logic [ENTRIES-1:0] join_hot_q;
   rob_info_t join_info_q;
@@ -126,19 +131,30 @@ module bw_rob_order
     end
   end
 
-  // Find the tail. A tail that leaves in this cycle does not count, because its successor would
-  // miss the leave.
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_IDS; i++) begin
-      tail_leaving[i] = (select_leave && select_index == tail_q[i])
-          || (bypass_leave && query_index == tail_q[i]);
+  // Note the entries that left, for the live flags a cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      left_select_q <= 1'b0;
+      left_bypass_q <= 1'b0;
+    end else begin
+      left_select_q <= select_leave;
+      left_bypass_q <= bypass_leave;
     end
   end
 
-  assign link_tail = tail_q[link_info_q.id];
-  assign link_behind = tail_live_q[link_info_q.id] && !tail_leaving[link_info_q.id];
+  always_ff @(posedge clk) begin
+    left_select_index_q <= select_index;
+    left_query_index_q  <= query_index;
+  end
 
-  // Track whether the tail of each ID is still live, so the lookup needs no entry state
+  // Clear the live flag of an ID whose tail left in the cycle before
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IDS; i++) begin
+      tail_left[i] = (left_select_q && left_select_index_q == tail_q[i])
+          || (left_bypass_q && left_query_index_q == tail_q[i]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tail_live_q <= '0;
@@ -146,12 +162,21 @@ module bw_rob_order
       for (int unsigned i = 0; i < NUM_IDS; i++) begin
         if (link_valid_q && link_info_q.id == AXI_ID_W'(i)) begin
           tail_live_q[i] <= 1'b1;
-        end else if (tail_leaving[i]) begin
+        end else if (tail_left[i]) begin
           tail_live_q[i] <= 1'b0;
         end
       end
     end
   end
+
+  // Find the tail. A tail that left in the cycle before is not yet off its live flag, and one that
+  // leaves in this cycle does not count either, because its successor would miss the leave.
+  assign link_tail = tail_q[link_info_q.id];
+  assign link_behind = tail_live_q[link_info_q.id]
+      && !(left_select_q && left_select_index_q == link_tail)
+      && !(left_bypass_q && left_query_index_q == link_tail)
+      && !(select_leave && select_index == link_tail)
+      && !(bypass_leave && query_index == link_tail);
 
   always_ff @(posedge clk) begin
     if (link_valid_q) begin
