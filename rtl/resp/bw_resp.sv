@@ -23,7 +23,8 @@ module bw_resp
   rob_info_t rd_arrive_info;
   logic rd_select_valid;
   logic [ROB_W-1:0] rd_select_entry;
-  rob_info_t rd_select_info;
+  rob_info_t unused_rd_select_info;
+  rob_info_t unused_wr_held_info;
   logic rd_take;
   logic bypass;
 
@@ -38,7 +39,8 @@ module bw_resp
 
   line_data_t ram_data;
   logic stage_valid_q;
-  rob_info_t stage_info_q;
+  logic [ROB_W-1:0] stage_entry_q;
+  rob_info_t stage_info;
   logic stage_load;
 
   logic cur_valid_q;
@@ -91,8 +93,11 @@ module bw_resp
       .bypass(bypass),
       .select_valid(rd_select_valid),
       .select_entry(rd_select_entry),
-      .select_info(rd_select_info),
-      .take(rd_take)
+      .select_info(unused_rd_select_info),
+      .take(rd_take),
+      .held(stage_valid_q),
+      .held_entry(stage_entry_q),
+      .held_info(stage_info)
   );
 
   // Write entries
@@ -115,7 +120,10 @@ module bw_resp
       .select_valid(wr_select_valid),
       .select_entry(unused_wr_select_entry),
       .select_info(wr_select_info),
-      .take(b_take)
+      .take(b_take),
+      .held(1'b0),
+      .held_entry('0),
+      .held_info(unused_wr_held_info)
   );
 
   // Read data waiting for its turn
@@ -155,16 +163,18 @@ module bw_resp
     end
   end
 
+  // Read the record of the staged entry a cycle after its select, which keeps the entry from
+  // being offered again until it leaves the stage
   always_ff @(posedge clk) begin
     if (rd_take) begin
-      stage_info_q <= rd_select_info;
+      stage_entry_q <= rd_select_entry;
     end
   end
 
   // Load a burst from the RAM stage or straight from the crossbar
   always_comb begin
     if (stage_valid_q) begin
-      load_info = stage_info_q;
+      load_info = stage_info;
       load_line = ram_data;
     end else begin
       load_info = rd_arrive_info;
@@ -240,7 +250,7 @@ module bw_resp
   end
 
   assign unused_wr_fields = ^{wr_select_info.offset, wr_select_info.len, wr_select_info.size,
-      wr_select_info.burst};
+      wr_select_info.burst, unused_rd_select_info, unused_wr_held_info};
 
   assign axi.bvalid = bvalid_q;
   assign axi.bid = bid_q;

@@ -25,7 +25,11 @@ module bw_rob_order
     output logic select_valid,
     output logic [ROB_W-1:0] select_entry,
     output rob_info_t select_info,
-    input logic take
+    input logic take,
+
+    input logic held,
+    input logic [ROB_W-1:0] held_entry,
+    output rob_info_t held_info
 );
 
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
@@ -42,6 +46,8 @@ module bw_rob_order
   logic offer_valid_q;
   logic [INDEX_W-1:0] offer_q;
   logic [ENTRIES-1:0] offer_hot;
+  logic [ENTRIES-1:0] held_hot;
+  logic [INDEX_W-1:0] held_index;
   logic candidate_found;
   logic [INDEX_W-1:0] candidate;
 
@@ -75,25 +81,30 @@ module bw_rob_order
 
   assign query_index = query_entry[INDEX_W-1:0];
   assign complete_index = complete_entry[INDEX_W-1:0];
+  assign held_index = held_entry[INDEX_W-1:0];
 
   if (INDEX_W < ROB_W) begin : g_narrow
     logic unused_upper;
-    assign unused_upper = ^{query_entry[ROB_W-1:INDEX_W], complete_entry[ROB_W-1:INDEX_W]};
+    assign unused_upper = ^{query_entry[ROB_W-1:INDEX_W], complete_entry[ROB_W-1:INDEX_W],
+        held_entry[ROB_W-1:INDEX_W]};
   end
 
   assign select_leave = select_valid && take;
   assign bypass_leave = bypass;
 
-  // Offer the next free entry, chosen a cycle ahead
+  // Offer the next free entry, chosen a cycle ahead. A held entry has left but its record is still
+  // read, so it is not offered until the hold ends.
   always_comb begin
     offer_hot = '0;
     offer_hot[offer_q] = offer_valid_q;
+    held_hot = '0;
+    held_hot[held_index] = held;
   end
 
   bw_pick_from #(
       .N(ENTRIES)
   ) u_free_pick (
-      .req  (~busy_q & ~offer_hot),
+      .req  (~busy_q & ~offer_hot & ~held_hot),
       .start('0),
       .found(candidate_found),
       .idx  (candidate)
@@ -284,6 +295,7 @@ module bw_rob_order
   assign select_valid = |ready;
   assign select_entry = ROB_W'(select_index);
   assign select_info  = info_q[select_index];
+  assign held_info    = info_q[held_index];
 
   // Report whether an arriving line may go straight out
   assign query_head   = linked_q[query_index] && !wait_q[query_index];

@@ -66,6 +66,8 @@ module bw_tag_pipe
   op_t t_op;
   logic c_valid;
   op_t c_op;
+  logic c_same_set_m;
+  logic c_same_set_e;
   logic d_valid;
   op_t d_op;
   logic [NUM_WAYS-1:0] d_raw_match;
@@ -299,9 +301,12 @@ module bw_tag_pipe
     end
   end
 
+  // Compare sets with the ops that will be in M and E while this op is in C
   always_ff @(posedge clk) begin
     if (advance) begin
       c_op <= t_op;
+      c_same_set_m <= d_op.line[SET_W-1:0] == t_set;
+      c_same_set_e <= m_op.line[SET_W-1:0] == t_set;
     end
   end
 
@@ -326,13 +331,14 @@ module bw_tag_pipe
   assign wb.match_line = c_line;
 
   // Forward rows written after this op's read, except that of the op now in D. The op in E wrote
-  // during the read and the RAM returned its old row. The op in D is forwarded in stage D.
+  // during the read and the RAM returned its old row. The op in D is forwarded in stage D. Stage T
+  // compared the sets.
   always_comb begin
     c_row = state_read_row;
-    if (e_valid && e_state_we && e_set == c_set) begin
+    if (e_valid && e_state_we && c_same_set_e) begin
       c_row = e_row;
     end
-    if (m_valid && m_res.state_we && m_op.line[SET_W-1:0] == c_set) begin
+    if (m_valid && m_res.state_we && c_same_set_m) begin
       c_row = m_row;
     end
   end
@@ -676,8 +682,8 @@ module bw_tag_pipe
 
   // Fields of the op ahead that no recheck needs
   logic unused_ahead;
-  assign unused_ahead = ^{m_op, m_res, source_grant[NUM_PORTS], source_idx, hit_ways, o_valid,
-      o_state_we, o_row};
+  assign unused_ahead = ^{m_op, m_res, source_grant[NUM_PORTS], source_idx, hit_ways, e_set,
+      o_valid, o_state_we, o_row};
 
   // MSHR file and replay queue
 
