@@ -162,10 +162,11 @@ taken there. The stages are A, T, C, D, M, E and O.
      - Compares the stored tags raw with the op's tag while the SECDED
        syndromes are decoded alongside. Matches the line against the MSHR
        file, the write-back buffer and older replay-queue entries. Notes
-       whether the op ahead has the same line or set.
+       whether the op ahead has the same line or set. Forwards the state
+       row from the ops in M and E and sorts the ways for victim choice.
      -
    * - D
-     - Forwards the state row, rechecks against the op one ahead, decides the
+     - Forwards the row of the op one ahead, rechecks against it, decides the
        outcome, chooses the victim, allocates the MSHR and write-back entry,
        sends the fetch order and the fill classification, and emits the
        commit record. The LFSR steps when a miss leaves D.
@@ -237,12 +238,15 @@ State row forwarding
 ~~~~~~~~~~~~~~~~~~~~
 
 The state RAM is read in T and written in M, and it returns the old row when
-one address is read and written in the same cycle. D therefore replaces the
-row read in T with the newest row written to the same set since that read.
-The candidates are the ops now in O (which wrote in the cycle of the read),
-E (wrote one cycle later) and M (writes in this cycle), and the youngest
-wins. Tags need no forwarding, because only a fill or a tag correction
-writes a tag, and both do so in T.
+one address is read and written in the same cycle. The row that D uses is
+therefore the newest row written to the same set since that read. The
+writers are the three ops ahead, and the youngest wins. Stage C takes the
+rows of the two older ones, which are in E (wrote in the cycle of the read)
+and M (writes in this cycle) while the op is in C, and registers the result.
+D replaces it with the row of the op one ahead, now in M, when that op wrote
+the same set. All stages advance together, so the rows that C sees are those
+that D would see in O and E. Tags need no forwarding, because only a fill or
+a tag correction writes a tag, and both do so in T.
 
 Recheck in D
 ~~~~~~~~~~~~
@@ -395,17 +399,29 @@ The rules are in the interface specification, sections "Replacement" and
 Replacement
 ~~~~~~~~~~~
 
-``bw_repl`` is combinational in D, apart from the LFSR. Its inputs come from
-the forwarded row. A way is valid when its state says so and its tag is not
-uncorrectable, and eligible when it is in the requester's ``WAY_MASK``, below
-``NUM_WAYS`` and not pending. The unit sorts the eligible valid ways into the
-four cost levels and finds the lowest level present. The candidates are the
+A way is valid when its state says so and its tag is not uncorrectable, and
+eligible when it is in the requester's ``WAY_MASK``, below ``NUM_WAYS`` and
+not pending. ``bw_repl_eligible`` sorts the eligible valid ways into the four
+cost levels and finds the lowest level present. The candidates are the
 eligible invalid ways if any, otherwise the eligible ways at that lowest
 level, which are exactly the ways that reach zero after the decrement. The
 pick therefore needs no subtraction. The decrement is applied to the row
-(``cost_after``) only when no eligible way is invalid or at zero. The victim
-is the first candidate at or after the start way, found by ``bw_pick_from``.
-No candidate means the op replays.
+(``cost_after``) only when no eligible way is invalid or at zero.
+
+The sort is done in stage C, on the row forwarded there and with the mask
+that D will use, and registered with the op. Stage C does not know yet which
+tags are uncorrectable. ``bw_repl`` in D therefore adds every eligible way
+that has turned invalid to the invalid candidates, which then win. D sorts
+again from its own row in two cases: the op one ahead wrote the same set, or
+the op's mask changed while the op was held in D. The victim is the first
+candidate at or after the start way, found by ``bw_pick_from``. No candidate
+means the op replays.
+
+Each slice registers ``cfg_t`` at its edge. Stage C reads the way masks
+before that register, because a mask read in C applies to the op's next
+cycle in D. The register block drives its stored registers without a
+register of its own, so a write still reaches stage D in the second cycle
+after the access phase.
 
 .. list-table::
    :header-rows: 1
@@ -499,7 +515,12 @@ into the slices.
 ``bw_rob_order`` is used twice per port, with 128 read and 64 write entries.
 It offers the next free entry one cycle ahead, so allocation costs no search
 in the handshake cycle. One cycle after allocation, it links the new entry
-behind the youngest live entry of the same ID (one tail pointer per ID). An
+behind the youngest live entry of the same ID (one tail pointer and one live
+flag per ID). Linking takes two cycles. The first looks up the tail, makes
+the new entry the tail, and decides whether the new entry waits. A tail that
+leaves in that cycle clears its ID's live flag and does not count. The second
+cycle writes the entry's state from registers, with the entry as a one-hot
+vector, and clears the wait if the predecessor leaves in that cycle. An
 entry is ready when it is linked, complete and no longer waiting for its
 predecessor, and one ready entry leaves per cycle, round-robin. An entry in
 error is complete as soon as it is linked.
@@ -721,12 +742,16 @@ The following choices keep stages within the clock:
 * The classification compares against each limit separately, and the CS
   window bounds are precomputed.
 * Slice events and error reports are registered at the register block, and
-  the 48-bit counters add in halves with a registered carry.
-* The reorder buffer offers its free entry a cycle ahead, and the output
-  queues and crossbar are registered.
+  the 48-bit counters add in halves with a registered carry. The high half of
+  a counter is latched a cycle after its low half is read, from the
+  registered address, when it already holds the carry of the read cycle.
+* Stage C sorts the ways for victim choice (see "Replacement"), and each
+  slice registers its configuration at its edge.
+* The reorder buffer offers its free entry a cycle ahead, and links a new
+  entry in two cycles, so the tail lookup and the per-entry updates are in
+  different cycles. The output queues and crossbar are registered.
 
-Stage D holds the longest logic (row forwarding, victim choice and the
-outcome), and its timing has not been measured.
+Synthesis figures for every stage are in the timing guide.
 
 Known limitations
 -----------------
