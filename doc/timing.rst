@@ -85,9 +85,16 @@ wires, so the layout at the slow and fast corners remains the sign-off.
 Results
 -------
 
-The figures below were measured by ``make synth`` on a copy of the RTL taken
-on 20 December 2026 at 12:09 UTC. The whole run took 11 minutes with 4
-threads. Area includes the macros.
+The figures below were measured by ``make synth`` unit by unit. The column
+"Before" holds the worst slack of the run on a copy of the RTL taken on
+20 December 2026 at 12:09 UTC, before the changes described under "Changes
+for the clock". The other columns come from the runs after those changes:
+``slice``, ``slice_256k``, ``resp`` and ``regs`` alone on the RTL of this
+branch before the maintenance engine was merged, and ``llc`` on a copy taken
+at 15:44 UTC, also without the engine. ``ingress`` and ``rsp_xbar`` were
+not run again, because their RTL has not changed since the first run.
+``top_shell`` was not run again. The ``maint`` row was measured by ``make
+synth-maint`` on the RTL of the maintenance engine. Area includes the macros.
 
 .. list-table::
    :header-rows: 1
@@ -100,13 +107,15 @@ threads. Area includes the macros.
      - Total negative slack (ps)
      - Estimate (ps)
      - Register to register (ps)
+     - Before (ps)
    * - ``llc``
-     - 3,222,149
+     - 3,227,219
      - 2,624
-     - 7,875,719
-     - −342.2
-     - −67,501
-     - +137
+     - 7,875,502
+     - −199.3
+     - −8,511
+     - +313
+     - −199.3
      - −342.2
    * - ``top_shell``
      - 268,337
@@ -116,22 +125,25 @@ threads. Area includes the macros.
      - 0
      - +356
      - +34.4
+     - +34.4
    * - ``slice``
-     - 365,544
+     - 365,519
      - 324
-     - 978,366
+     - 978,195
+     - +298.1
+     - 0
+     - +419
+     - +298.1
      - −133.0
-     - −2,275
-     - +91
-     - +75.2
    * - ``slice_256k``
-     - 361,480
+     - 358,917
      - 74
-     - 172,280
+     - 171,911
+     - +324.6
+     - 0
+     - +423
+     - +324.6
      - −121.0
-     - −2,230
-     - +133
-     - +146.0
    * - ``ingress``
      - 7,242
      - 0
@@ -140,14 +152,16 @@ threads. Area includes the macros.
      - 0
      - +463
      - +739.2
+     - +346.8
    * - ``resp``
-     - 49,389
+     - 55,621
      - 8
-     - 9,044
-     - +386.0
+     - 9,899
+     - +392.4
      - 0
-     - +450
-     - +394.8
+     - +454
+     - +441.8
+     - +386.0
    * - ``rsp_xbar``
      - 3,402
      - 0
@@ -156,14 +170,16 @@ threads. Area includes the macros.
      - 0
      - +441
      - +1,173.6
+     - +518.2
    * - ``regs``
-     - 26,609
+     - 26,352
      - 0
-     - 3,807
+     - 3,792
+     - +377.3
+     - 0
+     - +471
+     - +483.9
      - +305.0
-     - 0
-     - +457
-     - +434.1
    * - ``maint``
      - 6,717
      - 0
@@ -172,29 +188,63 @@ threads. Area includes the macros.
      - 0
      - +477
      - +525.2
+     - not run
 
-The ``maint`` row was measured later by ``make synth-maint`` alone, on the
-RTL of the maintenance engine. Its ``ready`` inputs come from stage A of
-each slice, whose share of the period is only that of the constraints' input
-delay until the flat top is run again.
+The ``resp`` row was measured before the second change to the reorder
+linking and the staged read record (see below), so it does not yet show them.
+Its worst path then ran from the response tag input through the bypass check
+into the wait decision of the tail lookup (``join_behind_q``).
 
-In ``slice`` the macros take 912,249 um² (272 ``fakeram7_2048x39`` and 52
-``fakeregfile_128x64``), and the standard cells about 66,000 um².
-
-The flat top fails at 590 endpoints, all in the response units and the
-register block. The read and write order logic of the response units
-(``u_rd_order``, ``u_wr_order``, ``stage_info_q``) misses by up to 342 ps,
-and the counter read latches of the register block (``u_regs.u_counters.latch_q``
-from the input ``paddr``) by up to 139 ps. No slice endpoint fails. The same
-response unit has 386 ps to spare when it is built alone. In the flat top the
-timer estimates every wire from the area of the whole die, which is 7.9 mm²
-and mostly macros, so local paths with a wide fan-out are timed with far
-longer wires than in the unit runs. The layout will show which figure holds.
+The flat top was built once on the RTL with the first change to the reorder
+linking, in which the tail lookup compared the leaving entry with the tail of
+every ID before it selected the op's ID. It missed the clock by 199.3 ps,
+against 342.2 ps before, and its total negative slack fell from −67,501 ps to
+−8,511 ps. The failing endpoints were of three kinds: the wait decision of the
+tail lookup (``join_behind_q``, −199.3 ps), the record of the read entry
+selected for the RAM stage (``stage_info_q``, −136 ps), both after the
+round-robin select of the 128 read entries, and the victim sort in stage C of
+slice 6 (``d_early_candidates``, −94 ps), starting at the set of the op in M.
+The join cycle itself (from ``join_*`` on) has +1,286 ps, and the counter
+read latches +732 ps. The second change answers all three: the tail lookup
+compares the leaving entries after it has selected the tail, the staged
+record is read a cycle later from a registered index, and stage C takes its
+set matches from registers written in T. The flat top was started again on
+that RTL at 16:38 UTC, and had not finished when this guide was written.
 
 The ``top_shell`` count holds the four ingress and response units, both
 crossbars, the register block and the top glue, but not the slices. Paths
 into and out of the black-box slices are timed with the tool's default
-budget for a box without a timing model, so they say little.
+budget for a box without a timing model, so they say little. Its row is that
+of the first run.
+
+Changes for the clock
+~~~~~~~~~~~~~~~~~~~~~
+
+The slice built alone missed the clock on the route from the input
+``cfg.way_mask`` through victim choice in stage D, the eviction decision and
+the line compare of the write-back buffer into the wait flag of a new
+write-back entry. Stage C now selects the way mask of the op's partition,
+forwards the state rows of the ops in M and E and sorts the ways for victim
+choice (``bw_repl_eligible``). Stage D takes the registered sort and sorts
+again only when the op one ahead wrote the same set or the mask changed while
+the op was held in D. Each slice registers the rest of ``cfg_t`` at its edge.
+The register block now drives its stored registers directly, so a write
+still acts in the second cycle after the access phase. The route into the
+write-back wait flags now has +344.6 ps in ``slice`` and +367.7 ps in
+``slice_256k``, starting at the result of the op in M.
+
+The flat top missed the clock in the read and write reorder-entry linking.
+Linking now takes two cycles. The first looks up the tail of the ID and a
+per-ID live flag, and the second writes the new entry from registers, with
+the entry as a one-hot vector. The live flags are cleared from the leave
+indices registered a cycle earlier. The response unit also reads the record
+of a staged read entry a cycle after its select, from the registered index,
+and keeps that entry from being offered again meanwhile.
+
+The counter read latches of the register block took the address from
+``paddr`` through the counter select and an add. The high half is now
+latched a cycle after the low half is read, from the registered address. It
+then already holds the carry of the read cycle, so the add is gone.
 
 Worst paths
 ~~~~~~~~~~~
@@ -208,52 +258,31 @@ Worst paths
      - End
      - Logic on the path
    * - ``llc``
-     - −342.2
-     - ``g_port[0].u_resp.u_rd_order.link_info_q``
-     - ``g_port[0].u_resp.u_rd_order.wait_q``
-     - 31 cells of read reorder-entry linking, on nets of up to 44 loads
+     - −199.3
+     - ``g_port[0].u_resp.u_rd_order.u_select.priority_q``
+     - ``g_port[0].u_resp.u_rd_order.join_behind_q``
+     - 47 cells: round-robin select of the read entries, the compare of
+       every ID's tail with the leaving entry and the tail lookup
    * - ``slice``
-     - −133.0
-     - input ``cfg.way_mask`` (partition 11, way 12)
-     - ``u_writeback.wait_q[14]``
-     - 41 cells: way mask of the op's partition, victim choice in stage D,
-       eviction decision, line compare against the write-back entries, then
-       the wait flag of the new entry
-   * - ``slice_256k``
-     - −121.0
-     - input ``cfg.way_mask`` (partition 2, way 8)
-     - ``u_writeback.wait_q[0]``
-     - 47 cells on the same route as in ``slice``
-   * - ``slice``, inside
-     - +75.2
+     - +298.1
      - ``u_writeback.u_copy_orders.read_ptr_q``
-     - ``u_cost.queue_q``
-     - 40 cells
-   * - ``top_shell``
-     - +34.4
-     - ``g_port[0].u_resp.u_wr_order.link_info_q``
-     - ``g_port[0].u_resp.u_wr_order.wait_q``
-     - 29 cells of the write-response order logic
-   * - ``ingress``
-     - +346.8
-     - input ``axi.arsize``
-     - ``req_q``
-     - 18 cells of read burst decode into the request register
+     - ``u_fill_buf.queue_q``
+     - 29 cells
+   * - ``slice_256k``
+     - +324.6
+     - ``u_writeback.u_copy_orders.read_ptr_q``
+     - ``u_fill_buf.queue_q``
+     - 30 cells
    * - ``resp``
-     - +386.0
+     - +392.4
      - input ``rsp`` (response tag)
-     - ``u_rd_order.done_q``
-     - 19 cells of reorder-entry select
-   * - ``rsp_xbar``
-     - +518.2
-     - input ``in[2].valid``
-     - output ``in[0].ready``
-     - 7 cells, a path from port to port through the arbiter
+     - ``u_rd_order.join_behind_q``
+     - 29 cells of bypass check and tail lookup
    * - ``regs``
-     - +305.0
-     - input ``psel``
-     - ``u_errlog.corrected_q``
-     - 25 cells of APB decode into the error log
+     - +377.3
+     - input ``penable``
+     - ``u_errlog.uncorrectable_q``
+     - 19 cells of APB decode into the error log
    * - ``maint``
      - +353.6
      - input ``ready`` (slice 3)
@@ -266,52 +295,72 @@ Tag pipeline stages C and D
 The design review (Plan review) found that stage C (syndrome, correction,
 compare) and stage D (victim choice, LFSR pick, data RAM address) each needed
 about a full cycle. The RTL answered with a raw compare beside the syndromes
-and with a replay on a nonzero syndrome. The stages are timed apart from the
-netlist. Stage C is every path that ends at a ``u_pipe.d_*`` register. Stage D
-is every path that starts at one.
+and with a replay on a nonzero syndrome, and later by moving the victim sort
+into stage C. The stages are timed apart from the netlist. Stage C is every
+path that ends at a ``u_pipe.d_*`` register, and the victim sort is the part
+of it that ends at ``u_pipe.d_early_*``. Stage D is every path that starts at
+a ``u_pipe.d_*`` register.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
+     - ``slice`` before (ps)
      - ``slice`` (ps)
+     - ``slice_256k`` before (ps)
      - ``slice_256k`` (ps)
+     - ``llc``, slice 0, before (ps)
      - ``llc``, slice 0 (ps)
-     - Worst path in ``slice``
    * - C, all paths
      - +600.6
+     - +479.0
      - +382.2
+     - +515.4
      - +582.6
-     - ``c_op`` to ``d_mshr_idx`` (MSHR match and index)
+     - +293.2
+   * - C, victim sort
+     - not timed
+     - +479.0
+     - not timed
+     - +515.4
+     - not timed
+     - +293.2
    * - C, raw tag compare
      - +1,254.8
+     - +876.6
      - +415.1
+     - +831.4
      - not timed
-     - ``c_op`` to ``d_raw_match``
+     - not timed
    * - C, syndromes
      - +1,076.7
+     - +809.6
      - +449.6
+     - +800.7
      - not timed
-     - tag RAM output to ``d_syndrome_nonzero``
+     - not timed
    * - D, from its registers
      - +193.0
+     - +397.9
      - +222.7
+     - +400.8
      - +201.7
-     - ``d_op`` to ``u_writeback.wait_q``
+     - +174.4
 
-Stage C now has at least 380 ps to spare. In ``slice_256k`` the worst C paths
-start at the output queue counts (``g_out[*].u_out_q``) and run through the
-pipeline advance signal into the enables of the stage registers, not through
-the compare. Stage D meets the clock from its own registers but keeps only
-about 200 ps. The input ``cfg.way_mask`` is read in stage D
-(``repl_mask`` in ``bw_tag_pipe``), so the port budget falls on the longest
-stage. In the slice builds, where ``cfg`` is an input with the full port
-budget, the route from the mask to the write-back buffer misses by 121 to
-133 ps. In the flat top the mask comes from registers of the register block,
-and the worst path into the write-back wait flags of slice 0 has 201.7 ps to
-spare. The victim inputs of every way (valid, pending, mask and cost) are
-formed in stage D from the registered state row, so victim eligibility does
-not yet start in stage C as the review's fix intended.
+In the slice builds the victim sort is now the worst path of stage C. It runs
+from the op in M (the set match and the result of that op) through the row
+forwarding and the sort. Stage C lost about 120 ps in ``slice`` and gained
+133 ps in ``slice_256k``, where the worst C path before ran through the
+pipeline advance signal. Stage D gained about 200 ps in both. Its worst path
+in ``slice`` runs from ``d_op`` into the cost unit's lookup queue
+(``u_cost.queue_q``), and in ``slice_256k`` into the write-back read orders.
+The slice figures were taken before stage C took its forwarding set matches
+from registers written in T.
+
+In the flat top, slice 0 had +293.2 ps in stage C and +174.4 ps in stage D.
+Stage D there runs from ``d_op`` into the cost unit's lookup queue, as in
+``slice``. The C figure varies between slices, and slice 6 missed by 94 ps, as
+described under Results.
 
 Partition counters
 ~~~~~~~~~~~~~~~~~~
@@ -328,46 +377,37 @@ registered carry. The stages are timed in ``regs`` and in the flat top.
      - ``regs`` (ps)
      - ``llc`` (ps)
    * - Event sum per partition (``evt_q`` to ``increment_q``)
-     - +1,344.7
-     - +1,293.8
+     - +1,380.3
+     - +1,370.1
    * - Occupancy change (``evt_q`` to ``occupancy_delta_q``)
-     - +1,259.9
+     - +763.0
      - not timed
    * - Low 32 bits (``increment_q`` to ``count_lo_q``)
-     - +586.6
-     - +470.9
+     - +587.7
+     - +462.6
    * - High 16 bits (``carry_q`` to ``count_hi_q``)
-     - +1,296.4
+     - +1,355.3
      - not timed
    * - Occupancy total (``occupancy_delta_q`` to ``occupancy_q``)
-     - +434.1
-     - +149.3
+     - +498.6
+     - +305.6
+   * - Read latch of the high half (to ``latch_q``)
+     - +626.8
+     - +731.8
 
-Every counter stage meets the clock. The 32-bit occupancy total is the
-tightest.
+Every counter stage meets the clock.
 
 Known misses
 ------------
 
-The flat top misses the clock by up to 342.2 ps in the order logic of the
-response units and by up to 139 ps from ``paddr`` into the counter read
-latches of the register block, as described under Results. These paths meet
-the clock when their units are built alone, so they should be timed again
-after placement before the RTL is changed for them.
-
-Both slice builds miss the clock on the route from ``cfg.way_mask`` into the
-write-back buffer. The best figures come from the run aimed at 80% of the
-period: −133.0 ps for ``slice`` and −121.0 ps for ``slice_256k``. The run at
-90% gave −210.4 ps and −129.5 ps, and ``slice_256k`` aimed at the full period
-gave −269.2 ps. In the full top, ``cfg`` is driven by registers of the
-register block and arrives well before the 30% input budget, so the route has
-more time there. The layout of the reduced slice times it with the port
-budget, as here.
-
-The failing paths must be fixed in the RTL. The partition's way mask can be
-selected in stage C and registered with the op, together with the other
-victim inputs. Otherwise ``cfg.way_mask`` can be registered at the slice
-boundary, which delays a mask change by one cycle.
+After two attempts the flat top still misses the clock. The first attempt
+gave −199.3 ps, in the tail lookup of the read reorder entries, as described
+under Results. The second attempt, which answers every failing endpoint of
+the first, had not finished its run, so its figure is not known. The flat
+top has also not been built with the maintenance engine. Every unit built
+alone meets the clock, but ``top_shell``, ``slice``, ``slice_256k``,
+``resp`` and ``regs`` have not been run on the RTL with the engine merged,
+and ``resp`` and the slice builds not on the RTL of the second attempt.
 
 Not run
 -------

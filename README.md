@@ -77,7 +77,7 @@ are explained in `doc/timing.rst`.
 | Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% | `make test` |
 | Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% | `make test` |
 | Streaming misses, every slice | 85% of the memory R peak | 87.0% | `make test` |
-| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2,222 ps) | not met: worst slack -342 ps flat, -133 ps slice | `make synth` |
+| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2,222 ps) | not met in the flat top, worst slack -199 ps at the first attempt. Every unit alone meets it, the slice by 298 ps (325 ps at 256 KiB). | `make synth` |
 
 `make pnr` is not written yet. When it is, it runs one slice reduced to
 256 KiB (256 sets).
@@ -91,12 +91,12 @@ weaknesses found by reasoning.
 | Issue | Reason |
 |---|---|
 | The maintenance engine's `ready` path is timed only alone | `make synth` meets the clock in the engine unit by 353.6 ps with each slice's `ready` arriving at the input delay of the constraints. In the chip that input comes from the stage A arbitration of a slice, and the flat top has not been synthesized again since the engine was connected. |
-| 450 MHz is not met in synthesis | After two attempts the slice built alone misses by 133 ps (121 ps at 256 KiB) on the path from the way-mask input through victim choice in stage D, and the flat top misses by 342 ps in the response units' order logic, where wire loads are estimated over the whole die. Units built alone meet the clock apart from the slice. |
+| 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 199 ps (first attempt) in the tail lookup of the read reorder entries after the round-robin select. The second attempt answers every failing endpoint of the first, but its run has not finished. Units built alone meet the clock, the slice by 298 ps (325 ps at 256 KiB). The flat top has not been built with the maintenance engine, and several units have not been run again since it was merged, see the timing guide. |
 | No layout, equivalence check or netlist simulation | `make pnr`, the equivalence run and the netlist test from unknown state are not written. |
 | No coverage or formal targets | Line and branch coverage and the SymbiYosys proofs of MSHR uniqueness and victim legality are not written yet. They join CI once every unit, the maintenance engine included, runs at the top level. |
 | Tag error reporting is imprecise | A tag error reported in the same cycle as a data error is dropped. An uncorrectable tag is reported again by every op on its set until the way is rewritten, and ops already between T and D can count one correctable tag error more than once. A way dropped for an uncorrectable tag sends no occupancy decrement. Tag errors are counted in the data error registers. |
 | Data SECDED errors are injected only in the slice testbench | The specification names no RAM observation point, so the top-level tests inject errors at the memory ports only. |
 | A second replay of one op is covered by reasoning only | The protocol models cannot reach it with two lines, and no directed test makes an op replay twice behind a younger op of its line. |
 | The reference model leaves out maintenance, RAM error injection and tag-error replays | Those outcomes are not predicted, so tests that would need them are not written. |
-| Mutants of four units survive their tests | Of the thirty drawn mutants (`dv/mutants/mutants.tsv`), these survive: M002, M013, M027 and M028 in the slice, M021 in the response unit, M030 in the register block. M021 makes each port offer one read entry at a time, which only the throughput test would notice. M028 and M030 look equivalent but are not proved so. Their units' shares stay out of CI until each survivor has a test that kills it or a proof. The cost unit's two survivors are equivalent and waived with their reasons in `dv/mutants/waivers.txt`. |
+| Mutants of four units survive their tests | Of the thirty drawn mutants (`dv/mutants/mutants.tsv`), M016 was dropped because its line (the way mask read in stage D) is gone, and no mutant yet covers the mask read in stage C. These survive: M002, M013, M027 and M028 in the slice, M021 in the response unit, M030 in the register block. M021 makes each port offer one read entry at a time, which only the throughput test would notice. M028 and M030 look equivalent but are not proved so. Their units' shares stay out of CI until each survivor has a test that kills it or a proof. The cost unit's two survivors are equivalent and waived with their reasons in `dv/mutants/waivers.txt`. |
 | CI takes longer than its ten-minute aim | A trial run of `.ci/run` from a clean clone with an empty HOME took 17 minutes on 8 cores: 8 minutes in `make test` (356 tests), the rest in lint, elaboration and the mutants of the two units that have joined CI. |
