@@ -91,7 +91,8 @@ The figures below were measured by ``make synth`` unit by unit. The column
 for the clock". The other columns come from the runs after those changes:
 ``slice``, ``slice_256k``, ``resp`` and ``regs`` alone on the RTL of this
 branch before the maintenance engine was merged, and ``llc`` on a copy taken
-at 15:44 UTC, also without the engine. ``ingress`` and ``rsp_xbar`` were
+at 16:38 UTC, also without the engine. That run took 65 minutes on a loaded
+machine. ``ingress`` and ``rsp_xbar`` were
 not run again, because their RTL has not changed since the first run.
 ``top_shell`` was not run again. The ``maint`` row was measured by ``make
 synth-maint`` on the RTL of the maintenance engine. Area includes the macros.
@@ -109,13 +110,13 @@ synth-maint`` on the RTL of the maintenance engine. Area includes the macros.
      - Register to register (ps)
      - Before (ps)
    * - ``llc``
-     - 3,227,219
+     - 3,224,118
      - 2,624
-     - 7,875,502
-     - −199.3
-     - −8,511
-     - +313
-     - −199.3
+     - 7,875,222
+     - −17.4
+     - −23
+     - +275
+     - −17.4
      - −342.2
    * - ``top_shell``
      - 268,337
@@ -195,21 +196,19 @@ linking and the staged read record (see below), so it does not yet show them.
 Its worst path then ran from the response tag input through the bypass check
 into the wait decision of the tail lookup (``join_behind_q``).
 
-The flat top was built once on the RTL with the first change to the reorder
-linking, in which the tail lookup compared the leaving entry with the tail of
-every ID before it selected the op's ID. It missed the clock by 199.3 ps,
-against 342.2 ps before, and its total negative slack fell from −67,501 ps to
-−8,511 ps. The failing endpoints were of three kinds: the wait decision of the
-tail lookup (``join_behind_q``, −199.3 ps), the record of the read entry
-selected for the RAM stage (``stage_info_q``, −136 ps), both after the
-round-robin select of the 128 read entries, and the victim sort in stage C of
-slice 6 (``d_early_candidates``, −94 ps), starting at the set of the op in M.
-The join cycle itself (from ``join_*`` on) has +1,286 ps, and the counter
-read latches +732 ps. The second change answers all three: the tail lookup
-compares the leaving entries after it has selected the tail, the staged
-record is read a cycle later from a registered index, and stage C takes its
-set matches from registers written in T. The flat top was started again on
-that RTL at 16:38 UTC, and had not finished when this guide was written.
+The flat top was built twice. The first run, on the RTL with the first
+change to the reorder linking, missed the clock by 199.3 ps, against 342.2 ps
+before, and its total negative slack fell from −67,501 ps to −8,511 ps. Its
+failing endpoints were of three kinds: the wait decision of the tail lookup
+(``join_behind_q``, −199.3 ps), the record of the read entry selected for the
+RAM stage (``stage_info_q``, −136 ps), both after the round-robin select of
+the 128 read entries, and the victim sort in stage C of slice 6
+(``d_early_candidates``, −94 ps), starting at the set of the op in M. The
+second run, on the RTL with the second change (see below), clears all three.
+It misses the clock at three endpoints only, all in slice 4, on the route
+from the space of an output queue through the pipeline hold and the fill
+commit of stage D into the cost unit's lookup queue (``u_cost.queue_q``, up
+to −17.4 ps). The same route has +397.9 ps in ``slice`` built alone.
 
 The ``top_shell`` count holds the four ingress and response units, both
 crossbars, the register block and the top glue, but not the slices. Paths
@@ -258,11 +257,11 @@ Worst paths
      - End
      - Logic on the path
    * - ``llc``
-     - −199.3
-     - ``g_port[0].u_resp.u_rd_order.u_select.priority_q``
-     - ``g_port[0].u_resp.u_rd_order.join_behind_q``
-     - 47 cells: round-robin select of the read entries, the compare of
-       every ID's tail with the leaving entry and the tail lookup
+     - −17.4
+     - ``g_slice[4].u_slice.g_out[3].u_out_q.u_fifo.count_q``
+     - ``g_slice[4].u_slice.u_cost.queue_q``
+     - 42 cells: output queue space, pipeline hold, the fill commit of stage
+       D and the write into the cost unit's lookup queue
    * - ``slice``
      - +298.1
      - ``u_writeback.u_copy_orders.read_ptr_q``
@@ -310,7 +309,7 @@ a ``u_pipe.d_*`` register.
      - ``slice_256k`` before (ps)
      - ``slice_256k`` (ps)
      - ``llc``, slice 0, before (ps)
-     - ``llc``, slice 0 (ps)
+     - ``llc``, slice 0, first run (ps)
    * - C, all paths
      - +600.6
      - +479.0
@@ -357,10 +356,10 @@ in ``slice`` runs from ``d_op`` into the cost unit's lookup queue
 The slice figures were taken before stage C took its forwarding set matches
 from registers written in T.
 
-In the flat top, slice 0 had +293.2 ps in stage C and +174.4 ps in stage D.
-Stage D there runs from ``d_op`` into the cost unit's lookup queue, as in
-``slice``. The C figure varies between slices, and slice 6 missed by 94 ps, as
-described under Results.
+In the first flat run, slice 0 had +293.2 ps in stage C and +174.4 ps in
+stage D. Stage D there runs from ``d_op`` into the cost unit's lookup queue,
+as in ``slice``. The figures vary between slices, and slice 4 misses the
+clock on a route into that queue, as described under Results.
 
 Partition counters
 ~~~~~~~~~~~~~~~~~~
@@ -375,7 +374,7 @@ registered carry. The stages are timed in ``regs`` and in the flat top.
 
    * - Stage
      - ``regs`` (ps)
-     - ``llc`` (ps)
+     - ``llc``, first run (ps)
    * - Event sum per partition (``evt_q`` to ``increment_q``)
      - +1,380.3
      - +1,370.1
@@ -400,14 +399,15 @@ Every counter stage meets the clock.
 Known misses
 ------------
 
-After two attempts the flat top still misses the clock. The first attempt
-gave −199.3 ps, in the tail lookup of the read reorder entries, as described
-under Results. The second attempt, which answers every failing endpoint of
-the first, had not finished its run, so its figure is not known. The flat
-top has also not been built with the maintenance engine. Every unit built
-alone meets the clock, but ``top_shell``, ``slice``, ``slice_256k``,
-``resp`` and ``regs`` have not been run on the RTL with the engine merged,
-and ``resp`` and the slice builds not on the RTL of the second attempt.
+After two attempts in the RTL the flat top still misses the clock by 17.4 ps
+(total −23 ps, three endpoints), on the route from an output queue of slice 4
+through the pipeline hold and the fill commit of stage D into the cost unit's
+lookup queue. The route was not among those changed here, and it meets the
+clock with 397.9 ps to spare in ``slice`` built alone. The flat top has not
+been built with the maintenance engine. ``top_shell``, ``slice``,
+``slice_256k``, ``resp`` and ``regs`` have not been run again on the RTL with
+the engine merged, and ``resp`` and the slice builds not on the RTL of the
+second attempt either.
 
 Not run
 -------

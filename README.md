@@ -77,7 +77,7 @@ are explained in `doc/timing.rst`.
 | Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% | `make test` |
 | Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% | `make test` |
 | Streaming misses, every slice | 85% of the memory R peak | 87.0% | `make test` |
-| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2,222 ps) | not met in the flat top, worst slack -199 ps at the first attempt. Every unit alone meets it, the slice by 298 ps (325 ps at 256 KiB). | `make synth` |
+| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2,222 ps) | not met in the flat top, worst slack -17 ps. Every unit alone meets it, the slice by 298 ps (325 ps at 256 KiB). | `make synth` |
 
 `make pnr` is not written yet. When it is, it runs one slice reduced to
 256 KiB (256 sets).
@@ -91,7 +91,7 @@ weaknesses found by reasoning.
 | Issue | Reason |
 |---|---|
 | The maintenance engine's `ready` path is timed only alone | `make synth` meets the clock in the engine unit by 353.6 ps with each slice's `ready` arriving at the input delay of the constraints. In the chip that input comes from the stage A arbitration of a slice, and the flat top has not been synthesized again since the engine was connected. |
-| 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 199 ps (first attempt) in the tail lookup of the read reorder entries after the round-robin select. The second attempt answers every failing endpoint of the first, but its run has not finished. Units built alone meet the clock, the slice by 298 ps (325 ps at 256 KiB). The flat top has not been built with the maintenance engine, and several units have not been run again since it was merged, see the timing guide. |
+| 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 17 ps at three endpoints of slice 4, on the route from an output queue through the pipeline hold and the fill commit of stage D into the cost unit's lookup queue. That route was not changed here and has 398 ps to spare in the slice built alone. Units built alone meet the clock. The flat top has not been built with the maintenance engine, and several units have not been run again since it was merged, see the timing guide. |
 | No layout, equivalence check or netlist simulation | `make pnr`, the equivalence run and the netlist test from unknown state are not written. |
 | No coverage or formal targets | Line and branch coverage and the SymbiYosys proofs of MSHR uniqueness and victim legality are not written yet. They join CI once every unit, the maintenance engine included, runs at the top level. |
 | Tag error reporting is imprecise | A tag error reported in the same cycle as a data error is dropped. An uncorrectable tag is reported again by every op on its set until the way is rewritten, and ops already between T and D can count one correctable tag error more than once. A way dropped for an uncorrectable tag sends no occupancy decrement. Tag errors are counted in the data error registers. |
