@@ -208,7 +208,8 @@ second run, on the RTL with the second change (see below), clears all three.
 It misses the clock at three endpoints only, all in slice 4, on the route
 from the space of an output queue through the pipeline hold and the fill
 commit of stage D into the cost unit's lookup queue (``u_cost.queue_q``, up
-to −17.4 ps). The same route has +397.9 ps in ``slice`` built alone.
+to −17.4 ps). The same route has +397.9 ps in ``slice`` built alone. The
+tail lookup of the read entries (to ``join_*``) now has +429.5 ps.
 
 The ``top_shell`` count holds the four ingress and response units, both
 crossbars, the register block and the top glue, but not the slices. Paths
@@ -309,21 +310,21 @@ a ``u_pipe.d_*`` register.
      - ``slice_256k`` before (ps)
      - ``slice_256k`` (ps)
      - ``llc``, slice 0, before (ps)
-     - ``llc``, slice 0, first run (ps)
+     - ``llc``, slice 0 (ps)
    * - C, all paths
      - +600.6
      - +479.0
      - +382.2
      - +515.4
      - +582.6
-     - +293.2
+     - +131.4
    * - C, victim sort
      - not timed
      - +479.0
      - not timed
      - +515.4
      - not timed
-     - +293.2
+     - +131.4
    * - C, raw tag compare
      - +1,254.8
      - +876.6
@@ -344,7 +345,7 @@ a ``u_pipe.d_*`` register.
      - +222.7
      - +400.8
      - +201.7
-     - +174.4
+     - +231.9
 
 In the slice builds the victim sort is now the worst path of stage C. It runs
 from the op in M (the set match and the result of that op) through the row
@@ -356,7 +357,7 @@ in ``slice`` runs from ``d_op`` into the cost unit's lookup queue
 The slice figures were taken before stage C took its forwarding set matches
 from registers written in T.
 
-In the first flat run, slice 0 had +293.2 ps in stage C and +174.4 ps in
+In the second flat run, slice 0 had +131.4 ps in stage C and +231.9 ps in
 stage D. Stage D there runs from ``d_op`` into the cost unit's lookup queue,
 as in ``slice``. The figures vary between slices, and slice 4 misses the
 clock on a route into that queue, as described under Results.
@@ -374,25 +375,25 @@ registered carry. The stages are timed in ``regs`` and in the flat top.
 
    * - Stage
      - ``regs`` (ps)
-     - ``llc``, first run (ps)
+     - ``llc`` (ps)
    * - Event sum per partition (``evt_q`` to ``increment_q``)
      - +1,380.3
-     - +1,370.1
+     - +1,351.4
    * - Occupancy change (``evt_q`` to ``occupancy_delta_q``)
      - +763.0
      - not timed
    * - Low 32 bits (``increment_q`` to ``count_lo_q``)
      - +587.7
-     - +462.6
+     - +456.9
    * - High 16 bits (``carry_q`` to ``count_hi_q``)
      - +1,355.3
      - not timed
    * - Occupancy total (``occupancy_delta_q`` to ``occupancy_q``)
      - +498.6
-     - +305.6
+     - +277.1
    * - Read latch of the high half (to ``latch_q``)
      - +626.8
-     - +731.8
+     - +414.7
 
 Every counter stage meets the clock.
 
