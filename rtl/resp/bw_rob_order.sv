@@ -25,7 +25,11 @@ module bw_rob_order
     output logic select_valid,
     output logic [ROB_W-1:0] select_entry,
     output rob_info_t select_info,
-    input logic take
+    input logic take,
+
+    input logic held,
+    input logic [ROB_W-1:0] held_entry,
+    output rob_info_t held_info
 );
 
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
@@ -37,20 +41,34 @@ module bw_rob_order
   logic [ENTRIES-1:0] wait_q;
   logic [ENTRIES-1:0][INDEX_W-1:0] prev_q;
   rob_info_t [ENTRIES-1:0] info_q;
-  logic [NUM_IDS-1:0] tail_valid_q;
   logic [NUM_IDS-1:0][INDEX_W-1:0] tail_q;
 
   logic offer_valid_q;
   logic [INDEX_W-1:0] offer_q;
   logic [ENTRIES-1:0] offer_hot;
+  logic [ENTRIES-1:0] held_hot;
+  logic [INDEX_W-1:0] held_index;
   logic candidate_found;
   logic [INDEX_W-1:0] candidate;
 
   logic link_valid_q;
   logic [INDEX_W-1:0] link_entry_q;
   rob_info_t link_info_q;
+  logic [NUM_IDS-1:0] tail_live_q;
+  logic [NUM_IDS-1:0] tail_left;
   logic [INDEX_W-1:0] link_tail;
   logic link_behind;
+
+  logic left_select_q;
+  logic left_bypass_q;
+  logic [INDEX_W-1:0] left_select_index_q;
+  logic [INDEX_W-1:0] left_query_index_q;
+
+  logic [ENTRIES-1:0] join_hot_q;
+  rob_info_t join_info_q;
+  logic [INDEX_W-1:0] join_tail_q;
+  logic join_behind_q;
+  logic [ENTRIES-1:0][INDEX_W-1:0] clear_prev;
 
   logic [ENTRIES-1:0] ready;
   logic [ENTRIES-1:0] unused_grant;
@@ -63,25 +81,30 @@ module bw_rob_order
 
   assign query_index = query_entry[INDEX_W-1:0];
   assign complete_index = complete_entry[INDEX_W-1:0];
+  assign held_index = held_entry[INDEX_W-1:0];
 
   if (INDEX_W < ROB_W) begin : g_narrow
     logic unused_upper;
-    assign unused_upper = ^{query_entry[ROB_W-1:INDEX_W], complete_entry[ROB_W-1:INDEX_W]};
+    assign unused_upper = ^{query_entry[ROB_W-1:INDEX_W], complete_entry[ROB_W-1:INDEX_W],
+        held_entry[ROB_W-1:INDEX_W]};
   end
 
   assign select_leave = select_valid && take;
   assign bypass_leave = bypass;
 
-  // Offer the next free entry, chosen a cycle ahead
+  // Offer the next free entry, chosen a cycle ahead. A held entry has left but its record is still
+  // read, so it is not offered until the hold ends.
   always_comb begin
     offer_hot = '0;
     offer_hot[offer_q] = offer_valid_q;
+    held_hot = '0;
+    held_hot[held_index] = held;
   end
 
   bw_pick_from #(
       .N(ENTRIES)
   ) u_free_pick (
-      .req  (~busy_q & ~offer_hot),
+      .req  (~busy_q & ~offer_hot & ~held_hot),
       .start('0),
       .found(candidate_found),
       .idx  (candidate)
@@ -100,9 +123,9 @@ module bw_rob_order
   assign avail = offer_valid_q;
   assign entry = ROB_W'(offer_q);
 
-  // Link a new entry a cycle after allocation, behind the youngest live entry of its ID
-  // A tail that leaves in the linking cycle does not count, because its successor would miss
-  // the leave.
+  // Link a new entry in two steps after allocation. The first finds the youngest live entry of
+  // its ID and makes the new entry the tail, the second joins the new entry behind it. Splitting
+  // them keeps the tail lookup apart from the per-entry updates, which fan out to every entry.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       link_valid_q <= 1'b0;
@@ -119,23 +142,81 @@ module bw_rob_order
     end
   end
 
+  // Note the entries that left, for the live flags a cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      left_select_q <= 1'b0;
+      left_bypass_q <= 1'b0;
+    end else begin
+      left_select_q <= select_leave;
+      left_bypass_q <= bypass_leave;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    left_select_index_q <= select_index;
+    left_query_index_q  <= query_index;
+  end
+
+  // Clear the live flag of an ID whose tail left in the cycle before
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IDS; i++) begin
+      tail_left[i] = (left_select_q && left_select_index_q == tail_q[i])
+          || (left_bypass_q && left_query_index_q == tail_q[i]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_live_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_IDS; i++) begin
+        if (link_valid_q && link_info_q.id == AXI_ID_W'(i)) begin
+          tail_live_q[i] <= 1'b1;
+        end else if (tail_left[i]) begin
+          tail_live_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Find the tail. A tail that left in the cycle before is not yet off its live flag, and one that
+  // leaves in this cycle does not count either, because its successor would miss the leave.
   assign link_tail = tail_q[link_info_q.id];
-  assign link_behind = tail_valid_q[link_info_q.id] && linked_q[link_tail]
-      && info_q[link_tail].id == link_info_q.id
+  assign link_behind = tail_live_q[link_info_q.id]
+      && !(left_select_q && left_select_index_q == link_tail)
+      && !(left_bypass_q && left_query_index_q == link_tail)
       && !(select_leave && select_index == link_tail)
       && !(bypass_leave && query_index == link_tail);
 
   always_ff @(posedge clk) begin
+    if (link_valid_q) begin
+      tail_q[link_info_q.id] <= link_entry_q;
+    end
+  end
+
+  // Hand the join its own registers, the entry as a one-hot vector
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tail_valid_q <= '0;
-    end else if (link_valid_q) begin
-      tail_valid_q[link_info_q.id] <= 1'b1;
+      join_hot_q <= '0;
+    end else begin
+      join_hot_q <= '0;
+      join_hot_q[link_entry_q] <= link_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (link_valid_q) begin
-      tail_q[link_info_q.id] <= link_entry_q;
+      join_info_q <= link_info_q;
+      join_tail_q <= link_tail;
+      join_behind_q <= link_behind;
+    end
+  end
+
+  // Check a joining entry against its new predecessor, which may leave in the join cycle
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      clear_prev[e] = join_hot_q[e] ? join_tail_q : prev_q[e];
     end
   end
 
@@ -148,9 +229,11 @@ module bw_rob_order
       wait_q   <= '0;
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        if (wait_q[e] && ((select_leave && prev_q[e] == select_index)
-            || (bypass_leave && prev_q[e] == query_index))) begin
+        if ((select_leave && clear_prev[e] == select_index)
+            || (bypass_leave && clear_prev[e] == query_index)) begin
           wait_q[e] <= 1'b0;
+        end else if (join_hot_q[e]) begin
+          wait_q[e] <= join_behind_q;
         end
       end
 
@@ -158,10 +241,11 @@ module bw_rob_order
         done_q[complete_index] <= 1'b1;
       end
 
-      if (link_valid_q) begin
-        linked_q[link_entry_q] <= 1'b1;
-        done_q[link_entry_q]   <= link_info_q.err;
-        wait_q[link_entry_q]   <= link_behind;
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (join_hot_q[e]) begin
+          linked_q[e] <= 1'b1;
+          done_q[e]   <= join_info_q.err;
+        end
       end
 
       if (alloc && offer_valid_q) begin
@@ -186,9 +270,11 @@ module bw_rob_order
     if (complete) begin
       info_q[complete_index].err <= info_q[complete_index].err | complete_err;
     end
-    if (link_valid_q) begin
-      prev_q[link_entry_q] <= link_tail;
-      info_q[link_entry_q] <= link_info_q;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (join_hot_q[e]) begin
+        prev_q[e] <= join_tail_q;
+        info_q[e] <= join_info_q;
+      end
     end
   end
 
@@ -209,6 +295,7 @@ module bw_rob_order
   assign select_valid = |ready;
   assign select_entry = ROB_W'(select_index);
   assign select_info  = info_q[select_index];
+  assign held_info    = info_q[held_index];
 
   // Report whether an arriving line may go straight out
   assign query_head   = linked_q[query_index] && !wait_q[query_index];

@@ -94,7 +94,7 @@ are explained in `doc/timing.rst`.
 | Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% | `make test` |
 | Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% | `make test` |
 | Streaming misses, every slice | 85% of the memory R peak | 87.0% | `make test` |
-| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2,222 ps) | not met: worst slack -342 ps flat, -133 ps slice | `make synth` |
+| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2,222 ps) | not met in the flat top, worst slack -17 ps. Every unit alone meets it, the slice by 298 ps (325 ps at 256 KiB). | `make synth` |
 
 `make pnr` is not written yet. When it is, it runs one slice reduced to
 256 KiB (256 sets).
@@ -108,7 +108,7 @@ weaknesses found by reasoning.
 | Issue | Reason |
 |---|---|
 | The maintenance engine's `ready` path is timed only alone | `make synth` meets the clock in the engine unit by 353.6 ps with each slice's `ready` arriving at the input delay of the constraints. In the chip that input comes from the stage A arbitration of a slice, and the flat top has not been synthesized again since the engine was connected. |
-| 450 MHz is not met in synthesis | After two attempts the slice built alone misses by 133 ps (121 ps at 256 KiB) on the path from the way-mask input through victim choice in stage D, and the flat top misses by 342 ps in the response units' order logic, where wire loads are estimated over the whole die. Units built alone meet the clock apart from the slice. |
+| 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 17 ps at three endpoints of slice 4, on the route from an output queue through the pipeline hold and the fill commit of stage D into the cost unit's lookup queue. That route was not changed here and has 398 ps to spare in the slice built alone. Units built alone meet the clock. The flat top has not been built with the maintenance engine, and several units have not been run again since it was merged, see the timing guide. |
 | No layout, equivalence check or netlist simulation | `make pnr`, the equivalence run and the netlist test from unknown state are not written. |
 | Coverage has not been measured over the whole suite | `make coverage` is written, but its one run over the whole suite (three jobs on a shared machine) did not finish in time, so no line or branch figure is known and the target is not in CI. On the 16 slice testbench runs of `test_small` alone the report gave 94.0% of line points and 93.3% of branch points, with four of the six cover points missed. The cut-off run of the whole suite finished 14 top-level simulations, which gave 91.4% of line points and 93.5% of branch points with four cover points missed. Neither is a figure of the whole suite. In that partial run `top_review.all_ways_at_cost_three_while_hit_raises_one` on the min build did not reach the cover point of its own case (a hit one stage ahead of the miss on the same set), which the slice testbench's `cost_saturated` reaches 42 times. |
 | MSHR uniqueness is proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs. An unbounded run did not finish in ten minutes. The reorder entry proof covers `bw_rob_order` at 4 entries, not the R register stage of the response unit. See the formal proof guide. |
