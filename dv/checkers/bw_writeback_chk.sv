@@ -41,6 +41,7 @@ module bw_writeback_chk #(
     input logic fetch_valid,
     input bw_pkg::fetch_t fetch,
     // Entry state
+    input logic [bw_pkg::WB_ENTRIES-1:0] free,
     input logic [bw_pkg::WB_ENTRIES-1:0] matchable,
     input logic [bw_pkg::WB_ENTRIES-1:0] has_data,
     input logic [bw_pkg::WB_ENTRIES-1:0] newest,
@@ -212,6 +213,29 @@ module bw_writeback_chk #(
       fetch_valid && (fetch.src == SRC_MEM || fetch.src == SRC_WBUF) |->
       32'(fetch.mshr) < NUM_MSHRS);
 
+  // Keep each entry owed from its allocation to the B of its write
+  logic [WB_ENTRIES-1:0] owed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      if (b_fire) begin
+        owed_q[bid[WB_W-1:0]] <= 1'b0;
+      end
+      if (alloc) begin
+        owed_q[alloc_entry] <= 1'b1;
+      end
+    end
+  end
+
+  a_alloc_not_owed :
+  assert property (@(posedge clk) disable iff (checks_off) alloc |-> !owed_q[alloc_entry]);
+
+  a_free_not_owed :
+  assert property (@(posedge clk) disable iff (checks_off) (owed_q & free) == '0);
+
+
   // Busy from the cycle after allocation, and low in the cycle after the B
   for (genvar e = 0; e < WB_ENTRIES; e++) begin : g_busy
     a_busy_alloc :
@@ -279,6 +303,7 @@ bind bw_writeback bw_writeback_chk #(
     .data_entry   (pipe.data_entry),
     .fetch_valid  (fetch.valid),
     .fetch        (fetch.fetch),
+    .free         (free),
     .matchable    (matchable),
     .has_data     (has_data),
     .newest       (newest_q),
