@@ -264,7 +264,7 @@ there, so it does not show that the old fault is caught.
        read of its set, so every op of the set replays for the tag
        correction forever.
      - medium
-     - None yet. The case is a known issue.
+     - None yet. The README lists it as a known issue.
      - Not tested
    * - Occupancy counters drift when a way with an uncorrectable tag is
        dropped.

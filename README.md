@@ -116,6 +116,8 @@ weaknesses found by reasoning.
 | Reads past the end of arrays whose size is not a power of two | `make elab` reported 16 such reads in the default build and 21 in `mid` before the maintenance engine was merged (MSHR file read ports, fill buffer reads, FIFO outputs, the write-back requester table and the tag pipeline's way selects). None is guarded yet, so what such a read returns still depends on the tool. |
 | Tag error reporting is imprecise | A tag error reported in the same cycle as a data error is dropped. An uncorrectable tag is reported again by every op on its set until the way is rewritten, and ops already between T and D can count one correctable tag error more than once. A way dropped for an uncorrectable tag sends no occupancy decrement. Tag errors are counted in the data error registers. |
 | Data SECDED errors are injected only in the slice testbench | The specification names no RAM observation point, so the top-level tests inject errors at the memory ports only. |
+| A stuck tag bit stalls its set | A tag bit stuck at a wrong value gives a correctable error on every read of its set, so every op of that set replays for the tag correction forever. The design has no fix yet and no test drives the case. |
+| Reads after a clean-invalidate of a poisoned word are not tested | The interface specification allows SLVERR from the write-back entry or memory's own word, depending on where the miss takes the line. No test drives either outcome. |
 | A second replay of one op is covered by reasoning only | The protocol models cannot reach it with two lines, and no directed test makes an op replay twice behind a younger op of its line. The directed test of that case and the test of drained write-back entries held out of the free count while the pipeline is idle are not written. |
 | The reference model leaves out maintenance, RAM error injection and tag-error replays | Those outcomes are not predicted, so tests that would need them are not written. |
 | Mutants of the slice survive | M002, M013 and M028 in the slice survive the slice testbench. The slice rows now also run `top_basic`, `top_review` and `top_errors` on the min build, and whether the three survive those was not run. M027 widens an index that the assignment cuts back to its width, so it is waived as equivalent by reasoning: `tools/mutant_equiv.py` proved it equal at 16 and 32 MSHRs, but a run of 900 s at 24 MSHRs and runs of 300 s at 48 and 64 ended undecided. M021, which makes each port offer one read entry at a time, is killed by `top_order.reads_on_one_port_accepted_back_to_back` on the min build that its row names: the 16 reads took 166 cycles to be accepted instead of 16. M017 and M030 are proved equal (M030 at four parameter sets). M011 was waived as equivalent, which was wrong: its condition holds for every legal build, because != binds looser than >, and the testbenches built it only because -Wno-fatal turned the elaboration error into a warning. Simulation builds now stop on that error, so M011 no longer builds and has left the table. `make mutants` is not in CI until every row is killed, proved or waived. |
