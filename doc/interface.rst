@@ -299,7 +299,9 @@ words that the write touched, and it keeps the way's cost and partition.
 
 An operation that cannot complete is replayed and changes nothing. The
 causes are a fifth read target, no eligible way (every way of the mask is
-pending), line order and a corrected tag error. Line order means that another
+pending), line order and a tag error. An op that replays for an uncorrectable
+tag is the only exception to "changes nothing", because it drops the way (see
+`Memory errors and ECC`_). Line order means that another
 operation to the same line replayed at an earlier decision and had not yet
 committed with another outcome two or more cycles before this decision, so an
 operation that commits in the cycle just ahead still counts. Replayed
@@ -420,17 +422,188 @@ B has arrived and every fill that takes the line from it has read it.
 Memory errors and ECC
 ~~~~~~~~~~~~~~~~~~~~~
 
-Tags and data carry SECDED. A single-bit error is corrected on use. Data words
-are not rewritten when corrected. A 64-bit word with an uncorrectable error,
-or one that memory returned with an error response, is poisoned:
+Tags and data carry SECDED. A single-bit error is corrected on use and a
+double-bit error is detected. The state row carries no check bits.
+
+Data errors
+^^^^^^^^^^^
+
+Each 64-bit data word carries eight check bits. A slice reads a line from its
+data array for a read hit, for a self-fill and for a dirty victim, and each
+of these reads checks all eight words of the line. A word with a single-bit
+error is corrected in that read, so the read's answer, the line that a
+self-fill merges and writes back, and the line that goes to a write-back
+entry (and from there to memory and to any miss that takes the line from the
+entry) hold the corrected word. The stored word is not rewritten, so every
+later read of the line finds the error again, until a write or a fill
+writes the word. Fill buffers and write-back entries hold no check bits and
+are not checked.
+
+A 64-bit word with an uncorrectable error, or one that memory returned with
+an error response, is poisoned:
 
 * A read that covers a poisoned word is answered with SLVERR on every beat.
 * A fill writes a poisoned word back with a check pattern that reads as
   uncorrectable, unless writes merged into the miss covered the whole word.
+  A self-fill does the same for the words that its write touched, and leaves
+  the other words as they are stored.
 * A write-back drives ``wstrb`` low for every poisoned word, so memory keeps
   its own data for it. The write-back is logged with its line address and
   raises the interrupt.
 * An error response to a write-back is logged and raises the interrupt.
+
+Every read of a line from the data array counts each of its eight words that
+has an error, one per word: a corrected word in ``ERR_CORR_COUNT`` and an
+uncorrectable word in ``ERR_UNCORR_COUNT``. A poisoned word reads as
+uncorrectable, so it is counted on every read too. An uncorrectable word is
+also logged (``ERR_FIRST_LOC``) and sets ``IRQ_STATUS`` bit 1. A slice
+reports the words of one read in the third cycle after the read's commit.
+
+Tag errors
+^^^^^^^^^^
+
+Each way's tag carries its own check bits. A read, write or maintenance op
+checks, at the commit point, the tags of the ways of its set that are valid
+and not pending. A pending way is skipped, because its fill writes the tag
+again. When the op finds an error, it replays and handles the
+lowest-numbered way in error:
+
+* A correctable tag is corrected. The slice writes the corrected tag into
+  the tag RAM once, counts one corrected tag error in ``TAG_CORR_COUNT`` and
+  then wakes the op.
+* An uncorrectable tag drops its way. The op's state write makes the way
+  invalid and clean, and the way's recorded partition loses one line of
+  occupancy. One uncorrectable tag error is counted in
+  ``TAG_UNCORR_COUNT``, logged in ``TAG_FIRST_LOC`` and ``TAG_FIRST_SYND``
+  with the slice, set and way, and whether the line was dirty, and
+  ``IRQ_STATUS`` bit 3 is set. The line's data is lost, and so are the
+  writes of a dirty line, which never reach memory.
+
+Each tag error is counted once and handled once. Other ops of the same set
+that read the tags before the correction or the drop took effect replay as
+well, without counting the error again. A set with errors in several ways
+takes one replay of the op for each way. A fill checks no tag. The slice
+reports a tag error in the first cycle after the commit of the op that
+handles it.
+
+State errors
+^^^^^^^^^^^^
+
+The state row of a set holds the valid, dirty, pending, cost and partition
+fields of every way and has no check bits. A changed state bit is not
+detected, counted or logged, and the slice uses the row as it finds it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field changed
+     - Outcome
+   * - ``valid`` cleared
+     - The line is lost without a report. Its occupancy is not given back,
+       and a dirty line's writes never reach memory.
+   * - ``valid`` set
+     - The way's stored tag becomes a line that can hit, with the data that
+       the way holds. No occupancy is added.
+   * - ``dirty``
+     - Set, the line is written back when it is evicted. Cleared, its
+       writes are lost on eviction.
+   * - ``pending`` set
+     - No miss takes the way again. A valid way still hits.
+   * - ``cost``, ``part``
+     - Taken as written by the next victim choice, and the next eviction
+       takes occupancy from the partition now recorded
+
+Error injection for testing
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The testbench injects RAM errors by changing bits of the behavioural RAM
+arrays through the simulator's access to design variables. The product has
+no port, parameter or define for it. Every array is a ``memory`` variable,
+an unpacked array of rows, in instance ``g_array`` of a RAM wrapper, and the
+paths below are relative to ``bw_llc``. In builds that map RAMs to macros
+the arrays are replaced, and injection is not available there. In the
+testbench the arrays are public through its Verilator configuration file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 16 20
+
+   * - RAM
+     - Array
+     - Row
+     - Row width
+   * - Tag, way ``w``
+     - ``g_slice[s].u_slice.u_pipe.u_tags.g_way[w].u_ram.g_array.memory``
+     - ``set``
+     - ``TAG_W + TAG_C``
+   * - Data
+     - ``g_slice[s].u_slice.u_data.u_ram.g_array.memory``
+     - ``set * NUM_WAYS + way``
+     - 576
+   * - State
+     - ``g_slice[s].u_slice.u_pipe.u_state.u_ram.g_array.memory``
+     - ``set``
+     - ``9 * NUM_WAYS``
+
+``TAG_W`` is ``42 - log2(NUM_SETS)``, and the stored tag is
+``line[41:log2(NUM_SETS)]`` (see `Address mapping`_). ``TAG_C``, the number
+of tag check bits, is 7, or 6 when ``NUM_SETS`` is 65536. The fields of a row
+are as follows, bit 0 being the least significant:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Bits
+     - Field
+   * - Tag
+     - ``TAG_W-1:0``
+     - Tag
+   * - Tag
+     - ``TAG_W+TAG_C-1:TAG_W``
+     - Check bits ``TAG_C-1`` to 0
+   * - Data
+     - ``72k+63:72k``
+     - Word ``k`` (``k`` = 0 to 7), line bytes ``8k`` to ``8k+7``, byte
+       ``8k`` in the low bits
+   * - Data
+     - ``72k+71:72k+64``
+     - Check bits 7 to 0 of word ``k``
+   * - State
+     - ``9w+8``
+     - ``valid`` of way ``w``
+   * - State
+     - ``9w+7``
+     - ``dirty``
+   * - State
+     - ``9w+6``
+     - ``pending``
+   * - State
+     - ``9w+5:9w+4``
+     - ``cost``
+   * - State
+     - ``9w+3:9w``
+     - ``part``
+
+Both codes are Hsiao codes with ``c`` check bits (``TAG_C`` for a tag, 8
+for a data word). Data bit ``i`` has a column, an odd-weight value of ``c`` bits: the
+columns are taken in order, all values of weight 3 in ascending order, then
+all of weight 5 in ascending order, and so on, so data bit 0 has column
+``0b111``. Check bit ``j`` is the XOR of the data bits whose column has bit
+``j`` set. The syndrome is the stored check bits XOR those computed from the
+stored data. A syndrome equal to a data bit's column corrects that bit, a
+syndrome with one bit set is an error in that check bit, and any other
+nonzero syndrome is uncorrectable. One changed bit in a code word is
+therefore corrected and reported with the syndrome of that bit, and two
+changed bits are uncorrectable with the XOR of their two syndromes. Three or
+more changed bits in one code word have no specified outcome. A poisoned
+word is stored with check bits 1 and 0 inverted, so its syndrome is 0x03.
+
+The outcome is specified for a change made while the slice is idle: every
+accepted request of the slice has its answer, every miss and self-fill of
+the slice has its fill in the commit record, and the slice has shown no
+commit record for the last four cycles. A change made while an op of the
+same set is in the slice's pipeline has no specified outcome.
 
 Partitions
 ~~~~~~~~~~

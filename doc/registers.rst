@@ -149,23 +149,23 @@ Register map
      - ``ERR_CORR_COUNT``
      - RW
      - 0
-     - Corrected data errors, saturating. A write clears the count.
+     - Corrected data words, saturating. A write clears the count.
    * - 0x144
      - ``ERR_UNCORR_COUNT``
      - RW
      - 0
-     - Uncorrectable data errors, saturating. A write clears the count.
+     - Uncorrectable data words, saturating. A write clears the count.
    * - 0x148
      - ``ERR_FIRST_LOC``
      - RO
      - 0
-     - First uncorrectable error: bits 15:0 set, 19:16 way, 22:20 word,
+     - First uncorrectable data word: bits 15:0 set, 19:16 way, 22:20 word,
        26:24 slice
    * - 0x14C
      - ``ERR_FIRST_SYND``
      - RO
      - 0
-     - Bits 7:0, syndrome of the first uncorrectable error
+     - Bits 7:0, syndrome of the first uncorrectable data word
    * - 0x150
      - ``ERR_STATUS``
      - W1C
@@ -182,6 +182,32 @@ Register map
      - RO
      - 0
      - Bits 15:0 hold address bits 47:32
+   * - 0x160
+     - ``TAG_CORR_COUNT``
+     - RW
+     - 0
+     - Corrected tag errors, saturating. A write clears the count.
+   * - 0x164
+     - ``TAG_UNCORR_COUNT``
+     - RW
+     - 0
+     - Uncorrectable tag errors, saturating. A write clears the count.
+   * - 0x168
+     - ``TAG_FIRST_LOC``
+     - RO
+     - 0
+     - First uncorrectable tag error: bits 15:0 set, 19:16 way, 26:24 slice,
+       bit 28 the dropped line was dirty
+   * - 0x16C
+     - ``TAG_FIRST_SYND``
+     - RO
+     - 0
+     - Bits 7:0, syndrome of the first uncorrectable tag error
+   * - 0x170
+     - ``TAG_ERR_STATUS``
+     - W1C
+     - 0
+     - Tag error log flags, see below
    * - 0x1000 + 32p
      - partition counters
      - RO
@@ -251,6 +277,8 @@ in one cycle, the bit stays set.
      - An uncorrectable data error was found
    * - 2
      - A maintenance operation is done
+   * - 3
+     - An uncorrectable tag error was found
 
 Maintenance
 ~~~~~~~~~~~
@@ -290,11 +318,27 @@ bit 2 are set in the same cycle. A reset abandons a running operation.
 Error log
 ~~~~~~~~~
 
-The log keeps the first uncorrectable data error and the first write-back
-error until you clear their valid bits. When several slices report in one
-cycle, the lowest slice is logged and the overflow bit is set. An error that
-arrives while the valid bit is set only sets the overflow bit. The log fields
-change in the second cycle after the report, and the counts in the third.
+The log keeps data errors, tag errors and write-back errors apart. The
+interface specification, section "Memory errors and ECC", says which errors
+are counted and when a slice reports them. Each kind has its own capture of
+the first error, which it keeps until you clear its valid bit:
+``ERR_FIRST_LOC`` for uncorrectable data words, ``TAG_FIRST_LOC`` for
+uncorrectable tags and ``WB_ERR_ADDR`` for write-back errors.
+
+The counts add every error that every slice reports in a cycle, and they
+saturate at 0xFFFF_FFFF. When several errors of one kind are reported in one
+cycle, the capture takes the one from the lowest-numbered slice, and within
+that slice's report the lowest-numbered word. A capture whose valid bit is
+set takes no error. The overflow bit of a kind is set when an error of that
+kind is counted and not captured, and only then: either another error of the
+same cycle was captured or the valid bit was already set. An error reported
+in the cycle in which your write clears the valid bit is captured. A tag
+error and a data error reported together, by one slice or by two, each fill
+their own capture.
+
+The capture fields, valid bits and overflow bits change in the second cycle
+after the report, and the counts in the third. A write to a count that meets
+an increment in the same cycle leaves the increment in the count.
 
 .. list-table:: ``ERR_STATUS`` bits
    :header-rows: 1
@@ -311,7 +355,7 @@ change in the second cycle after the report, and the counts in the third.
    * - 1
      - ``UNCORR_OVERFLOW``
      - W1C
-     - An uncorrectable error was not logged
+     - An uncorrectable data word was not logged
    * - 8
      - ``WB_VALID``
      - W1C
@@ -328,6 +372,23 @@ change in the second cycle after the report, and the counts in the third.
      - ``WB_RESP_ERR``
      - RO
      - The logged write-back received an error response
+
+.. list-table:: ``TAG_ERR_STATUS`` bits
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Access
+     - Meaning
+   * - 0
+     - ``TAG_VALID``
+     - W1C
+     - ``TAG_FIRST_LOC`` and ``TAG_FIRST_SYND`` hold an error. Clearing it
+       lets the next error be logged.
+   * - 1
+     - ``TAG_OVERFLOW``
+     - W1C
+     - An uncorrectable tag error was not logged
 
 Partition counters
 ~~~~~~~~~~~~~~~~~~
