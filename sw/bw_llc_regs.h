@@ -73,6 +73,7 @@
 #define BW_LLC_IRQ_WB_ERR                   0x00000001u
 #define BW_LLC_IRQ_ECC_UNCORR               0x00000002u
 #define BW_LLC_IRQ_MAINT_DONE               0x00000004u
+#define BW_LLC_IRQ_TAG_UNCORR               0x00000008u
 #define BW_LLC_IRQ_STATUS_RESET             0x00000000u
 #define BW_LLC_IRQ_ENABLE_RESET             0x00000000u
 
@@ -134,6 +135,26 @@
 #define BW_LLC_WB_ERR_ADDR_LO               0x0154u
 #define BW_LLC_WB_ERR_ADDR_HI               0x0158u
 #define BW_LLC_WB_ERR_ADDR_HI_MASK          0x0000FFFFu
+
+/* Tag error log */
+#define BW_LLC_TAG_CORR_COUNT               0x0160u
+#define BW_LLC_TAG_UNCORR_COUNT             0x0164u
+
+#define BW_LLC_TAG_FIRST_LOC                0x0168u
+#define BW_LLC_TAG_FIRST_LOC_SET_SHIFT      0u
+#define BW_LLC_TAG_FIRST_LOC_SET_MASK       0x0000FFFFu
+#define BW_LLC_TAG_FIRST_LOC_WAY_SHIFT      16u
+#define BW_LLC_TAG_FIRST_LOC_WAY_MASK       0x000F0000u
+#define BW_LLC_TAG_FIRST_LOC_SLICE_SHIFT    24u
+#define BW_LLC_TAG_FIRST_LOC_SLICE_MASK     0x07000000u
+#define BW_LLC_TAG_FIRST_LOC_DIRTY          0x10000000u
+
+#define BW_LLC_TAG_FIRST_SYND               0x016Cu
+#define BW_LLC_TAG_FIRST_SYND_MASK          0x000000FFu
+
+#define BW_LLC_TAG_ERR_STATUS               0x0170u
+#define BW_LLC_TAG_ERR_STATUS_VALID         0x00000001u
+#define BW_LLC_TAG_ERR_STATUS_OVERFLOW      0x00000002u
 
 /* Per-partition counters; read LO before HI */
 #define BW_LLC_PART_CNT_BASE                0x1000u

@@ -32,7 +32,17 @@ module bw_tag_pipe_chk
     input logic mshr_alloc,
     input logic [MSHR_W:0] mshr_free,
     input logic wb_alloc,
-    input logic [WB_W:0] wb_free
+    input logic [WB_W:0] wb_free,
+    input logic commit_valid,
+    input outcome_e commit_outcome,
+    input logic tag_report,
+    input logic tag_drop,
+    input logic [WAY_W-1:0] error_way,
+    input logic m_state_we,
+    input way_state_t [NUM_WAYS-1:0] m_row,
+    input logic occ_drop,
+    input logic tag_err_corrected,
+    input logic tag_err_uncorrectable
 );
 
   logic [WAY_IDX_W-1:0] victim;
@@ -40,8 +50,13 @@ module bw_tag_pipe_chk
   assign victim   = repl_victim[WAY_IDX_W-1:0];
   assign fill_way = d_fill_way[WAY_IDX_W-1:0];
 
+  logic [WAY_IDX_W-1:0] drop_way_q;
+  always_ff @(posedge clk) begin
+    drop_way_q <= error_way[WAY_IDX_W-1:0];
+  end
+
   logic unused_high;
-  assign unused_high = ^{d_fill_way, repl_victim};
+  assign unused_high = ^{d_fill_way, repl_victim, error_way};
 
   // Hold freezes every access and state change
   a_hold_freezes :
@@ -84,6 +99,27 @@ module bw_tag_pipe_chk
 
   a_wb_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) wb_alloc |-> wb_free != '0);
+
+  // An op that handles a tag error replays, and a dropped way leaves its row and its partition
+  a_tag_error_replays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && tag_report |-> commit_outcome == OUT_REPLAY);
+
+  a_drop_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid && tag_drop |-> tag_report);
+
+  a_drop_clears_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && tag_drop |=> m_state_we && !m_row[drop_way_q].valid && !m_row[drop_way_q].dirty);
+
+  a_drop_leaves_partition :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid && tag_drop |=> occ_drop);
+
+  a_drop_only_on_report :
+  assert property (@(posedge clk) disable iff (!rst_n) occ_drop |-> tag_err_uncorrectable);
+
+  a_tag_report_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tag_err_corrected && tag_err_uncorrectable));
 
 endmodule
 
@@ -133,5 +169,15 @@ bind bw_tag_pipe bw_tag_pipe_chk #(
     .mshr_alloc(mshr_alloc),
     .mshr_free(mshr_free),
     .wb_alloc(wb.alloc),
-    .wb_free(wb.free_count)
+    .wb_free(wb.free_count),
+    .commit_valid(commit_valid),
+    .commit_outcome(commit.outcome),
+    .tag_report(tag_report),
+    .tag_drop(tag_drop),
+    .error_way(fix_way),
+    .m_state_we(m_res.state_we),
+    .m_row(m_row),
+    .occ_drop(evt.occ_drop),
+    .tag_err_corrected(tag_err.corrected),
+    .tag_err_uncorrectable(tag_err.uncorrectable)
 );

@@ -41,7 +41,8 @@ async def reset_values_and_write_back(dut):
         assert seen == 0, f"way mask of absent partition {part} reads {seen:#x}"
 
     # Check that the error log and interrupt status start clear
-    for name in ("err_corr_count", "err_uncorr_count", "err_status", "irq_status"):
+    for name in ("err_corr_count", "err_uncorr_count", "err_status", "irq_status", "tag_corr_count",
+                 "tag_uncorr_count", "tag_first_loc", "tag_first_synd", "tag_err_status"):
         seen = await env.reg_read(REGS[name])
         env.log.info("%s = %#x", name, seen)
         assert seen == 0, f"{name} reads {seen:#x} after reset, expected 0"

@@ -177,15 +177,25 @@ package bw_pkg;
     logic [PART_W-1:0] occ_drop_part;
   } slice_evt_t;
 
-  // Data error reports
+  // Data error reports, one bit per word of a line read
   typedef struct packed {
-    logic corrected;
-    logic uncorrectable;
+    word_mask_t corrected;
+    word_mask_t uncorrectable;
     logic [15:0] set;
     logic [WAY_W-1:0] way;
     logic [WORD_IDX_W-1:0] word;
     logic [WORD_CHECK_W-1:0] syndrome;
-  } ecc_evt_t;
+  } data_err_t;
+
+  // Tag error reports, at most one per op
+  typedef struct packed {
+    logic corrected;
+    logic uncorrectable;
+    logic dirty;
+    logic [15:0] set;
+    logic [WAY_W-1:0] way;
+    logic [WORD_CHECK_W-1:0] syndrome;
+  } tag_err_t;
 
   // Write-back errors for the log
   typedef struct packed {
@@ -333,6 +343,11 @@ package bw_pkg;
   localparam logic [15:0] REG_ERR_STATUS = 16'h0150;
   localparam logic [15:0] REG_WB_ERR_ADDR_LO = 16'h0154;
   localparam logic [15:0] REG_WB_ERR_ADDR_HI = 16'h0158;
+  localparam logic [15:0] REG_TAG_CORR_COUNT = 16'h0160;
+  localparam logic [15:0] REG_TAG_UNCORR_COUNT = 16'h0164;
+  localparam logic [15:0] REG_TAG_FIRST_LOC = 16'h0168;
+  localparam logic [15:0] REG_TAG_FIRST_SYND = 16'h016C;
+  localparam logic [15:0] REG_TAG_ERR_STATUS = 16'h0170;
   localparam logic [15:0] REG_PART_CNT_BASE = 16'h1000;
   localparam int unsigned PART_CNT_STRIDE = 32;
   localparam logic [31:0] ID_VALUE = 32'h4257_4C43;

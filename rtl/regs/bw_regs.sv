@@ -23,7 +23,8 @@ module bw_regs #(
     output bw_pkg::cfg_t cfg,
     input bw_pkg::slice_status_t [NUM_SLICES-1:0] slice_status,
     input bw_pkg::slice_evt_t [NUM_SLICES-1:0] slice_evt,
-    input bw_pkg::ecc_evt_t [NUM_SLICES-1:0] ecc_evt,
+    input bw_pkg::tag_err_t [NUM_SLICES-1:0] tag_err,
+    input bw_pkg::data_err_t [NUM_SLICES-1:0] data_err,
     input bw_pkg::wb_err_t [NUM_SLICES-1:0] wb_err,
     output logic init_done,
     output logic irq
@@ -31,9 +32,11 @@ module bw_regs #(
 
   import bw_pkg::*;
 
-  localparam int unsigned IRQ_BITS = 2;
+  localparam int unsigned IRQ_BITS = 4;
   localparam int unsigned IRQ_WB_ERR = 0;
   localparam int unsigned IRQ_ECC_UNCORR = 1;
+  localparam int unsigned IRQ_TAG_UNCORR = 3;
+  localparam logic [IRQ_BITS-1:0] IRQ_IMPLEMENTED = 4'b1011;
   localparam logic [NUM_WAYS-1:0] WAYS_ALL = '1;
   localparam logic [MAX_WAYS-1:0] WAYS_IMPLEMENTED = MAX_WAYS'(WAYS_ALL);
   localparam logic [31:0] BUILD_VALUE = {
@@ -51,7 +54,7 @@ module bw_regs #(
     $error("bw_regs: parameters outside the supported range");
   end
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     TARGET_NONE,
     TARGET_MODE,
     TARGET_THRESH_INIT,
@@ -66,7 +69,10 @@ module bw_regs #(
     TARGET_PART_MAP,
     TARGET_ERR_CORR,
     TARGET_ERR_UNCORR,
-    TARGET_ERR_STATUS
+    TARGET_ERR_STATUS,
+    TARGET_TAG_CORR,
+    TARGET_TAG_UNCORR,
+    TARGET_TAG_STATUS
   } target_e;
 
   // Hold the stored registers
@@ -123,7 +129,16 @@ module bw_regs #(
   logic [31:0] err_status;
   logic [31:0] err_wb_lo;
   logic [31:0] err_wb_hi;
+  logic clear_tag_corrected;
+  logic clear_tag_uncorrectable;
+  logic [31:0] tag_status_clear;
+  logic [31:0] tag_corrected;
+  logic [31:0] tag_uncorrectable;
+  logic [31:0] tag_location;
+  logic [31:0] tag_syndrome;
+  logic [31:0] tag_status;
   logic uncorrectable_event;
+  logic tag_event;
   logic wb_event;
 
   bw_regs_counters #(
@@ -145,20 +160,30 @@ module bw_regs #(
   ) u_errlog (
       .clk                (clk),
       .rst_n              (rst_n),
-      .ecc_evt            (ecc_evt),
-      .wb_err             (wb_err),
-      .clear_corrected    (clear_corrected),
-      .clear_uncorrectable(clear_uncorrectable),
-      .status_clear       (err_status_clear),
-      .corrected_count    (err_corrected),
-      .uncorrectable_count(err_uncorrectable),
-      .first_location     (err_location),
-      .first_syndrome     (err_syndrome),
-      .status             (err_status),
-      .wb_address_lo      (err_wb_lo),
-      .wb_address_hi      (err_wb_hi),
-      .uncorrectable_event(uncorrectable_event),
-      .wb_event           (wb_event)
+      .data_err               (data_err),
+      .tag_err                (tag_err),
+      .wb_err                 (wb_err),
+      .clear_corrected        (clear_corrected),
+      .clear_uncorrectable    (clear_uncorrectable),
+      .clear_tag_corrected    (clear_tag_corrected),
+      .clear_tag_uncorrectable(clear_tag_uncorrectable),
+      .status_clear           (err_status_clear),
+      .tag_status_clear       (tag_status_clear),
+      .corrected_count        (err_corrected),
+      .uncorrectable_count    (err_uncorrectable),
+      .first_location         (err_location),
+      .first_syndrome         (err_syndrome),
+      .status                 (err_status),
+      .wb_address_lo          (err_wb_lo),
+      .wb_address_hi          (err_wb_hi),
+      .tag_corrected_count    (tag_corrected),
+      .tag_uncorrectable_count(tag_uncorrectable),
+      .tag_first_location     (tag_location),
+      .tag_first_syndrome     (tag_syndrome),
+      .tag_status             (tag_status),
+      .uncorrectable_event    (uncorrectable_event),
+      .tag_event              (tag_event),
+      .wb_event               (wb_event)
   );
 
   // Decode the setup phase
@@ -327,6 +352,24 @@ module bw_regs #(
         end
         REG_WB_ERR_ADDR_LO: read_value = err_wb_lo;
         REG_WB_ERR_ADDR_HI: read_value = err_wb_hi;
+        REG_TAG_CORR_COUNT: begin
+          writable = 1'b1;
+          target = TARGET_TAG_CORR;
+          read_value = tag_corrected;
+        end
+        REG_TAG_UNCORR_COUNT: begin
+          writable = 1'b1;
+          target = TARGET_TAG_UNCORR;
+          read_value = tag_uncorrectable;
+        end
+        REG_TAG_FIRST_LOC: read_value = tag_location;
+        REG_TAG_FIRST_SYND: read_value = tag_syndrome;
+        REG_TAG_ERR_STATUS: begin
+          writable = 1'b1;
+          target = TARGET_TAG_STATUS;
+          read_value = tag_status;
+          write_value = pwdata & byte_mask;
+        end
         default: mapped = 1'b0;
       endcase
     end
@@ -392,7 +435,7 @@ module bw_regs #(
           TARGET_PERIOD: period_log2_q <= write_value_q[PERIOD_LOG2_W-1:0];
           TARGET_TOLERANCE: tolerance_q <= write_value_q[15:0];
           TARGET_IO_COST: io_high_q <= write_value_q[0];
-          TARGET_IRQ_ENABLE: irq_enable_q <= write_value_q[IRQ_BITS-1:0];
+          TARGET_IRQ_ENABLE: irq_enable_q <= write_value_q[IRQ_BITS-1:0] & IRQ_IMPLEMENTED;
           default: ;
         endcase
       end
@@ -417,6 +460,9 @@ module bw_regs #(
   assign clear_corrected = write_done && target_q == TARGET_ERR_CORR;
   assign clear_uncorrectable = write_done && target_q == TARGET_ERR_UNCORR;
   assign err_status_clear = write_done && target_q == TARGET_ERR_STATUS ? write_value_q : '0;
+  assign clear_tag_corrected = write_done && target_q == TARGET_TAG_CORR;
+  assign clear_tag_uncorrectable = write_done && target_q == TARGET_TAG_UNCORR;
+  assign tag_status_clear = write_done && target_q == TARGET_TAG_STATUS ? write_value_q : '0;
 
   // Set interrupt status, a set wins over a clear in the same cycle
   logic [IRQ_BITS-1:0] irq_set;
@@ -426,6 +472,7 @@ module bw_regs #(
     irq_set = '0;
     irq_set[IRQ_WB_ERR] = wb_event;
     irq_set[IRQ_ECC_UNCORR] = uncorrectable_event;
+    irq_set[IRQ_TAG_UNCORR] = tag_event;
     irq_clear = write_done && target_q == TARGET_IRQ_STATUS ? write_value_q[IRQ_BITS-1:0] : '0;
   end
 

@@ -5,58 +5,80 @@ module bw_regs_errlog
 #(
     parameter int unsigned NUM_SLICES = 8
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  ecc_evt_t [NUM_SLICES-1:0] ecc_evt,
-    input  wb_err_t  [NUM_SLICES-1:0] wb_err,
-    input  logic                      clear_corrected,
-    input  logic                      clear_uncorrectable,
-    input  logic     [          31:0] status_clear,
-    output logic     [          31:0] corrected_count,
-    output logic     [          31:0] uncorrectable_count,
-    output logic     [          31:0] first_location,
-    output logic     [          31:0] first_syndrome,
-    output logic     [          31:0] status,
-    output logic     [          31:0] wb_address_lo,
-    output logic     [          31:0] wb_address_hi,
-    output logic                      uncorrectable_event,
-    output logic                      wb_event
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  data_err_t [NUM_SLICES-1:0] data_err,
+    input  tag_err_t  [NUM_SLICES-1:0] tag_err,
+    input  wb_err_t   [NUM_SLICES-1:0] wb_err,
+    input  logic                       clear_corrected,
+    input  logic                       clear_uncorrectable,
+    input  logic                       clear_tag_corrected,
+    input  logic                       clear_tag_uncorrectable,
+    input  logic      [          31:0] status_clear,
+    input  logic      [          31:0] tag_status_clear,
+    output logic      [          31:0] corrected_count,
+    output logic      [          31:0] uncorrectable_count,
+    output logic      [          31:0] first_location,
+    output logic      [          31:0] first_syndrome,
+    output logic      [          31:0] status,
+    output logic      [          31:0] wb_address_lo,
+    output logic      [          31:0] wb_address_hi,
+    output logic      [          31:0] tag_corrected_count,
+    output logic      [          31:0] tag_uncorrectable_count,
+    output logic      [          31:0] tag_first_location,
+    output logic      [          31:0] tag_first_syndrome,
+    output logic      [          31:0] tag_status,
+    output logic                       uncorrectable_event,
+    output logic                       tag_event,
+    output logic                       wb_event
 );
 
   localparam int unsigned COUNT_W = 32;
-  localparam int unsigned INC_W = $clog2(NUM_SLICES + 1);
+  localparam int unsigned INC_W = $clog2(NUM_SLICES * WORDS + 1);
   localparam int unsigned STATUS_UNCORR_VALID = 0;
   localparam int unsigned STATUS_UNCORR_OVERFLOW = 1;
   localparam int unsigned STATUS_WB_VALID = 8;
   localparam int unsigned STATUS_WB_OVERFLOW = 9;
   localparam int unsigned STATUS_WB_POISON = 10;
   localparam int unsigned STATUS_WB_RESP = 11;
+  localparam int unsigned STATUS_TAG_VALID = 0;
+  localparam int unsigned STATUS_TAG_OVERFLOW = 1;
 
   typedef logic [INC_W-1:0] increment_t;
 
   // Register reports at the block edge
-  ecc_evt_t [NUM_SLICES-1:0] ecc_q;
-  wb_err_t  [NUM_SLICES-1:0] wb_q;
+  data_err_t [NUM_SLICES-1:0] data_q;
+  tag_err_t [NUM_SLICES-1:0] tag_q;
+  wb_err_t [NUM_SLICES-1:0] wb_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ecc_q <= '0;
-      wb_q  <= '0;
+      data_q <= '0;
+      tag_q  <= '0;
+      wb_q   <= '0;
     end else begin
-      ecc_q <= ecc_evt;
-      wb_q  <= wb_err;
+      data_q <= data_err;
+      tag_q  <= tag_err;
+      wb_q   <= wb_err;
     end
   end
 
-  // Count and pick the lowest reporting slice
+  // Count every report and pick the lowest reporting slice
   increment_t corrected_seen;
   increment_t uncorrectable_seen;
+  increment_t tag_corrected_seen;
+  increment_t tag_uncorrectable_seen;
   increment_t wb_seen;
-  logic [SLICE_W-1:0] uncorrectable_slice;
-  logic [15:0] pick_set;
-  logic [WAY_W-1:0] pick_way;
-  logic [WORD_IDX_W-1:0] pick_word;
-  logic [WORD_CHECK_W-1:0] pick_syndrome;
+  logic [SLICE_W-1:0] data_slice;
+  logic [15:0] data_set;
+  logic [WAY_W-1:0] data_way;
+  logic [WORD_IDX_W-1:0] data_word;
+  logic [WORD_CHECK_W-1:0] data_syndrome;
+  logic [SLICE_W-1:0] tag_slice;
+  logic [15:0] tag_set;
+  logic [WAY_W-1:0] tag_way;
+  logic tag_dirty;
+  logic [WORD_CHECK_W-1:0] tag_syndrome;
   line_addr_t wb_line;
   logic wb_poison;
   logic wb_resp;
@@ -64,25 +86,41 @@ module bw_regs_errlog
   always_comb begin
     corrected_seen = '0;
     uncorrectable_seen = '0;
+    tag_corrected_seen = '0;
+    tag_uncorrectable_seen = '0;
     wb_seen = '0;
-    uncorrectable_slice = '0;
-    pick_set = '0;
-    pick_way = '0;
-    pick_word = '0;
-    pick_syndrome = '0;
+    data_slice = '0;
+    data_set = '0;
+    data_way = '0;
+    data_word = '0;
+    data_syndrome = '0;
+    tag_slice = '0;
+    tag_set = '0;
+    tag_way = '0;
+    tag_dirty = 1'b0;
+    tag_syndrome = '0;
     wb_line = '0;
     wb_poison = 1'b0;
     wb_resp = 1'b0;
     for (int s = NUM_SLICES - 1; s >= 0; s--) begin
-      corrected_seen += increment_t'(ecc_q[s].corrected);
-      uncorrectable_seen += increment_t'(ecc_q[s].uncorrectable);
+      corrected_seen += increment_t'($countones(data_q[s].corrected));
+      uncorrectable_seen += increment_t'($countones(data_q[s].uncorrectable));
+      tag_corrected_seen += increment_t'(tag_q[s].corrected);
+      tag_uncorrectable_seen += increment_t'(tag_q[s].uncorrectable);
       wb_seen += increment_t'(wb_q[s].valid);
-      if (ecc_q[s].uncorrectable) begin
-        uncorrectable_slice = SLICE_W'(s);
-        pick_set = ecc_q[s].set;
-        pick_way = ecc_q[s].way;
-        pick_word = ecc_q[s].word;
-        pick_syndrome = ecc_q[s].syndrome;
+      if (data_q[s].uncorrectable != '0) begin
+        data_slice = SLICE_W'(s);
+        data_set = data_q[s].set;
+        data_way = data_q[s].way;
+        data_word = data_q[s].word;
+        data_syndrome = data_q[s].syndrome;
+      end
+      if (tag_q[s].uncorrectable) begin
+        tag_slice = SLICE_W'(s);
+        tag_set = tag_q[s].set;
+        tag_way = tag_q[s].way;
+        tag_dirty = tag_q[s].dirty;
+        tag_syndrome = tag_q[s].syndrome;
       end
       if (wb_q[s].valid) begin
         wb_line   = wb_q[s].line;
@@ -92,29 +130,23 @@ module bw_regs_errlog
     end
   end
 
-  // Flag several reports in one cycle
-  logic uncorrectable_several;
-  logic wb_several;
-
-  if (NUM_SLICES > 1) begin : g_several
-    assign uncorrectable_several = uncorrectable_seen > increment_t'(1);
-    assign wb_several = wb_seen > increment_t'(1);
-  end else begin : g_single
-    assign uncorrectable_several = 1'b0;
-    assign wb_several = 1'b0;
-  end
-
   // Hold increments for the adder stage
   increment_t corrected_inc_q;
   increment_t uncorrectable_inc_q;
+  increment_t tag_corrected_inc_q;
+  increment_t tag_uncorrectable_inc_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       corrected_inc_q <= '0;
       uncorrectable_inc_q <= '0;
+      tag_corrected_inc_q <= '0;
+      tag_uncorrectable_inc_q <= '0;
     end else begin
       corrected_inc_q <= corrected_seen;
       uncorrectable_inc_q <= uncorrectable_seen;
+      tag_corrected_inc_q <= tag_corrected_seen;
+      tag_uncorrectable_inc_q <= tag_uncorrectable_seen;
     end
   end
 
@@ -128,18 +160,25 @@ module bw_regs_errlog
 
   logic [COUNT_W-1:0] corrected_q;
   logic [COUNT_W-1:0] uncorrectable_q;
+  logic [COUNT_W-1:0] tag_corrected_q;
+  logic [COUNT_W-1:0] tag_uncorrectable_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       corrected_q <= '0;
       uncorrectable_q <= '0;
+      tag_corrected_q <= '0;
+      tag_uncorrectable_q <= '0;
     end else begin
       corrected_q <= count_next(corrected_q, clear_corrected, corrected_inc_q);
       uncorrectable_q <= count_next(uncorrectable_q, clear_uncorrectable, uncorrectable_inc_q);
+      tag_corrected_q <= count_next(tag_corrected_q, clear_tag_corrected, tag_corrected_inc_q);
+      tag_uncorrectable_q <= count_next(tag_uncorrectable_q, clear_tag_uncorrectable,
+                                        tag_uncorrectable_inc_q);
     end
   end
 
-  // Log the first uncorrectable error
+  // Log the first uncorrectable data word. Every other word counted in the same cycle overflows.
   logic uncorr_valid_q;
   logic uncorr_overflow_q;
   logic uncorr_valid_kept;
@@ -163,13 +202,50 @@ module bw_regs_errlog
     end else begin
       uncorr_valid_q <= uncorr_valid_kept || uncorrectable_seen != '0;
       uncorr_overflow_q <= (uncorr_overflow_q && !status_clear[STATUS_UNCORR_OVERFLOW]) ||
-          (uncorr_valid_kept && uncorrectable_seen != '0) || uncorrectable_several;
+          (uncorr_valid_kept && uncorrectable_seen != '0) ||
+          uncorrectable_seen > increment_t'(1);
       if (!uncorr_valid_kept && uncorrectable_seen != '0) begin
-        first_set_q <= pick_set;
-        first_way_q <= pick_way;
-        first_word_q <= pick_word;
-        first_syndrome_q <= pick_syndrome;
-        first_slice_q <= uncorrectable_slice;
+        first_set_q <= data_set;
+        first_way_q <= data_way;
+        first_word_q <= data_word;
+        first_syndrome_q <= data_syndrome;
+        first_slice_q <= data_slice;
+      end
+    end
+  end
+
+  // Log the first uncorrectable tag
+  logic tag_valid_q;
+  logic tag_overflow_q;
+  logic tag_valid_kept;
+  logic [15:0] tag_set_q;
+  logic [WAY_W-1:0] tag_way_q;
+  logic tag_dirty_q;
+  logic [WORD_CHECK_W-1:0] tag_syndrome_q;
+  logic [SLICE_W-1:0] tag_slice_q;
+
+  assign tag_valid_kept = tag_valid_q && !tag_status_clear[STATUS_TAG_VALID];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_valid_q <= 1'b0;
+      tag_overflow_q <= 1'b0;
+      tag_set_q <= '0;
+      tag_way_q <= '0;
+      tag_dirty_q <= 1'b0;
+      tag_syndrome_q <= '0;
+      tag_slice_q <= '0;
+    end else begin
+      tag_valid_q <= tag_valid_kept || tag_uncorrectable_seen != '0;
+      tag_overflow_q <= (tag_overflow_q && !tag_status_clear[STATUS_TAG_OVERFLOW]) ||
+          (tag_valid_kept && tag_uncorrectable_seen != '0) ||
+          tag_uncorrectable_seen > increment_t'(1);
+      if (!tag_valid_kept && tag_uncorrectable_seen != '0) begin
+        tag_set_q <= tag_set;
+        tag_way_q <= tag_way;
+        tag_dirty_q <= tag_dirty;
+        tag_syndrome_q <= tag_syndrome;
+        tag_slice_q <= tag_slice;
       end
     end
   end
@@ -194,7 +270,7 @@ module bw_regs_errlog
     end else begin
       wb_valid_q <= wb_valid_kept || wb_seen != '0;
       wb_overflow_q <= (wb_overflow_q && !status_clear[STATUS_WB_OVERFLOW]) ||
-          (wb_valid_kept && wb_seen != '0) || wb_several;
+          (wb_valid_kept && wb_seen != '0) || wb_seen > increment_t'(1);
       if (!wb_valid_kept && wb_seen != '0) begin
         wb_line_q   <= wb_line;
         wb_poison_q <= wb_poison;
@@ -213,6 +289,10 @@ module bw_regs_errlog
   assign first_syndrome = 32'(first_syndrome_q);
   assign wb_address_lo = wb_address[31:0];
   assign wb_address_hi = 32'(wb_address[ADDR_W-1:32]);
+  assign tag_corrected_count = tag_corrected_q;
+  assign tag_uncorrectable_count = tag_uncorrectable_q;
+  assign tag_first_location = {3'd0, tag_dirty_q, 1'b0, tag_slice_q, 4'd0, tag_way_q, tag_set_q};
+  assign tag_first_syndrome = 32'(tag_syndrome_q);
 
   always_comb begin
     status = '0;
@@ -222,9 +302,13 @@ module bw_regs_errlog
     status[STATUS_WB_OVERFLOW] = wb_overflow_q;
     status[STATUS_WB_POISON] = wb_poison_q;
     status[STATUS_WB_RESP] = wb_resp_q;
+    tag_status = '0;
+    tag_status[STATUS_TAG_VALID] = tag_valid_q;
+    tag_status[STATUS_TAG_OVERFLOW] = tag_overflow_q;
   end
 
   assign uncorrectable_event = uncorrectable_seen != '0;
+  assign tag_event = tag_uncorrectable_seen != '0;
   assign wb_event = wb_seen != '0;
 
 endmodule

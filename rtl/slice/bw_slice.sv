@@ -26,7 +26,8 @@ module bw_slice
 
     output slice_status_t status,
     output slice_evt_t    evt,
-    output ecc_evt_t      ecc_evt,
+    output tag_err_t      tag_err,
+    output data_err_t     data_err,
     output wb_err_t       wb_err
 );
 
@@ -147,7 +148,8 @@ module bw_slice
       .commit_valid   (commit_valid),
       .commit         (commit),
       .evt            (pipe_evt),
-      .ecc_evt        (ecc_evt)
+      .tag_err        (tag_err),
+      .data_err       (data_err)
   );
 
   // Output queues

@@ -48,7 +48,8 @@ module bw_tag_pipe
     output logic       commit_valid,
     output commit_t    commit,
     output slice_evt_t evt,
-    output ecc_evt_t   ecc_evt
+    output tag_err_t   tag_err,
+    output data_err_t  data_err
 );
 
   logic hold;
@@ -77,6 +78,7 @@ module bw_tag_pipe
   logic d_same_set_ahead;
   logic d_same_set_two_ahead;
   logic d_same_set_three_ahead;
+  logic d_before_fix;
 
   // Stage M view for rechecks and forwarding
   logic m_valid;
@@ -97,6 +99,8 @@ module bw_tag_pipe
   logic [WAY_W-1:0] fix_way_q;
   logic [TAG_W-1:0] fix_tag_q;
   logic fix_write;
+  logic tag_report;
+  logic tag_drop;
 
   // Unit links
   logic [MSHR_W:0] mshr_free;
@@ -326,6 +330,7 @@ module bw_tag_pipe
       d_same_set_ahead <= d_valid && d_op.line[SET_W-1:0] == c_line[SET_W-1:0];
       d_same_set_two_ahead <= m_valid && m_op.line[SET_W-1:0] == c_line[SET_W-1:0];
       d_same_set_three_ahead <= e_valid && e_set == c_line[SET_W-1:0];
+      d_before_fix <= fix_write;
     end
   end
 
@@ -376,6 +381,10 @@ module bw_tag_pipe
       .d_wb_hit               (d_wb_hit),
       .d_wb_entry             (d_wb_entry),
       .d_rq_hit               (d_rq_hit),
+      .fix_pending            (fix_pending_q),
+      .d_before_fix           (d_before_fix),
+      .fix_same_set           (fix_set_q == d_set),
+      .fix_last_way           (fix_way_q),
       .ahead_valid            (m_valid),
       .ahead                  (m_res),
       .entry_valid            (entry_valid),
@@ -396,6 +405,8 @@ module bw_tag_pipe
       .d_new_row              (d_new_row),
       .rq_wait                (rq_wait),
       .fix_request            (fix_request),
+      .tag_report             (tag_report),
+      .tag_drop               (tag_drop),
       .fetch_entry            (fetch_entry),
       .mshr_alloc_info        (mshr_alloc_info),
       .mshr_alloc_target_valid(mshr_alloc_target_valid)
@@ -493,40 +504,25 @@ module bw_tag_pipe
     end
   end
 
-  // Report tag errors on valid ways
-  logic [NUM_WAYS-1:0] tag_error;
-  logic [WAY_W-1:0] tag_error_way;
-  ecc_evt_t data_ecc_evt;
-  ecc_evt_t tag_ecc_evt;
-
-  always_comb begin
-    tag_error_way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      tag_error[w] = d_op.kind != OP_FILL && d_row[w].valid && d_syndrome_nonzero[w];
-      if (tag_error[w]) begin
-        tag_error_way = WAY_W'(w);
-      end
-    end
-  end
+  // Report the tag error that this op handles
+  logic [WAY_IDX_W-1:0] error_way;
+  assign error_way = fix_way[WAY_IDX_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tag_ecc_evt <= '0;
+      tag_err <= '0;
     end else begin
-      tag_ecc_evt <= '0;
-      if (d_go && |tag_error) begin
-        tag_ecc_evt.corrected <= !d_uncorrectable[tag_error_way[WAY_IDX_W-1:0]];
-        tag_ecc_evt.uncorrectable <= d_uncorrectable[tag_error_way[WAY_IDX_W-1:0]];
-        tag_ecc_evt.set <= 16'(d_set);
-        tag_ecc_evt.way <= tag_error_way;
-        tag_ecc_evt.syndrome <= d_syndrome[tag_error_way[WAY_IDX_W-1:0]];
+      tag_err <= '0;
+      if (d_go && tag_report) begin
+        tag_err.corrected <= !tag_drop;
+        tag_err.uncorrectable <= tag_drop;
+        tag_err.dirty <= tag_drop && d_row[error_way].dirty;
+        tag_err.set <= 16'(d_set);
+        tag_err.way <= fix_way;
+        tag_err.syndrome <= d_syndrome[error_way];
       end
     end
   end
-
-  // Data errors win a cycle that has both
-  assign ecc_evt = data_ecc_evt.corrected || data_ecc_evt.uncorrectable ? data_ecc_evt :
-      tag_ecc_evt;
 
   // Slice events
   always_ff @(posedge clk) begin
@@ -540,6 +536,8 @@ module bw_tag_pipe
         evt.access_part <= d_op.req.part;
         evt.occ_dec_count <= (WAY_W + 1)'(d_res.evict);
         evt.occ_dec_part <= d_row[d_res.way[WAY_IDX_W-1:0]].part;
+        evt.occ_drop <= tag_drop;
+        evt.occ_drop_part <= d_row[error_way].part;
       end
       if (d_go && d_op.kind == OP_FILL && d_op.fill.info.kind != FK_KEEP) begin
         evt.occ_inc <= 1'b1;
@@ -584,7 +582,7 @@ module bw_tag_pipe
       .rsp_push       (rsp_push),
       .rsp_data       (rsp_data),
       .rsp_space      (rsp_space),
-      .ecc_evt        (data_ecc_evt)
+      .data_err       (data_err)
   );
 
   assign advance = !hold;

@@ -50,7 +50,7 @@ module bw_tag_pipe_back
     output rsp_t [NUM_PORTS-1:0] rsp_data,
     input  logic [NUM_PORTS-1:0] rsp_space,
 
-    output ecc_evt_t ecc_evt
+    output data_err_t data_err
 );
 
   way_state_t [NUM_WAYS-1:0] m_row_q;
@@ -157,15 +157,10 @@ module bw_tag_pipe_back
   assign fb.line_data = data.rdata;
   assign fb.line_poison = data.uncorrectable;
 
-  // Report data errors, uncorrectable first
+  // Report every word of a line read, logging the lowest uncorrectable word
   logic [WORD_IDX_W-1:0] error_word;
   always_comb begin
     error_word = '0;
-    for (int w = WORDS - 1; w >= 0; w--) begin
-      if (data.corrected[w]) begin
-        error_word = WORD_IDX_W'(w);
-      end
-    end
     for (int w = WORDS - 1; w >= 0; w--) begin
       if (data.uncorrectable[w]) begin
         error_word = WORD_IDX_W'(w);
@@ -175,16 +170,16 @@ module bw_tag_pipe_back
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ecc_evt <= '0;
+      data_err <= '0;
     end else begin
-      ecc_evt <= '0;
+      data_err <= '0;
       if (e_valid && advance && e_res.data_read) begin
-        ecc_evt.corrected <= |data.corrected;
-        ecc_evt.uncorrectable <= |data.uncorrectable;
-        ecc_evt.set <= 16'(e_set);
-        ecc_evt.way <= e_res.way;
-        ecc_evt.word <= error_word;
-        ecc_evt.syndrome <= data.syndrome[error_word];
+        data_err.corrected <= data.corrected;
+        data_err.uncorrectable <= data.uncorrectable;
+        data_err.set <= 16'(e_set);
+        data_err.way <= e_res.way;
+        data_err.word <= error_word;
+        data_err.syndrome <= data.syndrome[error_word];
       end
     end
   end

@@ -21,6 +21,12 @@ module bw_tag_pipe_decide
     input logic       [    WB_W-1:0] d_wb_entry,
     input logic                      d_rq_hit,
 
+    // Tag correction state
+    input logic             fix_pending,
+    input logic             d_before_fix,
+    input logic             fix_same_set,
+    input logic [WAY_W-1:0] fix_last_way,
+
     // Op one ahead, now in stage M
     input logic    ahead_valid,
     input result_t ahead,
@@ -47,6 +53,8 @@ module bw_tag_pipe_decide
     output way_state_t   [NUM_WAYS-1:0] d_new_row,
     output replay_wait_e                rq_wait,
     output logic                        fix_request,
+    output logic                        tag_report,
+    output logic                        tag_drop,
     output logic         [    WB_W-1:0] fetch_entry,
     output mshr_info_t                  mshr_alloc_info,
     output logic                        mshr_alloc_target_valid
@@ -60,7 +68,9 @@ module bw_tag_pipe_decide
   logic ahead_evict_same;
   logic mshr_live;
   logic line_order;
-  logic tag_replay;
+  logic [NUM_WAYS-1:0] error_ways;
+  logic error_double;
+  logic error_fixed;
   logic full_line;
   logic whole_word_write;
   line_addr_t d_line;
@@ -76,18 +86,33 @@ module bw_tag_pipe_decide
   // Ways and hits
   always_comb begin
     hit_way = '0;
-    fix_way = '0;
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
       valid_ways[w] = d_row[w].valid && !d_uncorrectable[w];
       hit_ways[w]   = valid_ways[w] && d_raw_match[w] && !d_syndrome_nonzero[w];
       if (hit_ways[w]) begin
         hit_way = WAY_W'(w);
       end
-      if (valid_ways[w] && d_syndrome_nonzero[w]) begin
+    end
+  end
+
+  // Find the lowest tag error. A pending way is skipped, because its fill writes the tag again.
+  always_comb begin
+    fix_way = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      error_ways[w] = d_op.kind != OP_FILL && d_row[w].valid && !d_row[w].pending &&
+          d_syndrome_nonzero[w];
+      if (error_ways[w]) begin
         fix_way = WAY_W'(w);
       end
     end
   end
+
+  // An op that read its tags before the last correction was written sees that error again, and an op
+  // that meets a waiting correction leaves its own error for its next attempt. Neither reports.
+  assign error_double = d_uncorrectable[fix_way[WAY_IDX_W-1:0]];
+  assign error_fixed = d_before_fix && fix_same_set && fix_last_way == fix_way;
+  assign tag_report = |error_ways && (error_double || (!error_fixed && !fix_pending));
+  assign tag_drop = |error_ways && error_double;
 
   // Recheck against the op one ahead. Stage C matched the MSHR file, the write-back buffer and the replay
   // queue before that op changed them.
@@ -99,7 +124,6 @@ module bw_tag_pipe_decide
   assign mshr_idx = ahead_alloc_same ? ahead.mshr : d_mshr_idx;
   assign mshr_live = ahead_alloc_same || (d_mshr_hit && entry_valid);
   assign line_order = d_rq_hit || ahead_replay_same;
-  assign tag_replay = |(valid_ways & d_syndrome_nonzero);
   assign full_line = &d_op.req.mask;
   assign whole_word_write = whole_words(d_op.req.mask) == touched_words(d_op.req.mask);
 
@@ -119,13 +143,6 @@ module bw_tag_pipe_decide
     mshr_alloc_info.write = d_op.kind == OP_WRITE;
     mshr_alloc_target_valid = 1'b0;
 
-    // Uncorrectable tags leave their ways invalid
-    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-      if (d_op.kind != OP_FILL && d_uncorrectable[w]) begin
-        d_new_row[w].valid = 1'b0;
-      end
-    end
-
     if (d_op.kind == OP_FILL) begin
       d_res.outcome = OUT_FILL;
       d_res.src = d_op.fill.src;
@@ -141,6 +158,20 @@ module bw_tag_pipe_decide
       if (d_op.fill.info.kind != FK_KEEP) begin
         d_res.fill_cost = 1'b1;
         d_new_row[d_op.fill.info.way[WAY_IDX_W-1:0]].part = d_op.fill.info.part;
+      end
+    end else if (|error_ways) begin
+      // Handle one tag error and replay: drop an uncorrectable way, or wait for the corrected tag
+      d_res.outcome = OUT_REPLAY;
+      if (error_double) begin
+        d_res.state_we = 1'b1;
+        d_new_row[fix_way[WAY_IDX_W-1:0]].valid = 1'b0;
+        d_new_row[fix_way[WAY_IDX_W-1:0]].dirty = 1'b0;
+        rq_wait = WAIT_LINE;
+      end else if (error_fixed) begin
+        rq_wait = WAIT_LINE;
+      end else begin
+        rq_wait = WAIT_TAG;
+        fix_request = !fix_pending;
       end
     end else if (line_order) begin
       d_res.outcome = OUT_REPLAY;
@@ -159,10 +190,6 @@ module bw_tag_pipe_decide
         d_res.fb_merge = 1'b1;
         d_res.answer   = 1'b1;
       end
-    end else if (tag_replay) begin
-      d_res.outcome = OUT_REPLAY;
-      rq_wait = WAIT_TAG;
-      fix_request = 1'b1;
     end else if (|hit_ways) begin
       d_res.way = hit_way;
       d_res.state_we = 1'b1;

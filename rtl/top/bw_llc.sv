@@ -151,7 +151,8 @@ module bw_llc
   logic init_done;
   slice_status_t [NUM_SLICES-1:0] slice_status;
   slice_evt_t [NUM_SLICES-1:0] slice_evt;
-  ecc_evt_t [NUM_SLICES-1:0] ecc_evt;
+  tag_err_t [NUM_SLICES-1:0] tag_err;
+  data_err_t [NUM_SLICES-1:0] data_err;
   wb_err_t [NUM_SLICES-1:0] wb_err;
 
   bw_regs #(
@@ -177,7 +178,8 @@ module bw_llc
       .cfg(cfg),
       .slice_status(slice_status),
       .slice_evt(slice_evt),
-      .ecc_evt(ecc_evt),
+      .tag_err(tag_err),
+      .data_err(data_err),
       .wb_err(wb_err),
       .init_done(init_done),
       .irq(irq)
@@ -327,7 +329,8 @@ module bw_llc
         .maint(maint),
         .status(slice_status[s]),
         .evt(slice_evt[s]),
-        .ecc_evt(ecc_evt[s]),
+        .tag_err(tag_err[s]),
+        .data_err(data_err[s]),
         .wb_err(wb_err[s])
     );
 

@@ -28,6 +28,12 @@ COMMIT_FIELDS = [
     ("seq", 12), ("way", 4), ("mshr", 6),
 ]
 STATE_FIELDS = [("valid", 1), ("dirty", 1), ("pending", 1), ("cost", 2), ("part", 4)]
+TAG_ERR_FIELDS = [("corrected", 1), ("uncorrectable", 1), ("dirty", 1), ("set", 16), ("way", 4), ("syndrome", 8)]
+DATA_ERR_FIELDS = [("corrected", 8), ("uncorrectable", 8), ("set", 16), ("way", 4), ("word", 3), ("syndrome", 8)]
+EVT_FIELDS = [
+    ("hit", 1), ("miss", 1), ("access_part", 4), ("high_cost_fill", 1), ("fill_part", 4), ("occ_inc", 1),
+    ("occ_inc_part", 4), ("occ_dec_count", 5), ("occ_dec_part", 4), ("occ_drop", 1), ("occ_drop_part", 4),
+]
 
 
 def width(fields):
@@ -191,6 +197,9 @@ class SliceEnv:
         self.last_seq = {}
         self.line_queue = {}
         self.in_reset = False
+        self.tag_errs = []
+        self.data_errs = []
+        self.occ_drops = []
 
     # Reference line values
 
@@ -365,6 +374,16 @@ class SliceEnv:
             if (rsp_valid >> port) & 1 and (rsp_ready >> port) & 1:
                 rsp = unpack(RSP_FIELDS, rsp_bits >> (port * width(RSP_FIELDS)))
                 self._on_response(port, rsp)
+        tag_err = unpack(TAG_ERR_FIELDS, int(dut.tag_err.value))
+        if tag_err["corrected"] or tag_err["uncorrectable"]:
+            self._on_tag_err(tag_err)
+        data_err = unpack(DATA_ERR_FIELDS, int(dut.data_err.value))
+        if data_err["corrected"] or data_err["uncorrectable"]:
+            data_err["cycle"] = self.cycle
+            self.data_errs.append(data_err)
+        evt = unpack(EVT_FIELDS, int(dut.evt.value))
+        if evt["occ_drop"]:
+            self.occ_drops.append((self.cycle, evt["occ_drop_part"]))
         if dut.commit_valid.value:
             self._on_commit(unpack(COMMIT_FIELDS, int(dut.commit.value)))
         if dut.hold.value:
@@ -375,6 +394,23 @@ class SliceEnv:
         self.mem.sample(dut, self.cycle)
 
     # Reference model, in commit order
+
+    def _on_tag_err(self, report):
+        """A dropped way loses its line, and a dirty line's writes with it."""
+        report["cycle"] = self.cycle
+        self.tag_errs.append(report)
+        if not report["uncorrectable"]:
+            return
+        line = self.occupant.pop((report["set"], report["way"]), None)
+        report["line"] = line
+        if line is None:
+            self.error(f"way {report['way']} of set {report['set']} dropped without a known line")
+            return
+        dirty = line in self.dirty
+        if report["dirty"] != dirty:
+            self.error(f"drop of line {line:#x} reports dirty {report['dirty']}, expected {int(dirty)}")
+        self.dirty.discard(line)
+        self.ref[line] = bytearray(self.mem.line(line))
 
     def _on_commit(self, commit):
         commit["cycle"] = self.cycle

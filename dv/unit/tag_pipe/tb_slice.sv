@@ -63,13 +63,14 @@ module tb_slice
     output logic state_write,
     output logic [$clog2(NUM_SETS)-1:0] state_write_set,
     output logic [NUM_WAYS*9-1:0] state_write_row,
-    output wb_err_t wb_err
+    output wb_err_t wb_err,
+    output slice_evt_t evt,
+    output tag_err_t tag_err,
+    output data_err_t data_err
 );
 
   cfg_t cfg;
   slice_status_t status;
-  slice_evt_t evt;
-  ecc_evt_t ecc_evt;
 
   bw_req_if req[NUM_PORTS] ();
   bw_rsp_if rsp[NUM_PORTS] ();
@@ -125,7 +126,8 @@ module tb_slice
       .maint(maint),
       .status(status),
       .evt(evt),
-      .ecc_evt(ecc_evt),
+      .tag_err(tag_err),
+      .data_err(data_err),
       .wb_err(wb_err)
   );
 

@@ -58,11 +58,11 @@ def build(name):
     return runner, build_dir
 
 
-def run(name, testcase, extra_env=None):
+def run(name, testcase, extra_env=None, module="slice_tests"):
     runner, build_dir = build(name)
     results = runner.test(
         hdl_toplevel="tb_slice",
-        test_module="slice_tests",
+        test_module=module,
         testcase=testcase,
         build_dir=build_dir,
         test_dir=build_dir / testcase,
@@ -75,14 +75,23 @@ def run(name, testcase, extra_env=None):
 SMALL_TESTS = [
     "main_path", "random_traffic", "random_hot_lines", "same_line_back_to_back", "merge_before_fill",
     "four_targets_then_write", "fifth_target_wakeup", "cost_saturated", "self_fill_pending",
-    "self_fill_keeps_row", "streaming_misses", "read_hit_rate", "tag_errors",
-    "data_errors", "line_order_wait", "reset_mid_traffic",
+    "self_fill_keeps_row", "streaming_misses", "read_hit_rate", "line_order_wait", "reset_mid_traffic",
+]
+
+ERROR_TESTS = [
+    "tag_errors", "tag_error_ops_in_flight", "tag_errors_in_two_ways", "data_errors",
+    "data_corrected_on_every_path",
 ]
 
 
 @pytest.mark.parametrize("testcase", SMALL_TESTS)
 def test_small(testcase):
     run("small", testcase)
+
+
+@pytest.mark.parametrize("testcase", ERROR_TESTS)
+def test_errors(testcase):
+    run("small", testcase, module="slice_error_tests")
 
 
 def test_mshr16_one_way():
