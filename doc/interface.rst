@@ -675,8 +675,8 @@ changes nothing, in these cases:
   for a fill to commit in its slice. Because the line of a pending way is
   not known until its fill, the op never skips such a way and never frees
   it.
-* Either op that finds a correctable tag error on a valid way of the set. It
-  waits for the corrected tag to be written.
+* Either op that finds a tag error on a valid way of the set. It handles
+  the error like a read or write does (see `Memory errors and ECC`_).
 
 A line op acts on its line's way. A set op acts on a group of the ways to be
 acted on, chosen as follows. The lead way is the lowest-numbered such way,

@@ -97,7 +97,7 @@ Units
      - ``regs/bw_regs.sv``, ``regs/bw_regs_counters.sv``,
        ``regs/bw_regs_errlog.sv``
      - APB4 ports, ``cfg_t``, ``slice_status_t``, ``slice_evt_t``,
-       ``ecc_evt_t``, ``wb_err_t``
+       ``tag_err_t``, ``data_err_t``, ``wb_err_t``
    * - Top level
      - 1
      - ``top/bw_llc.sv``
@@ -298,9 +298,13 @@ that replays again keeps its place among the ops of its line.
    * - No eligible way
      - ``WAIT_FILL``
      - any fill op leaves D in this slice
-   * - Correctable error in the tag of a valid way
+   * - Correctable tag error (the op reports it, or a correction is waiting)
      - ``WAIT_TAG``
      - the corrected tag has been written
+   * - Uncorrectable tag error, or a tag error that the last correction has
+       already mended
+     - ``WAIT_LINE``
+     - no older entry of the same line is left in the queue
 
 For line order, stage C matches the op's line against the valid queue
 entries, or for a replayed op against the entries older than its own. An
@@ -377,14 +381,33 @@ hold, and their fill events wait in the fill-ready queue.
 Tag errors
 ~~~~~~~~~~
 
-A correctable error in the tag of a valid way makes the op replay, unless the
-op merges into a live MSHR or replays for line order. D stores the corrected
-tag, stage A stops issuing, and the tag is written in the next empty
-T slot, which wakes the op. An uncorrectable tag makes its way invalid in the
-op's state write and is reported. The line's data is lost with it, dirty or
-not. Tag errors are reported on the slice's ``ecc_evt`` port together with
-data errors, so they are counted and logged like data errors with word
-field 0.
+Stage D looks for tag errors before any other outcome, in the ways that are
+valid and not pending in the forwarded row. A pending way is left alone
+because its fill writes the tag again. When there is an error, the op
+replays and handles only the lowest such way:
+
+* A correctable tag sends the corrected tag to the fix register, and stage A
+  stops issuing. The tag is written in the next empty T slot, which wakes
+  every ``WAIT_TAG`` entry.
+* An uncorrectable tag is dropped by the op's own state write, which clears
+  valid and dirty. The slice event carries ``occ_drop`` with the way's
+  partition. Ops behind it see the cleared way through row forwarding, so
+  none of them finds the error again.
+
+Up to three ops of the same set can read the tags before a correction is
+written: the ones in T, C and D when the fix is requested. The op in D while
+the fix waits replays on ``WAIT_TAG`` without reporting. The op that moves
+from C to D in the cycle of the fix write carries ``d_before_fix``. If its
+error is in the set and way just fixed, it replays on ``WAIT_LINE``, again
+without a report, and finds the mended tag on its next pass. A different
+error found by that op is new and is reported. Each tag error therefore
+gives one report on ``tag_err`` and one tag write, and a set with errors in
+several ways takes one pass per way.
+
+Data errors are reported on ``data_err``, one bit per word, from stage E of
+every op that read the data array (a read hit, a self-fill and a dirty
+victim). The two reports go to the register block on separate ports, so a
+tag error and a data error in the same cycle are both counted.
 
 Replacement and cost learning
 -----------------------------
@@ -732,12 +755,8 @@ Known limitations
 -----------------
 
 * The maintenance engine is not built.
-* A slice reports a tag error and a data error on one ``ecc_evt`` port. When
-  both are reported in the same cycle, the data error is kept and the tag
-  error is neither counted nor logged.
-* An uncorrectable tag is cleared from the state row only by an op that
-  writes the row (a hit, a miss or a fill). A merge or a replay leaves it, and
-  each op on that set reports the error again until the row is written.
-* Ops of the same set that are already between T and D when a correctable tag
-  error is found read the same tag, so they replay and report the error too.
-  One tag error can therefore be counted more than once.
+* The state row has no check bits. A changed state bit is used as it is and
+  is not reported (interface specification, section "Memory errors and
+  ECC").
+* A tag error in a pending way, that is a way whose self-fill is in flight,
+  is not reported, because the self-fill writes the tag again.

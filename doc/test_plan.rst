@@ -170,7 +170,7 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
 
 Every test also checks, on every cycle, that a valid that met a low ready stays high with the same payload (slave R and B, memory AR, AW and W), that no slave port takes AR or AW during reset, and that the run makes progress: a test fails when no request, response or non-replay commit happens for its stated number of cycles while work is outstanding.
 
-Not covered at the ports yet: maintenance (not built; its registers are checked for PSLVERR), tag and data ECC errors inside the arrays (they need error injection into the RAM models), the uncorrectable-error log, and the design-review cases on maintenance (done while the write channel stalls, start before initialization).
+Not covered at the ports yet: maintenance (not built; its registers are checked for PSLVERR), tag and data ECC errors inside the arrays, the uncorrectable-error log and the tag error registers beyond their reset values, and the design-review cases on maintenance (done while the write channel stalls, start before initialization). The specification names the RAM rows and bits that a top-level test changes to inject errors (section "Memory errors and ECC").
 
 Reference model and scoreboard
 ------------------------------
@@ -351,6 +351,27 @@ memory ports.
    * - status_clear_meets_new_error
      - A status clear and a new error in the same cycle leave the bit set
 
+The module ``top_ecc`` runs on the default and min builds. It changes bits of
+the tag and data RAM arrays at the rows and bits that the specification
+gives, with the scoreboard off, and reads the error log.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - tag_errors_counted_once
+     - One-bit tag errors in two slices (two sets on one slice) read together
+       count 2 in ``TAG_CORR_COUNT``. Two-bit errors on two dirty lines count
+       2 in ``TAG_UNCORR_COUNT``, set ``TAG_VALID`` and ``TAG_OVERFLOW`` and
+       IRQ bit 3, log one of them with the dirty bit and its syndrome, and
+       leave the occupancy of the two new lines unchanged. Reads after the
+       clear report nothing.
+   * - data_words_counted_apart
+     - A line with two correctable and two uncorrectable words counts 2 and
+       2 on every read, logs the lowest uncorrectable word with overflow,
+       sets IRQ bit 1 and counts no tag error
+
 Slice testbench
 ---------------
 
@@ -380,10 +401,19 @@ model for 20,000 random cycles at 16, 24, 48 and 64 entries.
      - All eligible ways at cost 3 while a hit raises one
    * - streaming_misses, read_hit_rate
      - 85% of the memory R peak, one read hit per cycle, seven cycles A to O
-   * - tag_errors, data_errors
-     - Tag correction with replay, a dropped way on a two-bit tag error,
-       and the design review's case of a partial write over an
-       uncorrectable word
+   * - tag_errors, tag_error_ops_in_flight, tag_errors_in_two_ways
+     - Errors injected into the tag RAM model. A one-bit error is corrected
+       with one replay, one tag write and one report. A two-bit error drops
+       the way with one report, its dirty flag and one occupancy drop. Reads
+       of the set sent 0 to 2 cycles apart report the error once, and a set
+       with a one-bit and a two-bit error takes one replay for each.
+   * - data_errors, data_corrected_on_every_path
+     - Errors injected into the data RAM model. One-bit errors are corrected
+       and reported on a read hit, a self-fill, a read merged into it, a
+       dirty victim and a miss served from its write-back entry, and the
+       self-fill rewrites the word it touched. Two-bit errors give SLVERR,
+       survive a partial write and are written back with their strobes low
+       (the design review's case).
    * - line_order_wait, reset_mid_traffic
      - Line-order replays and reset under traffic
 
