@@ -330,6 +330,14 @@ module bw_tag_pipe
       d_same_set_ahead <= d_valid && d_op.line[SET_W-1:0] == c_line[SET_W-1:0];
       d_same_set_two_ahead <= m_valid && m_op.line[SET_W-1:0] == c_line[SET_W-1:0];
       d_same_set_three_ahead <= e_valid && e_set == c_line[SET_W-1:0];
+    end
+  end
+
+  // Mark the op that read its tags before the correction written now
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d_before_fix <= 1'b0;
+    end else if (advance) begin
       d_before_fix <= fix_write;
     end
   end
