@@ -170,7 +170,7 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
 
 Every test also checks, on every cycle, that a valid that met a low ready stays high with the same payload (slave R and B, memory AR, AW and W), that no slave port takes AR or AW during reset, and that the run makes progress: a test fails when no request, response or non-replay commit happens for its stated number of cycles while work is outstanding.
 
-Not covered at the ports yet: maintenance (not built; its registers are checked for PSLVERR), tag and data ECC errors inside the arrays, the uncorrectable-error log and the tag error registers beyond their reset values, and the design-review cases on maintenance (done while the write channel stalls, start before initialization). The specification names the RAM rows and bits that a top-level test changes to inject errors (section "Memory errors and ECC").
+Not covered at the ports yet: maintenance (not built; its registers are checked for PSLVERR), the outcomes of RAM errors at the ports beyond the two ``top_ecc`` tests, which check the error log with the scoreboard off, and the design-review cases on maintenance (done while the write channel stalls, start before initialization). The specification names the RAM rows and bits that a top-level test changes to inject errors (section "Memory errors and ECC").
 
 Reference model and scoreboard
 ------------------------------
