@@ -68,8 +68,8 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - reset values, BUILD fields, absent slices and partitions read zero
    * - top_regs.refused_writes_answer_pslverr
      - default, min
-     - limits and band inverted, PERIOD 3 and 17, mode 3, partition beyond NUM_PARTS, empty mask, read-only, unmapped and unaligned offsets, maintenance registers
-     - PSLVERR and unchanged value
+     - limits and band inverted, PERIOD 3 and 17, mode 3, partition beyond NUM_PARTS, empty mask, read-only, unmapped and unaligned offsets, maintenance commands that break a field rule, all-ones writes to the maintenance bounds
+     - PSLVERR and unchanged value, bound fields
    * - top_regs.threshold_readback_follows_limits
      - default, min
      - limit writes, THRESH_INIT
@@ -382,6 +382,16 @@ one answer per request, one MSHR per line, victims inside the mask and the
 commit order per line. ``dv/unit/mshr`` checks the MSHR file against a Python
 model for 20,000 random cycles at 16, 24, 48 and 64 entries.
 
+The maintenance tests (``maint_tests.py``) drive the maintenance port as the
+engine does and send an op again when its report has ``again`` set. The
+reference predicts each maintenance op from the lines, dirty state and
+partitions it tracks, and checks the way and write-back of the commit record,
+``done``, ``again``, ``done_line``, the occupancy event and that no hit or
+miss is counted. A set walk that commits while the reference holds a pending
+way in its set, and a line op that commits while its line has a live MSHR,
+are errors. A line that an invalidate drops reads afterwards as its newest
+copy on the way to memory.
+
 .. list-table::
    :header-rows: 1
 
@@ -397,6 +407,35 @@ model for 20,000 random cycles at 16, 24, 48 and 64 entries.
    * - self_fill_pending, self_fill_keeps_row
      - Design review: the pending self-fill way and the self-fill that keeps
        cost and partition
+   * - line_ops, set_ops
+     - Maintenance: each operation by line, and by set with every filter, on
+       dirty, clean and absent lines, then a read-back. The LFSR steps only at
+       misses.
+   * - set_op_again
+     - Maintenance: one op per write-back and per partition group, with
+       ``again`` on every op but the last
+   * - replay_live_mshr
+     - Maintenance: a line op replays on a live miss, a live self-fill and
+       line order, a set walk on a way pending for a miss or a self-fill, and
+       both on a correctable tag error. The later write-back carries the
+       merged bytes.
+   * - poisoned_writeback
+     - Maintenance: a clean writes an uncorrectable word back with its strobes
+       low, and the write-back error is reported
+   * - occupancy_events
+     - Maintenance: ``occ_dec_count`` and ``occ_dec_part`` of set and line
+       invalidations
+   * - miss_behind_clean_invalidate
+     - Maintenance: a read 1 to 5 cycles behind a clean-invalidate misses and
+       takes the line from the write-back entry. It hits after a clean and
+       reads memory after an invalidate.
+   * - maint_under_traffic
+     - Maintenance phases among random traffic from every port, on the small
+       and odd builds. line_ops, set_ops and miss_behind_clean_invalidate
+       also run on the odd or default build.
+   * - idle_rate_and_wb_busy
+     - Maintenance: one op taken per cycle when idle, and ``wb_busy`` set
+       during write-backs and clear after the last B
    * - cost_saturated
      - All eligible ways at cost 3 while a hit raises one
    * - streaming_misses, read_hit_rate
@@ -416,6 +455,44 @@ model for 20,000 random cycles at 16, 24, 48 and 64 entries.
        (the design review's case).
    * - line_order_wait, reset_mid_traffic
      - Line-order replays and reset under traffic
+
+Maintenance engine testbench
+----------------------------
+
+``dv/unit/maint`` runs the register block and the maintenance engine
+(``tb_maint``) against Python stand-ins for the slices, with the engine's
+checker bound. A stand-in takes an op when its random ``ready`` is high,
+reports it four or more cycles later (replays add 5 to 39 cycles), asks for
+up to three re-entries of a set, and holds write-back entries for random
+times from reports and from background traffic. The tests run on three
+sizes (8 slices and 64 sets, 1 slice and 16 sets, 3 slices and 32 sets).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - range_line_ops, range_size_picks_the_method
+     - Ranges of 1 to ``NUM_SETS * NUM_WAYS`` lines go out as line ops, one
+       per cycle at most, in line order, each to its home slice. One line
+       more is a set walk with the range filter.
+   * - set_walk_with_reentries
+     - Whole-cache and partition scopes visit every set of every slice once
+       in order, plus one op for each re-entry asked for
+   * - idle_slices_take_one_op_per_cycle
+     - An always-ready slice takes a walk op in every cycle, and re-entries
+       add at most eight cycles
+   * - done_waits_for_write_backs
+     - ``BUSY`` falls one to three cycles after the last report and the fall
+       of every write-back busy at it, and entries taken later do not hold it
+   * - status_and_interrupt
+     - ``BUSY`` in the next transfer, ``DONE``, ``IRQ_STATUS`` bit 2 and
+       ``irq`` at done, W1C and the clear by a start
+   * - refused_starts
+     - Each refusal rule, a start in the transfer right after an accepted
+       one, bound writes while busy, reserved command bits
+   * - reset_mid_operation
+     - Reset in a walk and in a range, then a full operation
 
 Planned tests
 -------------

@@ -27,7 +27,17 @@ module bw_regs #(
     input bw_pkg::data_err_t [NUM_SLICES-1:0] data_err,
     input bw_pkg::wb_err_t [NUM_SLICES-1:0] wb_err,
     output logic init_done,
-    output logic irq
+    output logic irq,
+
+    // Maintenance engine
+    output logic maint_start,
+    output bw_pkg::maint_op_e maint_op,
+    output bw_pkg::maint_scope_e maint_scope,
+    output logic [bw_pkg::PART_W-1:0] maint_part,
+    output bw_pkg::line_addr_t maint_first,
+    output bw_pkg::line_addr_t maint_last,
+    input logic maint_busy,
+    input logic maint_done
 );
 
   import bw_pkg::*;
@@ -35,8 +45,8 @@ module bw_regs #(
   localparam int unsigned IRQ_BITS = 4;
   localparam int unsigned IRQ_WB_ERR = 0;
   localparam int unsigned IRQ_ECC_UNCORR = 1;
+  localparam int unsigned IRQ_MAINT_DONE = 2;
   localparam int unsigned IRQ_TAG_UNCORR = 3;
-  localparam logic [IRQ_BITS-1:0] IRQ_IMPLEMENTED = 4'b1011;
   localparam logic [NUM_WAYS-1:0] WAYS_ALL = '1;
   localparam logic [MAX_WAYS-1:0] WAYS_IMPLEMENTED = MAX_WAYS'(WAYS_ALL);
   localparam logic [31:0] BUILD_VALUE = {
@@ -70,6 +80,7 @@ module bw_regs #(
     TARGET_ERR_CORR,
     TARGET_ERR_UNCORR,
     TARGET_ERR_STATUS,
+    TARGET_MAINT,
     TARGET_TAG_CORR,
     TARGET_TAG_UNCORR,
     TARGET_TAG_STATUS
@@ -185,6 +196,11 @@ module bw_regs #(
       .tag_event              (tag_event),
       .wb_event               (wb_event)
   );
+
+  // Attach maintenance registers
+  logic [31:0] maint_read;
+  logic maint_refused;
+  logic [31:0] maint_write;
 
   // Decode the setup phase
   logic setup;
@@ -350,6 +366,14 @@ module bw_regs #(
           read_value = err_status;
           write_value = pwdata & byte_mask;
         end
+        REG_MAINT_CMD, REG_MAINT_ADDR_LO, REG_MAINT_ADDR_HI, REG_MAINT_END_LO, REG_MAINT_END_HI,
+        REG_MAINT_STATUS: begin
+          writable = 1'b1;
+          target = TARGET_MAINT;
+          read_value = maint_read;
+          refused = maint_refused;
+          write_value = maint_write;
+        end
         REG_WB_ERR_ADDR_LO: read_value = err_wb_lo;
         REG_WB_ERR_ADDR_HI: read_value = err_wb_hi;
         REG_TAG_CORR_COUNT: begin
@@ -407,6 +431,31 @@ module bw_regs #(
 
   assign write_done = access && write_q;
   assign prdata = prdata_q;
+
+  bw_regs_maint #(
+      .NUM_PARTS(NUM_PARTS)
+  ) u_maint (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read_index (paddr[4:2]),
+      .wdata      (pwdata),
+      .byte_mask  (byte_mask),
+      .init_done  (all_done),
+      .read_value (maint_read),
+      .refused    (maint_refused),
+      .write_value(maint_write),
+      .write      (write_done && target_q == TARGET_MAINT),
+      .write_index(index_q[2:0]),
+      .write_data (write_value_q),
+      .start      (maint_start),
+      .start_op   (maint_op),
+      .start_scope(maint_scope),
+      .start_part (maint_part),
+      .start_first(maint_first),
+      .start_last (maint_last),
+      .busy       (maint_busy),
+      .done       (maint_done)
+  );
   assign pready = 1'b1;
   assign pslverr = error_q;
 
@@ -435,7 +484,7 @@ module bw_regs #(
           TARGET_PERIOD: period_log2_q <= write_value_q[PERIOD_LOG2_W-1:0];
           TARGET_TOLERANCE: tolerance_q <= write_value_q[15:0];
           TARGET_IO_COST: io_high_q <= write_value_q[0];
-          TARGET_IRQ_ENABLE: irq_enable_q <= write_value_q[IRQ_BITS-1:0] & IRQ_IMPLEMENTED;
+          TARGET_IRQ_ENABLE: irq_enable_q <= write_value_q[IRQ_BITS-1:0];
           default: ;
         endcase
       end
@@ -472,6 +521,7 @@ module bw_regs #(
     irq_set = '0;
     irq_set[IRQ_WB_ERR] = wb_event;
     irq_set[IRQ_ECC_UNCORR] = uncorrectable_event;
+    irq_set[IRQ_MAINT_DONE] = maint_done;
     irq_set[IRQ_TAG_UNCORR] = tag_event;
     irq_clear = write_done && target_q == TARGET_IRQ_STATUS ? write_value_q[IRQ_BITS-1:0] : '0;
   end
