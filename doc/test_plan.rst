@@ -382,7 +382,7 @@ one answer per request, one MSHR per line, victims inside the mask and the
 commit order per line. ``dv/unit/mshr`` checks the MSHR file against a Python
 model for 20,000 random cycles at 16, 24, 48 and 64 entries.
 
-The maintenance tests (``maint_tests.py``) drive the maintenance port as the
+The maintenance tests (``slice_maint_tests.py``) drive the maintenance port as the
 engine does and send an op again when its report has ``again`` set. The
 reference predicts each maintenance op from the lines, dirty state and
 partitions it tracks, and checks the way and write-back of the commit record,

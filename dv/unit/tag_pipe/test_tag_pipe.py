@@ -4,7 +4,7 @@ import fcntl
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import get_results, get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
@@ -71,6 +71,11 @@ def run(name, testcase, extra_env=None, module="slice_tests"):
     )
     print(f"results in {results}", flush=True)
 
+    # A filter that matches no test leaves an empty result, which must not pass
+    tests, failed = get_results(results)
+    assert tests == 1, f"{module}.{testcase}: {tests} cocotb tests ran, expected 1"
+    assert failed == 0, f"{module}.{testcase} failed"
+
 
 SMALL_TESTS = [
     "main_path", "random_traffic", "random_hot_lines", "same_line_back_to_back", "merge_before_fill",
@@ -117,14 +122,14 @@ MAINT_TESTS = [
 
 @pytest.mark.parametrize("testcase", MAINT_TESTS)
 def test_maint(testcase):
-    run("small", testcase, module="maint_tests")
+    run("small", testcase, module="slice_maint_tests")
 
 
 @pytest.mark.parametrize("testcase", ["maint_under_traffic", "set_ops"])
 def test_maint_odd(testcase):
-    run("odd", testcase, module="maint_tests")
+    run("odd", testcase, module="slice_maint_tests")
 
 
 @pytest.mark.parametrize("testcase", ["line_ops", "miss_behind_clean_invalidate"])
 def test_maint_default(testcase):
-    run("default", testcase, module="maint_tests")
+    run("default", testcase, module="slice_maint_tests")
