@@ -319,6 +319,14 @@ module bw_tag_pipe
   assign c_line = c_op.line;
   assign wb.match_line = c_line;
 
+  // Register the maintenance settings, so that C and D start from local flops. The settings hold
+  // still while ops flow, and an op reaches C two cycles after A, so the copy is current there.
+  maint_cfg_t maint_cfg_q;
+
+  always_ff @(posedge clk) begin
+    maint_cfg_q <= maint_cfg;
+  end
+
   // Compare the stored line of each way with the range of a set walk. D only reads the result,
   // because these compares would not fit in D.
   line_addr_t [NUM_WAYS-1:0] c_way_line;
@@ -327,8 +335,8 @@ module bw_tag_pipe
   always_comb begin
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
       c_way_line[w] = {tag_stored[w], c_line[SET_W-1:0]};
-      c_maint_scope[w] = maint_cfg.filter != FILTER_RANGE ||
-          (c_way_line[w] >= maint_cfg.first && c_way_line[w] <= maint_cfg.last);
+      c_maint_scope[w] = maint_cfg_q.filter != FILTER_RANGE ||
+          (c_way_line[w] >= maint_cfg_q.first && c_way_line[w] <= maint_cfg_q.last);
     end
   end
 
@@ -385,6 +393,7 @@ module bw_tag_pipe
   way_state_t [NUM_WAYS-1:0] d_new_row;
   logic fix_request;
   logic [WB_W-1:0] fetch_entry;
+  logic [NUM_WAYS-1:0] maint_write;
   logic maint_left;
   logic [WAY_W:0] maint_drop_count;
   logic [PART_W-1:0] maint_drop_part;
@@ -423,9 +432,9 @@ module bw_tag_pipe
       .d_wb_entry             (d_wb_entry),
       .d_rq_hit               (d_rq_hit),
       .d_maint_scope          (d_maint_scope),
-      .maint_op               (maint_cfg.op),
-      .maint_filter           (maint_cfg.filter),
-      .maint_part             (maint_cfg.part),
+      .maint_op               (maint_cfg_q.op),
+      .maint_filter           (maint_cfg_q.filter),
+      .maint_part             (maint_cfg_q.part),
       .fix_pending            (fix_pending_q),
       .d_before_fix           (d_before_fix),
       .fix_same_set           (fix_set_q == d_set),
@@ -455,6 +464,7 @@ module bw_tag_pipe
       .fetch_entry            (fetch_entry),
       .mshr_alloc_info        (mshr_alloc_info),
       .mshr_alloc_target_valid(mshr_alloc_target_valid),
+      .maint_write            (maint_write),
       .maint_left             (maint_left),
       .maint_drop_count       (maint_drop_count),
       .maint_drop_part        (maint_drop_part)
@@ -493,7 +503,21 @@ module bw_tag_pipe
   assign fb.alloc_idx = mshr_alloc_idx;
 
   assign wb.alloc = d_go && d_res.evict_dirty;
-  assign wb.alloc_line = {d_stored_tag[d_res.way[WAY_IDX_W-1:0]], d_set};
+  // Select the written-back tag from the victim or the one-hot maintenance way, not from d_res.way,
+  // to keep the outcome mux off the path into the write-back buffer's line compares.
+  logic [TAG_W-1:0] wb_tag;
+
+  always_comb begin
+    wb_tag = d_stored_tag[repl_victim[WAY_IDX_W-1:0]];
+    if (d_op.kind == OP_MAINT) begin
+      wb_tag = '0;
+      for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+        wb_tag |= maint_write[w] ? d_stored_tag[w] : '0;
+      end
+    end
+  end
+
+  assign wb.alloc_line = {wb_tag, d_set};
 
   assign fetch.valid = d_go && d_res.outcome == OUT_MISS &&
       (d_res.src == SRC_MEM || d_res.src == SRC_WBUF);
