@@ -382,8 +382,8 @@ one answer per request, one MSHR per line, victims inside the mask and the
 commit order per line. ``dv/unit/mshr`` checks the MSHR file against a Python
 model for 20,000 random cycles at 16, 24, 48 and 64 entries.
 
-The maintenance tests (``slice_maint_tests.py``) drive the maintenance port as the
-engine does and send an op again when its report has ``again`` set. The
+The maintenance tests (``slice_maint_tests.py``) drive the maintenance port
+as the engine does and send an op again when its report has ``again`` set. The
 reference predicts each maintenance op from the lines, dirty state and
 partitions it tracks, and checks the way and write-back of the commit record,
 ``done``, ``again``, ``done_line``, the occupancy event and that no hit or
@@ -413,11 +413,13 @@ copy on the way to memory.
        misses.
    * - set_op_again
      - Maintenance: one op per write-back and per partition group, with
-       ``again`` on every op but the last
+       ``again`` on every op but the last and the next start way in
+       ``done_line``
    * - replay_live_mshr
      - Maintenance: a line op replays on a live miss, a live self-fill and
        line order, a set walk on a way pending for a miss or a self-fill, and
-       both on a correctable tag error. The later write-back carries the
+       both on a correctable tag error. A read of a set whose set walk waits
+       replays until the walk commits. The later write-back carries the
        merged bytes.
    * - poisoned_writeback
      - Maintenance: a clean writes an uncorrectable word back with its strobes
@@ -555,8 +557,9 @@ operation can commit.
    * - operations_under_random_traffic_seed_5
      - default, min, odd
      - the same with the testbench seed 5 instead of 1
-     - as above. On the min build a miss takes a line from its write-back
-       entry two cycles after the entry's B (known issue)
+     - as above. On the min build it found a miss that stage O held in D
+       and that then took its line from a write-back entry two cycles after
+       the entry's B.
    * - partition_while_its_mask_shrinks
      - default, min, odd
      - every way of three sets per slice filled by one partition, its mask
