@@ -30,6 +30,8 @@ COMMIT_FIELDS = [
     ("seq", 12), ("way", 4), ("mshr", 6),
 ]
 STATE_FIELDS = [("valid", 1), ("dirty", 1), ("pending", 1), ("cost", 2), ("part", 4)]
+TAG_ERR_FIELDS = [("corrected", 1), ("uncorrectable", 1), ("dirty", 1), ("set", 16), ("way", 4), ("syndrome", 8)]
+DATA_ERR_FIELDS = [("corrected", 8), ("uncorrectable", 8), ("set", 16), ("way", 4), ("word", 3), ("syndrome", 8)]
 MAINT_CFG_FIELDS = [("op", 2), ("filter", 2), ("part", 4), ("first", 42), ("last", 42)]
 MAINT_REQ_FIELDS = [("set_walk", 1), ("line", 42)]
 EVT_FIELDS = [
@@ -215,6 +217,9 @@ class SliceEnv:
         self.lfsr = None
         self.lfsr_steps = 0
         self.wb_busy_seen = 0
+        self.tag_errs = []
+        self.data_errs = []
+        self.occ_drops = []
 
     # Reference line values
 
@@ -424,6 +429,16 @@ class SliceEnv:
             if (rsp_valid >> port) & 1 and (rsp_ready >> port) & 1:
                 rsp = unpack(RSP_FIELDS, rsp_bits >> (port * width(RSP_FIELDS)))
                 self._on_response(port, rsp)
+        tag_err = unpack(TAG_ERR_FIELDS, int(dut.tag_err.value))
+        if tag_err["corrected"] or tag_err["uncorrectable"]:
+            self._on_tag_err(tag_err)
+        data_err = unpack(DATA_ERR_FIELDS, int(dut.data_err.value))
+        if data_err["corrected"] or data_err["uncorrectable"]:
+            data_err["cycle"] = self.cycle
+            self.data_errs.append(data_err)
+        evt = unpack(EVT_FIELDS, int(dut.evt.value))
+        if evt["occ_drop"]:
+            self.occ_drops.append((self.cycle, evt["occ_drop_part"]))
         if self.maint_queue and self.maint_driven is self.maint_queue[0] and dut.maint_ready.value:
             self.maint_taken.append((self.cycle, self.maint_queue.pop(0)))
             self.maint_inflight += 1
@@ -573,6 +588,24 @@ class SliceEnv:
                 self.ref[victim] = bytearray(pending[-1] if pending else self.mem.line(victim))
 
     # Reference model, in commit order
+
+    def _on_tag_err(self, report):
+        """A dropped way loses its line, and a dirty line's writes with it."""
+        report["cycle"] = self.cycle
+        self.tag_errs.append(report)
+        if not report["uncorrectable"]:
+            return
+        line = self.occupant.pop((report["set"], report["way"]), None)
+        self.occupant_part.pop((report["set"], report["way"]), None)
+        report["line"] = line
+        if line is None:
+            self.error(f"way {report['way']} of set {report['set']} dropped without a known line")
+            return
+        dirty = line in self.dirty
+        if report["dirty"] != dirty:
+            self.error(f"drop of line {line:#x} reports dirty {report['dirty']}, expected {int(dirty)}")
+        self.dirty.discard(line)
+        self.ref[line] = bytearray(self.mem.line(line))
 
     def _on_commit(self, commit):
         commit["cycle"] = self.cycle

@@ -75,12 +75,13 @@ module tb_slice
     output logic [NUM_WAYS*9-1:0] state_write_row,
     output wb_err_t wb_err,
     output slice_evt_t evt,
-    output logic [LFSR_W-1:0] lfsr
+    output logic [LFSR_W-1:0] lfsr,
+    output tag_err_t tag_err,
+    output data_err_t data_err
 );
 
   cfg_t cfg;
   slice_status_t status;
-  ecc_evt_t ecc_evt;
 
   bw_req_if req[NUM_PORTS] ();
   bw_rsp_if rsp[NUM_PORTS] ();
@@ -141,7 +142,8 @@ module tb_slice
       .maint(maint),
       .status(status),
       .evt(evt),
-      .ecc_evt(ecc_evt),
+      .tag_err(tag_err),
+      .data_err(data_err),
       .wb_err(wb_err)
   );
 

@@ -3,7 +3,7 @@
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import get_results, get_runner
 
 import sim_build
 
@@ -62,18 +62,32 @@ def run(name, testcase, extra_env=None, module="slice_tests"):
     )
     print(f"results in {results}", flush=True)
 
+    # A filter that matches no test leaves an empty result, which must not pass
+    tests, failed = get_results(results)
+    assert tests == 1, f"{module}.{testcase}: {tests} cocotb tests ran, expected 1"
+    assert failed == 0, f"{module}.{testcase} failed"
+
 
 SMALL_TESTS = [
     "main_path", "random_traffic", "random_hot_lines", "same_line_back_to_back", "merge_before_fill",
     "four_targets_then_write", "fifth_target_wakeup", "cost_saturated", "self_fill_pending",
-    "self_fill_keeps_row", "streaming_misses", "read_hit_rate", "tag_errors",
-    "data_errors", "line_order_wait", "reset_mid_traffic",
+    "self_fill_keeps_row", "streaming_misses", "read_hit_rate", "line_order_wait", "reset_mid_traffic",
+]
+
+ERROR_TESTS = [
+    "tag_errors", "tag_error_ops_in_flight", "tag_errors_in_two_ways", "data_errors",
+    "data_corrected_on_every_path",
 ]
 
 
 @pytest.mark.parametrize("testcase", SMALL_TESTS)
 def test_small(testcase):
     run("small", testcase)
+
+
+@pytest.mark.parametrize("testcase", ERROR_TESTS)
+def test_errors(testcase):
+    run("small", testcase, module="slice_error_tests")
 
 
 def test_mshr16_one_way():
