@@ -46,6 +46,7 @@ from model_defs import (
     words_covered,
     words_touched,
 )
+from model_ecc import EccModel
 
 
 class ModelError(AssertionError):
@@ -254,6 +255,9 @@ class SliceModel:
         self.occupancy = [0] * 16
         self.line_replays = {}
 
+    def set_of(self, line):
+        return line & (self.build.sets - 1)
+
     def set_ways(self, line):
         set_index = line & (self.build.sets - 1)
         ways = self.sets.get(set_index)
@@ -322,6 +326,10 @@ class SliceModel:
 
     def decide(self, request, cycle, line_order=True):
         line = request.line
+        reason = self.model.ecc.check_tags(self, request, cycle)
+        if reason:
+            return Decision(OUT_REPLAY, reason=reason)
+
         if line_order:
             blocker = self.line_order_blocker(request, cycle)
             if blocker is not None:
@@ -412,10 +420,12 @@ class SliceModel:
                 bits = byte_mask_bits(request.mask)
                 line_data[0] = (line_data[0] & ~bits) | (request.data & bits)
                 line_data[1] &= ~words_covered(request.mask)
+                self.model.ecc.written(self.index, self.set_of(request.line), decision.way, words_covered(request.mask))
                 way.dirty = True
                 request.answer(None, False, cycle)
             else:
-                request.answer(line_data[0], bool(line_data[1] & words_touched(request.mask)), cycle)
+                bad = self.model.ecc.read_line(self, request.line, decision.way, cycle)
+                request.answer(line_data[0], bool((line_data[1] | bad) & words_touched(request.mask)), cycle)
             way.cost = min(way.cost + 1, COST_MAX)
             self.model.part_hits[request.part] += 1
             stats["hits"] += 1
@@ -426,7 +436,7 @@ class SliceModel:
             mshr = self._new_mshr(mshr_index, request, decision.way, SRC_SELF, FK_KEEP, cycle)
             line_data = self.data[request.line]
             mshr.base_data = line_data[0]
-            mshr.base_poison = line_data[1]
+            mshr.base_poison = line_data[1] | self.model.ecc.read_line(self, request.line, decision.way, cycle)
             mshr.merge_write(request.mask, request.data)
             way.pending = True
             way.cost = min(way.cost + 1, COST_MAX)
@@ -443,10 +453,12 @@ class SliceModel:
                     way.cost -= decision.decrement
         victim = ways[decision.way]
         if victim.valid:
+            bad = self.model.ecc.read_line(self, victim.line, decision.way, cycle) if victim.dirty else 0
             old = self.data.pop(victim.line)
             self.occupancy[victim.part] -= 1
             if victim.dirty:
-                self._evict(victim.line, old, cycle)
+                self._evict(victim.line, [old[0], old[1] | bad], cycle)
+        self.model.ecc.written(self.index, self.set_of(request.line), decision.way, tag=True)
         victim.valid = False
         victim.dirty = False
         victim.pending = True
@@ -529,7 +541,12 @@ class SliceModel:
 
         # Write the state row
         way = self.set_ways(mshr.line)[mshr.way]
+        stored_poison = poison
         if mshr.kind == FK_KEEP:
+            # A self-fill writes only the touched words, so the others keep their stored codes
+            touched = words_touched(mshr.merge_mask)
+            stored_poison = (poison & touched) | (self.data[mshr.line][1] & ~touched)
+            self.model.ecc.written(self.index, self.set_of(mshr.line), mshr.way, touched)
             way.dirty = way.dirty or mshr.dirty
             way.pending = False
         else:
@@ -540,7 +557,8 @@ class SliceModel:
             way.cost = cost
             way.part = mshr.part
             self.occupancy[mshr.part] += 1
-        self.data[mshr.line] = [line_data, poison]
+            self.model.ecc.written(self.index, self.set_of(mshr.line), mshr.way, tag=True)
+        self.data[mshr.line] = [line_data, stored_poison]
 
         # Answer every read target with the line as the fill leaves it
         for target, merge_mask, merge_data in mshr.targets:
@@ -615,6 +633,7 @@ class LlcModel:
         self.part_high_fills = [0] * 16
         self.evictions = [[] for _ in range(self.build.slices)]
         self.slices = [SliceModel(index, self) for index in range(self.build.slices)]
+        self.ecc = EccModel(self)
 
     def home(self, line):
         return home_slice(line, self.build.slices)

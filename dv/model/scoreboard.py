@@ -34,6 +34,7 @@ from model_defs import (
     decode_commit,
     make_build,
 )
+from model_ecc import InjectionError
 from model_registers import PART_CNT_STRIDE, REG_INIT_STATUS, REG_PART_CNT_BASE, REG_SLICE_STATUS_BASE, RegisterFile
 
 BUS_MASK = (1 << 256) - 1
@@ -276,8 +277,9 @@ class Scoreboard:
                 self.trace(f"{cycle} {handler.__name__[4:]} " + " ".join(_trace_text(argument) for argument in arguments))
             try:
                 handler(cycle, *arguments)
-            except ModelError as error:
+            except (ModelError, InjectionError) as error:
                 self._error(cycle, "model check", "-", "-", str(error))
+        self.model.ecc.flush(cycle)
         for old in [key for key in self.issued_counts if key < cycle]:
             del self.issued_counts[old]
 
@@ -341,6 +343,9 @@ class Scoreboard:
         """
         self._catch_up(cycle)
         refused, changes = self.registers.write(addr, data, strb)
+        if not refused:
+            self.model.ecc.flush(cycle + 1)
+            self.model.ecc.register_write(addr, data & byte_mask_bits(strb))
         if changes:
             self.model.schedule(cycle + 2, 1, self.model.set_config, changes)
         self.stats["reg_writes"] += 1
@@ -550,6 +555,35 @@ class Scoreboard:
         visible to misses that commit up to one cycle after this cycle.
         """
         self._enqueue(cycle, PRIORITY_MEM_B, self._on_mem_b, slice, id, resp)
+
+    # RAM errors
+
+    def ram_error(self, cycle, slice, target, set, way, flip, word=0):
+        """Record bits flipped in a RAM word by the testbench in ``cycle``.
+
+        target: "tag" for the tag of ``way`` in ``set``, "data" for word
+        ``word`` (0 to 7) of the way's line. ``flip`` is the mask of code
+        bits flipped, as the error-injection section of the specification
+        numbers them.
+        """
+        self._enqueue(cycle, PRIORITY_ACCEPT, self._on_ram_error, slice, target, set, way, word, flip)
+
+    def _on_ram_error(self, cycle, slice, target, set, way, word, flip):
+        self.stats[f"ram_errors_{target}"] += 1
+        if target == "tag":
+            self.model.ecc.inject_tag(slice, set, way, flip)
+        else:
+            self.model.ecc.inject_data(slice, set, way, word, flip)
+
+    def expected_error_log(self, cycle=None):
+        """Return the error counts, first capture, overflow and interrupt cause the model expects.
+
+        The values hold for reads made after every op that reports an
+        error has left the slices and the log has had its report delay.
+        """
+        if cycle is not None:
+            self._catch_up(cycle)
+        return self.model.ecc.expected_log()
 
     # End of test
 
@@ -841,6 +875,8 @@ class Scoreboard:
         request.commit_index = self.commit_index[slice]
 
     def _replay_unexplained(self, cycle, request, recent):
+        if self.model.ecc.replay_explained(request.slice, request.line, cycle):
+            return False
         if self.strict_replays:
             return True
         # Tolerate a replay behind another request of the line or a commit of the line in the last four cycles

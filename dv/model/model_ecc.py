@@ -1,0 +1,366 @@
+"""SECDED codes, RAM error injection and the error log."""
+
+from __future__ import annotations
+
+from dataclasses import dataclass
+from functools import lru_cache
+
+from model_defs import LINE_ADDR_BITS, WORDS
+from model_registers import (
+    REG_ERR_CORR_COUNT,
+    REG_ERR_STATUS,
+    REG_ERR_UNCORR_COUNT,
+    REG_IRQ_STATUS,
+    REG_TAG_CORR_COUNT,
+    REG_TAG_ERR_STATUS,
+    REG_TAG_UNCORR_COUNT,
+)
+
+WORD_BITS = 64
+POISON_FLIP = 0x03
+COUNT_MAX = 0xFFFFFFFF
+LOG_VALID = 1 << 0
+LOG_OVERFLOW = 1 << 1
+
+# Ops of a set that read the tags before a correction or drop took effect may replay as well
+TAG_FIX_WINDOW = 4
+
+SOURCE_TAG = "tag"
+SOURCE_DATA = "data"
+
+# Report cycle after the commit, and the interrupt status bit of an uncorrectable error
+REPORT_DELAY = {SOURCE_TAG: 1, SOURCE_DATA: 3}
+IRQ_BIT = {SOURCE_TAG: 1 << 3, SOURCE_DATA: 1 << 1}
+
+# Decoder results
+CLEAN = 0
+CORRECTED = 1
+UNCORRECTABLE = 2
+
+
+def check_width(data_width):
+    """Hamming bits for the data width plus one overall parity bit."""
+    hamming = 1
+    while (1 << hamming) < data_width + hamming + 1:
+        hamming += 1
+    return hamming + 1
+
+
+@lru_cache(maxsize=None)
+def hsiao_columns(data_width, checks):
+    """Odd-weight check vectors of weight 3 and up, lightest first and in rising value."""
+    columns = []
+    for weight in range(3, checks + 1, 2):
+        for value in range(1 << checks):
+            if len(columns) < data_width and bin(value).count("1") == weight:
+                columns.append(value)
+    if len(columns) < data_width:
+        raise ValueError(f"{checks} check bits cannot cover {data_width} data bits")
+    return tuple(columns)
+
+
+class Secded:
+    """Hsiao SECDED code of one data width. A code word holds the check bits above the data."""
+
+    def __init__(self, data_width):
+        self.data_width = data_width
+        self.checks = check_width(data_width)
+        self.width = data_width + self.checks
+        self.columns = hsiao_columns(data_width, self.checks)
+        self.data_mask = (1 << data_width) - 1
+        self.bit_of = {column: bit for bit, column in enumerate(self.columns)}
+        # Per-byte tables keep the encoder fast on 64-bit words
+        self.byte_tables = []
+        for base in range(0, data_width, 8):
+            table = []
+            for value in range(256):
+                check = 0
+                for bit in range(8):
+                    if value >> bit & 1 and base + bit < data_width:
+                        check ^= self.columns[base + bit]
+                table.append(check)
+            self.byte_tables.append(table)
+
+    def encode(self, data):
+        check = 0
+        for index, table in enumerate(self.byte_tables):
+            check ^= table[(data >> (8 * index)) & 0xFF]
+        return check
+
+    def code(self, data, check_flip=0):
+        data &= self.data_mask
+        return data | (self.encode(data) ^ check_flip) << self.data_width
+
+    def decode(self, code):
+        """Return (corrected data, syndrome, CLEAN, CORRECTED or UNCORRECTABLE)."""
+        data = code & self.data_mask
+        syndrome = (code >> self.data_width) ^ self.encode(data)
+        if not syndrome:
+            return data, 0, CLEAN
+        if bin(syndrome).count("1") == 1:
+            return data, syndrome, CORRECTED
+        bit = self.bit_of.get(syndrome)
+        if bit is not None:
+            return data ^ (1 << bit), syndrome, CORRECTED
+        return data, syndrome, UNCORRECTABLE
+
+
+DATA_CODE = Secded(WORD_BITS)
+
+
+@lru_cache(maxsize=None)
+def tag_code(set_bits):
+    return Secded(LINE_ADDR_BITS - set_bits)
+
+
+class InjectionError(AssertionError):
+    """An injection whose outcome the code does not define, such as three flips that alias."""
+
+
+@dataclass
+class EccEvent:
+    cycle: int
+    slice: int
+    source: str
+    uncorrectable: bool
+    set: int
+    way: int
+    word: int
+    syndrome: int
+    dirty: bool = False
+
+    @property
+    def report_cycle(self):
+        return self.cycle + REPORT_DELAY[self.source]
+
+    def location(self):
+        """ERR_FIRST_LOC or TAG_FIRST_LOC value of the event."""
+        value = self.set | self.way << 16 | self.slice << 24
+        if self.source == SOURCE_DATA:
+            return value | self.word << 20
+        return value | int(self.dirty) << 28
+
+    def describe(self):
+        kind = "uncorrectable" if self.uncorrectable else "corrected"
+        place = f" word {self.word}" if self.source == SOURCE_DATA else (" dirty" if self.dirty else " clean")
+        return (f"{kind} {self.source} error in slice {self.slice} set {self.set} way {self.way}{place}, "
+                f"syndrome {self.syndrome:#04x}, commit cycle {self.cycle}")
+
+
+class ErrorLog:
+    """Counts, first-error capture and overflow of one kind of error."""
+
+    def __init__(self, source):
+        self.source = source
+        self.corrected = 0
+        self.uncorrectable = 0
+        self.first = None
+        self.overflow = False
+
+    def report(self, events):
+        """Take the events that the slices report in one cycle."""
+        for event in events:
+            if event.uncorrectable:
+                self.uncorrectable = min(self.uncorrectable + 1, COUNT_MAX)
+            else:
+                self.corrected = min(self.corrected + 1, COUNT_MAX)
+        captured = sorted((event for event in events if event.uncorrectable), key=lambda event: (event.slice, event.word))
+        if not captured:
+            return False
+        if self.first is None:
+            self.first = captured[0]
+            captured = captured[1:]
+        self.overflow |= bool(captured)
+        return True
+
+    def status(self):
+        return (LOG_VALID if self.first is not None else 0) | (LOG_OVERFLOW if self.overflow else 0)
+
+
+class EccModel:
+    """Injected RAM errors of every slice and the errors the design must report for them."""
+
+    def __init__(self, model):
+        self.model = model
+        self.build = model.build
+        self.tag_code = tag_code(self.build.set_bits)
+        self.tag_flips = {}
+        self.data_flips = {}
+        self.fixed_tags = {}
+        self.pending = []
+        self.logs = {SOURCE_TAG: ErrorLog(SOURCE_TAG), SOURCE_DATA: ErrorLog(SOURCE_DATA)}
+        self.irq_status = 0
+        self.events = []
+        self.stats = {"tag_corrected": 0, "tag_dropped": 0, "data_corrected": 0, "data_uncorrectable": 0,
+                      "tag_window_replays": 0}
+
+    # Injection
+
+    def inject_tag(self, slice_index, set_index, way, flip):
+        key = (slice_index, set_index, way)
+        self.tag_flips[key] = self.tag_flips.get(key, 0) ^ flip
+        if not self.tag_flips[key]:
+            del self.tag_flips[key]
+
+    def inject_data(self, slice_index, set_index, way, word, flip):
+        words = self.data_flips.setdefault((slice_index, set_index, way), {})
+        words[word] = words.get(word, 0) ^ flip
+        if not words[word]:
+            del words[word]
+        if not words:
+            del self.data_flips[(slice_index, set_index, way)]
+
+    def stored_tag(self, line, flip=0):
+        """Tag RAM row of a line as a fill writes it, with bits flipped."""
+        return self.tag_code.code(line >> self.build.set_bits) ^ flip
+
+    def stored_word(self, value, poisoned, flip=0):
+        """Data RAM word as written, with the poison marking and bits flipped."""
+        return DATA_CODE.code(value, POISON_FLIP if poisoned else 0) ^ flip
+
+    # Reports
+
+    def _report(self, event):
+        self.pending.append(event)
+        self.events.append(event)
+        if len(self.events) > 4096:
+            del self.events[:1024]
+
+    def flush(self, cycle=None):
+        """Log the reports due up to ``cycle`` (all of them when None)."""
+        due = [event for event in self.pending if cycle is None or event.report_cycle <= cycle]
+        if not due:
+            return
+        self.pending = [event for event in self.pending if event not in due]
+        groups = {}
+        for event in due:
+            groups.setdefault((event.report_cycle, event.source), []).append(event)
+        for (_, source), events in sorted(groups.items()):
+            if self.logs[source].report(events):
+                self.irq_status |= IRQ_BIT[source]
+
+    # Tags
+
+    def check_tags(self, slice_model, request, cycle):
+        """Handle the lowest way in error of the request's set; returns a replay reason or None."""
+        set_index = slice_model.set_of(request.line)
+        ways = slice_model.set_ways(request.line)
+        for number, way in enumerate(ways):
+            key = (slice_model.index, set_index, number)
+            flip = self.tag_flips.get(key)
+            if not flip or not way.valid or way.pending:
+                continue
+            _, syndrome, status = self.tag_code.decode(self.stored_tag(way.line, flip))
+            if status == CLEAN:
+                del self.tag_flips[key]
+                continue
+            uncorrectable = status == UNCORRECTABLE
+            self._report(EccEvent(cycle, slice_model.index, SOURCE_TAG, uncorrectable, set_index, number, 0, syndrome,
+                                  way.dirty))
+            del self.tag_flips[key]
+            self.fixed_tags[(slice_model.index, set_index)] = cycle
+            if uncorrectable:
+                self._drop(slice_model, way, key)
+                return f"uncorrectable tag in way {number}, way dropped"
+            self.stats["tag_corrected"] += 1
+            return f"corrected tag in way {number}"
+        return None
+
+    def _drop(self, slice_model, way, key):
+        """Invalidate the way; its data is lost, dirty or not."""
+        self.data_flips.pop(key, None)
+        slice_model.occupancy[way.part] -= 1
+        slice_model.data.pop(way.line, None)
+        way.valid = False
+        way.dirty = False
+        way.line = None
+        self.stats["tag_dropped"] += 1
+
+    def replay_explained(self, slice_index, line, cycle):
+        """True for a replay of an op that read its set's tags before the last tag fix took effect."""
+        fixed = self.fixed_tags.get((slice_index, line & (self.build.sets - 1)))
+        if fixed is not None and 0 < cycle - fixed <= TAG_FIX_WINDOW:
+            self.stats["tag_window_replays"] += 1
+            return True
+        return False
+
+    # Data
+
+    def read_line(self, slice_model, line, way, cycle):
+        """Check the eight words of a resident line read from the data array; returns the uncorrectable words."""
+        set_index = line & (self.build.sets - 1)
+        flips = self.data_flips.get((slice_model.index, set_index, way), {})
+        value, poison = slice_model.data[line]
+        bad = 0
+        for word in range(WORDS):
+            flip = flips.get(word, 0)
+            poisoned = bool(poison >> word & 1)
+            if not flip and not poisoned:
+                continue
+            good = (value >> (WORD_BITS * word)) & DATA_CODE.data_mask
+            decoded, syndrome, status = DATA_CODE.decode(self.stored_word(good, poisoned, flip))
+            if status == CLEAN:
+                continue
+            uncorrectable = status == UNCORRECTABLE
+            if not uncorrectable and decoded != good:
+                raise InjectionError(f"slice {slice_model.index} set {set_index} way {way} word {word}: flips "
+                                     f"{flip:#x} alias to a single-bit error")
+            self._report(EccEvent(cycle, slice_model.index, SOURCE_DATA, uncorrectable, set_index, way, word,
+                                  syndrome))
+            self.stats["data_uncorrectable" if uncorrectable else "data_corrected"] += 1
+            if uncorrectable:
+                bad |= 1 << word
+        return bad
+
+    def written(self, slice_index, set_index, way, words=(1 << WORDS) - 1, tag=False):
+        """Forget the flips of words (and the tag) of a way that were written again."""
+        key = (slice_index, set_index, way)
+        if tag:
+            self.tag_flips.pop(key, None)
+        flips = self.data_flips.get(key)
+        if not flips:
+            return
+        for word in list(flips):
+            if words >> word & 1:
+                del flips[word]
+        if not flips:
+            del self.data_flips[key]
+
+    # Registers
+
+    def register_write(self, addr, value):
+        """Clear what an accepted write to the error log or interrupt status clears."""
+        if addr in (REG_ERR_STATUS, REG_TAG_ERR_STATUS):
+            log = self.logs[SOURCE_DATA if addr == REG_ERR_STATUS else SOURCE_TAG]
+            if value & LOG_VALID:
+                log.first = None
+            if value & LOG_OVERFLOW:
+                log.overflow = False
+        elif addr == REG_ERR_CORR_COUNT:
+            self.logs[SOURCE_DATA].corrected = 0
+        elif addr == REG_ERR_UNCORR_COUNT:
+            self.logs[SOURCE_DATA].uncorrectable = 0
+        elif addr == REG_TAG_CORR_COUNT:
+            self.logs[SOURCE_TAG].corrected = 0
+        elif addr == REG_TAG_UNCORR_COUNT:
+            self.logs[SOURCE_TAG].uncorrectable = 0
+        elif addr == REG_IRQ_STATUS:
+            self.irq_status &= ~value
+
+    def expected_log(self):
+        """Register values of the log once every report so far has arrived."""
+        self.flush()
+        data, tag = self.logs[SOURCE_DATA], self.logs[SOURCE_TAG]
+        return {
+            "err_corr_count": data.corrected,
+            "err_uncorr_count": data.uncorrectable,
+            "err_first_loc": data.first.location() if data.first else None,
+            "err_first_synd": data.first.syndrome if data.first else None,
+            "err_status": data.status(),
+            "tag_corr_count": tag.corrected,
+            "tag_uncorr_count": tag.uncorrectable,
+            "tag_first_loc": tag.first.location() if tag.first else None,
+            "tag_first_synd": tag.first.syndrome if tag.first else None,
+            "tag_err_status": tag.status(),
+            "irq_ecc": self.irq_status,
+        }

@@ -1,0 +1,196 @@
+"""SECDED codes, injected RAM errors and the error log in the model."""
+
+import random
+
+import pytest
+
+from model_defs import LINE_ALL, OUT_HIT, OUT_MISS, OUT_REPLAY, OUT_SELF_FILL
+from model_ecc import DATA_CODE, POISON_FLIP, SOURCE_DATA, SOURCE_TAG, CLEAN, CORRECTED, UNCORRECTABLE, Secded, tag_code
+from model_testkit import commit, fill, install, one_slice_model, read, write
+
+SET = 5
+WORD = (1 << 64) - 1
+
+
+def line_of(model, tag, set_index=SET):
+    return tag << model.build.set_bits | set_index
+
+
+def test_data_bit_zero_has_column_seven_and_the_code_has_eight_check_bits():
+    assert DATA_CODE.checks == 8
+    assert DATA_CODE.columns[0] == 0b111
+    assert DATA_CODE.encode(1) == 0b111
+    assert all(bin(column).count("1") % 2 == 1 and bin(column).count("1") >= 3 for column in DATA_CODE.columns)
+    assert len(set(DATA_CODE.columns)) == 64
+    # 56 columns of weight 3 come first, then the lightest eight of weight 5
+    assert bin(DATA_CODE.columns[55]).count("1") == 3 and DATA_CODE.columns[56] == 0b00011111
+
+
+@pytest.mark.parametrize("set_bits,width,checks", [(4, 38, 7), (6, 36, 7), (11, 31, 7), (16, 26, 6)])
+def test_tag_code_width_follows_the_set_count(set_bits, width, checks):
+    code = tag_code(set_bits)
+    assert (code.data_width, code.checks) == (width, checks)
+
+
+@pytest.mark.parametrize("width", [26, 31, 38, 64])
+def test_single_bits_are_corrected_and_pairs_detected(width):
+    code = Secded(width)
+    rng = random.Random(width)
+    for _ in range(40):
+        data = rng.getrandbits(width)
+        stored = code.code(data)
+        assert code.decode(stored) == (data, 0, CLEAN)
+        first, second = rng.sample(range(code.width), 2)
+        value, syndrome_one, status = code.decode(stored ^ 1 << first)
+        assert (value, status) == (data, CORRECTED)
+        _, syndrome_two, _ = code.decode(stored ^ 1 << second)
+        value, syndrome, status = code.decode(stored ^ 1 << first ^ 1 << second)
+        assert status == UNCORRECTABLE and syndrome == syndrome_one ^ syndrome_two
+
+
+def test_poisoned_word_reads_as_syndrome_three():
+    _, syndrome, status = DATA_CODE.decode(DATA_CODE.code(0x1234, POISON_FLIP))
+    assert (syndrome, status) == (0x03, UNCORRECTABLE)
+
+
+def resident(model, way=2, dirty=False, data=None, part=0, tag=0x41):
+    line = line_of(model, tag)
+    data = data if data is not None else random.Random(tag).getrandbits(512)
+    install(model, 0, SET, way, line, dirty=dirty, part=part, data=data)
+    return line, data
+
+
+def test_single_data_error_is_corrected_and_counted_on_every_read():
+    model = one_slice_model()
+    line, data = resident(model)
+    model.ecc.inject_data(0, SET, 2, 3, 1 << 17)
+    for cycle in (10, 20):
+        request = read(line)
+        assert commit(model, request, cycle).outcome == OUT_HIT
+        assert (request.expect_data, request.expect_err) == (data, False)
+    log = model.ecc.expected_log()
+    assert (log["err_corr_count"], log["err_uncorr_count"], log["irq_ecc"]) == (2, 0, 0)
+
+
+def test_double_data_error_poisons_covering_reads_and_is_logged_once_per_read():
+    model = one_slice_model()
+    line, _ = resident(model)
+    model.ecc.inject_data(0, SET, 2, 6, 1 << 3 | 1 << 70)
+    covering = read(line, mask=0xFF << 48)
+    other = read(line, mask=0xFF)
+    commit(model, covering, 10)
+    commit(model, other, 20)
+    assert covering.expect_err and not other.expect_err
+    log = model.ecc.expected_log()
+    assert log["err_uncorr_count"] == 2 and log["err_status"] == 0b11
+    assert log["err_first_loc"] == SET | 2 << 16 | 6 << 20
+    assert log["err_first_synd"] == DATA_CODE.columns[3] ^ 1 << 6
+    assert log["irq_ecc"] == 1 << 1
+
+
+def test_whole_word_write_clears_the_error_and_partial_write_keeps_the_other_word():
+    model = one_slice_model()
+    line, _ = resident(model)
+    model.ecc.inject_data(0, SET, 2, 1, 1 << 5 | 1 << 9)
+    model.ecc.inject_data(0, SET, 2, 4, 1 << 60 | 1 << 61)
+    commit(model, write(line, 0xFF << 8, 0), 10)
+    assert model.ecc.expected_log()["err_uncorr_count"] == 0
+
+    # The self-fill reads word 4 as uncorrectable but writes back word 0 only
+    decision = commit(model, write(line, 0x0F, 0xAB), 20, mshr_index=3)
+    assert decision.outcome == OUT_SELF_FILL
+    fill(model, 0, 3, 30)
+    assert model.ecc.data_flips[(0, SET, 2)] == {4: 1 << 60 | 1 << 61}
+    request = read(line, mask=0xFF << 32)
+    commit(model, request, 40)
+    assert request.expect_err
+    assert model.ecc.expected_log()["err_uncorr_count"] == 2
+
+
+def test_dirty_victim_with_double_error_writes_the_word_back_poisoned():
+    model = one_slice_model()
+    model.config.way_mask[0] = 1 << 2
+    line, _ = resident(model, dirty=True)
+    model.ecc.inject_data(0, SET, 2, 7, 1 << 0 | 1 << 1)
+    model.ecc.inject_data(0, SET, 2, 0, 1 << 64)
+    decision = commit(model, read(line_of(model, 0x99)), 10, mshr_index=0)
+    assert decision.outcome == OUT_MISS and decision.evict
+    entry = model.slices[0].write_backs[line][0]
+    assert entry.poison == 1 << 7
+    log = model.ecc.expected_log()
+    assert (log["err_corr_count"], log["err_uncorr_count"]) == (1, 1)
+    assert not model.ecc.data_flips
+
+
+def test_corrected_tag_replays_once_then_hits():
+    model = one_slice_model()
+    line, data = resident(model)
+    model.ecc.inject_tag(0, SET, 2, 1 << 30)
+    request = read(line)
+    assert commit(model, request, 10).outcome == OUT_REPLAY
+    assert commit(model, request, 16).outcome == OUT_HIT
+    assert request.expect_data == data
+    log = model.ecc.expected_log()
+    assert (log["tag_corr_count"], log["tag_uncorr_count"], log["tag_err_status"], log["irq_ecc"]) == (1, 0, 0, 0)
+    assert model.ecc.replay_explained(0, line_of(model, 0x55), 12)
+    assert not model.ecc.replay_explained(0, line_of(model, 0x55), 16)
+
+
+@pytest.mark.parametrize("dirty", [False, True])
+def test_uncorrectable_tag_drops_the_way_and_its_occupancy(dirty):
+    model = one_slice_model()
+    line, _ = resident(model, way=6, dirty=dirty, part=0)
+    other, _ = resident(model, way=1, tag=0x42)
+    model.ecc.inject_tag(0, SET, 6, 1 << 0 | 1 << 33)
+    model.ecc.inject_tag(0, SET, 1, 1 << 2)
+    request = read(line)
+    # The lower way is handled first, one way per replay
+    assert "way 1" in commit(model, request, 10).reason
+    assert "way 6" in commit(model, request, 15).reason
+    assert commit(model, request, 20, mshr_index=0).outcome == OUT_MISS
+    assert model.slices[0].occupancy[0] == 1
+    assert line not in model.slices[0].write_backs
+    log = model.ecc.expected_log()
+    assert (log["tag_corr_count"], log["tag_uncorr_count"], log["tag_err_status"]) == (1, 1, 1)
+    assert log["tag_first_loc"] == SET | 6 << 16 | int(dirty) << 28
+    assert log["irq_ecc"] == 1 << 3
+
+
+def test_two_slices_in_one_cycle_capture_the_lower_slice_and_overflow():
+    model = one_slice_model()
+    log = model.ecc.logs[SOURCE_DATA]
+    from model_ecc import EccEvent
+
+    log.report([EccEvent(5, 3, SOURCE_DATA, True, 1, 2, 4, 0x11), EccEvent(5, 1, SOURCE_DATA, True, 9, 2, 6, 0x22)])
+    assert log.first.slice == 1 and log.overflow and log.uncorrectable == 2
+    tag = model.ecc.logs[SOURCE_TAG]
+    tag.report([EccEvent(5, 0, SOURCE_TAG, True, 1, 2, 0, 0x11)])
+    assert tag.first.slice == 0 and not tag.overflow
+
+
+def test_one_uncorrectable_word_does_not_overflow():
+    model = one_slice_model()
+    line, _ = resident(model)
+    model.ecc.inject_data(0, SET, 2, 2, 3)
+    model.ecc.inject_data(0, SET, 2, 5, 1)
+    commit(model, read(line, mask=LINE_ALL), 10)
+    log = model.ecc.expected_log()
+    assert log["err_status"] == 1 and log["err_corr_count"] == 1
+
+
+def test_register_writes_clear_the_log():
+    from scoreboard import Scoreboard
+
+    scoreboard = Scoreboard("min")
+    model = scoreboard.model
+    line, _ = resident(model)
+    model.ecc.inject_data(0, SET, 2, 2, 3)
+    commit(model, read(line), 10)
+    commit(model, read(line), 20)
+    assert scoreboard.expected_error_log(30)["err_status"] == 0b11
+    scoreboard.reg_write(40, 0x150, 0b01)
+    assert scoreboard.expected_error_log(41)["err_status"] == 0b10
+    scoreboard.reg_write(50, 0x144, 0)
+    scoreboard.reg_write(60, 0x30, 1 << 1)
+    log = scoreboard.expected_error_log(61)
+    assert (log["err_uncorr_count"], log["irq_ecc"]) == (0, 0)
