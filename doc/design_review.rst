@@ -63,7 +63,10 @@ Plan review
        words are written with the poison pattern, self-fills write only the
        touched words, and poisoned write-backs are logged.
      - ``tag_pipe::data_errors`` (two-bit error, partial write, eviction
-       with strobes low, reload), ``top_errors::partial_write_keeps_poison``
+       with strobes low, reload), ``top_errors::partial_write_keeps_poison``,
+       ``top_ecc::data_errors_on_every_word_and_path`` (two-bit RAM error in
+       each word, partial write to another word, the stored bad word read
+       back unchanged and SLVERR on later reads)
    * - A clean of a range reports done while a dirty line it covers, evicted
        by traffic during the walk, waits in the write-back buffer.
      - high
@@ -169,6 +172,41 @@ Second reading of the plan
      - medium
      - A self-fill's fill op keeps the cost and partition of the state row.
      - ``tag_pipe::self_fill_keeps_row``
+
+Error reporting
+---------------
+
+The first RTL listed these tag error faults as known limitations. The
+specification now gives the rules in its section on memory errors, and the
+top-level tests inject the errors into the RAM rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A tag error and a data error reported by one slice in one cycle share
+       one report, and the tag error is neither counted nor logged.
+     - medium
+     - Tag and data errors have separate counts and captures, and both are
+       taken in one cycle.
+     - ``top_ecc::tag_and_data_errors_in_one_cycle``
+   * - An uncorrectable tag is reported again by every op on its set until
+       the row is written, and its way gives back no occupancy.
+     - medium
+     - The op that finds it drops the way in its state write and replays.
+       The drop is counted once and the partition loses one line.
+     - ``top_ecc::tag_errors_are_corrected_or_drop_the_way``
+   * - Ops of a set already between T and D when a tag is corrected count the
+       same error again.
+     - low
+     - Each tag error is counted by the op that handles it. Other ops only
+       replay.
+     - ``top_ecc::tag_errors_are_corrected_or_drop_the_way`` (four ops in one
+       cycle), ``top_ecc::random_traffic_with_ram_errors``
 
 Protocol models
 ---------------

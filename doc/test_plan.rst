@@ -170,7 +170,7 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
 
 Every test also checks, on every cycle, that a valid that met a low ready stays high with the same payload (slave R and B, memory AR, AW and W), that no slave port takes AR or AW during reset, and that the run makes progress: a test fails when no request, response or non-replay commit happens for its stated number of cycles while work is outstanding.
 
-Not covered at the ports yet: maintenance (not built; its registers are checked for PSLVERR), tag and data ECC errors inside the arrays (they need error injection into the RAM models), the uncorrectable-error log, and the design-review cases on maintenance (done while the write channel stalls, start before initialization).
+Not covered at the ports yet: maintenance (not built; its registers are checked for PSLVERR) and the design-review cases on maintenance (done while the write channel stalls, start before initialization). Errors in the state RAM, which has no check bits, are not injected.
 
 Reference model and scoreboard
 ------------------------------
@@ -243,6 +243,14 @@ Model tests
      - LACS optimization 2: CS turns off on a jump of the period average, fills take cost 1, learning continues
    * - ``test_model_cost.py::test_io_misses_use_the_register_class``
      - I/O misses move the counter by the register class and are not counted
+   * - ``test_model_ecc.py::test_data_bit_zero_has_column_seven*``, ``test_tag_code_width*``, ``test_single_bits*``, ``test_poisoned_word*``
+     - The Hsiao columns of the specification, the tag code width of every set count, correction of one changed bit and detection of two with the XOR of their syndromes, and the poison pattern's syndrome 0x03
+   * - ``test_model_ecc.py::test_*data_error*``, ``test_whole_word_write*``, ``test_dirty_victim*``
+     - A data error counted on every read of the line, one count per word, SLVERR only for reads that cover an uncorrectable word, a whole-word write that clears the error, a self-fill that leaves the other words as stored, and a dirty victim written back with the uncorrectable word poisoned
+   * - ``test_model_ecc.py::test_corrected_tag*``, ``test_uncorrectable_tag*``
+     - A corrected tag replays its op once, a dropped way gives back its occupancy and loses its data, two ways in error take one replay each, lowest first, and the dirty flag of the capture
+   * - ``test_model_ecc.py::test_two_slices*``, ``test_one_uncorrectable_word*``, ``test_register_writes*``
+     - The capture takes the lowest slice and then the lowest word, overflow is set exactly when an error is counted and not captured, and writes clear the counts, captures and interrupt causes
    * - ``test_model_registers.py::*``
      - Reset values, the BUILD word, refused writes (PSLVERR), unmapped and unaligned offsets, byte strobes, the two-cycle effect delay, the partition lookup at acceptance, SLICE_STATUS two cycles after a limit write, and partition counters read after traffic has stopped
 
@@ -313,7 +321,7 @@ Not covered by these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 
-Maintenance operations, tag and data ECC errors injected in the RAMs, the error log and the interrupt are not modelled, so the scoreboard reports a maintenance commit as an error and reads of the interrupt and error registers are not predicted. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Replays for a corrected tag error are not modelled, so with ``strict_replays`` on such a replay is reported as a replay without a cause. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
+Maintenance operations are not modelled, so the scoreboard reports a maintenance commit as an error. The tag and data error log is predicted by ``expected_error_log`` for reads made once the slices are idle, and the write-back error log and interrupt bit 0 are not predicted, so the tests check them themselves. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. An op of a set whose tag was corrected or dropped up to four cycles before its decision may replay without another cause, because the specification lets every op that read the tags before the fix took effect replay, and the model does not know which ops had read them. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
 Error-path tests
 ----------------
 
@@ -350,6 +358,67 @@ memory ports.
      - A refill from the write-back buffer keeps the poison
    * - status_clear_meets_new_error
      - A status clear and a new error in the same cycle leave the bit set
+
+RAM error tests
+---------------
+
+The module ``top_ecc`` runs on the default, min and odd builds. It changes
+bits of the tag and data RAM rows that the interface specification names
+for error injection, always while every slice is idle, and tells the
+scoreboard which bits it changed. Every test checks the counts of the error
+log against its own expectation and every log register against the
+reference model, reads the RAM rows to check the stored codes, and runs the
+scoreboard, which checks every commit record, read value and response code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - tag_errors_are_corrected_or_drop_the_way
+     - In the first and last slice, one-bit tag errors (the lowest data bit,
+       the highest check bit, a random bit) replay the read once, are counted
+       once and leave a rewritten tag. A two-bit error on a dirty line, found
+       by a hit on the other line of the set, drops the way once: the capture
+       holds slice, set, way, dirty bit and syndrome, ``IRQ_STATUS`` bit 3 and
+       ``irq`` rise, occupancy drops by one, a later read gets memory's data
+       and the line is never written back. A clean drop overflows the
+       capture. Two bad ways take two replays, and four ops that meet one bad
+       tag in one cycle count it once.
+   * - data_errors_on_every_word_and_path
+     - One-bit and two-bit errors in each of the eight words, met by a read
+       hit, a partial write to the bad word, a partial write to another word,
+       a full-line write and a read and write merged into a self-fill. Counts
+       per read of the line, SLVERR only on reads that cover an uncorrectable
+       word, the corrected data, the stored word after a self-fill (written
+       again, poisoned, or left as stored), and ``IRQ_STATUS`` bit 1 with
+       ``irq``.
+   * - data_errors_on_write_back_and_buffer_reads
+     - The same errors in a dirty line that is evicted, with and without a
+       read served from the write-back buffer while memory refuses the
+       write: one count for the victim read, the corrected word or WSTRB low
+       for the bad word, the write-back log, and SLVERR or corrected data
+       from the buffer.
+   * - tag_and_data_errors_in_one_cycle
+     - A two-bit data error and a two-bit tag error in one slice and in two
+       slices, swept over seven send offsets so that their reports meet in
+       one cycle. Both are counted, each fills its own capture and neither
+       overflows.
+   * - errors_in_two_slices_in_one_cycle
+     - Two-bit data errors, then two-bit tag errors, in the first and last
+       slice read in one cycle. Both are counted, the earlier or lower slice is
+       captured and the overflow bit is set. On a one-slice build, two bad
+       words of one read stand in.
+   * - overflow_is_exact
+     - The overflow bits of both logs through one error, corrected errors,
+       an error while valid, a clear of the valid bit alone, two errors in one
+       read and a clear of both bits.
+   * - random_traffic_with_ram_errors
+     - Twelve rounds of random reads and writes with memory read errors and
+       backpressure. After each round the slices go idle and up to four
+       random one-bit or two-bit errors are placed in resident tags and words.
+       The scoreboard checks every read value, response code, commit record
+       and replay, and the log must equal the model's at the end.
 
 Slice testbench
 ---------------

@@ -1,0 +1,830 @@
+"""Tag and data RAM errors at the ports."""
+
+import cocotb
+
+from llc_agents import TestbenchError
+from llc_defs import LINE_BYTES, REGS, RESP_OKAY, RESP_SLVERR
+from llc_env import LlcEnv
+from llc_errors import (
+    IRQ_UNCORRECTABLE,
+    IRQ_WRITE_BACK,
+    WB_POISON,
+    WB_VALID,
+    WORD_BYTES,
+    WORDS_PER_LINE,
+    bytes_write,
+    check_beats,
+    expect,
+    memory_word,
+    read,
+    read_words,
+    word_write,
+)
+from model_ecc import DATA_CODE, POISON_FLIP, tag_code
+from top_errors import ErrorBench
+
+IRQ_TAG = 1 << 3
+LOG_VALID = 1 << 0
+LOG_OVERFLOW = 1 << 1
+
+# Offsets of the error log, from the register table
+LOG_REGS = {
+    "irq_status": 0x030,
+    "err_corr_count": 0x140,
+    "err_uncorr_count": 0x144,
+    "err_first_loc": 0x148,
+    "err_first_synd": 0x14C,
+    "err_status": 0x150,
+    "tag_corr_count": 0x160,
+    "tag_uncorr_count": 0x164,
+    "tag_first_loc": 0x168,
+    "tag_first_synd": 0x16C,
+    "tag_err_status": 0x170,
+}
+COUNTS = ("err_corr_count", "err_uncorr_count", "tag_corr_count", "tag_uncorr_count")
+OCCUPANCY = 0x1018
+PART_STRIDE = 32
+
+# A slice is idle for injection once it has shown no commit for four cycles
+IDLE_CYCLES = 4
+LOG_DELAY = 8
+
+
+def data_syndrome(bits):
+    """Syndrome of data-word code bits flipped from a clean word."""
+    syndrome = 0
+    for bit in bits:
+        syndrome ^= DATA_CODE.columns[bit] if bit < 64 else 1 << (bit - 64)
+    return syndrome
+
+
+class Injector:
+    """Flips bits of the behavioural tag and data RAM rows and tells the scoreboard."""
+
+    def __init__(self, env):
+        self.env = env
+        self.build = env.build
+        self.tag_code = tag_code(env.build.sets.bit_length() - 1)
+
+    def _slice(self, s):
+        return self.env.dut.u_llc.g_slice[s].u_slice
+
+    def tag_row(self, s, set_index, way):
+        return self._slice(s).u_pipe.u_tags.g_way[way].u_ram.g_array.memory[set_index]
+
+    def data_row(self, s, set_index, way):
+        return self._slice(s).u_data.u_ram.g_array.memory[set_index * self.build.ways + way]
+
+    def tag_syndrome(self, bits):
+        width = self.tag_code.data_width
+        syndrome = 0
+        for bit in bits:
+            syndrome ^= self.tag_code.columns[bit] if bit < width else 1 << (bit - width)
+        return syndrome
+
+    def tag(self, s, set_index, way, bits):
+        flip = sum(1 << bit for bit in bits)
+        row = self.tag_row(s, set_index, way)
+        row.value = int(row.value) ^ flip
+        if self.env.scoreboard is not None:
+            self.env.scoreboard.ram_error(self.env.cycle, s, "tag", set_index, way, flip)
+        self.env.log.info("cycle %d: tag bits %s flipped in slice %d set %d way %d", self.env.cycle, bits, s,
+                          set_index, way)
+
+    def data(self, s, set_index, way, word, bits):
+        flip = sum(1 << bit for bit in bits)
+        row = self.data_row(s, set_index, way)
+        row.value = int(row.value) ^ flip << (72 * word)
+        if self.env.scoreboard is not None:
+            self.env.scoreboard.ram_error(self.env.cycle, s, "data", set_index, way, flip, word=word)
+        self.env.log.info("cycle %d: data bits %s of word %d flipped in slice %d set %d way %d", self.env.cycle,
+                          bits, word, s, set_index, way)
+
+    def stored_tag(self, s, set_index, way):
+        return int(self.tag_row(s, set_index, way).value)
+
+    def stored_word(self, s, set_index, way, word):
+        return (int(self.data_row(s, set_index, way).value) >> (72 * word)) & ((1 << 72) - 1)
+
+
+class EccBench(ErrorBench):
+    def __init__(self, env, seed_salt):
+        super().__init__(env, seed_salt)
+        self.ram = Injector(env)
+        self.expected = dict.fromkeys(COUNTS, 0)
+        self.next_set = 1
+
+    def fresh_set(self):
+        """Sets in turn, so that directed cases never share a set or evict each other."""
+        self.next_set = (self.next_set + 1) % self.env.build.sets
+        return self.next_set
+
+    async def idle(self, limit=20000):
+        """Wait until every request is answered, every miss filled and no slice has committed lately."""
+        env = self.env
+        await env.drain()
+        start = env.cycle
+        while env.pending_fills or (env.commits and env.cycle - env.commits[-1]["cycle"] <= IDLE_CYCLES + 1):
+            if env.cycle - start > limit:
+                raise TestbenchError(f"slices not idle after {limit} cycles: fills {sorted(env.pending_fills)}")
+            await env.cycles(1)
+
+    async def resident(self, s, set_index=None, dirty=False, ident=1):
+        """A line brought in by a full-line read (clean) or write (dirty); returns line, way and words."""
+        set_index = self.fresh_set() if set_index is None else set_index
+        line = self.line(s, set_index)
+        if dirty:
+            txn = self.stim.full_line_write(line, ident=ident)
+            written = txn.written_bytes()
+            words = {word: sum(written[line * LINE_BYTES + word * WORD_BYTES + index] << (8 * index)
+                               for index in range(WORD_BYTES)) for word in range(WORDS_PER_LINE)}
+        else:
+            txn = self.stim.full_line_read(line, ident=ident)
+            words = {word: memory_word(line, word) for word in range(WORDS_PER_LINE)}
+        self.env.send(0, txn)
+        fill = await self.watch.wait_fill(line, count=len(self.watch.fills(line)) + 1)
+        await self.idle()
+        self.check_stored(s, line, fill["way"], words)
+        return line, fill["way"], words
+
+    def check_stored(self, s, line, way, words):
+        """The stored tag and words hold the code the specification defines."""
+        set_index = line % self.env.build.sets
+        tag = self.ram.stored_tag(s, set_index, way)
+        wanted = self.ram.tag_code.code(line >> (self.env.build.sets.bit_length() - 1))
+        expect(tag == wanted, f"tag RAM row of line {line:#x} in slice {s} set {set_index} way {way}",
+               f"{wanted:#x}", f"{tag:#x}")
+        for word, value in words.items():
+            stored = self.ram.stored_word(s, set_index, way, word)
+            expect(stored == DATA_CODE.code(value), f"data RAM word {word} of line {line:#x}",
+                   f"{DATA_CODE.code(value):#x}", f"{stored:#x}")
+
+    async def log(self):
+        values = {}
+        for name, addr in LOG_REGS.items():
+            values[name] = await self.env.reg_read(addr)
+        return values
+
+    async def check_log(self, what, first=None, tag_first=None, data_status=None, tag_status=None):
+        """Compare the log with the test's own counts and the reference model's prediction."""
+        env = self.env
+        await self.idle()
+        await env.cycles(LOG_DELAY)
+        values = await self.log()
+        seen = {name: values[name] for name in COUNTS}
+        expect(seen == self.expected, f"{what}: error counts", self.expected, seen)
+        if first is not None:
+            expect((values["err_first_loc"], values["err_first_synd"]) == first, f"{what}: ERR_FIRST_LOC, SYND",
+                   f"{first[0]:#x}, {first[1]:#x}", f"{values['err_first_loc']:#x}, {values['err_first_synd']:#x}")
+        if tag_first is not None:
+            expect((values["tag_first_loc"], values["tag_first_synd"]) == tag_first, f"{what}: TAG_FIRST_LOC, SYND",
+                   f"{tag_first[0]:#x}, {tag_first[1]:#x}",
+                   f"{values['tag_first_loc']:#x}, {values['tag_first_synd']:#x}")
+        if data_status is not None:
+            expect(values["err_status"] & 0x3 == data_status, f"{what}: ERR_STATUS bits 1:0", data_status,
+                   values["err_status"] & 0x3)
+        if tag_status is not None:
+            expect(values["tag_err_status"] & 0x3 == tag_status, f"{what}: TAG_ERR_STATUS", tag_status,
+                   values["tag_err_status"])
+        if env.scoreboard is not None:
+            self.compare_model(what, values)
+        return values
+
+    def compare_model(self, what, values):
+        model = self.env.scoreboard.expected_error_log(self.env.cycle)
+        for name in COUNTS + ("err_status", "tag_err_status"):
+            seen = values[name] & 0x3 if name.endswith("status") else values[name]
+            expect(seen == model[name], f"{what}: {name.upper()} against the reference model", model[name], seen)
+        for name in ("err_first_loc", "err_first_synd", "tag_first_loc", "tag_first_synd"):
+            if model[name] is not None:
+                expect(values[name] == model[name], f"{what}: {name.upper()} against the reference model",
+                       f"{model[name]:#x}", f"{values[name]:#x}")
+        causes = IRQ_UNCORRECTABLE | IRQ_TAG
+        expect(values["irq_status"] & causes == model["irq_ecc"] & causes,
+               f"{what}: IRQ_STATUS bits 1 and 3 against the reference model", f"{model['irq_ecc'] & causes:#x}",
+               f"{values['irq_status'] & causes:#x}")
+
+    async def clear(self):
+        """Clear the counts, both captures and the interrupt causes."""
+        env = self.env
+        for name in COUNTS:
+            assert not await env.reg_write(LOG_REGS[name], 0)
+            self.expected[name] = 0
+        assert not await env.reg_write(LOG_REGS["err_status"], LOG_VALID | LOG_OVERFLOW | 0x300)
+        assert not await env.reg_write(LOG_REGS["tag_err_status"], LOG_VALID | LOG_OVERFLOW)
+        assert not await env.reg_write(LOG_REGS["irq_status"], 0xF)
+        self.last_clear = env.cycle
+
+    async def occupancy(self, part=0):
+        await self.env.cycles(16)
+        return await self.env.reg_read(OCCUPANCY + PART_STRIDE * part)
+
+    def outcomes(self, line, kind="read", replays=True):
+        return [record["outcome_name"] for record in self.watch.records[line]
+                if record["kind_name"] == kind and (replays or record["outcome_name"] != "replay")]
+
+    def forget_writes(self, line, words=range(WORDS_PER_LINE)):
+        """Let the flat memory check expect memory's own bytes for words whose writes were lost."""
+        for word in words:
+            for index in range(WORD_BYTES):
+                self.env.shadow.bytes.pop(line * LINE_BYTES + word * WORD_BYTES + index, None)
+
+
+async def setup(dut, seed_salt, watchdog=6000):
+    env = LlcEnv(dut)
+    env.watchdog_cycles = watchdog
+    await env.start()
+    bench = EccBench(env, seed_salt)
+    values = await bench.log()
+    expect(all(values[name] == 0 for name in LOG_REGS), "error log after reset", "every register 0",
+           {name: hex(value) for name, value in values.items() if value})
+    return env, bench
+
+
+def slices_to_test(env):
+    return sorted({0, env.slices - 1})
+
+
+def single_bits(rng, width):
+    return [rng.randrange(width)]
+
+
+def double_bits(rng, width):
+    return sorted(rng.sample(range(width), 2))
+
+
+@cocotb.test()
+async def tag_errors_are_corrected_or_drop_the_way(dut):
+    env, bench = await setup(dut, 301)
+    rng = bench.rng
+    width = bench.ram.tag_code.width
+    assert not await env.reg_write(REGS["irq_enable"], IRQ_TAG)
+    for s in slices_to_test(env):
+        set_index = bench.fresh_set()
+        clean, clean_way, clean_words = await bench.resident(s, set_index)
+        dirty, dirty_way, dirty_words = await bench.resident(s, set_index, dirty=True)
+        occupancy = await bench.occupancy()
+
+        # Correct a single-bit tag error once
+        for bits in ([0], [width - 1], single_bits(rng, width)):
+            bench.ram.tag(s, set_index, clean_way, bits)
+            first = read(clean * LINE_BYTES, 1, 5, ident=2)
+            await bench.send_all([(1, first)])
+            await bench.idle()
+            again = read(clean * LINE_BYTES, 1, 5, ident=2)
+            await bench.send_all([(2, again)])
+            outcomes = bench.outcomes(clean)[-3:]
+            expect(outcomes == ["replay", "hit", "hit"], f"reads of line {clean:#x} after tag bits {bits}",
+                   "replay, hit, then a hit without replay", outcomes)
+            expect(read_words(first) == clean_words, "data after a tag correction", clean_words, read_words(first))
+            bench.check_stored(s, clean, clean_way, {})
+            bench.expected["tag_corr_count"] += 1
+            await bench.check_log(f"single-bit tag error {bits} in slice {s}", tag_status=0)
+        env.log.info("slice %d: three single-bit tag errors corrected once each", s)
+
+        # Drop a dirty way on a double-bit tag error, found by a hit on the other line of the set
+        bits = double_bits(rng, width)
+        bench.ram.tag(s, set_index, dirty_way, bits)
+        await bench.send_all([(3, read(clean * LINE_BYTES + 8, 0, 3, ident=3))])
+        expect(bench.outcomes(clean)[-2:] == ["replay", "hit"], f"read of line {clean:#x} beside a bad tag",
+               "replay then hit", bench.outcomes(clean)[-2:])
+        bench.expected["tag_uncorr_count"] += 1
+        location = set_index | dirty_way << 16 | s << 24 | 1 << 28
+        syndrome = bench.ram.tag_syndrome(bits)
+        values = await bench.check_log(f"double-bit tag error {bits} on dirty line {dirty:#x}", tag_first=(
+            location, syndrome), tag_status=LOG_VALID)
+        expect(values["irq_status"] & IRQ_TAG and bench.irq.value, "IRQ_STATUS bit 3 and irq", "set and high",
+               f"{values['irq_status']:#x}, irq {bench.irq.value}")
+        lost = await bench.occupancy()
+        expect(lost == occupancy - 1, "OCCUPANCY of partition 0 after the drop", occupancy - 1, lost)
+
+        # The dirty data is gone: a read misses to memory and no write-back ever leaves
+        bench.forget_writes(dirty)
+        reload = read(dirty * LINE_BYTES, 1, 5, ident=4)
+        await bench.send_all([(0, reload)])
+        words = read_words(reload)
+        memory = {word: memory_word(dirty, word) for word in range(WORDS_PER_LINE)}
+        expect(words == memory, f"read of dropped line {dirty:#x}", "memory's own words", words)
+        expect(words != dirty_words, f"read of dropped line {dirty:#x}", "not the lost written words", words)
+        expect(not bench.memory.of_line(s, dirty), f"write-back of dropped line {dirty:#x}", "none",
+               [write.describe() for write in bench.memory.of_line(s, dirty)])
+        expect(bench.outcomes(dirty)[-1:] == ["miss"], f"read of dropped line {dirty:#x}", "a miss",
+               bench.outcomes(dirty))
+        await bench.check_log("no further report after the drop")
+
+        # A clean drop is logged without the dirty bit and overflows the capture
+        bits = double_bits(rng, width)
+        bench.ram.tag(s, set_index, clean_way, bits)
+        await bench.send_all([(1, read(dirty * LINE_BYTES, 0, 5, ident=5))])
+        bench.expected["tag_uncorr_count"] += 1
+        await bench.check_log("double-bit tag error on a clean line", tag_first=(location, syndrome),
+                              tag_status=LOG_VALID | LOG_OVERFLOW)
+        await bench.clear()
+
+        # Two ways in error take one replay each, lowest way first
+        third, third_way, _ = await bench.resident(s, set_index, ident=6)
+        dirty_way = bench.watch.fills(dirty)[-1]["way"]
+        ways = sorted([dirty_way, third_way])
+        bench.ram.tag(s, set_index, ways[1], double_bits(rng, width))
+        bench.ram.tag(s, set_index, ways[0], single_bits(rng, width))
+        probe = bench.line(s, set_index)
+        await bench.send_all([(2, read(probe * LINE_BYTES, 0, 5, ident=7))])
+        expect(bench.outcomes(probe)[:3] == ["replay", "replay", "miss"], f"miss to set {set_index} with two bad tags",
+               "two replays then the miss", bench.outcomes(probe))
+        bench.expected["tag_corr_count"] += 1
+        bench.expected["tag_uncorr_count"] += 1
+        await bench.check_log("two tags in error in one set", tag_status=LOG_VALID)
+        await bench.clear()
+
+        # Four ops of the set arrive together: each tag error counts once and drops its way once
+        for bits in (single_bits(rng, width), double_bits(rng, width)):
+            line, way, _ = await bench.resident(s, ident=8)
+            occupancy = await bench.occupancy()
+            bench.ram.tag(s, line % env.build.sets, way, bits)
+            others = [bench.line(s, line % env.build.sets) for _ in range(3)]
+            burst = [(0, read(line * LINE_BYTES, 0, 5, ident=9))]
+            burst += [(port, read(other * LINE_BYTES, 0, 5, ident=9)) for port, other in enumerate(others, start=1)]
+            await bench.send_all(burst)
+            double = len(bits) == 2
+            if double:
+                bench.forget_writes(line)
+            bench.expected["tag_uncorr_count" if double else "tag_corr_count"] += 1
+            replays = sum(bench.outcomes(other).count("replay") for other in [line] + others)
+            env.log.info("tag bits %s met by four ops in one cycle: %d replays", bits, replays)
+            await bench.check_log(f"tag bits {bits} met by four ops at once",
+                                  tag_status=LOG_VALID if double else 0)
+            after = await bench.occupancy()
+            added = sum(1 for other in others if "miss" in bench.outcomes(other)) + (double and "miss" in
+                                                                                     bench.outcomes(line))
+            expect(after == occupancy + added - double, "OCCUPANCY after four ops meet one bad tag",
+                   occupancy + added - double, after)
+            await bench.clear()
+        env.log.info("slice %d: dirty and clean drops logged, occupancy given back, one replay per bad way", s)
+    await env.drain_memory()
+    env.finish()
+
+
+async def data_case(bench, s, word, bits, path, delay=0):
+    """One data error met by one path, with the counts it adds to the expected log."""
+    env = bench.env
+    rng = bench.rng
+    double = len(bits) == 2
+    line, way, words = await bench.resident(s)
+    set_index = line % env.build.sets
+    base = line * LINE_BYTES
+    bench.ram.data(s, set_index, way, word, bits)
+    other = (word + 4) % WORDS_PER_LINE
+    bad = RESP_SLVERR if double else RESP_OKAY
+    count = "err_uncorr_count" if double else "err_corr_count"
+
+    if path == "read":
+        # Read the whole line, the word alone and a word of the other beat
+        reads = [(0, read(base, 1, 5, ident=1, resp=bad)),
+                 (1, read(base + word * WORD_BYTES, 0, 3, ident=2, resp=bad)),
+                 (2, read(base + other * WORD_BYTES, 0, 3, ident=3))]
+        await bench.send_all(reads)
+        if not double:
+            expect(read_words(reads[0][1]) == words, f"line {line:#x} with word {word} corrected", words,
+                   read_words(reads[0][1]))
+        bench.expected[count] += 3
+
+    elif path in ("partial_same", "partial_other"):
+        # A self-fill writes two bytes of one word and reads the line once
+        target = word if path == "partial_same" else other
+        data = [rng.randrange(256) for _ in range(2)]
+        await bench.send_all([(1, bytes_write(line, target * WORD_BYTES + 3, data, ident=4))])
+        expect(bench.outcomes(line, "write", replays=False) == ["self_fill"],
+               f"two-byte write to line {line:#x}", "a self-fill", bench.outcomes(line, "write"))
+        await bench.idle()
+        bench.expected[count] += 1
+        value = words[target] & ~(0xFFFF << 24) | (data[0] | data[1] << 8) << 24
+        stored = bench.ram.stored_word(s, set_index, way, word)
+        if path == "partial_same" and double:
+            # The poisoned word's data bits are not specified, only its check pattern
+            _, syndrome, _ = DATA_CODE.decode(stored)
+            expect(syndrome == POISON_FLIP, f"poisoned word {word} after the self-fill", "syndrome 0x03",
+                   f"{syndrome:#04x} in {stored:#x}")
+        elif path == "partial_same":
+            # The corrected word is written again with the write's bytes
+            expect(stored == DATA_CODE.code(value), f"word {word} after the self-fill",
+                   f"{DATA_CODE.code(value):#x}", f"{stored:#x}")
+        else:
+            # The other word keeps its stored code, error included
+            flipped = DATA_CODE.code(words[word]) ^ sum(1 << bit for bit in bits)
+            expect(stored == flipped, f"untouched word {word} after a self-fill of word {other}",
+                   f"{flipped:#x} (not re-encoded)", f"{stored:#x}")
+        after = [(2, read(base + word * WORD_BYTES, 0, 3, ident=5, resp=bad)),
+                 (3, read(base + target * WORD_BYTES + 3, 0, 1, ident=6, resp=bad if target == word else RESP_OKAY))]
+        await bench.send_all(after)
+        if not double and target != word:
+            expect(read_words(after[0][1]).get(word) == words[word], f"word {word} after the self-fill",
+                   f"{words[word]:#x}", read_words(after[0][1]))
+        if path == "partial_same":
+            # A corrected word was rewritten clean; a poisoned one reads as uncorrectable
+            bench.expected["err_uncorr_count"] += 2 if double else 0
+        else:
+            bench.expected[count] += 2
+
+    elif path == "full_write":
+        # A full-line write hit writes every word and reads none
+        txn = bench.stim.full_line_write(line, ident=7)
+        await bench.send_all([(1, txn)])
+        expect(bench.outcomes(line, "write", replays=False) == ["hit"], f"full-line write to line {line:#x}", "a hit",
+               bench.outcomes(line, "write"))
+        await bench.send_all([(2, read(base, 1, 5, ident=8))])
+
+    elif path == "merge":
+        # A read and a write merge into the self-fill's miss entry and see the corrected or poisoned word
+        env.send(1, bytes_write(line, other * WORD_BYTES + 1, [rng.randrange(256)], ident=9))
+        await env.cycles(delay)
+        target = read(base + word * WORD_BYTES, 0, 3, ident=10, resp=bad)
+        merged = word_write(line, (other + 1) % WORDS_PER_LINE, rng.randrange(1 << 64), ident=11)
+        env.send(2, target)
+        env.send(3, merged)
+        await env.drain()
+        check_beats(target, "read beside a self-fill")
+        outcome = bench.outcomes(line, "read", replays=False)[-1]
+        env.log.info("read of word %d sent %d cycles after the partial write: %s", word, delay, outcome)
+        bench.expected[count] += 1 + (outcome == "hit")
+        await bench.idle()
+        await bench.send_all([(0, read(base + word * WORD_BYTES, 0, 3, ident=12, resp=bad))])
+        bench.expected[count] += 1
+        await retire(bench, line)
+        return outcome
+    else:
+        raise TestbenchError(f"unknown path {path}")
+    await retire(bench, line)
+    return path
+
+
+async def retire(bench, line):
+    """Write the whole line, so that its later eviction finds no error and no poison."""
+    await bench.send_all([(3, bench.stim.full_line_write(line, ident=13))])
+
+
+@cocotb.test()
+async def data_errors_on_every_word_and_path(dut):
+    env, bench = await setup(dut, 303)
+    rng = bench.rng
+    assert not await env.reg_write(REGS["irq_enable"], IRQ_UNCORRECTABLE)
+    paths = ["read", "partial_same", "partial_other", "full_write", "merge"]
+    merges = dict.fromkeys(paths, 0)
+    merge_delay = 0
+    for s in slices_to_test(env):
+        for word in range(WORDS_PER_LINE):
+            for bits in (single_bits(rng, 72), double_bits(rng, 72)):
+                for path in paths:
+                    # Sweep the read behind the partial write until it merges into the self-fill
+                    for attempt in range(16):
+                        delay = (merge_delay + attempt) % 16
+                        outcome = await data_case(bench, s, word, bits, path, delay)
+                        await bench.check_log(f"slice {s} word {word} bits {bits} {path}")
+                        merges[path] += outcome == "merge"
+                        if path != "merge" or outcome == "merge":
+                            merge_delay = delay
+                            break
+        values = await bench.log()
+        expect(values["err_status"] & LOG_VALID and values["irq_status"] & IRQ_UNCORRECTABLE and bench.irq.value,
+               f"slice {s}: uncorrectable words", "ERR_STATUS valid, IRQ_STATUS bit 1, irq high", values)
+        await bench.clear()
+        env.log.info("slice %d: single and double errors in every word by %s", s, ", ".join(paths))
+    expect(merges["merge"], "reads sent behind a self-fill", "at least one merge", "none merged")
+    env.finish()
+
+
+@cocotb.test()
+async def data_errors_on_write_back_and_buffer_reads(dut):
+    env, bench = await setup(dut, 305)
+    rng = bench.rng
+    assert not await env.reg_write(REGS["irq_enable"], IRQ_UNCORRECTABLE | IRQ_WRITE_BACK)
+    for s in slices_to_test(env):
+        for word in range(WORDS_PER_LINE):
+            for bits in (single_bits(rng, 72), double_bits(rng, 72)):
+                for buffered in (False, True):
+                    double = len(bits) == 2
+                    line, way, words = await bench.resident(s, dirty=True)
+                    base = line * LINE_BYTES
+                    bench.ram.data(s, line % env.build.sets, way, word, bits)
+                    if buffered:
+                        env.mems[s].stall_writes_until = env.cycle + 600
+                    evict_cycle = await bench.evict(s, line, ident=word + 1)
+                    bench.expected["err_uncorr_count" if double else "err_corr_count"] += 1
+
+                    # Read the line from the write-back buffer while memory refuses the write
+                    if buffered:
+                        bad = RESP_SLVERR if double else RESP_OKAY
+                        reads = [(1, read(base + word * WORD_BYTES, 0, 3, ident=2, resp=bad)),
+                                 (2, read(base, 1, 5, ident=2, resp=bad)),
+                                 (3, read(base + ((word + 4) % 8) * WORD_BYTES, 0, 3, ident=3))]
+                        await bench.send_all(reads)
+                        sources = [record["src_name"] for record in bench.watch.records[line]
+                                   if record["outcome_name"] == "miss"]
+                        expect(sources[-1:] == ["wbuf"], f"miss on line {line:#x} in the buffer", "src wbuf", sources)
+                        if not double:
+                            expect(read_words(reads[1][1]) == words, "buffer read of a corrected line", words,
+                                   read_words(reads[1][1]))
+
+                        # A read that hits after the refill finds the word stored poisoned
+                        hits = [record for record in bench.watch.records[line] if record["cycle"] > evict_cycle
+                                and record["kind_name"] == "read" and record["outcome_name"] == "hit"]
+                        if double:
+                            bench.expected["err_uncorr_count"] += len(hits)
+                        while env.cycle < env.mems[s].stall_writes_until:
+                            await env.cycles(1)
+
+                    # The write-back carries the corrected word, or leaves a poisoned one to memory
+                    await env.drain_memory()
+                    write = bench.write_back(s, line)
+                    poisoned = {word} if double else set()
+                    bench.check_strobes(write, poisoned, words)
+                    if double:
+                        bench.forget_writes(line, [word])
+                        values = await bench.log()
+                        expect(values["err_status"] & (WB_VALID | WB_POISON) == WB_VALID | WB_POISON
+                               and values["irq_status"] & IRQ_WRITE_BACK, "log after a poisoned write-back",
+                               "WB_VALID, WB_POISON and IRQ_STATUS bit 0", values)
+                    await bench.check_log(f"slice {s} word {word} bits {bits} write-back"
+                                          + (" through the buffer" if buffered else ""))
+                    await bench.clear()
+        env.log.info("slice %d: write-backs and buffer reads of every word with single and double errors", s)
+    env.finish()
+
+
+def first_commit(bench, line, after):
+    records = [record for record in bench.watch.records[line]
+               if record["cycle"] > after and record["kind_name"] in ("read", "write")]
+    if not records:
+        raise TestbenchError(f"no commit of line {line:#x} after cycle {after}")
+    return records[0]["cycle"]
+
+
+@cocotb.test()
+async def tag_and_data_errors_in_one_cycle(dut):
+    env, bench = await setup(dut, 307)
+    rng = bench.rng
+    width = bench.ram.tag_code.width
+    pairs = [(0, 0)] + ([(0, env.slices - 1), (env.slices - 1, 0)] if env.slices > 1 else [])
+    for data_slice, tag_slice in pairs:
+        together = 0
+        for offset in range(7):
+            data_line, data_way, _ = await bench.resident(data_slice)
+            tag_line, tag_way, _ = await bench.resident(tag_slice)
+            word = rng.randrange(WORDS_PER_LINE)
+            data_bits, tag_bits = double_bits(rng, 72), double_bits(rng, width)
+            bench.ram.data(data_slice, data_line % env.build.sets, data_way, word, data_bits)
+            bench.ram.tag(tag_slice, tag_line % env.build.sets, tag_way, tag_bits)
+
+            # Send the data read, then the op that finds the tag a few cycles later
+            start = env.cycle
+            env.send(0, read(data_line * LINE_BYTES, 0, 5, ident=1, resp=RESP_SLVERR if word < 4 else RESP_OKAY))
+            await env.cycles(offset)
+            env.send(1, read(tag_line * LINE_BYTES + 32, 0, 5, ident=2))
+            await env.drain()
+            data_report = first_commit(bench, data_line, start) + 3
+            tag_report = first_commit(bench, tag_line, start) + 1
+            together += data_report == tag_report
+            env.log.info("slices %d and %d, offset %d: data reported in cycle %d, tag in cycle %d", data_slice,
+                         tag_slice, offset, data_report, tag_report)
+
+            # Each kind fills its own capture, and neither overflows
+            bench.forget_writes(tag_line)
+            bench.expected["err_uncorr_count"] += 1
+            bench.expected["tag_uncorr_count"] += 1
+            data_location = data_line % env.build.sets | data_way << 16 | word << 20 | data_slice << 24
+            tag_location = tag_line % env.build.sets | tag_way << 16 | tag_slice << 24
+            await bench.check_log(f"tag and data errors {offset} cycles apart",
+                                  first=(data_location, data_syndrome(data_bits)),
+                                  tag_first=(tag_location, bench.ram.tag_syndrome(tag_bits)),
+                                  data_status=LOG_VALID, tag_status=LOG_VALID)
+            await bench.clear()
+        expect(together, f"data error in slice {data_slice} and tag error in slice {tag_slice}",
+               "at least one sweep step with both reported in one cycle", "none")
+    env.finish()
+
+
+@cocotb.test()
+async def errors_in_two_slices_in_one_cycle(dut):
+    env, bench = await setup(dut, 309)
+    rng = bench.rng
+    width = bench.ram.tag_code.width
+    if env.slices < 2:
+        # One slice: two uncorrectable words of one read stand in for two reports in one cycle
+        line, way, _ = await bench.resident(0)
+        for word in (5, 2):
+            bench.ram.data(0, line % env.build.sets, way, word, double_bits(rng, 72))
+        await bench.send_all([(0, read(line * LINE_BYTES, 1, 5, ident=1, resp=RESP_SLVERR))])
+        bench.expected["err_uncorr_count"] += 2
+        values = await bench.check_log("two uncorrectable words in one read", data_status=LOG_VALID | LOG_OVERFLOW)
+        expect(values["err_first_loc"] >> 20 & 0x7 == 2, "ERR_FIRST_LOC word", 2, values["err_first_loc"] >> 20 & 7)
+        env.log.info("build has one slice: two words of one read stand in for two slices")
+        env.finish()
+        return
+
+    low, high = 0, env.slices - 1
+    for kind in ("data", "tag"):
+        together = 0
+        for attempt in range(4):
+            lines = {}
+            for s in (high, low):
+                line, way, _ = await bench.resident(s)
+                set_index = line % env.build.sets
+                if kind == "data":
+                    word = rng.randrange(WORDS_PER_LINE)
+                    bits = double_bits(rng, 72)
+                    bench.ram.data(s, set_index, way, word, bits)
+                    location = set_index | way << 16 | word << 20 | s << 24
+                    syndrome = data_syndrome(bits)
+                else:
+                    bits = double_bits(rng, width)
+                    bench.ram.tag(s, set_index, way, bits)
+                    location = set_index | way << 16 | s << 24
+                    syndrome = bench.ram.tag_syndrome(bits)
+                    bench.forget_writes(line)
+                lines[s] = (line, location, syndrome)
+
+            # Send both reads in one cycle, the higher slice's first in port order
+            start = env.cycle
+            env.send(0, read(lines[high][0] * LINE_BYTES, 1, 5, ident=1,
+                             resp=RESP_SLVERR if kind == "data" else RESP_OKAY))
+            env.send(1, read(lines[low][0] * LINE_BYTES, 1, 5, ident=1,
+                             resp=RESP_SLVERR if kind == "data" else RESP_OKAY))
+            await env.drain()
+            delay = 3 if kind == "data" else 1
+            reports = {s: first_commit(bench, lines[s][0], start) + delay for s in (low, high)}
+            together += reports[low] == reports[high]
+            captured = min((low, high), key=lambda s: (reports[s], s))
+            env.log.info("%s errors in slices %d and %d reported in cycles %d and %d", kind, low, high,
+                         reports[low], reports[high])
+
+            # Both are counted; the earlier or lower slice is captured and the other overflows
+            counts = "err_uncorr_count" if kind == "data" else "tag_uncorr_count"
+            bench.expected[counts] += 2
+            first = lines[captured][1:]
+            await bench.check_log(f"{kind} errors in slices {low} and {high}",
+                                  first=first if kind == "data" else None,
+                                  tag_first=first if kind == "tag" else None,
+                                  data_status=LOG_VALID | LOG_OVERFLOW if kind == "data" else 0,
+                                  tag_status=LOG_VALID | LOG_OVERFLOW if kind == "tag" else 0)
+            await bench.clear()
+        expect(together, f"{kind} errors in two slices", "reports in one cycle at least once", "never together")
+    env.finish()
+
+
+@cocotb.test()
+async def overflow_is_exact(dut):
+    env, bench = await setup(dut, 311)
+    rng = bench.rng
+    width = bench.ram.tag_code.width
+    s = env.slices - 1
+
+    async def bad_read(words, single=()):
+        """Read a line with uncorrectable and corrected words; returns the capture of its lowest bad word."""
+        line, way, _ = await bench.resident(s)
+        set_index = line % env.build.sets
+        syndromes = {}
+        for word in words:
+            bits = double_bits(rng, 72)
+            bench.ram.data(s, set_index, way, word, bits)
+            syndromes[word] = data_syndrome(bits)
+        for word in single:
+            bench.ram.data(s, set_index, way, word, single_bits(rng, 72))
+        resp = RESP_SLVERR if words else RESP_OKAY
+        await bench.send_all([(2, read(line * LINE_BYTES, 1, 5, ident=3, resp=resp))])
+        bench.expected["err_uncorr_count"] += len(words)
+        bench.expected["err_corr_count"] += len(single)
+        if not words:
+            return None
+        return set_index | way << 16 | min(words) << 20 | s << 24, syndromes[min(words)]
+
+    # Data: one error, corrected ones, one while valid, valid cleared alone, two in one read
+    first = await bad_read([4])
+    await bench.check_log("one uncorrectable word", first=first, data_status=LOG_VALID)
+    await bad_read([], single=[0, 7])
+    await bench.check_log("corrected words after a capture", first=first, data_status=LOG_VALID)
+    await bad_read([1])
+    await bench.check_log("uncorrectable word while valid", first=first, data_status=LOG_VALID | LOG_OVERFLOW)
+    assert not await env.reg_write(LOG_REGS["err_status"], LOG_VALID)
+    first = await bad_read([6])
+    await bench.check_log("capture after clearing valid alone", first=first, data_status=LOG_VALID | LOG_OVERFLOW)
+    assert not await env.reg_write(LOG_REGS["err_status"], LOG_VALID | LOG_OVERFLOW)
+    await bench.check_log("log cleared", data_status=0)
+    first = await bad_read([7, 3])
+    await bench.check_log("two uncorrectable words in one read", first=first, data_status=LOG_VALID | LOG_OVERFLOW)
+    assert not await env.reg_write(LOG_REGS["err_status"], LOG_VALID | LOG_OVERFLOW)
+    first = await bad_read([2])
+    await bench.check_log("one word after clearing both bits", first=first, data_status=LOG_VALID)
+
+    # Tags: a drop, a correction, a second drop while valid
+    async def bad_tag(bits):
+        line, way, _ = await bench.resident(s)
+        bench.ram.tag(s, line % env.build.sets, way, bits)
+        bench.forget_writes(line)
+        await bench.send_all([(3, read(line * LINE_BYTES, 0, 3, ident=4))])
+        bench.expected["tag_uncorr_count" if len(bits) == 2 else "tag_corr_count"] += 1
+
+    await bad_tag(double_bits(rng, width))
+    await bench.check_log("one uncorrectable tag", tag_status=LOG_VALID)
+    await bad_tag(single_bits(rng, width))
+    await bench.check_log("a corrected tag after a capture", tag_status=LOG_VALID)
+    await bad_tag(double_bits(rng, width))
+    await bench.check_log("uncorrectable tag while valid", tag_status=LOG_VALID | LOG_OVERFLOW)
+    assert not await env.reg_write(LOG_REGS["tag_err_status"], LOG_VALID | LOG_OVERFLOW)
+    await bad_tag(double_bits(rng, width))
+    await bench.check_log("one tag after clearing", tag_status=LOG_VALID)
+    env.finish()
+
+
+@cocotb.test()
+async def random_traffic_with_ram_errors(dut):
+    env, bench = await setup(dut, 313, watchdog=8000)
+    env.progress_every = 4000
+    rng = bench.rng
+    if env.scoreboard is None:
+        raise TestbenchError("this test needs the scoreboard, which predicts every outcome of the injected errors")
+
+    # Leave the data to the scoreboard, because dropped dirty lines change what memory returns
+    env.check_data = False
+    assert not await env.reg_write(REGS["irq_enable"], IRQ_UNCORRECTABLE | IRQ_TAG)
+    model = env.scoreboard.model
+    sets = sorted({3 % env.build.sets, 8 % env.build.sets, 13 % env.build.sets})
+    pool = []
+    for s in range(env.slices):
+        for set_index in sets:
+            for tag in range(env.build.ways + 2):
+                pool.append(env.addr_for(s, set_index, 0x500 + tag) // LINE_BYTES)
+    for mem in env.mems:
+        mem.read_latency = 20
+        mem.read_jitter = 40
+        mem.interleave = True
+        mem.ar_ready_prob = 0.8
+        mem.aw_ready_prob = 0.7
+        mem.w_ready_prob = 0.8
+        mem.read_error_prob = 0.03
+    for port in env.ports:
+        port.rready_fn = lambda cycle, rng=port.rng: rng.random() < 0.85
+        port.bready_fn = lambda cycle, rng=port.rng: rng.random() < 0.8
+        port.ar_gap = 0.3
+        port.aw_gap = 0.3
+
+    def targets():
+        """Resident ways whose tag and words hold no error yet."""
+        found = []
+        ecc = model.ecc
+        for slice_model in model.slices:
+            for set_index, ways in slice_model.sets.items():
+                for number, way in enumerate(ways):
+                    if way.valid and not way.pending and (slice_model.index, set_index, number) not in ecc.tag_flips:
+                        found.append((slice_model, set_index, number, way))
+        return found
+
+    injected = {"tag single": 0, "tag double": 0, "data single": 0, "data double": 0}
+    rounds, per_round = 12, 80
+    for round_index in range(rounds):
+        for _ in range(per_round):
+            txn = bench.stim.burst(rng.choice(pool), rng.random() < 0.45, ident=rng.randrange(8),
+                                   user=rng.randrange(32), density=rng.choice([1.0, 0.5, 0.1]))
+            txn.error_allowed = not txn.write
+            env.send(rng.randrange(4), txn)
+        await bench.idle()
+        env.scoreboard.expected_error_log(env.cycle)
+
+        # Inject into resident lines while every slice is idle
+        choices = targets()
+        for slice_model, set_index, number, way in rng.sample(choices, min(len(choices), 4)):
+            s = slice_model.index
+            double = rng.random() < 0.4
+            if rng.random() < 0.35:
+                width = bench.ram.tag_code.width
+                bits = double_bits(rng, width) if double else single_bits(rng, width)
+                bench.ram.tag(s, set_index, number, bits)
+                injected["tag double" if double else "tag single"] += 1
+                continue
+            poison = slice_model.data[way.line][1]
+            flipped = model.ecc.data_flips.get((s, set_index, number), {})
+            words = [word for word in range(WORDS_PER_LINE) if not poison >> word & 1 and word not in flipped]
+            if not words:
+                continue
+            bits = double_bits(rng, 72) if double else single_bits(rng, 72)
+            bench.ram.data(s, set_index, number, rng.choice(words), bits)
+            injected["data double" if double else "data single"] += 1
+        env.log.info("round %d of %d: injected %s", round_index + 1, rounds, injected)
+
+        # Compare the log with the model once the round's reports have arrived
+        await env.cycles(LOG_DELAY)
+        bench.compare_model(f"round {round_index + 1} of random traffic", await bench.log())
+
+    # Compare the whole log with the model
+    await bench.idle()
+    await env.drain_memory()
+    await env.cycles(LOG_DELAY)
+    values = await bench.log()
+    bench.compare_model("random traffic with RAM errors", values)
+    stats = env.scoreboard.model.ecc.stats
+    env.log.info("injected %s; model: %s; log %s", injected, stats,
+                 {name: values[name] for name in COUNTS})
+    expect(all(injected.values()) and stats["tag_corrected"] and stats["tag_dropped"]
+           and stats["data_corrected"] and stats["data_uncorrectable"],
+           "random traffic with RAM errors", "every kind of error injected and met", (injected, stats))
+    if values["irq_status"] & (IRQ_UNCORRECTABLE | IRQ_TAG):
+        expect(bench.irq.value, "irq with uncorrectable errors enabled", "high", bench.irq.value)
+    env.finish()
