@@ -546,7 +546,7 @@ class SliceModel:
             # A self-fill writes only the touched words, so the others keep their stored codes
             touched = words_touched(mshr.merge_mask)
             stored_poison = (poison & touched) | (self.data[mshr.line][1] & ~touched)
-            self.model.ecc.written(self.index, self.set_of(mshr.line), mshr.way, touched)
+            self.model.ecc.written(self.index, self.set_of(mshr.line), mshr.way, touched, tag=True)
             way.dirty = way.dirty or mshr.dirty
             way.pending = False
         else:

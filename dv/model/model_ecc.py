@@ -24,6 +24,8 @@ LOG_OVERFLOW = 1 << 1
 
 # Ops of a set that read the tags before a correction or drop took effect may replay as well
 TAG_FIX_WINDOW = 4
+TAG_BEHIND_FIX = "tag error met behind the last tag fix"
+TAG_REASONS = ("corrected tag", "uncorrectable tag")
 
 SOURCE_TAG = "tag"
 SOURCE_DATA = "data"
@@ -187,6 +189,7 @@ class EccModel:
         self.tag_flips = {}
         self.data_flips = {}
         self.fixed_tags = {}
+        self.deferred = set()
         self.pending = []
         self.logs = {SOURCE_TAG: ErrorLog(SOURCE_TAG), SOURCE_DATA: ErrorLog(SOURCE_DATA)}
         self.irq_status = 0
@@ -245,6 +248,12 @@ class EccModel:
         """Handle the lowest way in error of the request's set; returns a replay reason or None."""
         set_index = slice_model.set_of(request.line)
         ways = slice_model.set_ways(request.line)
+        place = (slice_model.index, set_index)
+        fixed = self.fixed_tags.get(place)
+        if fixed is not None and 0 < cycle - fixed <= TAG_FIX_WINDOW and self._tag_in_error(slice_model, set_index):
+            # An op that may have read the tags before the last fix replays without handling the next error
+            self.deferred.add(place)
+            return TAG_BEHIND_FIX
         for number, way in enumerate(ways):
             key = (slice_model.index, set_index, number)
             flip = self.tag_flips.get(key)
@@ -258,13 +267,30 @@ class EccModel:
             self._report(EccEvent(cycle, slice_model.index, SOURCE_TAG, uncorrectable, set_index, number, 0, syndrome,
                                   way.dirty))
             del self.tag_flips[key]
-            self.fixed_tags[(slice_model.index, set_index)] = cycle
+            self.fixed_tags[place] = cycle
             if uncorrectable:
                 self._drop(slice_model, way, key)
                 return f"uncorrectable tag in way {number}, way dropped"
             self.stats["tag_corrected"] += 1
             return f"corrected tag in way {number}"
+        self.deferred.discard(place)
         return None
+
+    def _tag_in_error(self, slice_model, set_index):
+        ways = slice_model.sets.get(set_index, ())
+        return any((slice_model.index, set_index, number) in self.tag_flips and way.valid and not way.pending
+                   for number, way in enumerate(ways))
+
+    def handled_unseen(self, slice_index, line, reason):
+        """True when a tag that the model just handled may already have been handled by an op it let replay.
+
+        The design then commits the op without a replay, and the model keeps the handling it applied.
+        """
+        place = (slice_index, line & (self.build.sets - 1))
+        if place not in self.deferred or not reason.startswith(TAG_REASONS):
+            return False
+        self.stats["tag_handled_in_window"] = self.stats.get("tag_handled_in_window", 0) + 1
+        return True
 
     def _drop(self, slice_model, way, key):
         """Invalidate the way; its data is lost, dirty or not."""

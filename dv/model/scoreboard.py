@@ -818,6 +818,9 @@ class Scoreboard:
                 self._error(cycle, "replay without a cause", stimulus, self._describe_decision(decision), record.describe())
             slice_model.note_replay(request, cycle)
             return
+        # A tag error handled by an op that replayed behind an earlier fix leaves nothing for this op
+        while decision.outcome == OUT_REPLAY and self.model.ecc.handled_unseen(slice, request.line, decision.reason):
+            decision = slice_model.decide(request, cycle, line_order=self.strict_replays)
         if decision.outcome == OUT_REPLAY:
             self._error(cycle, "missing replay", stimulus, f"replay ({decision.reason})", record.describe())
             if not decision.reason.startswith("line order"):

@@ -194,3 +194,19 @@ def test_register_writes_clear_the_log():
     scoreboard.reg_write(60, 0x30, 1 << 1)
     log = scoreboard.expected_error_log(61)
     assert (log["err_uncorr_count"], log["irq_ecc"]) == (0, 0)
+
+
+def test_op_behind_a_tag_fix_replays_without_handling_the_next_way():
+    model = one_slice_model()
+    line, _ = resident(model, way=2)
+    other, _ = resident(model, way=4, tag=0x42)
+    model.ecc.inject_tag(0, SET, 2, 1 << 1)
+    model.ecc.inject_tag(0, SET, 4, 1 << 7)
+    first, second = read(line), read(other)
+    assert "way 2" in commit(model, first, 10).reason
+    assert commit(model, second, 11).reason == "tag error met behind the last tag fix"
+    assert model.ecc.expected_log()["tag_corr_count"] == 1
+    assert "way 4" in commit(model, first, 16).reason
+    assert model.ecc.handled_unseen(0, line, "corrected tag in way 4")
+    assert commit(model, second, 17).outcome == OUT_HIT
+    assert model.ecc.expected_log()["tag_corr_count"] == 2
