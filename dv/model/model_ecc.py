@@ -22,8 +22,9 @@ COUNT_MAX = 0xFFFFFFFF
 LOG_VALID = 1 << 0
 LOG_OVERFLOW = 1 << 1
 
-# Ops of a set that read the tags before a correction or drop took effect may replay as well
-TAG_FIX_WINDOW = 4
+# Ops of a set that read the tags before a correction or drop took effect may replay as well. The
+# specification gives no bound, and under traffic the correction waits for an empty T slot.
+TAG_FIX_WINDOW = 16
 TAG_BEHIND_FIX = "tag error met behind the last tag fix"
 TAG_REASONS = ("corrected tag", "uncorrectable tag")
 
@@ -249,8 +250,9 @@ class EccModel:
         set_index = slice_model.set_of(request.line)
         ways = slice_model.set_ways(request.line)
         place = (slice_model.index, set_index)
-        fixed = self.fixed_tags.get(place)
-        if fixed is not None and 0 < cycle - fixed <= TAG_FIX_WINDOW and self._tag_in_error(slice_model, set_index):
+        fixed, handler = self.fixed_tags.get(place, (None, None))
+        behind = fixed is not None and 0 < cycle - fixed <= TAG_FIX_WINDOW and request is not handler
+        if behind and self._tag_in_error(slice_model, set_index):
             # An op that may have read the tags before the last fix replays without handling the next error
             self.deferred.add(place)
             return TAG_BEHIND_FIX
@@ -267,7 +269,7 @@ class EccModel:
             self._report(EccEvent(cycle, slice_model.index, SOURCE_TAG, uncorrectable, set_index, number, 0, syndrome,
                                   way.dirty))
             del self.tag_flips[key]
-            self.fixed_tags[place] = cycle
+            self.fixed_tags[place] = (cycle, request)
             if uncorrectable:
                 self._drop(slice_model, way, key)
                 return f"uncorrectable tag in way {number}, way dropped"
@@ -302,10 +304,13 @@ class EccModel:
         way.line = None
         self.stats["tag_dropped"] += 1
 
-    def replay_explained(self, slice_index, line, cycle):
-        """True for a replay of an op that read its set's tags before the last tag fix took effect."""
-        fixed = self.fixed_tags.get((slice_index, line & (self.build.sets - 1)))
-        if fixed is not None and 0 < cycle - fixed <= TAG_FIX_WINDOW:
+    def replay_explained(self, slice_index, request, cycle):
+        """True for a replay of another op that read its set's tags before the last tag fix took effect.
+
+        The op that handled the fix is woken only after the corrected tag is written, so it never counts.
+        """
+        fixed, handler = self.fixed_tags.get((slice_index, request.line & (self.build.sets - 1)), (None, None))
+        if fixed is not None and 0 < cycle - fixed <= TAG_FIX_WINDOW and request is not handler:
             self.stats["tag_window_replays"] += 1
             return True
         return False

@@ -878,7 +878,7 @@ class Scoreboard:
         request.commit_index = self.commit_index[slice]
 
     def _replay_unexplained(self, cycle, request, recent):
-        if self.model.ecc.replay_explained(request.slice, request.line, cycle):
+        if self.model.ecc.replay_explained(request.slice, request, cycle):
             return False
         if self.strict_replays:
             return True

@@ -132,8 +132,9 @@ def test_corrected_tag_replays_once_then_hits():
     assert request.expect_data == data
     log = model.ecc.expected_log()
     assert (log["tag_corr_count"], log["tag_uncorr_count"], log["tag_err_status"], log["irq_ecc"]) == (1, 0, 0, 0)
-    assert model.ecc.replay_explained(0, line_of(model, 0x55), 12)
-    assert not model.ecc.replay_explained(0, line_of(model, 0x55), 16)
+    assert model.ecc.replay_explained(0, read(line_of(model, 0x55)), 12)
+    assert not model.ecc.replay_explained(0, read(line_of(model, 0x55)), 40)
+    assert not model.ecc.replay_explained(0, request, 12)
 
 
 @pytest.mark.parametrize("dirty", [False, True])
@@ -206,7 +207,7 @@ def test_op_behind_a_tag_fix_replays_without_handling_the_next_way():
     assert "way 2" in commit(model, first, 10).reason
     assert commit(model, second, 11).reason == "tag error met behind the last tag fix"
     assert model.ecc.expected_log()["tag_corr_count"] == 1
-    assert "way 4" in commit(model, first, 16).reason
+    assert "way 4" in commit(model, first, 30).reason
     assert model.ecc.handled_unseen(0, line, "corrected tag in way 4")
-    assert commit(model, second, 17).outcome == OUT_HIT
+    assert commit(model, second, 31).outcome == OUT_HIT
     assert model.ecc.expected_log()["tag_corr_count"] == 2
