@@ -418,7 +418,8 @@ scoreboard, which checks every commit record, read value and response code.
        backpressure. After each round the slices go idle and up to four
        random one-bit or two-bit errors are placed in resident tags and words.
        The scoreboard checks every read value, response code, commit record
-       and replay, and the log must equal the model's at the end.
+       and replay, and every log register must equal the model's after
+       every round.
 
 The module ``top_ecc_log`` runs on the default and min builds. It changes
 the same RAM rows with the scoreboard off and reads the error log.

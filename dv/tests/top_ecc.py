@@ -65,6 +65,17 @@ class Injector:
         self.env = env
         self.build = env.build
         self.tag_code = tag_code(env.build.sets.bit_length() - 1)
+        self.written = {}
+
+    def _flip(self, key, row, flip):
+        # A write through the simulator lands later in the time step, so a second change of the same row
+        # in one cycle must start from the value written, not from the value read back.
+        cycle, value = self.written.get(key, (None, None))
+        if cycle != self.env.cycle:
+            value = int(row.value)
+        value ^= flip
+        row.value = value
+        self.written[key] = (self.env.cycle, value)
 
     def _slice(self, s):
         return self.env.dut.u_llc.g_slice[s].u_slice
@@ -84,8 +95,7 @@ class Injector:
 
     def tag(self, s, set_index, way, bits):
         flip = sum(1 << bit for bit in bits)
-        row = self.tag_row(s, set_index, way)
-        row.value = int(row.value) ^ flip
+        self._flip(("tag", s, set_index, way), self.tag_row(s, set_index, way), flip)
         if self.env.scoreboard is not None:
             self.env.scoreboard.ram_error(self.env.cycle, s, "tag", set_index, way, flip)
         self.env.log.info("cycle %d: tag bits %s flipped in slice %d set %d way %d", self.env.cycle, bits, s,
@@ -93,8 +103,7 @@ class Injector:
 
     def data(self, s, set_index, way, word, bits):
         flip = sum(1 << bit for bit in bits)
-        row = self.data_row(s, set_index, way)
-        row.value = int(row.value) ^ flip << (72 * word)
+        self._flip(("data", s, set_index, way), self.data_row(s, set_index, way), flip << (72 * word))
         if self.env.scoreboard is not None:
             self.env.scoreboard.ram_error(self.env.cycle, s, "data", set_index, way, flip, word=word)
         self.env.log.info("cycle %d: data bits %s of word %d flipped in slice %d set %d way %d", self.env.cycle,

@@ -95,8 +95,9 @@ weaknesses found by reasoning.
 | No layout, equivalence check or netlist simulation | `make pnr`, the equivalence run and the netlist test from unknown state are not written. |
 | No coverage or formal targets | Line and branch coverage and the SymbiYosys proofs of MSHR uniqueness and victim legality are not written yet. They join CI once every unit, the maintenance engine included, runs at the top level. |
 | The state row has no check bits | A changed state bit (valid, dirty, pending, cost or partition) is used as it is and never counted or logged. The outcomes are listed in the specification, section "Memory errors and ECC". |
-| RAM errors are injected only in the slice testbench | The specification names the RAM rows and bits for the testbench, but no top-level test injects into them yet, so the tag error log, `TAG_*` registers and IRQ bit 3 are checked at the top level only for their reset values. |
+| An op can replay twice for one corrected tag | In `top_ecc.random_traffic_with_ram_errors` on the odd build, the read that handles a correctable tag error replays again at its next decision, so it was woken before the corrected tag was written. Counts, captures and data are right. The test is listed in `dv/known_issues.txt`. |
+| State RAM errors are not injected | The state row has no check bits, and no test changes it, so the outcomes that the specification lists for a changed state bit are not checked. |
 | A second replay of one op is covered by reasoning only | The protocol models cannot reach it with two lines, and no directed test makes an op replay twice behind a younger op of its line. |
-| The reference model leaves out maintenance, RAM error injection and tag-error replays | Those outcomes are not predicted, so tests that would need them are not written. |
-| Mutants of four units survive their tests | Of the thirty drawn mutants (`dv/mutants/mutants.tsv`), these survive: M002, M013, M027 and M028 in the slice, M021 in the response unit, M030 in the register block. M021 makes each port offer one read entry at a time, which only the throughput test would notice. M028 and M030 look equivalent but are not proved so. Their units' shares stay out of CI until each survivor has a test that kills it or a proof. The cost unit's two survivors are equivalent and waived with their reasons in `dv/mutants/waivers.txt`. |
+| The reference model leaves out maintenance and some error outcomes | Maintenance outcomes are not predicted, so tests that would need them are not written. The model does not know which ops read a set's tags before a tag fix took effect, so it lets any op of that set replay for four cycles after the fix (the specification gives no bound). It does not predict the write-back error log, IRQ bit 0 or a changed state bit, and it predicts the tag and data error log only for reads made while the slices are idle. |
+| Mutants of four units survive their tests | Of the thirty drawn mutants (`dv/mutants/mutants.tsv`), these survive: M002, M027 and M028 in the slice, M021 in the response unit, M030 in the register block. M013, which reports a data error in every cycle, is killed by `top_ecc.overflow_is_exact` on the min build, now its test in the table. M021 makes each port offer one read entry at a time, which only the throughput test would notice. M028 and M030 look equivalent but are not proved so. Their units' shares stay out of CI until each survivor has a test that kills it or a proof. The cost unit's two survivors are equivalent and waived with their reasons in `dv/mutants/waivers.txt`. |
 | CI takes longer than its ten-minute aim | A trial run of `.ci/run` from a clean clone with an empty HOME took 17 minutes on 8 cores: 8 minutes in `make test` (356 tests), the rest in lint, elaboration and the mutants of the two units that have joined CI. |
