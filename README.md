@@ -99,5 +99,5 @@ weaknesses found by reasoning.
 | State RAM errors are not injected | The state row has no check bits, and no test changes it, so the outcomes that the specification lists for a changed state bit are not checked. |
 | A second replay of one op is covered by reasoning only | The protocol models cannot reach it with two lines, and no directed test makes an op replay twice behind a younger op of its line. |
 | The reference model leaves out maintenance and some error outcomes | Maintenance outcomes are not predicted, so tests that would need them are not written. The model does not know which ops read a set's tags before a tag fix took effect, so it lets any op of that set replay for four cycles after the fix (the specification gives no bound). It does not predict the write-back error log, IRQ bit 0 or a changed state bit, and it predicts the tag and data error log only for reads made while the slices are idle. |
-| Mutants of four units survive their tests | Of the thirty drawn mutants (`dv/mutants/mutants.tsv`), these survive: M002, M027 and M028 in the slice, M021 in the response unit, M030 in the register block. M013, which reports a data error in every cycle, is killed by `top_ecc.overflow_is_exact` on the min build, now its test in the table. M021 makes each port offer one read entry at a time, which only the throughput test would notice. M028 and M030 look equivalent but are not proved so. Their units' shares stay out of CI until each survivor has a test that kills it or a proof. The cost unit's two survivors are equivalent and waived with their reasons in `dv/mutants/waivers.txt`. |
+| Mutants of four units survive their tests | Of the thirty drawn mutants (`dv/mutants/mutants.tsv`), these survive: M002, M027 and M028 in the slice, M021 in the response unit, M030 in the register block. M013 (`data_err <= '0` made `'1`) is killed by `top_ecc.overflow_is_exact` on the min build, now its test in the table. M021 makes each port offer one read entry at a time, which only the throughput test would notice. M028 and M030 look equivalent but are not proved so. Their units' shares stay out of CI until each survivor has a test that kills it or a proof. The cost unit's two survivors are equivalent and waived with their reasons in `dv/mutants/waivers.txt`. |
 | CI takes longer than its ten-minute aim | A trial run of `.ci/run` from a clean clone with an empty HOME took 17 minutes on 8 cores: 8 minutes in `make test` (356 tests), the rest in lint, elaboration and the mutants of the two units that have joined CI. |
