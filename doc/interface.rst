@@ -429,8 +429,9 @@ Data errors
 ^^^^^^^^^^^
 
 Each 64-bit data word carries eight check bits. A slice reads a line from its
-data array for a read hit, for a self-fill and for a dirty victim, and each
-of these reads checks all eight words of the line. A word with a single-bit
+data array for a read hit, for a self-fill, for a dirty victim and for a
+line that maintenance writes back, and each of these reads checks all eight
+words of the line. A word with a single-bit
 error is corrected in that read, so the read's answer, the line that a
 self-fill merges and writes back, and the line that goes to a write-back
 entry (and from there to memory and to any miss that takes the line from the

@@ -52,6 +52,9 @@ changing), and ``SYNTH_THREADS`` sets the thread count (4 by default).
    * - ``regs``
      - ``bw_regs``
      - default build
+   * - ``maint``
+     - ``bw_maint``
+     - 8 slices, 16 ways, 2048 sets
 
 The flat ``llc`` needs about 11 GB of memory and 7 to 10 minutes, so you
 should not start it beside another run of that size.
@@ -161,6 +164,19 @@ threads. Area includes the macros.
      - 0
      - +457
      - +434.1
+   * - ``maint``
+     - 6,717
+     - 0
+     - 947
+     - +353.6
+     - 0
+     - +477
+     - +525.2
+
+The ``maint`` row was measured later by ``make synth-maint`` alone, on the
+RTL of the maintenance engine. Its ``ready`` inputs come from stage A of
+each slice, whose share of the period is only that of the constraints' input
+delay until the flat top is run again.
 
 In ``slice`` the macros take 912,249 um² (272 ``fakeram7_2048x39`` and 52
 ``fakeregfile_128x64``), and the standard cells about 66,000 um².
@@ -238,6 +254,11 @@ Worst paths
      - input ``psel``
      - ``u_errlog.corrected_q``
      - 25 cells of APB decode into the error log
+   * - ``maint``
+     - +353.6
+     - input ``ready`` (slice 3)
+     - ``tokens_q``
+     - 21 cells: slot take, load decision and the 16-bit token count
 
 Tag pipeline stages C and D
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -277,6 +298,14 @@ is every path that starts at one.
      - +222.7
      - +201.7
      - ``d_op`` to ``u_writeback.wait_q``
+
+The maintenance ops in the slice add a range compare to stage C and the
+choice of the lead way and its group to stage D. After they were added,
+``make synth-slice`` gave stage C +408.8 ps, with the worst path into
+``d_maint_scope`` (the range compare), and stage D +172.2 ps from its
+registers, with the worst path from ``d_same_set_ahead`` (row forwarding) to
+``u_writeback.wait_q``. The worst slack of that run was -56.2 ps, from the
+``cfg`` input. The other columns of the table were not measured again.
 
 Stage C now has at least 380 ps to spare. In ``slice_256k`` the worst C paths
 start at the output queue counts (``g_out[*].u_out_q``) and run through the
