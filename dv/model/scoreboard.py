@@ -919,6 +919,12 @@ class Scoreboard:
             return False
         if self.strict_replays:
             return True
+        # Tolerate a replay behind a waiting set op of the set
+        slice_model = self.model.slices[request.slice]
+        fence = slice_model.set_fences.get(request.line & (slice_model.build.sets - 1))
+        if fence is not None and fence.first_cycle < cycle and (fence.done_cycle is None or fence.done_cycle >= cycle - 1):
+            return False
+
         # Tolerate a replay behind another request of the line or a commit of the line in the last four cycles
         neighbour = recent is not None and recent[1] is not request and cycle - recent[0] <= LINE_ORDER_WINDOW
         return self.line_requests[request.line] < 2 and not neighbour

@@ -39,10 +39,14 @@ def maint(scoreboard, cycle, key, outcome=OUT_MAINT, src=1, evict=0, way=0):
     scoreboard.commit(cycle, 0, **commit_fields(OP_MAINT, outcome, key, src=src, evict=evict, way=way))
 
 
-def walk(scoreboard, cycle, special=None):
+def set_key(set_index, start=0):
+    return start << 4 | set_index
+
+
+def walk(scoreboard, cycle, special=None, sets=range(SETS)):
     """Commit the ops of a set walk: (evict, way, start way) for the sets in ``special``, one empty op elsewhere."""
     special = special or {}
-    for set_index in range(SETS):
+    for set_index in sets:
         for evict, way, start in special.get(set_index, [(0, 0, 0)]):
             maint(scoreboard, cycle, set_index | start << 4, evict=evict, way=way)
             cycle += 1
@@ -163,3 +167,68 @@ def test_waiting_set_op_fences_its_set():
     with pytest.raises(ScoreboardError, match="missing replay"):
         scoreboard.commit(cycle + 4, 0, **commit_fields(OP_READ, 0, resident, port=1, way=2))
         scoreboard.finish(cycle + 6)
+
+
+def test_re_entry_starts_above_the_lead_way_and_skips_ways_dirtied_below():
+    scoreboard = board()
+    model = scoreboard.model
+    install(model, 0, 4, 1, line_of(4, 1), dirty=True, data=1)
+    install(model, 0, 4, 3, line_of(4, 2), dirty=True, data=2)
+    scoreboard.reg_write(START, REG_MAINT_CMD, command(OP_CLEAN, SCOPE_ALL))
+    cycle = walk(scoreboard, START + 4, {4: [(1, 1, 0)]}, sets=range(5))
+
+    # Dirty way 1 again before the re-entry, which must leave it alone
+    scoreboard._flush()
+    model.slices[0].set_ways(4)[1].dirty = True
+    cycle = walk(scoreboard, cycle, {4: [(1, 3, 2)]}, sets=[4])
+    cycle = walk(scoreboard, cycle, sets=range(5, SETS))
+    assert model.slices[0].set_ways(4)[1].dirty
+    cycle = write_back(scoreboard, cycle, line_of(4, 1), 0)
+    cycle = write_back(scoreboard, cycle, line_of(4, 2), 1)
+    scoreboard.maint_done(cycle + 1, "irq")
+    assert scoreboard.finish(cycle + 2)["maint_again"] == 1
+
+
+def test_re_entry_with_the_wrong_start_way_is_caught():
+    scoreboard = board()
+    model = scoreboard.model
+    install(model, 0, 4, 1, line_of(4, 1), dirty=True, data=1)
+    install(model, 0, 4, 3, line_of(4, 2), dirty=True, data=2)
+    scoreboard.reg_write(START, REG_MAINT_CMD, command(OP_CLEAN, SCOPE_ALL))
+    with pytest.raises(ScoreboardError, match="wrong start way"):
+        cycle = walk(scoreboard, START + 4, {4: [(1, 1, 0), (1, 3, 0)]}, sets=range(5))
+        scoreboard.finish(cycle + 1)
+
+
+def fenced_set(scoreboard):
+    """Make a way of set 6 pending and let the set op of a clean of all wait on it."""
+    line = line_of(6, 9)
+    scoreboard.issued(START, [0] * 32)
+    scoreboard.ar_accepted(START, 0, 1, line * 64, 1, 5, 1, 0)
+    scoreboard.commit(START + 3, 0, **commit_fields(OP_READ, OUT_MISS, line, src=SRC_MEM, way=7, mshr=0))
+    scoreboard.reg_write(START + 4, REG_MAINT_CMD, command(OP_CLEAN, SCOPE_ALL))
+    cycle = walk(scoreboard, START + 8, sets=range(6))
+    maint(scoreboard, cycle, set_key(6), outcome=OUT_REPLAY)
+    return cycle + 1
+
+
+def test_waiting_set_op_fences_reads_of_its_set():
+    scoreboard = board()
+    cycle = fenced_set(scoreboard)
+    other = line_of(6, 10)
+    scoreboard.issued(cycle, [0] * 32)
+    scoreboard.ar_accepted(cycle, 0, 2, other * 64, 1, 5, 1, 0)
+    scoreboard.commit(cycle + 3, 0, **commit_fields(OP_READ, OUT_REPLAY, other, seq=1))
+    scoreboard._flush()
+    assert scoreboard.stats["replays_line_order"] == 1
+
+
+def test_fence_does_not_reach_other_sets():
+    scoreboard = board()
+    cycle = fenced_set(scoreboard)
+    other = line_of(7, 10)
+    scoreboard.issued(cycle, [0] * 32)
+    scoreboard.ar_accepted(cycle, 0, 2, other * 64, 1, 5, 1, 0)
+    scoreboard.commit(cycle + 3, 0, **commit_fields(OP_READ, OUT_MISS, other, seq=1, src=SRC_MEM, way=6, mshr=1))
+    scoreboard._flush()
+    assert scoreboard.stats["replays_line_order"] == 0
