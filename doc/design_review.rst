@@ -63,7 +63,10 @@ Plan review
        words are written with the poison pattern, self-fills write only the
        touched words, and poisoned write-backs are logged.
      - ``tag_pipe::data_errors`` (two-bit error, partial write, eviction
-       with strobes low, reload), ``top_errors::partial_write_keeps_poison``
+       with strobes low, reload), ``top_errors::partial_write_keeps_poison``,
+       ``top_ecc::data_errors_on_every_word_and_path`` (two-bit RAM error in
+       each word, partial write to another word, the stored bad word read
+       back unchanged and SLVERR on later reads)
    * - A clean of a range reports done while a dirty line it covers, evicted
        by traffic during the walk, waits in the write-back buffer.
      - high
@@ -173,6 +176,41 @@ Second reading of the plan
      - A self-fill's fill op keeps the cost and partition of the state row.
      - ``tag_pipe::self_fill_keeps_row``
 
+Error reporting
+---------------
+
+The first RTL listed these tag error faults as known limitations. The
+specification now gives the rules in its section on memory errors, and the
+top-level tests inject the errors into the RAM rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A tag error and a data error reported by one slice in one cycle share
+       one report, and the tag error is neither counted nor logged.
+     - medium
+     - Tag and data errors have separate counts and captures, and both are
+       taken in one cycle.
+     - ``top_ecc::tag_and_data_errors_in_one_cycle``
+   * - An uncorrectable tag is reported again by every op on its set until
+       the row is written, and its way gives back no occupancy.
+     - medium
+     - The op that finds it drops the way in its state write and replays.
+       The drop is counted once and the partition loses one line.
+     - ``top_ecc::tag_errors_are_corrected_or_drop_the_way``
+   * - Ops of a set already between T and D when a tag is corrected count the
+       same error again.
+     - low
+     - Each tag error is counted by the op that handles it. Other ops only
+       replay.
+     - ``top_ecc::tag_errors_are_corrected_or_drop_the_way`` (four ops in one
+       cycle), ``top_ecc::random_traffic_with_ram_errors``
+
 Protocol models
 ---------------
 
@@ -210,8 +248,8 @@ Review of maintenance and error handling
 ----------------------------------------
 
 A review of the maintenance engine and the error handling, made after both
-were written, found the cases below. The top-level tests named here were run
-on the min build of the fixed design. None of them was run against the design
+were written, found the cases below. The ``top_maint`` tests named here were
+run on the min and odd builds of the fixed design. None of them was run against the design
 before its fix, except ``start_uses_the_bounds_it_checked``, which also passed
 there, so it does not show that the old fault is caught.
 
@@ -253,7 +291,7 @@ there, so it does not show that the old fault is caught.
        a report when a data error is reported in the same cycle.
      - high
      - Tag errors have their own report path.
-     - ECC tests on the error-handling branch
+     - ``top_ecc::tag_and_data_errors_in_one_cycle``
    * - Done suggests that memory holds every line in scope, although the B
        of a write-back answered with an error.
      - medium
@@ -270,7 +308,7 @@ there, so it does not show that the old fault is caught.
        dropped.
      - medium
      - A dropped way gives back its occupancy.
-     - ECC tests on the error-handling branch
+     - ``top_ecc::tag_errors_are_corrected_or_drop_the_way``
    * - The refusal check reads the bounds in one cycle and the engine
        captures them in another, so a ``MAINT_ADDR`` write just before the
        start changes the operation after it was checked.

@@ -46,7 +46,17 @@ module bw_tag_pipe_chk
     input logic fetch_valid,
     input logic cls_valid,
     input logic [NUM_WAYS-1:0] d_uncorrectable,
-    input logic mshr_live
+    input logic mshr_live,
+    input logic commit_valid,
+    input outcome_e commit_outcome,
+    input logic tag_report,
+    input logic tag_drop,
+    input logic [WAY_W-1:0] error_way,
+    input logic m_state_we,
+    input way_state_t [NUM_WAYS-1:0] m_row,
+    input logic occ_drop,
+    input logic tag_err_corrected,
+    input logic tag_err_uncorrectable
 );
 
   localparam int unsigned MAINT_KEEP = 4;
@@ -56,8 +66,13 @@ module bw_tag_pipe_chk
   assign victim   = repl_victim[WAY_IDX_W-1:0];
   assign fill_way = d_fill_way[WAY_IDX_W-1:0];
 
+  logic [WAY_IDX_W-1:0] drop_way_q;
+  always_ff @(posedge clk) begin
+    drop_way_q <= error_way[WAY_IDX_W-1:0];
+  end
+
   logic unused_high;
-  assign unused_high = ^{d_fill_way, repl_victim, d_way};
+  assign unused_high = ^{d_fill_way, repl_victim, d_way, error_way};
 
   // Hold freezes every access and state change
   a_hold_freezes :
@@ -155,6 +170,27 @@ module bw_tag_pipe_chk
         (d_new_row[w].valid == d_row[w].valid || d_uncorrectable[w]));
   end
 
+  // An op that handles a tag error replays, and a dropped way leaves its row and its partition
+  a_tag_error_replays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && tag_report |-> commit_outcome == OUT_REPLAY);
+
+  a_drop_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid && tag_drop |-> tag_report);
+
+  a_drop_clears_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && tag_drop |=> m_state_we && !m_row[drop_way_q].valid && !m_row[drop_way_q].dirty);
+
+  a_drop_leaves_partition :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid && tag_drop |=> occ_drop);
+
+  a_drop_only_on_report :
+  assert property (@(posedge clk) disable iff (!rst_n) occ_drop |-> tag_err_uncorrectable);
+
+  a_tag_report_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tag_err_corrected && tag_err_uncorrectable));
+
 endmodule
 
 bind bw_tag_pipe bw_tag_pipe_chk #(
@@ -218,5 +254,15 @@ bind bw_tag_pipe bw_tag_pipe_chk #(
     .fetch_valid(fetch.valid),
     .cls_valid(cls.commit_valid),
     .d_uncorrectable(d_uncorrectable),
-    .mshr_live(u_decide.mshr_live)
+    .mshr_live(u_decide.mshr_live),
+    .commit_valid(commit_valid),
+    .commit_outcome(commit.outcome),
+    .tag_report(tag_report),
+    .tag_drop(tag_drop),
+    .error_way(fix_way),
+    .m_state_we(m_res.state_we),
+    .m_row(m_row),
+    .occ_drop(evt.occ_drop),
+    .tag_err_corrected(tag_err.corrected),
+    .tag_err_uncorrectable(tag_err.uncorrectable)
 );

@@ -114,12 +114,14 @@ weaknesses found by reasoning.
 | MSHR uniqueness is proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs. An unbounded run did not finish in ten minutes. The reorder entry proof covers `bw_rob_order` at 4 entries, not the R register stage of the response unit. See the formal proof guide. |
 | A reorder answer in the cycle after allocation would be lost | Linking writes an entry's done flag in the cycle after allocation, so an answer arriving in that cycle is overwritten and the entry never leaves. No slice answers that fast, and the proof assumes answers two or more cycles after allocation. |
 | Reads past the end of arrays whose size is not a power of two | `make elab` reported 16 such reads in the default build and 21 in `mid` before the maintenance engine was merged (MSHR file read ports, fill buffer reads, FIFO outputs, the write-back requester table and the tag pipeline's way selects). None is guarded yet, so what such a read returns still depends on the tool. |
-| Tag error reporting is imprecise | A tag error reported in the same cycle as a data error is dropped. An uncorrectable tag is reported again by every op on its set until the way is rewritten, and ops already between T and D can count one correctable tag error more than once. A way dropped for an uncorrectable tag sends no occupancy decrement. Tag errors are counted in the data error registers. |
-| Data SECDED errors are injected only in the slice testbench | The specification names no RAM observation point, so the top-level tests inject errors at the memory ports only. |
+| The state row has no check bits | A changed state bit (valid, dirty, pending, cost or partition) is used as it is and never counted or logged. The outcomes are listed in the specification, section "Memory errors and ECC". |
+| An op can replay twice for one corrected tag | In `top_ecc.random_traffic_with_ram_errors` on the odd build, the read that handles a correctable tag error replays again at its next decision, so it was woken before the corrected tag was written. Counts, captures and data are right. The test is listed in `dv/known_issues.txt`. |
+| Corrected data words are not scrubbed | A word with a corrected error keeps it in the array, so it is counted on every read and a second upset in the same word makes it uncorrectable. Fill buffers and write-back entries carry no check bits. |
 | A stuck tag bit stalls its set | A tag bit stuck at a wrong value gives a correctable error on every read of its set, so every op of that set replays for the tag correction forever. The design has no fix yet and no test drives the case. |
 | Reads after a clean-invalidate of a poisoned word are not tested | The interface specification allows SLVERR from the write-back entry or memory's own word, depending on where the miss takes the line. No test drives either outcome. |
 | A second replay of one op is covered by reasoning only | The protocol models cannot reach it with two lines, and no directed test makes an op replay twice behind a younger op of its line. The directed test of that case and the test of drained write-back entries held out of the free count while the pipeline is idle are not written. |
-| The reference model leaves out maintenance, RAM error injection and tag-error replays | Those outcomes are not predicted, so tests that would need them are not written. |
 | Mutants of the slice survive | M002, M013 and M028 in the slice survive the slice testbench. The slice rows now also run `top_basic`, `top_review` and `top_errors` on the min build, and whether the three survive those was not run. M027 widens an index that the assignment cuts back to its width, so it is waived as equivalent by reasoning: `tools/mutant_equiv.py` proved it equal at 16 and 32 MSHRs, but a run of 900 s at 24 MSHRs and runs of 300 s at 48 and 64 ended undecided. M021, which makes each port offer one read entry at a time, is killed by `top_order.reads_on_one_port_accepted_back_to_back` on the min build that its row names: the 16 reads took 166 cycles to be accepted instead of 16. M017 and M030 are proved equal (M030 at four parameter sets). M011 was waived as equivalent, which was wrong: its condition holds for every legal build, because != binds looser than >, and the testbenches built it only because -Wno-fatal turned the elaboration error into a warning. Simulation builds now stop on that error, so M011 no longer builds and has left the table. `make mutants` is not in CI until every row is killed, proved or waived. |
 | A mutant of the maintenance engine is waived | Of the twelve mutants drawn from `rtl/maint/bw_maint.sv` (M031 to M042), M034 and M039 survive the engine's unit test. M039 adds an unused element to the output slots and is proved equal to the design at the default parameters, and the mutant run repeats that proof. M034 resets `walk_done_q` to 1, which the setup cycle overwrites before any use, but two proof runs of 900 s ended undecided, so it is waived as equivalent by reasoning. The engine's share stays out of CI until a mutant run of its rows passes. |
 | CI time is not measured after the changes | A trial run of `.ci/run` on 8 cores took 17 minutes, 8 of them in `make test`. Compiling the simulation models was the largest waste: the default build took 790 s of CPU time at -O2, and 330 s now that the model is compiled at -O1 with its start-up code unoptimized and the Verilator runtime shared through ccache (odd: 314 s before, 193 s after). The models run no slower, because cocotb's Python side sets the pace. Coverage counters add about 15% to a compile and nothing measurable to a run, so `make test` collects coverage and `make coverage` runs nothing twice. The 45 tests of the default build each spend about 2,070 cycles in the reset walk of 2,048 sets, and `top_bursts.every_offset_of_every_shape` is the longest test. `.ci/run` was not run, and the machine was shared by eight jobs during every measurement, so no CI time is stated. |
+| State RAM errors are not injected | The state row has no check bits, and no test changes it, so the outcomes that the specification lists for a changed state bit are not checked. |
+| The reference model leaves out some error outcomes | The model does not know which ops read a set's tags before a tag fix took effect, so it lets any other op of that set replay for sixteen cycles after the fix (the specification gives no bound). It does not predict the write-back error log, IRQ bit 0 or a changed state bit, and it predicts the tag and data error log only for reads made while the slices are idle. Tag errors met by maintenance ops, and data errors in lines that maintenance writes back, are not modelled, so no test injects RAM errors during maintenance. |
