@@ -20,10 +20,11 @@ Locality-Aware Cost-Sensitive Cache Replacement Algorithm", Section IV.
  +-----------+   response   |  data array (SECDED), fill bufs  |
  | response  |<--crossbar---|  write-back buffer, memory master|
  | unit x4   |              +----------------------------------+
- +-----------+                     ^ configuration, events
-                            +--------------+
-           APB4  ---------->| register blk |----> irq
-                            +--------------+
+ +-----------+                  ^ maintenance ops   ^ configuration, events
+                         +-------------+     +--------------+
+                         | maintenance |<----| register blk |<---- APB4
+                         | engine      |     |              |----> irq
+                         +-------------+     +--------------+
 ```
 
 ## Features
@@ -38,7 +39,10 @@ Locality-Aware Cost-Sensitive Cache Replacement Algorithm", Section IV.
 - Cost-sensitive replacement with a per-slice history table, adaptive
   threshold and automatic on/off switch, and 16 partitions with way masks.
 - SECDED on tags and on every 64-bit data word, with poison that is never
-  re-encoded as good data.
+  re-encoded as good data, and separate tag and data error logs.
+- Maintenance engine: clean, invalidate and clean-invalidate by address
+  range, by partition or for the whole cache while the ports keep running,
+  with a done status and interrupt.
 - APB4 register block with a C header (`sw/bw_llc_regs.h`).
 
 ## Layout
