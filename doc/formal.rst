@@ -11,6 +11,13 @@ ports. The same properties are also concurrent assertions in the bound
 checkers of ``dv/checkers``, so every simulation of ``make test`` checks them
 at full size.
 
+The results below were taken before the stage C victim sort, the two-cycle
+reorder linking and the maintenance fixes were merged. On the merged RTL
+``make formal`` fails: the victim harness leaves the new sort inputs of
+``bw_repl`` free, the reorder harness finds a starving entry at step 9, and
+the tag pipeline harness no longer elaborates. The concurrent assertions in
+the checkers still run in every simulation.
+
 Running the proofs
 ------------------
 
