@@ -65,10 +65,10 @@ the test command:
 make lint test elab mutants-ci
 ```
 
-A run of `.ci/run` on a clean clone with an empty HOME took 20.5 minutes on
-8 cores, of which `make test` (483 tests) took 15.7 minutes. That run also
-ran `make formal`, which fails on the current RTL and has left CI again, as
-the known issues below say.
+A run of `.ci/run` on a clean clone with an empty HOME took 17.3 minutes on
+8 cores, of which `make test` (483 tests) took 14.2 minutes. `make formal`
+fails on the current RTL and is not on the CI line, as the known issues below
+say.
 
 `make test` builds every simulation model with coverage counters, so that
 `make coverage` only adds the report of the same run (`build/coverage/report.txt`,
