@@ -401,9 +401,10 @@ that replays again keeps its place among the ops of its line.
    * - No eligible way
      - ``WAIT_FILL``
      - any fill op leaves D in this slice
-   * - Correctable tag error (the op reports it, or a correction is waiting)
+   * - Correctable tag error (the op reports it, or the correction of that
+       way is queued)
      - ``WAIT_TAG``
-     - the corrected tag has been written
+     - every queued correction has been written
    * - Uncorrectable tag error, or a tag error that the last correction has
        already mended
      - ``WAIT_LINE``
@@ -499,23 +500,28 @@ valid and not pending in the forwarded row. A pending way is left alone
 because its fill writes the tag again. When there is an error, the op
 replays and handles only the lowest such way:
 
-* A correctable tag sends the corrected tag to the fix register, and stage A
-  stops issuing. The tag is written in the next empty T slot, which wakes
-  every ``WAIT_TAG`` entry.
+* A correctable tag is appended to the fix queue, and stage A stops issuing
+  while the queue holds a correction. The head is written in the next empty
+  T slot, and the write that empties the queue wakes every ``WAIT_TAG``
+  entry.
 * An uncorrectable tag is dropped by the op's own state write, which clears
   valid and dirty. The slice event carries ``occ_drop`` with the way's
   partition. Ops behind it see the cleared way through row forwarding, so
   none of them finds the error again.
 
-Up to three ops of the same set can read the tags before a correction is
-written: the ones in T, C and D when the fix is requested. The op in D while
-the fix waits replays on ``WAIT_TAG`` without reporting. The op that moves
-from C to D in the cycle of the fix write carries ``d_before_fix``. If its
-error is in the set and way just fixed, it replays on ``WAIT_LINE``, again
-without a report, and finds the mended tag on its next pass. A different
-error found by that op is new and is reported. Each tag error therefore
-gives one report on ``tag_err`` and one tag write, and a set with errors in
-several ways takes one pass per way.
+Up to three ops can read the tags before a correction is written: the ones
+in C and T when the fix is requested and the one that enters T in the next
+cycle. An op whose error is in a way with a queued correction replays on
+``WAIT_TAG`` without reporting. An op that finds a correctable error that is
+not queued reports it and appends its own correction, even while others
+wait. The queue has four entries, one for the requesting op and one for
+each op behind it, and a checker asserts that a request always finds room.
+The op that moves from C to D in the cycle of a fix write carries
+``d_before_fix``. If its error is in the set and way just written, it
+replays on ``WAIT_LINE``, again without a report, and finds the mended tag
+on its next pass. Each tag error therefore gives one report on ``tag_err``
+and one tag write, and a set with errors in several ways takes one pass per
+way.
 
 Data errors are reported on ``data_err``, one bit per word, from stage E of
 every op that read the data array (a read hit, a self-fill, a dirty victim

@@ -56,7 +56,9 @@ module bw_tag_pipe_chk
     input way_state_t [NUM_WAYS-1:0] m_row,
     input logic occ_drop,
     input logic tag_err_corrected,
-    input logic tag_err_uncorrectable
+    input logic tag_err_uncorrectable,
+    input logic fix_push,
+    input logic fix_placed
 );
 
   localparam int unsigned MAINT_KEEP = 4;
@@ -191,6 +193,10 @@ module bw_tag_pipe_chk
   a_tag_report_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) !(tag_err_corrected && tag_err_uncorrectable));
 
+  // Every tag correction finds room in the queue
+  a_fix_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) fix_push |-> fix_placed);
+
 endmodule
 
 bind bw_tag_pipe bw_tag_pipe_chk #(
@@ -264,5 +270,7 @@ bind bw_tag_pipe bw_tag_pipe_chk #(
     .m_row(m_row),
     .occ_drop(evt.occ_drop),
     .tag_err_corrected(tag_err.corrected),
-    .tag_err_uncorrectable(tag_err.uncorrectable)
+    .tag_err_uncorrectable(tag_err.uncorrectable),
+    .fix_push(fix_push),
+    .fix_placed(fix_placed)
 );

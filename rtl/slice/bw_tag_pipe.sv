@@ -118,12 +118,20 @@ module bw_tag_pipe
   logic o_state_we;
   way_state_t [NUM_WAYS-1:0] o_row;
 
-  // Tag correction waiting for a free T slot
-  logic fix_pending_q;
-  logic [SET_W-1:0] fix_set_q;
-  logic [WAY_W-1:0] fix_way_q;
-  logic [TAG_W-1:0] fix_tag_q;
+  // Tag corrections waiting for empty T slots. Stage A stops while any waits, so only the ops then in
+  // T, C and D and the one entering T can still request one, and four entries always suffice.
+  localparam int unsigned FIX_DEPTH = 4;
+  logic [FIX_DEPTH-1:0] fix_valid_q;
+  logic [FIX_DEPTH-1:0][SET_W-1:0] fix_set_q;
+  logic [FIX_DEPTH-1:0][WAY_W-1:0] fix_way_q;
+  logic [FIX_DEPTH-1:0][TAG_W-1:0] fix_tag_q;
+  logic [SET_W-1:0] fixed_set_q;
+  logic [WAY_W-1:0] fixed_way_q;
+  logic fix_pending;
   logic fix_write;
+  logic fix_push;
+  logic fix_last;
+  logic [NUM_WAYS-1:0] fix_queued;
   logic tag_report;
   logic tag_drop;
 
@@ -207,7 +215,7 @@ module bw_tag_pipe
   assign admit_maint = admit_new && rq_free > (RQ_W + 1)'(reserved_new) + (RQ_W + 1)'(4);
 
   // Pick fills, then replays, then new requests
-  assign a_block = hold || !walk_done || !cost_init_done || fix_pending_q;
+  assign a_block = hold || !walk_done || !cost_init_done || fix_pending;
   assign pick_fill = !a_block && fill.valid;
   assign pick_replay = !a_block && !fill.valid && rq_out_valid && admit_replay;
   assign pick_new = !a_block && !fill.valid && !rq_out_valid && admit_new &&
@@ -282,7 +290,7 @@ module bw_tag_pipe
   logic tag_write;
 
   assign t_set = t_op.line[SET_W-1:0];
-  assign fix_write = fix_pending_q && !t_valid && advance;
+  assign fix_write = fix_pending && !t_valid && advance;
   assign tag_read = t_valid && advance && t_op.kind != OP_FILL;
   assign tag_write = (t_valid && advance && t_op.kind == OP_FILL) || fix_write;
 
@@ -293,9 +301,9 @@ module bw_tag_pipe
       .clk             (clk),
       .read            (tag_read),
       .write           (tag_write),
-      .set             (fix_write ? fix_set_q : t_set),
-      .write_way       (fix_write ? fix_way_q : t_op.fill.info.way),
-      .write_tag       (fix_write ? fix_tag_q : t_op.line[LINE_ADDR_W-1:SET_W]),
+      .set             (fix_write ? fix_set_q[0] : t_set),
+      .write_way       (fix_write ? fix_way_q[0] : t_op.fill.info.way),
+      .write_tag       (fix_write ? fix_tag_q[0] : t_op.line[LINE_ADDR_W-1:SET_W]),
       .compare_tag     (c_op.line[LINE_ADDR_W-1:SET_W]),
       .raw_match       (tag_raw_match),
       .syndrome_nonzero(tag_syndrome_nonzero),
@@ -533,10 +541,10 @@ module bw_tag_pipe
       .maint_op               (maint_cfg_q.op),
       .maint_filter           (maint_cfg_q.filter),
       .maint_part             (maint_cfg_q.part),
-      .fix_pending            (fix_pending_q),
+      .fix_queued             (fix_queued),
       .d_before_fix           (d_before_fix),
-      .fix_same_set           (fix_set_q == d_set),
-      .fix_last_way           (fix_way_q),
+      .fix_same_set           (fixed_set_q == d_set),
+      .fix_last_way           (fixed_way_q),
       .ahead_valid            (m_valid),
       .ahead                  (m_res),
       .entry_valid            (entry_valid),
@@ -687,23 +695,74 @@ module bw_tag_pipe
     end
   end
 
-  // Queue a tag correction. Stage A stops issuing while one waits, so the write gets the next empty T slot
-  // before any later fill can write that way.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fix_pending_q <= 1'b0;
-    end else if (fix_write) begin
-      fix_pending_q <= 1'b0;
-    end else if (d_go && fix_request) begin
-      fix_pending_q <= 1'b1;
+  // Queue a tag correction. Stage A stops issuing while one waits, so each write gets the next empty T
+  // slot before any later fill can write that way.
+  assign fix_pending = fix_valid_q[0];
+  assign fix_push = d_go && fix_request;
+
+  logic [FIX_DEPTH-1:0] fix_valid_next;
+  logic [FIX_DEPTH-1:0][SET_W-1:0] fix_set_next;
+  logic [FIX_DEPTH-1:0][WAY_W-1:0] fix_way_next;
+  logic [FIX_DEPTH-1:0][TAG_W-1:0] fix_tag_next;
+  logic fix_placed;
+
+  always_comb begin
+    fix_valid_next = fix_valid_q;
+    fix_set_next = fix_set_q;
+    fix_way_next = fix_way_q;
+    fix_tag_next = fix_tag_q;
+
+    // Shift out the written head
+    if (fix_write) begin
+      fix_valid_next = fix_valid_q >> 1;
+      for (int unsigned i = 0; i + 1 < FIX_DEPTH; i++) begin
+        fix_set_next[i] = fix_set_q[i+1];
+        fix_way_next[i] = fix_way_q[i+1];
+        fix_tag_next[i] = fix_tag_q[i+1];
+      end
+    end
+
+    // Append the new correction
+    fix_placed = 1'b0;
+    for (int unsigned i = 0; i < FIX_DEPTH; i++) begin
+      if (fix_push && !fix_placed && !fix_valid_next[i]) begin
+        fix_placed = 1'b1;
+        fix_valid_next[i] = 1'b1;
+        fix_set_next[i] = d_set;
+        fix_way_next[i] = fix_way;
+        fix_tag_next[i] = d_corrected_tag[fix_way[WAY_IDX_W-1:0]];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (d_go && fix_request && !fix_pending_q) begin
-      fix_set_q <= d_set;
-      fix_way_q <= fix_way;
-      fix_tag_q <= d_corrected_tag[fix_way[WAY_IDX_W-1:0]];
+    if (!rst_n) begin
+      fix_valid_q <= '0;
+    end else begin
+      fix_valid_q <= fix_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fix_set_q <= fix_set_next;
+    fix_way_q <= fix_way_next;
+    fix_tag_q <= fix_tag_next;
+    if (fix_write) begin
+      fixed_set_q <= fix_set_q[0];
+      fixed_way_q <= fix_way_q[0];
+    end
+  end
+
+  // Wake the waiting ops with the write that empties the queue, so that none reads a tag still queued
+  assign fix_last = fix_write && !fix_valid_q[1] && !fix_push;
+
+  // Mark the ways of the op's set whose correction is queued
+  always_comb begin
+    fix_queued = '0;
+    for (int unsigned i = 0; i < FIX_DEPTH; i++) begin
+      if (fix_valid_q[i] && fix_set_q[i] == d_set) begin
+        fix_queued[fix_way_q[i][WAY_IDX_W-1:0]] = 1'b1;
+      end
     end
   end
 
@@ -849,7 +908,7 @@ module bw_tag_pipe
       .release_valid   (rq_release),
       .release_idx     (d_op.rq_idx),
       .fill_commit     (fill_commit),
-      .tag_fixed       (fix_write),
+      .tag_fixed       (fix_last),
       .out_valid       (rq_out_valid),
       .out_op          (rq_out_op),
       .out_take        (rq_take)

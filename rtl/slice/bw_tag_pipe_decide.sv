@@ -29,10 +29,10 @@ module bw_tag_pipe_decide
     input logic   [PART_W-1:0] maint_part,
 
     // Tag correction state
-    input logic             fix_pending,
-    input logic             d_before_fix,
-    input logic             fix_same_set,
-    input logic [WAY_W-1:0] fix_last_way,
+    input logic [NUM_WAYS-1:0] fix_queued,
+    input logic                d_before_fix,
+    input logic                fix_same_set,
+    input logic [   WAY_W-1:0] fix_last_way,
 
     // Op one ahead, now in stage M
     input logic    ahead_valid,
@@ -82,6 +82,7 @@ module bw_tag_pipe_decide
   logic line_order;
   logic [NUM_WAYS-1:0] error_ways;
   logic error_double;
+  logic error_queued;
   logic error_fixed;
   logic full_line;
   logic whole_word_write;
@@ -119,11 +120,12 @@ module bw_tag_pipe_decide
     end
   end
 
-  // An op that read its tags before the last correction was written sees that error again, and an op
-  // that meets a waiting correction leaves its own error for its next attempt. Neither reports.
+  // An op that read its tags before a correction was written sees that error again, either still queued
+  // or, for the op that left C with the write, just written. Neither reports it.
   assign error_double = d_uncorrectable[fix_way[WAY_IDX_W-1:0]];
+  assign error_queued = fix_queued[fix_way[WAY_IDX_W-1:0]];
   assign error_fixed = d_before_fix && fix_same_set && fix_last_way == fix_way;
-  assign tag_report = |error_ways && (error_double || (!error_fixed && !fix_pending));
+  assign tag_report = |error_ways && (error_double || (!error_fixed && !error_queued));
   assign tag_drop = |error_ways && error_double;
 
   // Recheck against the op one ahead. Stage C matched the MSHR file, the write-back buffer and the replay
@@ -260,11 +262,13 @@ module bw_tag_pipe_decide
         d_new_row[fix_way[WAY_IDX_W-1:0]].valid = 1'b0;
         d_new_row[fix_way[WAY_IDX_W-1:0]].dirty = 1'b0;
         rq_wait = WAIT_LINE;
+      end else if (error_queued) begin
+        rq_wait = WAIT_TAG;
       end else if (error_fixed) begin
         rq_wait = WAIT_LINE;
       end else begin
         rq_wait = WAIT_TAG;
-        fix_request = !fix_pending;
+        fix_request = 1'b1;
       end
     end else if (line_order) begin
       d_res.outcome = OUT_REPLAY;

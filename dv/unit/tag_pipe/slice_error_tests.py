@@ -205,6 +205,40 @@ async def tag_error_ops_in_flight(dut):
 
 
 @cocotb.test()
+async def tag_errors_in_four_sets_at_once(dut):
+    """Ops that find one-bit tag errors in different sets one cycle apart each report and correct their own."""
+    env = SliceEnv(dut, latency=20)
+    await env.start()
+    code = TagCode(env.num_sets)
+    fixes = fix_counter(dut)
+    rng = random.Random(43)
+    for gap in (0, 1):
+        sets = [4 + 4 * gap + index for index in range(4)]
+        lines = [line_in_set(env, set_index, 0) for set_index in sets]
+        ways = [await fill_line(env, port, line) for port, line in enumerate(lines)]
+        mark = env.cycle
+        fixes_before = fixes.count
+        good = [flip_tag_bits(dut, set_index, way, [rng.randrange(code.tag_w + code.check_w)])
+                for set_index, way in zip(sets, ways)]
+
+        # Send one read per set, so that every op in T, C and D finds an error while corrections wait
+        for port, line in enumerate(lines):
+            env.read(port, line)
+            await env.cycles(gap)
+        await env.wait_idle()
+        reports = reports_since(env.tag_errs, mark)
+        names = [outcome_names(commits_for(env, line, (OP_READ,)))[-2:] for line in lines]
+        dut._log.info("gap %d: outcomes %s, reports %s", gap, names, reports)
+        assert sorted((r["set"], r["way"]) for r in reports) == sorted(zip(sets, ways)), reports
+        assert all(r["corrected"] for r in reports), reports
+        assert all(pair == ["REPLAY", "HIT"] for pair in names), f"more than one replay per op: {names}"
+        assert fixes.count - fixes_before == 4, f"{fixes.count - fixes_before} tag rewrites"
+        for set_index, way, row in zip(sets, ways, good):
+            assert int(tag_row(dut, set_index, way).value) == row, f"corrected tag of set {set_index} not written back"
+    env.check()
+
+
+@cocotb.test()
 async def tag_errors_in_two_ways(dut):
     """A set with a one-bit and a two-bit tag error takes one replay and one report for each."""
     env = SliceEnv(dut, latency=20)

@@ -75,8 +75,8 @@ SMALL_TESTS = [
 ]
 
 ERROR_TESTS = [
-    "tag_errors", "tag_error_ops_in_flight", "tag_errors_in_two_ways", "data_errors",
-    "data_corrected_on_every_path",
+    "tag_errors", "tag_error_ops_in_flight", "tag_errors_in_four_sets_at_once", "tag_errors_in_two_ways",
+    "data_errors", "data_corrected_on_every_path",
 ]
 
 
