@@ -22,9 +22,9 @@ COUNT_MAX = 0xFFFFFFFF
 LOG_VALID = 1 << 0
 LOG_OVERFLOW = 1 << 1
 
-# Ops of a set that read the tags before a correction or drop took effect may replay as well. The
-# specification gives no bound, and under traffic the correction waits for an empty T slot.
-TAG_FIX_WINDOW = 16
+# Ops of a set that read the tags before a corrected tag was written may replay as well. They are among
+# the ops that the slice commits next after the op that handled the error.
+TAG_FIX_BEHIND = 3
 TAG_BEHIND_FIX = "tag error met behind the last tag fix"
 TAG_REASONS = ("corrected tag", "uncorrectable tag")
 
@@ -190,6 +190,7 @@ class EccModel:
         self.tag_flips = {}
         self.data_flips = {}
         self.fixed_tags = {}
+        self.commits = [0] * self.build.slices
         self.deferred = set()
         self.pending = []
         self.logs = {SOURCE_TAG: ErrorLog(SOURCE_TAG), SOURCE_DATA: ErrorLog(SOURCE_DATA)}
@@ -245,13 +246,21 @@ class EccModel:
 
     # Tags
 
+    def note_commit(self, slice_index):
+        """Count a commit record of any kind, so that ops behind a tag fix are known by their place."""
+        self.commits[slice_index] += 1
+
+    def _behind_fix(self, slice_index, set_index, request):
+        """True for another op among the slice's next commits after a tag correction in its set."""
+        fixed, handler = self.fixed_tags.get((slice_index, set_index), (None, None))
+        return fixed is not None and 0 < self.commits[slice_index] - fixed <= TAG_FIX_BEHIND and request is not handler
+
     def check_tags(self, slice_model, request, cycle):
         """Handle the lowest way in error of the request's set; returns a replay reason or None."""
         set_index = slice_model.set_of(request.line)
         ways = slice_model.set_ways(request.line)
         place = (slice_model.index, set_index)
-        fixed, handler = self.fixed_tags.get(place, (None, None))
-        behind = fixed is not None and 0 < cycle - fixed <= TAG_FIX_WINDOW and request is not handler
+        behind = self._behind_fix(slice_model.index, set_index, request)
         if behind and self._tag_in_error(slice_model, set_index):
             # An op that may have read the tags before the last fix replays without handling the next error
             self.deferred.add(place)
@@ -269,10 +278,11 @@ class EccModel:
             self._report(EccEvent(cycle, slice_model.index, SOURCE_TAG, uncorrectable, set_index, number, 0, syndrome,
                                   way.dirty))
             del self.tag_flips[key]
-            self.fixed_tags[place] = (cycle, request)
             if uncorrectable:
+                # Ops behind see the dropped way through the forwarded row, so none replays for it
                 self._drop(slice_model, way, key)
                 return f"uncorrectable tag in way {number}, way dropped"
+            self.fixed_tags[place] = (self.commits[slice_model.index], request)
             self.stats["tag_corrected"] += 1
             return f"corrected tag in way {number}"
         self.deferred.discard(place)
@@ -305,12 +315,12 @@ class EccModel:
         self.stats["tag_dropped"] += 1
 
     def replay_explained(self, slice_index, request, cycle):
-        """True for a replay of another op that read its set's tags before the last tag fix took effect.
+        """True for a replay of another op that may have read its set's tags before the last corrected tag
+        was written.
 
         The op that handled the fix is woken only after the corrected tag is written, so it never counts.
         """
-        fixed, handler = self.fixed_tags.get((slice_index, request.line & (self.build.sets - 1)), (None, None))
-        if fixed is not None and 0 < cycle - fixed <= TAG_FIX_WINDOW and request is not handler:
+        if self._behind_fix(slice_index, request.line & (self.build.sets - 1), request):
             self.stats["tag_window_replays"] += 1
             return True
         return False

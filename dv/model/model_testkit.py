@@ -44,6 +44,7 @@ def commit(model, request, cycle, mshr_index=None):
     """Decide and apply one request at its home slice."""
     model.advance(cycle)
     slice_model = model.slices[model.home(request.line)]
+    model.ecc.note_commit(slice_model.index)
     decision = slice_model.decide(request, cycle)
     slice_model.apply(decision, request, cycle, mshr_index)
     return decision
@@ -61,6 +62,7 @@ def fill(model, slice_index, mshr_index, cycle, data=0, now=0, error_beats=()):
     mshr.fetched = True
     mshr.last_cycle = cycle - 3
     mshr.now = now
+    model.ecc.note_commit(slice_index)
     return slice_model.fill(mshr, cycle)
 
 

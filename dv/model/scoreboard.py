@@ -813,6 +813,7 @@ class Scoreboard:
             self._error(cycle, "two commits in one cycle", f"slice {slice}", "one", record.describe())
         self.last_commit_cycle[slice] = cycle
         self.commit_index[slice] += 1
+        self.model.ecc.note_commit(slice)
         if self.log and self.stats["commits"] % 10000 == 0:
             self.log(f"scoreboard: {self.stats['commits']} commits checked at cycle {cycle}")
 

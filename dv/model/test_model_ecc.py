@@ -132,9 +132,24 @@ def test_corrected_tag_replays_once_then_hits():
     assert request.expect_data == data
     log = model.ecc.expected_log()
     assert (log["tag_corr_count"], log["tag_uncorr_count"], log["tag_err_status"], log["irq_ecc"]) == (1, 0, 0, 0)
-    assert model.ecc.replay_explained(0, read(line_of(model, 0x55)), 12)
-    assert not model.ecc.replay_explained(0, read(line_of(model, 0x55)), 40)
-    assert not model.ecc.replay_explained(0, request, 12)
+    assert not model.ecc.replay_explained(0, request, 16)
+
+    # Another op of the set may replay as one of the three commits after the handler, and never later
+    other = read(line_of(model, 0x55))
+    assert model.ecc.replay_explained(0, other, 16)
+    model.ecc.note_commit(0)
+    model.ecc.note_commit(0)
+    assert model.ecc.replay_explained(0, other, 18)
+    model.ecc.note_commit(0)
+    assert not model.ecc.replay_explained(0, other, 19)
+
+
+def test_no_op_replays_behind_a_dropped_way():
+    model = one_slice_model()
+    line, _ = resident(model, way=3)
+    model.ecc.inject_tag(0, SET, 3, 1 << 4 | 1 << 9)
+    assert "dropped" in commit(model, read(line), 10).reason
+    assert not model.ecc.replay_explained(0, read(line_of(model, 0x55)), 11)
 
 
 @pytest.mark.parametrize("dirty", [False, True])
