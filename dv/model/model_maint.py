@@ -445,6 +445,10 @@ class MaintModel:
             line = way.line
             line_data = slice_model.data[line]
             if number == decision.write_back:
+                # The write-back reads the line from the data array, so its errors are counted and its
+                # uncorrectable words go out poisoned
+                bad = self.model.ecc.read_line(slice_model, line, number, cycle)
+                line_data = [line_data[0], line_data[1] | bad]
                 slice_model._evict(line, line_data, cycle)
                 operation.write_backs.append((slice_model.index, line, line_data[0], line_data[1], cycle))
                 stats["maint_write_backs"] = stats.get("maint_write_backs", 0) + 1

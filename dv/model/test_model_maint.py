@@ -232,3 +232,19 @@ def test_fence_does_not_reach_other_sets():
     scoreboard.commit(cycle + 3, 0, **commit_fields(OP_READ, OUT_MISS, other, seq=1, src=SRC_MEM, way=6, mshr=1))
     scoreboard._flush()
     assert scoreboard.stats["replays_line_order"] == 0
+
+
+def test_write_back_of_a_line_with_a_bad_word_counts_it_and_poisons_it():
+    scoreboard = board()
+    model = scoreboard.model
+    line = line_of(1, 4)
+    install(model, 0, 1, 2, line, dirty=True, data=5)
+    model.ecc.inject_data(0, 1, 2, 3, 1 << 4 | 1 << 40)
+    model.ecc.inject_data(0, 1, 2, 6, 1 << 12)
+    scoreboard.reg_write(START, REG_MAINT_CMD, command(OP_CLEAN_INVALIDATE, SCOPE_ALL))
+    walk(scoreboard, START + 4, {1: [(1, 2, 0)]})
+    entry = next(entry for entry in model.evictions[0] if entry.line == line)
+    assert entry.poison == 1 << 3
+    log = scoreboard.expected_error_log()
+    assert (log["err_corr_count"], log["err_uncorr_count"]) == (1, 1)
+    assert log["err_first_loc"] == 1 | 2 << 16 | 3 << 20
