@@ -2,6 +2,7 @@
 
 from __future__ import annotations
 
+import copy
 from dataclasses import dataclass
 from functools import lru_cache
 
@@ -34,6 +35,15 @@ SOURCE_DATA = "data"
 # Report cycle after the commit, and the interrupt status bit of an uncorrectable error
 REPORT_DELAY = {SOURCE_TAG: 1, SOURCE_DATA: 3}
 IRQ_BIT = {SOURCE_TAG: 1 << 3, SOURCE_DATA: 1 << 1}
+
+# Cycles from a report to the registers that a read's setup phase sees: captures, status bits and the
+# interrupt status in the second, counts in the third
+CAPTURE_DELAY = 2
+COUNT_DELAY = 3
+
+# The scoreboard logs a report only this many cycles after it, so that reads under traffic can look back
+LOG_READ_LAG = 8
+TAG_FIELDS = ("tag_corr_count", "tag_uncorr_count", "tag_first_loc", "tag_first_synd", "tag_err_status")
 
 # Decoder results
 CLEAN = 0
@@ -192,6 +202,7 @@ class EccModel:
         self.fixed_tags = {}
         self.commits = [0] * self.build.slices
         self.deferred = set()
+        self.tag_report_late = False
         self.pending = []
         self.logs = {SOURCE_TAG: ErrorLog(SOURCE_TAG), SOURCE_DATA: ErrorLog(SOURCE_DATA)}
         self.irq_status = 0
@@ -237,12 +248,19 @@ class EccModel:
         if not due:
             return
         self.pending = [event for event in self.pending if event not in due]
+        self.irq_status |= self._log(self.logs, due)
+
+    @staticmethod
+    def _log(logs, events):
+        """Enter events into the logs, one report cycle at a time; returns the interrupt bits they set."""
         groups = {}
-        for event in due:
+        for event in events:
             groups.setdefault((event.report_cycle, event.source), []).append(event)
-        for (_, source), events in sorted(groups.items()):
-            if self.logs[source].report(events):
-                self.irq_status |= IRQ_BIT[source]
+        irq = 0
+        for (_, source), group in sorted(groups.items()):
+            if logs[source].report(group):
+                irq |= IRQ_BIT[source]
+        return irq
 
     # Tags
 
@@ -251,9 +269,13 @@ class EccModel:
         self.commits[slice_index] += 1
 
     def _behind_fix(self, slice_index, set_index, request):
-        """True for another op among the slice's next commits after a tag correction in its set."""
-        fixed, handler = self.fixed_tags.get((slice_index, set_index), (None, None))
-        return fixed is not None and 0 < self.commits[slice_index] - fixed <= TAG_FIX_BEHIND and request is not handler
+        """True for another op among the slice's next commits after a tag correction in its set, accepted
+        before that correction was found, so that it may have read the tags before the write."""
+        fixed, handler, cycle = self.fixed_tags.get((slice_index, set_index), (None, None, None))
+        if fixed is None or request is handler or not 0 < self.commits[slice_index] - fixed <= TAG_FIX_BEHIND:
+            return False
+        accepted = getattr(request, "accept_cycle", None)
+        return accepted is None or accepted < cycle
 
     def check_tags(self, slice_model, request, cycle):
         """Handle the lowest way in error of the request's set; returns a replay reason or None."""
@@ -282,7 +304,7 @@ class EccModel:
                 # Ops behind see the dropped way through the forwarded row, so none replays for it
                 self._drop(slice_model, way, key)
                 return f"uncorrectable tag in way {number}, way dropped"
-            self.fixed_tags[place] = (self.commits[slice_model.index], request)
+            self.fixed_tags[place] = (self.commits[slice_model.index], request, cycle)
             self.stats["tag_corrected"] += 1
             return f"corrected tag in way {number}"
         self.deferred.discard(place)
@@ -302,6 +324,7 @@ class EccModel:
         if place not in self.deferred or not reason.startswith(TAG_REASONS):
             return False
         self.stats["tag_handled_in_window"] = self.stats.get("tag_handled_in_window", 0) + 1
+        self.tag_report_late = True
         return True
 
     def _drop(self, slice_model, way, key):
@@ -391,7 +414,35 @@ class EccModel:
     def expected_log(self):
         """Register values of the log once every report so far has arrived."""
         self.flush()
-        data, tag = self.logs[SOURCE_DATA], self.logs[SOURCE_TAG]
+        self.tag_report_late = False
+        return self._values(self.logs, self.irq_status)
+
+    def expected_log_at(self, setup):
+        """Register values that a read with its setup phase in cycle ``setup`` returns, while ops still run.
+
+        Reads must come in rising cycle order, with no write to the log in the cycles just before them and
+        no scoreboard cycle more than ``LOG_READ_LAG - COUNT_DELAY`` cycles ahead of ``setup``. The tag fields
+        and the interrupt status are None while the
+        model cannot place a tag report in time: an op behind a tag fix left the next error of its set to
+        a later op, or the design handled an error at an earlier commit than the model did.
+        """
+        self.flush(setup - COUNT_DELAY)
+        values = self._values(self.logs, self.irq_status)
+        logs = {source: copy.copy(log) for source, log in self.logs.items()}
+        irq = self.irq_status | self._log(logs, [event for event in self.pending
+                                                 if event.report_cycle <= setup - CAPTURE_DELAY])
+        later = self._values(logs, irq)
+        for name in ("err_first_loc", "err_first_synd", "err_status", "tag_first_loc", "tag_first_synd",
+                     "tag_err_status", "irq_ecc"):
+            values[name] = later[name]
+        if self.deferred or self.tag_report_late:
+            for name in TAG_FIELDS + ("irq_ecc",):
+                values[name] = None
+        return values
+
+    @staticmethod
+    def _values(logs, irq):
+        data, tag = logs[SOURCE_DATA], logs[SOURCE_TAG]
         return {
             "err_corr_count": data.corrected,
             "err_uncorr_count": data.uncorrectable,
@@ -403,5 +454,5 @@ class EccModel:
             "tag_first_loc": tag.first.location() if tag.first else None,
             "tag_first_synd": tag.first.syndrome if tag.first else None,
             "tag_err_status": tag.status(),
-            "irq_ecc": self.irq_status,
+            "irq_ecc": irq,
         }

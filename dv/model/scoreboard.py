@@ -36,7 +36,7 @@ from model_defs import (
     decode_commit,
     make_build,
 )
-from model_ecc import InjectionError
+from model_ecc import LOG_READ_LAG, InjectionError
 from model_registers import PART_CNT_STRIDE, REG_INIT_STATUS, REG_PART_CNT_BASE, REG_SLICE_STATUS_BASE, RegisterFile
 
 BUS_MASK = (1 << 256) - 1
@@ -284,7 +284,8 @@ class Scoreboard:
                 handler(cycle, *arguments)
             except (ModelError, InjectionError) as error:
                 self._error(cycle, "model check", "-", "-", str(error))
-        self.model.ecc.flush(cycle)
+        # Keep the latest reports pending, so that a log read under traffic still finds the log of its cycle
+        self.model.ecc.flush(cycle - LOG_READ_LAG)
         for old in [key for key in self.issued_counts if key < cycle]:
             del self.issued_counts[old]
 
@@ -601,6 +602,15 @@ class Scoreboard:
         if cycle is not None:
             self._catch_up(cycle)
         return self.model.ecc.expected_log()
+
+    def expected_error_log_at(self, cycle):
+        """Return the error log that an APB read with its access phase in ``cycle`` sees, under traffic.
+
+        Reads must be asked in rising cycle order. Fields that the model
+        cannot place in time are None (see the ECC model).
+        """
+        self._catch_up(cycle)
+        return self.model.ecc.expected_log_at(cycle - 1)
 
     def maint_done(self, cycle, how="done"):
         """Record that the maintenance operation was seen done in ``cycle``.

@@ -226,3 +226,40 @@ def test_op_behind_a_tag_fix_replays_without_handling_the_next_way():
     assert model.ecc.handled_unseen(0, line, "corrected tag in way 4")
     assert commit(model, second, 31).outcome == OUT_HIT
     assert model.ecc.expected_log()["tag_corr_count"] == 2
+
+
+def test_log_under_traffic_follows_the_register_delays():
+    model = one_slice_model()
+    line, _ = resident(model)
+    model.ecc.inject_data(0, SET, 2, 5, 1 << 3 | 1 << 60)
+    commit(model, read(line), 10)
+    # Reported in cycle 13: the capture shows from setup 15 and the count from setup 16
+    assert model.ecc.expected_log_at(14)["err_status"] == 0
+    at_capture = model.ecc.expected_log_at(15)
+    assert (at_capture["err_status"], at_capture["err_uncorr_count"], at_capture["irq_ecc"]) == (1, 0, 1 << 1)
+    assert model.ecc.expected_log_at(16)["err_uncorr_count"] == 1
+    assert model.ecc.expected_log()["err_uncorr_count"] == 1
+
+
+def test_log_under_traffic_leaves_tag_fields_open_behind_a_deferred_error():
+    model = one_slice_model()
+    line, _ = resident(model, way=2)
+    other, _ = resident(model, way=4, tag=0x42)
+    model.ecc.inject_tag(0, SET, 2, 1 << 1)
+    model.ecc.inject_tag(0, SET, 4, 1 << 7)
+    commit(model, read(line), 10)
+    assert commit(model, read(other), 11).reason == "tag error met behind the last tag fix"
+    values = model.ecc.expected_log_at(20)
+    assert values["tag_corr_count"] is None and values["err_corr_count"] == 0
+
+
+def test_op_accepted_after_a_correction_was_found_is_not_behind_it():
+    model = one_slice_model()
+    line, _ = resident(model)
+    model.ecc.inject_tag(0, SET, 2, 1 << 30)
+    commit(model, read(line), 10)
+    model.ecc.note_commit(0)
+    early, late = read(line_of(model, 0x55)), read(line_of(model, 0x56))
+    early.accept_cycle, late.accept_cycle = 9, 12
+    assert model.ecc.replay_explained(0, early, 13)
+    assert not model.ecc.replay_explained(0, late, 13)
