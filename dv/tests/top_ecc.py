@@ -22,6 +22,7 @@ from llc_errors import (
 )
 from model_ecc import DATA_CODE, POISON_FLIP, tag_code
 from top_errors import ErrorBench
+from top_maint import CLEAN_INVALIDATE, IRQ_MAINT, RANGE, Maint
 
 IRQ_TAG = 1 << 3
 LOG_VALID = 1 << 0
@@ -836,4 +837,219 @@ async def random_traffic_with_ram_errors(dut):
            "random traffic with RAM errors", "every kind of error injected and met", (injected, stats))
     if values["irq_status"] & (IRQ_UNCORRECTABLE | IRQ_TAG):
         expect(bench.irq.value, "irq with uncorrectable errors enabled", "high", bench.irq.value)
+    env.finish()
+
+
+@cocotb.test()
+async def read_after_clean_invalidate_of_a_poisoned_word(dut):
+    env, bench = await setup(dut, 315, watchdog=8000)
+    maint = Maint(env)
+    rng = bench.rng
+    assert not await env.reg_write(REGS["irq_enable"], IRQ_MAINT)
+    for s in slices_to_test(env):
+        for source in ("ram", "memory"):
+            for buffered in (True, False):
+                # Make a dirty line with poisoned words: a two-bit error in one stored word, or a fill whose
+                # first beat memory answered with an error followed by a write to the good half
+                if source == "ram":
+                    line, way, _ = await bench.resident(s, dirty=True)
+                    poisoned = [rng.randrange(WORDS_PER_LINE)]
+                    bench.ram.data(s, line % env.build.sets, way, poisoned[0], double_bits(rng, 72))
+                    bench.expected["err_uncorr_count"] += 1
+                else:
+                    line = bench.line(s, bench.fresh_set())
+                    env.mems[s].read_error_lines[line] = {0}
+                    await bench.send_all([(0, read(line * LINE_BYTES, 1, 5, ident=1, resp=RESP_SLVERR))])
+                    del env.mems[s].read_error_lines[line]
+                    await bench.send_all([(1, bytes_write(line, 40 + rng.randrange(8), [rng.randrange(256)],
+                                                          ident=2))])
+                    await bench.idle()
+                    poisoned = list(range(WORDS_PER_LINE // 2))
+                    bench.expected["err_uncorr_count"] += 2 * len(poisoned)
+                good = next(word for word in range(WORDS_PER_LINE) if word not in poisoned)
+
+                # Clean-invalidate the line, with memory refusing the write-back while the buffer is read
+                stall_end = env.cycle + 600
+                if buffered:
+                    env.mems[s].stall_writes_until = stall_end
+                mark = len(maint.records)
+                await maint.start(CLEAN_INVALIDATE, RANGE, lines=(line, line))
+                while not any(record["outcome_name"] == "maint" for record in maint.records[mark:]):
+                    await env.cycles(1)
+                if not buffered:
+                    await maint.wait_done(maint.walk_limit())
+                    bench.forget_writes(line, poisoned)
+                resp = RESP_SLVERR if buffered else RESP_OKAY
+                reads = [(2, read(line * LINE_BYTES + poisoned[0] * WORD_BYTES, 0, 3, ident=3, resp=resp)),
+                         (3, read(line * LINE_BYTES + good * WORD_BYTES, 0, 3, ident=4))]
+                await bench.send_all(reads)
+                sources = [record["src_name"] for record in bench.watch.records[line]
+                           if record["outcome_name"] == "miss"][-1:]
+                expected_source = "wbuf" if buffered else "mem"
+                expect(sources == [expected_source], f"read of line {line:#x} after its clean-invalidate",
+                       f"a miss from {expected_source}", sources)
+                if not buffered:
+                    word = read_words(reads[0][1]).get(poisoned[0])
+                    expect(word == memory_word(line, poisoned[0]), f"poisoned word {poisoned[0]} read from memory",
+                           f"memory's own {memory_word(line, poisoned[0]):#x}", word)
+                else:
+                    done = await maint.wait_done(maint.walk_limit() + 700)
+                    expect(done > stall_end, "done of the clean-invalidate", f"after cycle {stall_end}", done)
+                    bench.forget_writes(line, poisoned)
+
+                # The write-back is logged as poisoned, and the data array read as uncorrectable
+                values = await bench.check_log(f"slice {s}: clean-invalidate of a line poisoned by {source}")
+                expect(values["err_status"] & (WB_VALID | WB_POISON) == WB_VALID | WB_POISON
+                       and values["irq_status"] & IRQ_WRITE_BACK, "log after a poisoned write-back",
+                       "WB_VALID, WB_POISON and IRQ_STATUS bit 0", values)
+                await bench.clear()
+                await retire(bench, line)
+                env.log.info("slice %d: line poisoned by %s read back %s after its clean-invalidate", s, source,
+                             "from the buffer" if buffered else "from memory")
+    await env.drain_memory()
+    env.finish()
+
+
+@cocotb.test()
+async def tag_errors_met_by_every_op_kind(dut):
+    env, bench = await setup(dut, 317, watchdog=8000)
+    rng = bench.rng
+    width = bench.ram.tag_code.width
+    all_ways = (1 << env.build.ways) - 1
+    kinds = ("partial_write", "full_write", "merge", "write_back", "buffer_read")
+    for s in slices_to_test(env):
+        for double in (False, True):
+            bits = double_bits(rng, width) if double else single_bits(rng, width)
+            for kind in kinds:
+                set_index = bench.fresh_set()
+                dirty = kind in ("write_back", "buffer_read")
+                line, way, _ = await bench.resident(s, set_index, dirty=dirty)
+                other = bench.line(s, set_index)
+                bad_line, bad_way = line, way
+
+                if kind == "buffer_read":
+                    # Keep the dirty line in the write-back buffer and put the bad tag on another line of the set
+                    bad_line, bad_way, _ = await bench.resident(s, set_index, ident=2)
+                    env.mems[s].stall_writes_until = env.cycle + 800
+                    await bench.evict(s, line, ident=3)
+                    await bench.idle()
+                elif kind == "write_back":
+                    # Only the bad way is eligible, so the miss that handles its tag then evicts it
+                    expect(not await bench.regs.set_way_mask(0, 1 << way), f"WAY_MASK[0] = {1 << way:#x}",
+                           "accepted", "PSLVERR")
+                bench.ram.tag(s, set_index, bad_way, bits)
+                bench.expected["tag_uncorr_count" if double else "tag_corr_count"] += 1
+                if double:
+                    bench.forget_writes(bad_line)
+
+                if kind == "partial_write":
+                    await bench.send_all([(1, bytes_write(line, 8 * rng.randrange(8) + 2, [rng.randrange(256)],
+                                                          ident=4))])
+                    seen, wanted = bench.outcomes(line, "write"), ["replay", "miss" if double else "self_fill"]
+                elif kind == "full_write":
+                    await bench.send_all([(1, bench.stim.full_line_write(line, ident=4))])
+                    seen, wanted = bench.outcomes(line, "write"), ["replay", "miss" if double else "hit"]
+                elif kind == "merge":
+                    # A read miss on another line of the set handles the tag, and a write merges into its miss
+                    await bench.send_all([(1, read(other * LINE_BYTES, 1, 5, ident=4)),
+                                          (2, word_write(other, rng.randrange(8), rng.randrange(1 << 64), ident=5))])
+                    seen = bench.outcomes(other, "read")[:1] + bench.outcomes(other, "write", replays=False)
+                    wanted = ["replay", "merge"]
+                elif kind == "write_back":
+                    await bench.send_all([(1, read(other * LINE_BYTES, 1, 5, ident=4))])
+                    expect(not await bench.regs.set_way_mask(0, all_ways), f"WAY_MASK[0] = {all_ways:#x}",
+                           "accepted", "PSLVERR")
+                    await env.drain_memory()
+                    seen = bench.outcomes(other, "read")
+                    wanted = ["replay", "miss"]
+                    writes = [write.describe() for write in bench.memory.of_line(s, line)]
+                    expect(len(writes) == (0 if double else 1), f"write-back of line {line:#x} after its tag bits {bits}",
+                           "none (the way was dropped)" if double else "one, to the line's own address", writes)
+                else:
+                    await bench.send_all([(1, read(line * LINE_BYTES, 1, 5, ident=4))])
+                    seen = bench.outcomes(line, "read")
+                    wanted = ["replay", "miss"]
+                    sources = [record["src_name"] for record in bench.watch.records[line]
+                               if record["outcome_name"] == "miss"]
+                    expect(sources[-1:] == ["wbuf"], f"read of line {line:#x} from the write-back buffer",
+                           "a miss from the buffer", sources)
+
+                    # Let the write-back finish, so that no memory traffic overlaps the log writes below
+                    env.mems[s].stall_writes_until = None
+                    await env.drain_memory()
+                expect(seen[:2] == wanted, f"{kind} meeting tag bits {bits} in slice {s} set {set_index}", wanted,
+                       seen)
+                await bench.check_log(f"slice {s}: tag bits {bits} met by a {kind.replace('_', ' ')}",
+                                      tag_status=LOG_VALID if double else 0)
+                await bench.clear()
+            env.log.info("slice %d: %s tag errors met by %s", s, "two-bit" if double else "one-bit", ", ".join(kinds))
+    await env.drain_memory()
+    env.finish()
+
+
+@cocotb.test()
+async def error_log_read_under_traffic(dut):
+    env, bench = await setup(dut, 319, watchdog=8000)
+    rng = bench.rng
+    width = bench.ram.tag_code.width
+    fields = {"irq_status": "irq_ecc"}
+    masks = {"irq_status": IRQ_UNCORRECTABLE | IRQ_TAG, "err_status": 0x3, "tag_err_status": 0x3}
+    compared = dict.fromkeys(LOG_REGS, 0)
+    open_reads = 0
+    for round_index in range(8):
+        # Put one error in a resident line of each slice, each in a set of its own, while the slices are idle
+        lines = []
+        for s in range(env.slices):
+            line, way, _ = await bench.resident(s)
+            set_index = line % env.build.sets
+            double = rng.random() < 0.5
+            if round_index % 2:
+                bench.ram.tag(s, set_index, way, double_bits(rng, width) if double else single_bits(rng, width))
+                resp = RESP_OKAY
+            else:
+                bench.ram.data(s, set_index, way, rng.randrange(WORDS_PER_LINE),
+                               double_bits(rng, 72) if double else single_bits(rng, 72))
+                resp = RESP_SLVERR if double else RESP_OKAY
+            lines.append((line, resp))
+
+        # Read the lines several times on every port, and read the log registers while that runs
+        for _ in range(6):
+            for line, resp in lines:
+                env.send(rng.randrange(4), read(line * LINE_BYTES, 1, 5, ident=rng.randrange(8), resp=resp))
+        done = False
+
+        def check(request):
+            # Ask the model in the cycle the read completes, before the scoreboard moves on
+            nonlocal open_reads
+            name = request["name"]
+            value = request["rdata"] & masks.get(name, 0xFFFFFFFF)
+            model = env.scoreboard.expected_error_log_at(request["cycle"])[fields.get(name, name)]
+            if model is None:
+                open_reads += 1
+                return
+            model &= masks.get(name, 0xFFFFFFFF)
+            expect(value == model, f"{name.upper()} read in cycle {request['cycle']} under traffic", f"{model:#x}",
+                   f"{value:#x}")
+            compared[name] += 1
+
+        async def poll():
+            while not done:
+                name = rng.choice(list(LOG_REGS))
+                request = env.apb.submit(False, LOG_REGS[name])
+                request["name"] = name
+                request["on_done"] = check
+                await env._apb_wait(request)
+
+        poller = cocotb.start_soon(poll())
+        await env.drain()
+        done = True
+        await poller
+        await bench.idle()
+        await env.cycles(LOG_DELAY)
+        bench.compare_model(f"round {round_index + 1} once idle", await bench.log())
+        env.log.info("round %d: %d log reads compared under traffic so far, %d not predicted", round_index + 1,
+                     sum(compared.values()), open_reads)
+    expect(compared["err_corr_count"] + compared["err_uncorr_count"] and
+           compared["tag_corr_count"] + compared["tag_uncorr_count"],
+           "log reads under traffic", "data and tag counts compared", compared)
     env.finish()

@@ -227,7 +227,8 @@ async def tag_errors_in_four_sets_at_once(dut):
             await env.cycles(gap)
         await env.wait_idle()
         reports = reports_since(env.tag_errs, mark)
-        names = [outcome_names(commits_for(env, line, (OP_READ,)))[-2:] for line in lines]
+        names = [outcome_names([c for c in commits_for(env, line, (OP_READ,)) if c["cycle"] > mark])
+                 for line in lines]
         dut._log.info("gap %d: outcomes %s, reports %s", gap, names, reports)
         assert sorted((r["set"], r["way"]) for r in reports) == sorted(zip(sets, ways)), reports
         assert all(r["corrected"] for r in reports), reports
