@@ -321,7 +321,7 @@ show that the old fault is caught.
        line from the write-back entry or from memory.
      - low
      - The specification states both outcomes.
-     - Not tested yet
+     - ``top_ecc::read_after_clean_invalidate_of_a_poisoned_word``
    * - The rule that a miss after an invalidate reads memory contradicted
        the write-back window, in which a miss takes the line from its
        write-back entry.

@@ -177,7 +177,7 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
 
 Every test also checks, on every cycle, that a valid that met a low ready stays high with the same payload (slave R and B, memory AR, AW and W), that no slave port takes AR or AW during reset, and that the run makes progress: a test fails when no request, response or non-replay commit happens for its stated number of cycles while work is outstanding.
 
-Not covered at the ports yet: errors in the state RAM, which has no check bits, and RAM errors met by maintenance ops. Maintenance has its own module, described below.
+Not covered at the ports yet: errors in the state RAM, which has no check bits, and tag errors met by maintenance ops. Maintenance has its own module, described below.
 
 Reference model and scoreboard
 ------------------------------
@@ -254,8 +254,10 @@ Model tests
      - The Hsiao columns of the specification, the tag code width of every set count, correction of one changed bit and detection of two with the XOR of their syndromes, and the poison pattern's syndrome 0x03
    * - ``test_model_ecc.py::test_*data_error*``, ``test_whole_word_write*``, ``test_dirty_victim*``
      - A data error counted on every read of the line, one count per word, SLVERR only for reads that cover an uncorrectable word, a whole-word write that clears the error, a self-fill that leaves the other words as stored, and a dirty victim written back with the uncorrectable word poisoned
-   * - ``test_model_ecc.py::test_corrected_tag*``, ``test_uncorrectable_tag*``
-     - A corrected tag replays its op once, a dropped way gives back its occupancy and loses its data, two ways in error take one replay each, lowest first, and the dirty flag of the capture
+   * - ``test_model_ecc.py::test_corrected_tag*``, ``test_uncorrectable_tag*``, ``test_no_op_replays_behind*``, ``test_op_accepted_after*``
+     - A corrected tag replays its op once and lets another op of the set replay only among the three commits after it and only if accepted before it, a dropped way lets no other op replay, gives back its occupancy and loses its data, two ways in error take one replay each, lowest first, and the dirty flag of the capture
+   * - ``test_model_ecc.py::test_log_under_traffic*``
+     - A read under traffic sees a capture from the second cycle after the report and a count from the third, and the tag fields are left open while an op behind a correction has left the next error of its set
    * - ``test_model_ecc.py::test_two_slices*``, ``test_one_uncorrectable_word*``, ``test_register_writes*``
      - The capture takes the lowest slice and then the lowest word, overflow is set exactly when an error is counted and not captured, and writes clear the counts, captures and interrupt causes
    * - ``test_model_registers.py::*``
@@ -328,7 +330,7 @@ Not covered by these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 
-The tag and data error log is predicted by ``expected_error_log`` for reads made once the slices are idle, and the write-back error log and interrupt bit 0 are not predicted, so the tests check them themselves. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Another op of a set whose tag was corrected or dropped up to sixteen cycles before its decision may replay without another cause, because the specification lets every op that read the tags before the fix took effect replay, gives no bound, and the model does not know which ops had read them. The op that handled the fix may not replay again for it. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
+The tag and data error log is predicted by ``expected_error_log`` for reads made once the slices are idle, and by ``expected_error_log_at`` for reads made under traffic, with the register delays of the register guide. Under traffic the tag fields and the interrupt status are left open while an op behind a tag correction has left the next error of its set to a later op, because the model cannot tell whether that op read the tags before or after the correction was written. The write-back error log and interrupt bit 0 are not predicted, so the tests check them themselves. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Another op of a set whose tag was corrected may replay without another cause when it is one of the three ops that the slice commits next after the op that handled the error and was accepted before that op committed, because the specification lets those ops replay and the model does not know which of them read the tags before the corrected tag was written. The op that handled the correction may not replay again for it, and no op may replay behind a dropped way. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
 Error-path tests
 ----------------
 
@@ -427,6 +429,25 @@ scoreboard, which checks every commit record, read value and response code.
        The scoreboard checks every read value, response code, commit record
        and replay, and every log register must equal the model's after
        every round.
+   * - tag_errors_met_by_every_op_kind
+     - In the first and last slice, one-bit and two-bit tag errors met by a
+       partial write, a full-line write, a read miss with a write merged
+       into it, a miss whose only eligible way is the bad one and a read
+       served from the write-back buffer. Each replays once and then
+       self-fills, hits, misses or merges. A corrected victim is written
+       back to its own line, and a dropped dirty victim is never written.
+   * - read_after_clean_invalidate_of_a_poisoned_word
+     - In the first and last slice, a dirty line poisoned by a two-bit data
+       error or by a memory error on its fill is clean-invalidated. A read
+       taken from the write-back entry gets SLVERR for the poisoned word,
+       and a read after the write-back gets memory's own word with OKAY.
+       The maintenance read counts the bad words, and the write-back is
+       logged as poisoned with ``IRQ_STATUS`` bit 0.
+   * - error_log_read_under_traffic
+     - Eight rounds with one data or tag error per slice, each line read
+       six times from random ports while the log registers are read one
+       after another. Every read is compared with the model's log for its
+       own cycle, and with the whole log once the slices are idle.
 
 The module ``top_ecc_log`` runs on the default and min builds. It changes
 the same RAM rows with the scoreboard off and reads the error log.
@@ -518,12 +539,15 @@ copy on the way to memory.
      - All eligible ways at cost 3 while a hit raises one
    * - streaming_misses, read_hit_rate
      - 85% of the memory R peak, one read hit per cycle, seven cycles A to O
-   * - tag_errors, tag_error_ops_in_flight, tag_errors_in_two_ways
+   * - tag_errors, tag_error_ops_in_flight, tag_errors_in_four_sets_at_once, tag_errors_in_two_ways
      - Errors injected into the tag RAM model. A one-bit error is corrected
        with one replay, one tag write and one report. A two-bit error drops
        the way with one report, its dirty flag and one occupancy drop. Reads
-       of the set sent 0 to 2 cycles apart report the error once, and a set
-       with a one-bit and a two-bit error takes one replay for each.
+       of the set sent 0 to 2 cycles apart report the error once. Reads of
+       four sets with one-bit errors, sent together or a cycle apart, each
+       report their own error at their first pass and replay once, while the
+       other corrections wait. A set with a one-bit and a two-bit error
+       takes one replay for each.
    * - data_errors, data_corrected_on_every_path
      - Errors injected into the data RAM model. One-bit errors are corrected
        and reported on a read hit, a self-fill, a read merged into it, a
@@ -798,3 +822,6 @@ checked.
      - A read of a set whose set op waits replays for line order
    * - ``test_fence_does_not_reach_other_sets``
      - A read of another set is not held by the fence
+   * - ``test_write_back_of_a_line_with_a_bad_word_counts_it_and_poisons_it``
+     - A clean-invalidate write-back reads the line, counts its corrected
+       and uncorrectable words and sends the uncorrectable word poisoned
