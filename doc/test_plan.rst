@@ -614,6 +614,28 @@ missed.
      - a period ends in the cycle a high-cost fill is counted, which starts
        the new period's high-cost count
 
+Four-state run
+--------------
+
+``make four-state`` runs the top-level tests on a four-state simulator, in
+which every register and RAM word starts unknown, with every bound checker and
+cover property compiled in. The min and odd builds run their whole suites, and
+the default, mid and max builds run ``top_basic`` and ``top_reset``. A run
+fails on a failed test, on a failed assertion, and on a listed known issue that
+passes. Known issues of this run are listed in ``dv/known_issues.txt`` under
+the prefix ``four-state::``.
+
+The run checks what the two-state runs cannot. An unknown value that reaches
+an outcome, a handshake or a response fails it, because the testbench refuses
+an unknown bit in a handshake signal, in read data and in the commit record's
+kind, outcome, source and line. The checkers compare payloads with ``===``,
+so that a field that an entry's kind leaves unknown passes through a queue
+unchanged. The victim checker checks only rows that hold known values, because
+stage D offers its row to the victim unit in every cycle, also when it holds
+no miss. Checkers of the slave ports sample the reset in each antecedent,
+because a simulator that evaluates ``disable iff`` on current values would
+not disable the attempt that starts at the edge that releases reset.
+
 Top-level maintenance tests
 ---------------------------
 

@@ -55,17 +55,18 @@ module bw_fifo_chk #(
       pop
   )));
 
-  // Output held until taken
+  // Output held until taken. Data compare with ===, because an entry may carry unknown fields
+  // that its kind does not use.
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(
+      out_valid && !out_ready |=> out_valid && out_data === $past(
       out_data
   ));
 
   // Entry stored while empty is the next output
   a_first_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count == '0 && push |=> out_valid && out_data == $past(
+      count == '0 && push |=> out_valid && out_data === $past(
       in_data
   ));
 
@@ -73,7 +74,7 @@ module bw_fifo_chk #(
   if (FALL_THROUGH) begin : g_bypass
     a_bypass_data :
     assert property (@(posedge clk) disable iff (!rst_n)
-        count == '0 && in_valid |-> out_valid && out_data == in_data);
+        count == '0 && in_valid |-> out_valid && out_data === in_data);
   end
 
   // Empty after reset

@@ -44,25 +44,27 @@ module bw_ingress_chk
     input req_t req
 );
 
-  // Read address channel from the master
+  // Read address channel from the master. Each antecedent also samples the reset, because the
+  // master may drop a request in the cycle that releases reset, and a simulator that evaluates
+  // disable iff on current values would not disable that attempt.
   a_ar_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && arvalid && !arready |=> arvalid);
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && arvalid && !arready |=> $stable(
       {arid, araddr, arlen, arsize, arburst, aruser}
   ));
 
   // Write address and data channels from the master
   a_aw_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && awvalid && !awready |=> awvalid);
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && awvalid && !awready |=> $stable(
       {awid, awaddr, awlen, awsize, awburst, awuser}
   ));
   a_w_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && wvalid && !wready |=> wvalid);
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && wvalid && !wready |=> $stable(
       {wdata, wstrb, wlast}
   ));
   a_wlast_matches_len :

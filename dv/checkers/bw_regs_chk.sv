@@ -45,7 +45,7 @@ module bw_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) access |-> $past(psel && !penable));
 
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && psel && !penable |=> psel && penable);
 
   a_payload_stable :
   assert property (@(posedge clk) disable iff (!rst_n) access |-> $stable(

@@ -81,23 +81,30 @@ module bw_repl_chk #(
     end
   end
 
+  // Check only rows that hold known values. Stage D offers a row in every cycle, also when it holds
+  // no miss, and on a four-state simulator such a row may be unknown. A miss decided from an
+  // unknown row shows as an unknown outcome in the commit record, which the testbench refuses.
+  logic row_known;
+  assign row_known = !$isunknown({valid, pending, mask, cost});
+
   // Victim rule
   a_found :
-  assert property (@(posedge clk) disable iff (checks_off) found == |eligible);
+  assert property (@(posedge clk) disable iff (checks_off) row_known |-> found == |eligible);
 
   a_victim_legal :
   assert property (@(posedge clk) disable iff (checks_off)
-      found |-> 32'(victim) < NUM_WAYS && mask[victim_index] && !pending[victim_index]);
+      row_known && found |-> 32'(victim) < NUM_WAYS && mask[victim_index] && !pending[victim_index]);
 
   a_victim_rule :
-  assert property (@(posedge clk) disable iff (checks_off) found |-> victim == expected_victim);
+  assert property (@(posedge clk) disable iff (checks_off)
+      row_known && found |-> victim == expected_victim);
 
   a_victim_valid :
   assert property (@(posedge clk) disable iff (checks_off)
-      found |-> victim_valid == valid[victim_index]);
+      row_known && found |-> victim_valid == valid[victim_index]);
 
   a_cost_after :
-  assert property (@(posedge clk) disable iff (checks_off) cost_after == expected_cost);
+  assert property (@(posedge clk) disable iff (checks_off) row_known |-> cost_after == expected_cost);
 
   // LFSR sequence
   a_lfsr_seed :

@@ -73,6 +73,24 @@ COMMIT_FIELDS = [
 COMMIT_W = sum(width for _, width in COMMIT_FIELDS)
 
 
+def resolve_bits(text):
+    """Value of a bit string with every unknown bit read as 0, and the mask of those bits."""
+    value = int("".join("1" if bit == "1" else "0" for bit in text), 2)
+    unknown = int("".join("0" if bit in "01" else "1" for bit in text), 2)
+    return value, unknown
+
+
+def commit_fields_unknown(unknown):
+    """Names of the record fields that hold an unknown bit."""
+    names = []
+    shift = COMMIT_W
+    for name, width in COMMIT_FIELDS:
+        shift -= width
+        if (unknown >> shift) & ((1 << width) - 1):
+            names.append(name)
+    return names
+
+
 def decode_commit(value):
     fields = {}
     shift = COMMIT_W

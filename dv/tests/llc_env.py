@@ -31,12 +31,17 @@ from llc_defs import (
     COMMIT_W,
     REGS,
     Build,
+    commit_fields_unknown,
     decode_commit,
+    resolve_bits,
     home_slice,
     pattern_line,
 )
 
 CLOCK_PERIOD_NS = 2
+
+# Commit record fields that every outcome sets
+COMMIT_KNOWN_FIELDS = {"kind", "outcome", "src", "line"}
 
 
 class WatchdogError(TestbenchError):
@@ -367,11 +372,17 @@ class LlcEnv:
                     self._port_handshakes(cycle - 1, port, bits)
         commit_valid = int(self._commit_valid.value)
         if commit_valid:
-            packed = int(self._commit.value)
+            # Fields that an outcome does not use may be unknown on a four-state simulator
+            packed, unknown = resolve_bits(str(self._commit.value))
             width = COMMIT_W
             for s in range(self.slices):
                 if commit_valid >> s & 1:
                     record = decode_commit((packed >> (s * width)) & ((1 << width) - 1))
+                    record_unknown = commit_fields_unknown((unknown >> (s * width)) & ((1 << width) - 1))
+                    if set(record_unknown) & COMMIT_KNOWN_FIELDS:
+                        raise AssertionError(f"slice {s} commit record in cycle {cycle - 1} has unknown "
+                                             f"fields {record_unknown}")
+                    record["unknown"] = record_unknown
                     self._commit_seen(cycle - 1, s, record)
                     # Replays alone are no progress, so a replay loop still trips the watchdog
                     if record["outcome_name"] != "replay":
