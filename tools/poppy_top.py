@@ -2,19 +2,24 @@
 """Top-level cocotb tests on Poppy, four-state, with the bound checkers' assertions on."""
 
 import argparse
+import fnmatch
 import os
 import re
 import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[1]
 sys.path[:0] = [str(REPO / "dv"), str(REPO / "dv" / "tests"), str(REPO / "dv" / "model")]
 
+from test_top import SUITES  # noqa: E402
 from llc_builds import MODEL_DIR, SIM_SEED, TB_DIR, TESTS_DIR, TOPLEVEL, file_lists, list_tests, load_builds  # noqa: E402
+
+# Lines of the known-issues list that name a test of this run
+KNOWN_PREFIX = "four-state::"
 
 ASSERTION = re.compile(r"^ERROR: (\S+): \[(\w+)\] (.*)$")
 SCOPE = re.compile(r"^\s+Time: (\d+)\s+Scope: (\S+)")
@@ -40,7 +45,7 @@ def cocotb_env():
 
 def run_one(build, module, test, out, env, vpi, netlist=None):
     """Run one test; return (name, passed, message)."""
-    name = f"{build.name}-{module}.{test}"
+    name = f"{build.name}-{module}-{test}"
     folder = out / name
     folder.mkdir(parents=True, exist_ok=True)
     results = folder / "results.xml"
@@ -98,8 +103,8 @@ def run_one(build, module, test, out, env, vpi, netlist=None):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--builds", default="min,odd")
-    parser.add_argument("--modules", default="top_basic")
+    parser.add_argument("--plan", default="min:top_basic",
+                        help="BUILDS:MODULES groups split by ';', MODULES 'all' for the build's suite")
     parser.add_argument("--tests", default="", help="test names, all of each module when empty")
     parser.add_argument("--out", default=str(REPO / "build" / "poppy"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -110,17 +115,22 @@ def main():
     builds, _ = load_builds()
     env, vpi = cocotb_env()
     out = Path(args.out)
-    known = set()
+    known = []
     if args.known:
-        known = {line.split("|")[0].strip() for line in Path(args.known).read_text().splitlines()
-                 if line.strip() and not line.startswith("#")}
+        for line in Path(args.known).read_text().splitlines():
+            pattern = line.split("|")[0].strip()
+            if pattern.startswith(KNOWN_PREFIX):
+                known.append(pattern[len(KNOWN_PREFIX):])
     jobs = []
-    for build_name in args.builds.split(","):
-        for module in args.modules.split(","):
-            for test in list_tests(module):
-                if args.tests and test not in args.tests.split(","):
-                    continue
-                jobs.append((builds[build_name], module, test))
+    for group in args.plan.split(";"):
+        build_names, modules = group.split(":")
+        for build_name in build_names.split(","):
+            names = SUITES[build_name] if modules == "all" else modules.split(",")
+            for module in names:
+                for test in list_tests(module):
+                    if args.tests and test not in args.tests.split(","):
+                        continue
+                    jobs.append((builds[build_name], module, test))
     if not jobs:
         raise SystemExit("poppy: no test selected")
 
@@ -129,9 +139,9 @@ def main():
     bad = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, *job, out, env, vpi, args.netlist) for job in jobs]
-        for future in futures:
+        for future in as_completed(futures):
             name, passed, message = future.result()
-            if name in known:
+            if any(fnmatch.fnmatchcase(name, pattern) for pattern in known):
                 state = "KNOWN" if not passed else "UNEXPECTED PASS"
                 bad += passed
             else:

@@ -24,3 +24,12 @@ elab-asap7:
 	  || { cat $(OUT)/elab/asap7.log; exit 1; }
 	@echo "elab default with ASAP7 macros: passed"
 
+
+# Top-level tests on Poppy, four-state from unknown register state, with every bound checker. The
+# corner builds run their whole suites, the large builds the basic and reset tests.
+FOUR_STATE_PLAN := min,odd:all;default,mid,max:top_basic,top_reset
+
+.PHONY: four-state
+four-state:
+	$(PYTHON) tools/poppy_top.py --plan "$(FOUR_STATE_PLAN)" --jobs $(JOBS) --out $(OUT)/four-state \
+	  --known dv/known_issues.txt
