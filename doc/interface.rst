@@ -482,13 +482,14 @@ lowest-numbered way in error:
   ``IRQ_STATUS`` bit 3 is set. The line's data is lost, and so are the
   writes of a dirty line, which never reach memory.
 
-Each tag error is counted once and handled once, also while corrections
-found by other ops wait to be written. Other ops of the same set that read
-the tags before the corrected tag was written replay as well, without
-counting the error again. They are among the three ops that the slice
-commits next after the op that handles the error. A dropped way is invalid
-for every op that commits after the drop, so no other op replays for it. A
-set with errors in several ways takes one replay of the op for each way. A fill checks no tag. The slice
+Each tag error is counted once and handled once, by the first op that
+commits with it, even while corrections found by other ops still wait to be
+written. Other ops of the same set that read the tags before the corrected
+tag was written replay as well, without counting the error again. These are
+at most the three ops that the slice commits next after the op that handles
+the error. A dropped way is invalid for every op that commits after the
+drop, so no other op replays for it. A set with errors in several ways
+takes one replay of the op for each way. A fill checks no tag. The slice
 reports a tag error in the first cycle after the commit of the op that
 handles it.
 
