@@ -19,7 +19,7 @@ MACRO_DEFINE := BW_ASAP7_MACROS
 include rtl/builds.mk
 include tools/tools.mk
 
-.PHONY: all lint test coverage elab synth model formal mutants mutants-ci clean
+.PHONY: all lint test coverage coverage-report elab synth model formal mutants mutants-ci clean
 
 all: lint test elab
 
@@ -57,13 +57,20 @@ TESTS ?= dv
 COVERAGE_DATA := $(OUT)/coverage/data
 test:
 	@rm -rf $(COVERAGE_DATA) && mkdir -p $(OUT)/test $(COVERAGE_DATA)
+	@printf 'tests: %s\nbuilds: %s\nmodules: %s\n' "$(TESTS)" "$${BW_TB_BUILDS:-all}" "$${BW_TB_MODULES:-all}" \
+	  > $(COVERAGE_DATA)/run.txt
 	BW_COVERAGE_DIR=$(CURDIR)/$(COVERAGE_DATA) PYTHONPATH=$(CURDIR)/dv$${PYTHONPATH:+:$$PYTHONPATH} \
 	  $(PYTHON) -m pytest -p known_issues -p no:cacheprovider --rootdir=$(CURDIR) -n $(JOBS) -v -rfEX \
-	  --dist worksteal --junitxml=$(OUT)/test/results.xml $(TESTS)
+	  --dist worksteal --junitxml=$(OUT)/test/results.xml $(TESTS) || status=$$?; \
+	  echo "exit: $${status:-0}" >> $(COVERAGE_DATA)/run.txt; exit $${status:-0}
 
-# Line, branch and cover-point coverage of the whole test run
+# Line, branch and cover-point coverage of a new test run, or of the data the last one left
+COVERAGE_REPORT = $(PYTHON) dv/coverage/report.py --data $(COVERAGE_DATA) --out $(OUT)/coverage
 coverage: test
-	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_DATA) --out $(OUT)/coverage
+	$(COVERAGE_REPORT)
+
+coverage-report:
+	$(COVERAGE_REPORT)
 
 # Synthesis reads every build and refuses latches, loops, undriven and multiply driven nets
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS)) elab-asap7

@@ -576,8 +576,13 @@ Coverage
 --------
 
 ``make test`` builds every simulation model with Verilator's line and
-user coverage counters, and each run writes its own data file, so that
-``make coverage`` needs no second run of the suite. The report merges the
+user coverage counters, and each run writes its own data file into
+``build/coverage/data``. ``make coverage-report`` judges the data that the
+last ``make test`` left there, so CI runs ``make test coverage-report`` and
+the suite runs once. ``make coverage`` runs the suite and then the report.
+The report refuses data of a run that was narrowed by ``TESTS``,
+``BW_TB_BUILDS`` or ``BW_TB_MODULES`` or that did not finish, and it fails
+when the data folder is missing. It merges the
 data of every build of every testbench, top level and units alike, and counts
 the points of files under ``rtl/`` only. Line coverage counts Verilator's
 line points (one per statement block, ``if`` and ``case`` arm) and branch
@@ -590,29 +595,38 @@ listed.
 
 The cover points are cover properties bound into the design by
 ``dv/checkers/bw_tag_pipe_cover.sv`` and ``dv/checkers/bw_cost_cover.sv``,
-and ``dv/coverage/cover_points.txt`` lists them. Each is reported as hit or
-missed.
+and ``dv/coverage/cover_points.txt`` lists them with the test that must reach
+each one. Each is reported as hit or missed over the whole run, and again in
+the run of its own test on every build that test runs on. A miss in either
+fails the report, also where the run is a listed known issue.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
      - Hit when
+     - Test
    * - c_all_ways_at_cost_three_while_hit_raises_one
      - a miss allocates while every eligible way of its set is valid at cost 3,
        and the op one stage ahead is a hit on the same set that writes the row
+     - top_review.all_ways_at_cost_three_while_hit_raises_one
    * - c_read_of_line_in_write_back_buffer
      - a read miss is fetched from the write-back buffer
+     - top_review.read_of_line_in_write_back_buffer
    * - c_hit_outside_way_mask
      - a read or write hits a way outside its partition's current mask
+     - top_partition.shrunk_mask_keeps_lines_resident
    * - c_miss_beside_lines_outside_way_mask
      - a miss allocates in a set that holds valid lines outside the
        requester's mask
+     - top_partition.shrunk_mask_keeps_lines_resident
    * - c_issued_count_wraps_during_miss
      - a trained fill commits with an issued count below its snapshot
+     - top_cost.issued_count_wraps_during_long_miss
    * - c_period_end_with_high_cost_fill
      - a period ends in the cycle a high-cost fill is counted, which starts
        the new period's high-cost count
+     - top_cost.period_boundary_under_streaming_fills
 
 Top-level maintenance tests
 ---------------------------

@@ -20,7 +20,7 @@ class ReportError(Exception):
     pass
 
 
-def listed(path):
+def listed(path, count):
     """Entries of a list file as field lists, with their line numbers."""
     if not path.is_file():
         raise ReportError(f"{path} is missing")
@@ -30,16 +30,52 @@ def listed(path):
         if not text or text.startswith("#"):
             continue
         fields = [field.strip() for field in text.split("|")]
-        if len(fields) != 3 or not all(fields):
-            raise ReportError(f"{path.name}:{number}: expected three fields separated by '|'")
+        if len(fields) != count or not all(fields):
+            raise ReportError(f"{path.name}:{number}: expected {count} fields separated by '|'")
         entries.append((number, fields))
     return entries
+
+
+def read_run(data_dir, partial):
+    """What the test run that wrote the data ran, and how it ended."""
+    if not data_dir.is_dir():
+        raise ReportError(f"{data_dir} is missing: run make test first")
+    path = data_dir / "run.txt"
+    if not path.is_file():
+        raise ReportError(f"{path} is missing, so the data cannot be tied to a test run")
+    run = {}
+    for text in path.read_text().splitlines():
+        key, separator, value = text.partition(": ")
+        if not separator or key not in ("tests", "builds", "modules", "exit"):
+            raise ReportError(f"{path}: cannot parse {text!r}")
+        run[key] = value.strip()
+    if "exit" not in run:
+        raise ReportError(f"the test run of {data_dir} did not finish")
+    whole = run.get("tests") == "dv" and run.get("builds") == "all" and run.get("modules") == "all"
+    if not whole and not partial:
+        raise ReportError(f"the data comes from a partial run (tests {run.get('tests')}, builds "
+                          f"{run.get('builds')}, modules {run.get('modules')}), not the whole suite")
+    run["whole"] = whole
+    return run
+
+
+def known_issue_patterns():
+    """Test id patterns of dv/known_issues.txt."""
+    path = ROOT / "dv" / "known_issues.txt"
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    patterns = []
+    for text in path.read_text().splitlines():
+        text = text.strip()
+        if text and not text.startswith("#"):
+            patterns.append(text.partition("|")[0].strip())
+    return patterns
 
 
 def read_exclusions(path):
     """Exclusions as (number, file pattern, first line, last line, kind, reason)."""
     exclusions = []
-    for number, (place, kind, reason) in listed(path):
+    for number, (place, kind, reason) in listed(path, 3):
         if kind not in KINDS + ("all",):
             raise ReportError(f"{path.name}:{number}: kind must be line, branch or all, not {kind}")
         pattern, _, lines = place.partition(":")
@@ -122,26 +158,60 @@ def judge(points, exclusions, cover_names):
     return totals, covers, excluded, stale, missing_covers, unlisted
 
 
+def user_counts(path):
+    """Cover point hits of one data file by label."""
+    counts = defaultdict(int)
+    for keys, count in parse_dat(path):
+        if keys["t"] == "user":
+            counts[keys.get("o", "")] += count
+    return counts
+
+
+def reach(data_dir, cover_list, known):
+    """Hits of each cover point in the runs of the test that must reach it, one row per build."""
+    rows = []
+    for _, (name, _, test, _) in cover_list:
+        files = sorted(data_dir.glob(f"top-*-{test}-seed*.dat"))
+        for path in files:
+            build = path.name[len("top-"):].split("-")[0]
+            node = f"dv/tests/test_top.py::test_top[{build}-{test.replace('.', '-')}]"
+            listed_issue = any(fnmatch.fnmatchcase(node, pattern) for pattern in known)
+            rows.append((name, test, build, user_counts(path).get(name, 0), listed_issue))
+        if not files:
+            rows.append((name, test, None, 0, False))
+    return rows
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", type=Path, default=ROOT / "build" / "coverage" / "data")
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "coverage")
+    parser.add_argument("--partial", action="store_true",
+                        help="judge the data of a run narrowed by TESTS, BW_TB_BUILDS or BW_TB_MODULES")
     args = parser.parse_args()
     args.out.mkdir(parents=True, exist_ok=True)
     try:
+        run = read_run(args.data.resolve(), args.partial)
         exclusions = read_exclusions(HERE / "exclusions.txt")
-        cover_list = listed(HERE / "cover_points.txt")
+        cover_list = listed(HERE / "cover_points.txt", 4)
         cover_names = [fields[0] for _, fields in cover_list]
         merged, runs = merge(args.data.resolve(), args.out.resolve())
         totals, covers, excluded, stale, missing_covers, unlisted = judge(
             parse_dat(merged), exclusions, cover_names)
+        print("coverage: reading the runs of the corner-case tests", flush=True)
+        rows = reach(args.data.resolve(), cover_list, known_issue_patterns())
     except (ReportError, subprocess.CalledProcessError) as error:
         print(f"coverage: FAILED: {error}", flush=True)
         return 1
 
     # Write the report
     failures = []
-    report = [f"Coverage of {runs} simulation runs (make coverage)", ""]
+    scope = "make test" if run["whole"] else \
+        f"a partial run: tests {run['tests']}, builds {run['builds']}, modules {run['modules']}"
+    report = [f"Coverage of {runs} simulation runs ({scope})"]
+    if run["exit"] != "0":
+        report.append(f"The test run failed (exit {run['exit']}), so failed runs count as far as they got.")
+    report.append("")
     for kind, target in (("line", LINE_TARGET), ("branch", BRANCH_TARGET)):
         files = sorted({file for file, _ in totals[kind]})
         points = sum(totals[kind][(file, "points")] for file in files)
@@ -161,10 +231,26 @@ def main():
                 report.append(f"  {file}: {file_hit} of {file_points}, {file_points - file_hit} missed")
         report.append("")
     report.append("Cover points:")
-    for _, (name, where, case) in cover_list:
+    for _, (name, where, test, case) in cover_list:
         report.append(f"  {name}: {'hit ' + str(covers[name]) + ' times' if covers.get(name) else 'MISSED'} ({case})")
     for name in missing_covers:
         failures.append(f"cover point {name} missed")
+    report.append("")
+
+    # A corner-case test must reach its own point on every build it runs on
+    report.append("Cover points in the runs of their own tests:")
+    for name, test, build, count, listed_issue in rows:
+        if build is None:
+            report.append(f"  {name} in {test}: no run")
+            if run["whole"]:
+                failures.append(f"{test} has no coverage data, so {name} cannot be judged in it")
+            continue
+        verdict = f"hit {count} times" if count else "MISSED"
+        if not count and listed_issue:
+            verdict += ", the run is a listed known issue"
+        report.append(f"  {name} in {test} on {build}: {verdict}")
+        if not count:
+            failures.append(f"{test} on {build} did not reach {name}")
     for name in unlisted:
         failures.append(f"cover point {name} is not listed in cover_points.txt")
     report.append("")
