@@ -123,8 +123,8 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - no period end from I/O misses
    * - top_cost.period_boundary_under_streaming_fills
      - default, min
-     - back-to-back fills across many period ends, mixed rates, cores that stall on their misses
-     - scoreboard (classification, history, victims), threshold in its limits
+     - back-to-back fills across many period ends from interleaved memory beats, mixed rates, cores that stall on their misses, then groups of 13 misses with frozen counts, so that the period end falls at every place of a group
+     - fills in consecutive cycles, scoreboard (classification, history, victims), threshold in its limits
    * - top_review.same_line_back_to_back
      - all
      - miss, read, write and read of one line in one cycle on four ports
@@ -147,8 +147,8 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - completion within the watchdog, data
    * - top_review.all_ways_at_cost_three_while_hit_raises_one
      - all
-     - a set at cost 3, a miss and a hit on the set in one cycle
-     - scoreboard victim choice
+     - every way of a set at cost 3 but one, a hit that raises that one to 3 and a miss into the set one cycle behind it, four rounds
+     - the miss commits in the cycle after the hit, scoreboard victim choice
    * - top_review.write_back_errors_are_logged
      - all
      - a dirty line evicted into a memory error response, then a line with poisoned words evicted (one-way mask forces the victim)

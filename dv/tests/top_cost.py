@@ -185,7 +185,13 @@ async def period_boundary_under_streaming_fills(dut):
     rng = random.Random(env.seed + 61)
     misses = Misses(env, 0, 0x1600000)
 
-    # Fills commit back to back across many period ends, with mixed costs; the scoreboard checks the order
+    # Interleave the memory beats of slice 0, so that two fills can complete in consecutive cycles
+    env.mems[0].interleave = True
+    fill_cycles = []
+    env.commit_hooks.append(lambda record: fill_cycles.append(record["cycle"])
+                            if record["slice"] == 0 and record["kind_name"] == "fill" else None)
+
+    # Stream fills across many period ends with mixed costs; the scoreboard checks the order
     for core in range(32):
         env.cores.configure(core, rate=rng.choice([0.0, 0.5, 1.0, 2.0]), stall_on_miss=rng.random() < 0.5)
     for burst_index in range(6):
@@ -193,4 +199,16 @@ async def period_boundary_under_streaming_fills(dut):
         status = await regs.slice_status(0)
         env.log.info("after %d misses: threshold %d, CS %d", misses.count, status["thresh"], status["cs_on"])
         assert 16 <= status["thresh"] <= 1024
+
+    # Move the period end through every place of a group of 13 misses. Frozen counts make every fill high
+    # cost, and fills come closest together at the end of a group, where the memory has a backlog.
+    for core in range(32):
+        env.cores.configure(core, rate=0.0, stall_on_miss=False)
+    for group_index in range(16):
+        await misses.run(13, user=group_index)
+
+    # Check that fills committed back to back
+    pairs = sum(1 for before, after in zip(fill_cycles, fill_cycles[1:]) if after == before + 1)
+    env.log.info("%d fills, %d of them in the cycle after another", len(fill_cycles), pairs)
+    assert pairs, "no two fills committed in consecutive cycles"
     await env.end()

@@ -145,23 +145,50 @@ async def all_ways_at_cost_three_while_hit_raises_one(dut):
     env, stim = await setup(dut)
     ways = env.build.ways
     set_index = 11 % env.build.sets
+    resident = {}
+    victims = []
 
-    # Fill a set and hit every way until it saturates at cost 3
-    lines = [env.addr_for(0, set_index, tag + 1) // 64 for tag in range(ways)]
-    for line in lines:
-        env.send(0, stim.full_line_read(line, ident=1))
+    # Note the line that each miss into the set brings into its way
+    def track(record):
+        if record["slice"] == 0 and record["outcome_name"] == "miss" and record["line"] % env.build.sets == set_index:
+            resident[record["way"]] = record["line"]
+            victims.append(record["way"])
+
+    env.commit_hooks.append(track)
+
+    async def hit(lines, times):
+        for _ in range(times):
+            for line in lines:
+                env.send(1, stim.full_line_read(line, ident=2))
+            await env.drain()
+
+    # Fill every way of one set of slice 0
+    for tag in range(ways):
+        env.send(0, stim.full_line_read(env.addr_for(0, set_index, tag + 1) // LINE_BYTES, ident=1))
     await env.drain()
-    for _ in range(3):
-        for line in lines:
-            env.send(1, stim.full_line_read(line, ident=2))
+
+    # Raise every way to cost 3 but one, then hit that one from 2 to 3 with a miss into the set one cycle
+    # behind. The first round does not know that way's cost, so it hits it three times as well.
+    rounds = 4
+    behind = 0
+    for round_index in range(rounds):
+        lines = [resident[way] for way in sorted(resident)]
+        raised = next(resident[way] for way in sorted(resident) if way != victims[-1])
+        await hit([line for line in lines if line != raised], 3)
+        await hit([raised], 3 if round_index == 0 else 2)
+        first = env.send(3, stim.full_line_read(raised, ident=3))
+        await env.cycles(1)
+        newcomer = env.addr_for(0, set_index, 500 + round_index) // LINE_BYTES
+        second = env.send(2, stim.full_line_read(newcomer, ident=4))
         await env.drain()
 
-    # A miss into the set in the same cycle as a hit on one of its lines, several times
-    for round_index in range(4):
-        env.send(2, stim.full_line_read(env.addr_for(0, set_index, 500 + round_index) // 64, ident=3))
-        env.send(3, stim.full_line_read(lines[round_index], ident=3))
-        await env.drain()
-    env.log.info("misses into a set at cost 3 done; the scoreboard checks the victims")
+        # Count the rounds in which the miss committed right behind the hit
+        hit_record, miss_record = first.commits[-1], second.commits[-1]
+        if (hit_record["outcome_name"], miss_record["outcome_name"]) == ("hit", "miss") and \
+                miss_record["cycle"] == hit_record["cycle"] + 1:
+            behind += 1
+    env.log.info("%d of %d misses committed one cycle behind a hit in their set", behind, rounds)
+    assert behind, "no miss committed in the cycle after a hit in its set"
     await env.end()
 
 
