@@ -62,22 +62,30 @@ The CI entry point is `.ci/run`, which installs what it needs and then runs
 the test command:
 
 ```
-make lint test elab mutants-ci
+make lint test coverage-report elab mutants-ci
 ```
 
 A run of `.ci/run` on a clean clone with an empty HOME took 17.3 minutes on
-8 cores, of which `make test` (483 tests) took 14.2 minutes. `make formal`
-fails on the current RTL and is not on the CI line, as the known issues below
-say.
+8 cores, of which `make test` (483 tests) took 14.2 minutes. That run did not
+include `make coverage-report`, which took 6.5 seconds on the data of the
+whole suite. `make formal` fails on the current RTL and is not on the CI line,
+as the known issues below say.
 
-`make test` builds every simulation model with coverage counters, so that
-`make coverage` only adds the report of the same run (`build/coverage/report.txt`,
-with annotated sources in `build/coverage/annotated/`). The report fails when
-line or branch coverage of `rtl/` is below 90%, when a cover point of
-`dv/coverage/cover_points.txt` is missed, or when data is missing. Exclusions
-and their reasons are listed in `dv/coverage/exclusions.txt`, which is empty.
-Compiles go through ccache when it is installed, with the cache in
-`build/ccache`.
+`make test` builds every simulation model with coverage counters and leaves
+the data of each run in `build/coverage/data`, so the suite runs once.
+`make coverage-report` judges the data of the last `make test`
+(`build/coverage/report.txt`, with annotated sources in
+`build/coverage/annotated/`), and `make coverage` runs the suite first. The
+report fails when line or branch coverage of `rtl/` is below 90%, when a cover
+point of `dv/coverage/cover_points.txt` is missed in the whole run or in a run
+of the test that must reach it, when the data comes from a run narrowed by
+`TESTS`, `BW_TB_BUILDS` or `BW_TB_MODULES` or one that did not finish, or when
+the data folder is missing. Exclusions and their reasons are listed in
+`dv/coverage/exclusions.txt`, which is empty. A point counts as hit when any
+instance in any build hits it. The missed points include functions that run
+only during elaboration (in `bw_asap7_pkg`, `bw_secded_pkg` and `bw_pkg`),
+which stay in the count. Compiles go through ccache when it is installed, with
+the cache in `build/ccache`.
 
 `make mutants` applies every row of `dv/mutants/mutants.tsv` to a copy of the
 tree and runs the row's test, and `make mutants-ci` runs the rows of the units
@@ -92,10 +100,11 @@ targets are described in `tools/README.rst`.
 
 ## Measured results
 
-The figures below come from `make test`, whose `top_perf` tests run on the
-default build (8 slices, 16 ways, 2,048 sets, 48 MSHRs) against a memory model
-with a fixed 100-cycle read latency. Timing figures come from `make synth` and
-are explained in `doc/timing.rst`.
+The performance figures below come from `make test`, whose `top_perf` tests
+run on the default build (8 slices, 16 ways, 2,048 sets, 48 MSHRs) against a
+memory model with a fixed 100-cycle read latency. Coverage counts the points of
+`rtl/` over the 334 simulation runs of the whole suite on every build. Timing
+figures come from `make synth` and are explained in `doc/timing.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -103,6 +112,9 @@ are explained in `doc/timing.rst`.
 | Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% | `make test` |
 | Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% | `make test` |
 | Streaming misses, every slice | 85% of the memory R peak | 87.0% | `make test` |
+| Line coverage of `rtl/`, whole suite | at least 90% | 96.6% (489 of 506 points) | `make test coverage-report` |
+| Branch coverage of `rtl/`, whole suite | at least 90% | 98.1% (610 of 622 points) | `make test coverage-report` |
+| Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 6 of 6 | `make test coverage-report` |
 | Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2,222 ps) | not met in the flat top, worst slack -17 ps. Every unit alone meets it, the slice by 298 ps (325 ps at 256 KiB). | `make synth` |
 
 `make pnr` is not written yet. When it is, it runs one slice reduced to
@@ -120,7 +132,6 @@ weaknesses found by reasoning or review.
 | A clean of all does not finish beside a miss stream on the default build | `top_maint.clean_of_all_beside_a_stream_of_misses` passes on min and odd, but on the default build done does not come within the walk budget plus four memory round trips while read misses keep ways of one set pending. Whether the fenced set op waits without bound or the budget is too small for 2,048 sets is not known. Listed in `dv/known_issues.txt`. |
 | 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 17.4 ps at three endpoints of slice 4, on the route from an output queue through the pipeline hold and the fill commit of stage D into the cost unit's lookup queue. That route has 398 ps to spare in the slice built alone. Every unit built alone meets the clock, the slice by 298 ps, the maintenance engine by 354 ps. The flat top has not been synthesized with the maintenance engine and the tag-error changes, and the slice not with both the victim sort and the maintenance ops, see `doc/timing.rst`. |
 | No layout, equivalence check or netlist simulation | `make pnr`, the equivalence run and the netlist test from unknown state are not written. |
-| Coverage is not in CI | `make coverage` is written and `make test` collects the data, but no run of the whole suite has produced a report yet, so no line or branch figure of the whole suite is known. Partial runs gave 94.0% of line points and 93.3% of branch points (the 16 slice testbench runs) and 91.4% and 93.5% (14 top-level runs), with four of the six cover points missed. In those runs `top_review.all_ways_at_cost_three_while_hit_raises_one` on the min build did not reach its own cover point. |
 | The formal proofs fail on the current RTL | `make formal` passed on its own branch, but after the timing changes were merged the victim proof fails at once (its harness leaves the new stage C sort inputs of `bw_repl` free), the reorder proof finds a starving entry at step 9 against the two-cycle linking, and the tag pipeline harness no longer elaborates against the new ports. The harnesses must follow the RTL before `make formal` can rejoin CI, so it is not on the CI make line. |
 | MSHR uniqueness is proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs. An unbounded run did not finish in ten minutes. The reorder entry proof covers `bw_rob_order` at 4 entries, not the R register stage. See `doc/formal.rst`. |
 | A reorder answer in the cycle after allocation would be lost | Linking writes an entry's done flag in the cycle after allocation, so an answer arriving in that cycle is overwritten. No slice answers that fast, and the proof assumes answers two or more cycles after allocation. |
