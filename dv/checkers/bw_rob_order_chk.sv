@@ -19,6 +19,8 @@ module bw_rob_order_chk
     input logic select_valid,
     input logic [ROB_W-1:0] select_entry,
     input logic take,
+    input logic held,
+    input logic [ROB_W-1:0] held_entry,
     input logic [ENTRIES-1:0] linked,
     input logic [ENTRIES-1:0] waiting,
     input logic [ENTRIES-1:0][$clog2(ENTRIES)-1:0] prev
@@ -118,6 +120,13 @@ module bw_rob_order_chk
   a_two_leaves_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
       select_leave && bypass |-> select_entry != query_entry);
+  a_offer_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) avail && held |-> entry != held_entry);
+
+  // Linking writes the done flag two cycles after allocation, so an earlier answer would be lost
+  a_answer_after_link :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      complete |-> clock_q - age_q[complete_entry[INDEX_W-1:0]] >= AGE_W'(3));
 
   // Shadow each entry from allocation to its single leave and check same-ID order
   // A waiting entry must wait on an older live entry of its ID, or it would never leave.
@@ -219,6 +228,8 @@ bind bw_rob_order bw_rob_order_chk #(
     .select_valid(select_valid),
     .select_entry(select_entry),
     .take(take),
+    .held(held),
+    .held_entry(held_entry),
     .linked(linked_q),
     .waiting(wait_q),
     .prev(prev_q)

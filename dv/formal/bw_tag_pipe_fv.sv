@@ -12,7 +12,7 @@ module bw_tag_pipe_fv
     input logic clk,
     input logic rst_n,
 
-    input logic [MAX_PARTS-1:0][MAX_WAYS-1:0] way_mask,
+    input logic [MAX_PARTS-1:0][MAX_WAYS-1:0] next_way_mask,
     input logic cost_init_done,
     input logic [NUM_PORTS-1:0] in_valid,
     input req_t [NUM_PORTS-1:0] in_fields,
@@ -73,7 +73,14 @@ module bw_tag_pipe_fv
   logic commit_valid;
   commit_t commit;
   slice_evt_t evt;
-  ecc_evt_t ecc_evt;
+  tag_err_t tag_err;
+  data_err_t data_err;
+  logic repl_early_ok;
+  logic [NUM_WAYS-1:0] repl_early_eligible;
+  logic [NUM_WAYS-1:0] repl_early_invalid;
+  logic [NUM_WAYS-1:0] repl_early_candidates;
+  cost_t repl_early_minimum;
+  logic repl_early_decrement;
 
   // Use a few lines only
   always_comb begin
@@ -111,7 +118,7 @@ module bw_tag_pipe_fv
   ) u_pipe (
       .clk            (clk),
       .rst_n          (rst_n),
-      .way_mask       (way_mask),
+      .next_way_mask  (next_way_mask),
       .cost_init_done (cost_init_done),
       .walk_done      (walk_done),
       .in_valid       (in_valid),
@@ -134,6 +141,12 @@ module bw_tag_pipe_fv
       .repl_pending   (repl_pending),
       .repl_mask      (repl_mask),
       .repl_cost      (repl_cost),
+      .repl_early_ok  (repl_early_ok),
+      .repl_early_eligible(repl_early_eligible),
+      .repl_early_invalid(repl_early_invalid),
+      .repl_early_candidates(repl_early_candidates),
+      .repl_early_minimum(repl_early_minimum),
+      .repl_early_decrement(repl_early_decrement),
       .repl_advance   (repl_advance),
       .repl_found     (repl_found),
       .repl_victim    (repl_victim),
@@ -144,7 +157,8 @@ module bw_tag_pipe_fv
       .commit_valid   (commit_valid),
       .commit         (commit),
       .evt            (evt),
-      .ecc_evt        (ecc_evt)
+      .tag_err        (tag_err),
+      .data_err       (data_err)
   );
 
   bw_repl #(
@@ -156,6 +170,12 @@ module bw_tag_pipe_fv
       .pending     (repl_pending),
       .mask        (repl_mask),
       .cost        (repl_cost),
+      .early_ok    (repl_early_ok),
+      .early_eligible(repl_early_eligible),
+      .early_invalid(repl_early_invalid),
+      .early_candidates(repl_early_candidates),
+      .early_minimum(repl_early_minimum),
+      .early_decrement(repl_early_decrement),
       .advance     (repl_advance),
       .found       (repl_found),
       .victim      (repl_victim),
@@ -206,6 +226,19 @@ module bw_tag_pipe_fv
     end
   end
 
+  // Count maintenance ops between their take and their report
+  logic [3:0] maint_open_q;
+  maint_cfg_t maint_cfg_q;
+
+  always_ff @(posedge clk) begin
+    maint_cfg_q <= maint_cfg;
+    if (!rst_n) begin
+      maint_open_q <= '0;
+    end else begin
+      maint_open_q <= maint_open_q + 4'(maint_ready) - 4'(maint_done);
+    end
+  end
+
   // Environment
   always_comb begin
     if (!started_q) begin
@@ -213,6 +246,9 @@ module bw_tag_pipe_fv
     end
     if (fill_valid) begin
       assume (live_q[fill_entry] && !fill_sent_q[fill_entry]);
+    end
+    if (started_q && rst_n && maint_cfg != maint_cfg_q) begin
+      assume (maint_open_q == '0 && !maint_valid);
     end
   end
 
