@@ -11,24 +11,22 @@ ports. The same properties are also concurrent assertions in the bound
 checkers of ``dv/checkers``, so every simulation of ``make test`` checks them
 at full size.
 
-The results below were taken before the stage C victim sort, the two-cycle
-reorder linking and the maintenance fixes were merged. On the merged RTL
-``make formal`` fails: the victim harness leaves the new sort inputs of
-``bw_repl`` free, the reorder harness finds a starving entry at step 9, and
-the tag pipeline harness no longer elaborates. The concurrent assertions in
-the checkers still run in every simulation.
+An input that the unit takes from another unit of the cache is constrained
+only by what that unit guarantees, and each such assumption is listed below
+with its reason.
 
 Running the proofs
 ------------------
 
 You run every proof with ``make formal``, which is part of CI. The make
 fragment ``dv/formal/formal.mk`` writes an absolute file list of the RTL into
-``build/formal``, runs each proof in its own folder there, two at a time
+``build/formal``, runs each proof in its own folder there, four at a time
 (``FORMAL_JOBS``), and passes only when SymbiYosys reports ``PASS`` for every
 job. A counterexample, an undecided result, a tool error and a time-out all
-fail the target. Each job has a limit of 900 seconds inside SymbiYosys (300
-for the victim choice) and 960 seconds outside it, which leaves room for a
-heavily loaded machine.
+fail the target. A bounded job passes when no assertion fails up to its
+depth. Each job has a limit of 900 seconds inside SymbiYosys (300 for the
+victim choice) and 960 seconds outside it, which leaves room for a heavily
+loaded machine.
 
 The proof front end has no ``$onehot``, so the make fragment copies the SECDED
 decoder with ``$onehot(syndrome)`` spelled out as ``syndrome != 0 &&
@@ -43,50 +41,65 @@ Results
    :widths: 22 14 22 12 16 8 8
 
    * - Property
-     - Unit
+     - Unit (job)
      - Size
      - Engine
      - Bound
      - Result
      - Processor time (wall)
    * - Victim inside the way mask and never pending, victim found whenever
-       an eligible way exists
-     - ``bw_repl``
+       an eligible way exists, same choice from the stage C sort
+     - ``bw_repl`` (``repl_ways*``)
      - 8, 10, 12 and 16 ways
      - abc pdr
      - unbounded
      - proved
-     - under 1 s each (1 to 2 s)
-   * - Same-ID order, every entry answered once, no starving entry
-     - ``bw_rob_order``
+     - 1 to 2 s each (10 to 17 s)
+   * - Same-ID order, every entry answered once, no starving entry, no offer
+       of a held entry
+     - ``bw_rob_order`` (``rob_order2``)
+     - 2 entries, 2 IDs
+     - abc pdr
+     - unbounded
+     - proved
+     - 2 s (15 s)
+   * - Every entry answered once, no starving entry, no offer of a held entry
+     - ``bw_rob_order`` (``rob_order4``)
      - 4 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 78 s (347 s)
+     - 3 s (23 s)
+   * - Same-ID order and the properties above
+     - ``bw_rob_order`` (``rob_order4_order``)
+     - 4 entries, 2 IDs
+     - abc bmc3
+     - bounded, 16 cycles
+     - no failure
+     - 39 s (162 s)
    * - No write-back entry allocated or counted free before its B
-     - ``bw_writeback``
+     - ``bw_writeback`` (``writeback``)
      - 16 entries, 2 MSHRs, 4 lines
      - abc pdr
      - unbounded
      - proved
-     - 11 s (32 s)
+     - 12 s (63 s)
    * - One live MSHR per line, allocation of a free MSHR, victim legality in
        the pipeline
      - ``bw_tag_pipe`` with ``bw_mshr``, ``bw_replay_q`` and ``bw_repl``
+       (``tag_pipe``)
      - 2 sets, 2 ways, 2 MSHRs, 4 lines
      - smtbmc bitwuzla
      - bounded, 20 cycles
      - no failure
-     - 99 s (413 s)
+     - 97 s (236 s)
 
 Every row is measured by ``make formal``, which prints the processor time that
 SymbiYosys reports for each job and the wall time in parentheses. The run
-took two jobs at a time on the shared build machine while its load average was
-about 60 on 8 cores, and the whole target took 450 seconds of wall time. On
-that machine under a load of about 40, the reorder entry job took 77 seconds
-and the tag pipeline job 178 seconds of wall time. From the processor times,
-the target should take about three minutes on two free cores, which has not
+took four jobs at a time on the shared build machine (8 cores) while its load
+average was between 35 and 53, and the whole target took 236 seconds of wall
+time. The longest job, the tag pipeline, used 97 seconds of processor time,
+so the target should take under two minutes on four free cores, which has not
 been measured.
 
 Properties and assumptions
@@ -95,11 +108,31 @@ Properties and assumptions
 Victim choice
 ~~~~~~~~~~~~~
 
-The harness drives the valid, pending, mask and cost vectors freely every
-cycle. Whenever a way is in the mask and not pending, ``found`` is set and
-the victim is such a way, below ``NUM_WAYS``. The victim reports valid exactly
-when its way is valid. The LFSR runs from its reset seed, and the proof holds
-for every state it can reach. No assumption is made.
+The harness drives the row (valid, pending and cost vectors), the way mask
+and the ways with uncorrectable tags freely every cycle. Whenever a way is in
+the mask and not pending, ``found`` is set and the victim is such a way, below
+``NUM_WAYS``. The victim reports valid exactly when its way is valid. The LFSR
+runs from its reset seed, and the proof holds for every state it can reach.
+
+Stage C of the tag pipeline sorts the row one cycle ahead and passes the sort
+to ``bw_repl`` on the ``early_*`` inputs, with ``early_ok`` high when stage D
+may use it. The harness drives these inputs as the pipeline does, which gives
+the following assumptions:
+
+- While ``early_ok`` is high, the sort is that of ``bw_repl_eligible`` over the
+  same pending bits, costs and mask that ``bw_repl`` sees, and over the valid
+  bits before the ways with uncorrectable tags are removed. The pipeline
+  lowers ``early_ok`` when the op one stage ahead writes the row of the set
+  (``d_forward``) and when the mask changes while the op waits in D
+  (``d_mask_changed``). In every other cycle the row and mask of D are the
+  registered copies of those that stage C sorted, and stage D only clears
+  valid bits of ways whose tags are uncorrectable.
+- While ``early_ok`` is low, the sort inputs are free, because they hold the
+  sort of an older row.
+
+A second ``bw_repl`` in the harness chooses from the row of D alone
+(``early_ok`` tied low), and the proof shows that both make the same choice,
+victim, valid flag and lowered costs in every cycle (``a_early_same``).
 
 Reorder entries
 ~~~~~~~~~~~~~~~
@@ -118,21 +151,43 @@ following at every cycle:
 - An answered entry at the head of its ID is passed over in fewer than
   ``ENTRIES`` cycles in which the unit takes an entry, so every entry is
   answered exactly once.
+- An offered entry is never the entry held in the RAM stage of ``bw_resp``,
+  whose record is still being read (``a_offer_not_held``).
 
-The ingress allocates only when ``avail`` is high, and the slice answers each
-live entry once, no sooner than two cycles after its allocation. The shortest
-path through a slice is far longer. Note that an answer in the cycle after
-allocation would be lost, because linking writes the entry's done flag in that
-cycle, and the entry would never leave. Entries with ``err`` set are answered at allocation and get no
-slice answer. A bypass is offered only when ``query_head`` is high, as
-``bw_resp`` does. The harness uses IDs 0 and 1, which is enough for an
-entry of another ID to sit between two of one ID. The proof sets the start
-values of the link record (``link_info_q``), the burst records (``info_q``)
-and the tail flags (``tail_valid_q``) to zero, so that the other 254 ID tails
-drop out of the model. The two records are read only after a link has written
-them, and the tail flags are reset in the first cycle. The proof covers ``bw_rob_order`` alone, not the R register
-and RAM stage of ``bw_resp``. The response unit's stage ordering is checked
-in simulation by ``bw_resp_chk``.
+The environment follows the ingress and the response unit:
+
+- The ingress allocates only when ``avail`` is high.
+- The slice answers each live entry once, no sooner than three cycles after
+  its allocation. An answer passes the request register of the ingress and
+  stages A to D of a slice, so it cannot come sooner than four cycles after
+  allocation. Linking writes the done flag two cycles after allocation, so an
+  answer in either of the first two cycles would be lost and the entry would
+  never leave. ``bw_rob_order_chk`` asserts the three cycles in simulation
+  (``a_answer_after_link``).
+- Entries with ``err`` set are answered at allocation and get no slice answer.
+- The harness models the RAM stage of ``bw_resp`` as it is written. The unit
+  takes a selected entry whenever the stage is empty or is emptied in that
+  cycle, and holds that entry until the R register is free. An arriving line
+  bypasses the RAM when ``query_head`` is high, the R register is free and the
+  stage is empty. Whether the R register is free is left to the solver in
+  every cycle.
+
+The harness uses IDs 0 and 1, which is enough for an entry of another ID to
+sit between two of one ID. The proof sets the start values of the link record
+(``link_info_q``), the burst records (``info_q``) and the tail live flags
+(``tail_live_q``) to zero, so that the other 254 ID tails drop out of the
+model. The two records are read only after a link has written them, and the
+tail live flags are reset in the first cycle.
+
+The proof runs at two sizes. At 2 entries every property is proved without a
+bound. At 4 entries the properties other than same-ID order are proved
+without a bound, and same-ID order is checked to a depth of 16 cycles from
+reset, and sequences that are longer are not covered at that size. An
+unbounded run of the order properties at 4 entries (abc pdr) was stopped
+after 15 minutes without an answer, and a bounded run took about twice as long
+for every further cycle of depth. The proof covers ``bw_rob_order`` with a
+model of the RAM stage, not the R register and RAM of ``bw_resp`` themselves,
+whose ordering is checked in simulation by ``bw_resp_chk``.
 
 Write-back buffer
 ~~~~~~~~~~~~~~~~~
@@ -152,7 +207,8 @@ Tag pipeline
 ~~~~~~~~~~~~
 
 The harness runs ``bw_tag_pipe`` with its MSHR file, replay queue, tag and
-state arrays (behavioural, 2 sets) and ``bw_repl``. It rebuilds the MSHR file
+state arrays (behavioural, 2 sets) and ``bw_repl``, which takes the stage C
+sort from the pipeline as in the slice. It rebuilds the MSHR file
 from the commit record: an outcome of miss or self-fill allocates the
 recorded MSHR for the recorded line, and a fill commit frees it. It checks
 that no two live MSHRs hold one line, that the fill buffer allocation and the
@@ -161,50 +217,73 @@ live one, and that every victim taken lies in the requester's way mask and is
 not pending.
 
 The four port inputs carry any request on 4 lines, and the maintenance port
-carries any line op on those lines or any set op, with any settings. The data
-path is free:
-fill-ready events come at any time after a miss for any live MSHR without a
+carries any line op on those lines or any set op, with any settings. The
+settings may change only in a cycle in which the port offers no op and every
+op it gave the slice has been reported done. The pipeline registers the
+settings and relies on this, and the maintenance engine changes them only when
+it starts an operation from idle, after the last report of the one before
+(``bw_maint_chk``: ``a_cfg_stable``, ``a_valid_busy`` and ``a_done_idle``).
+The data path is free: fill-ready events come at any time after a miss for any live MSHR without a
 fill op in flight, the fill buffer, data array, write-back buffer and cost
 learning return any values, and the output queues may refuse answers at any
-cycle, which holds the pipeline. Way masks may change every cycle. Tags may
+cycle, which holds the pipeline. The way masks of the next cycle
+(``next_way_mask``) may change every cycle. Tags may
 hold any value from power-up, so tag errors and their corrections are part of
 the search.
 
 This proof is bounded. It covers every input sequence of 20 cycles from
-reset, which is the reset walk of the state array and four successive ops
-from A to D. That reaches a miss with a second op to its line one, two or
-three stages behind it, the fill and reuse of an MSHR, and a replay of an op
-that met a live MSHR. It does not cover longer sequences, such as a replay
-queue with several waiting ops that are woken in turn. An unbounded attempt
-(abc pdr on the same harness) ran for ten minutes without an answer and is
-not part of the target. Without the recheck in D against the op one ahead
-(a deliberate test bug, applied to a copy), the check fails at cycle 8.
+reset. The depth was chosen before the stage C sort was added, when it held
+the reset walk of the state array and four successive ops from A to D, and
+reached a miss with a second op to its line one, two or three stages behind
+it, the fill and reuse of an MSHR, and a replay of an op that met a live MSHR.
+The pipeline has kept its stages since, but that reach has not been measured
+again. Longer sequences are not covered, such as a replay queue with several
+waiting ops that are woken in turn. An unbounded attempt (abc pdr on the same
+harness) ran for ten minutes without an answer and is not part of the
+target.
 
 Planted bugs
 ------------
 
-Each harness was run once against a copy of its unit with one deliberate
-test bug, to show that the properties can fail. These runs are not part of
-``make formal``.
+Each harness was run against a copy of its unit with a deliberate test bug,
+to show that the properties can fail. The table lists these deliberate test
+bugs, each run once on the current RTL. The runs are not part of ``make
+formal``.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Deliberate test bug
+     - Job
      - Property that failed
-   * - ``bw_repl``
+   * - ``bw_repl_eligible``
      - pending ways stay eligible
-     - victim legality, at cycle 1
+     - ``repl_ways16``
+     - ``a_found`` and ``a_victim_legal``, at cycle 1
+   * - ``bw_repl``
+     - an eligible way that turned invalid is not moved to the invalid
+       candidates (``lost_valid`` tied to zero)
+     - ``repl_ways8``
+     - ``a_early_same``, at cycle 1
    * - ``bw_rob_order``
      - a new entry never waits behind the tail of its ID
-     - same-ID order of a bypass, at cycle 5
+     - ``rob_order2`` and ``rob_order4_order``
+     - same-ID order of a bypass, at cycle 6
    * - ``bw_writeback``
      - an entry in flight drains without waiting for B
-     - no owed entry free, at cycle 6
-   * - ``bw_tag_pipe``
+     - ``writeback``
+     - no owed entry free, at cycle 7
+   * - ``bw_tag_pipe_decide``
      - no recheck against an allocation by the op one ahead
+     - ``tag_pipe``
      - one live MSHR per line, at cycle 8
+
+Dropping the check of a tail that left in the cycle before from the link step
+of ``bw_rob_order`` fails no property at 2 entries or within the bound at 4.
+The new entry then waits on an entry that has already left, and it is
+released when that slot is next taken, so the change costs latency but keeps
+order and the starvation bound.
 
 Checkers in simulation
 ----------------------
@@ -220,9 +299,16 @@ Checkers in simulation
    * - Victim legality
      - ``bw_repl_chk``: ``a_found``, ``a_victim_legal``, and
        ``bw_tag_pipe_chk``: ``a_victim_legal``
-   * - Same-ID order, answered once, no starving entry
+   * - Same choice from the stage C sort as from the row of stage D
+     - ``bw_repl_chk``: ``a_victim_rule`` and ``a_cost_after``, which restate
+       the choice from the row of stage D
+   * - Same-ID order, answered once, no starving entry, no offer of a held
+       entry
      - ``bw_rob_order_chk``: ``a_select_answered``, ``a_bypass_unanswered``,
        ``a_select_in_order``, ``a_bypass_in_order``, ``a_no_starving``,
-       ``a_two_leaves_differ``
+       ``a_two_leaves_differ``, ``a_offer_not_held``
+   * - Answers no sooner than three cycles after allocation (assumed by the
+       reorder proof)
+     - ``bw_rob_order_chk``: ``a_answer_after_link``
    * - No write-back entry freed before its B
      - ``bw_writeback_chk``: ``a_alloc_not_owed``, ``a_free_not_owed``

@@ -1,19 +1,34 @@
+[tasks]
+entries2
+entries4 four
+entries4_order four
+
 [options]
-mode prove
+entries2: mode prove
+entries4: mode prove
+entries4_order: mode bmc
+entries4_order: depth 16
 timeout 900
 
 [engines]
-abc pdr
+entries2: abc pdr
+entries4: abc pdr
+entries4_order: abc bmc3
 
 [script]
-read_slang -f ../../rtl.f bw_rob_order_fv.sv --top bw_rob_order_fv -G ENTRIES=4 -G ID_BITS=1
+entries2: read_slang -f ../../rtl.f bw_rob_order_fv.sv --top bw_rob_order_fv -G ENTRIES=2 -G ID_BITS=1
+four: read_slang -f ../../rtl.f bw_rob_order_fv.sv --top bw_rob_order_fv -G ENTRIES=4 -G ID_BITS=1
 prep -top bw_rob_order_fv
 flatten
 # Fix start values at zero so that the unused IDs fall away. The link record and the burst records are
-# read only after a link has written them, and the tail flags are reset in the first cycle.
+# read only after a link has written them, and the tail live flags are reset in the first cycle.
 setattr -set init 28'b0 w:u_order.link_info_q
-setattr -set init 112'b0 w:u_order.info_q
-setattr -set init 256'b0 w:u_order.tail_valid_q
+entries2: setattr -set init 56'b0 w:u_order.info_q
+four: setattr -set init 112'b0 w:u_order.info_q
+setattr -set init 256'b0 w:u_order.tail_live_q
+# Leave the order properties at 4 entries to the bounded task, because no unbounded run of them has
+# finished
+entries4: chformal -assert -remove c:*a_select_order* c:*a_bypass_order*
 opt
 techmap
 opt -fast

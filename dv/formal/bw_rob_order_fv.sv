@@ -14,8 +14,7 @@ module bw_rob_order_fv
     input logic arrive,
     input logic [$clog2(ENTRIES)-1:0] arrive_index,
     input logic arrive_err,
-    input logic use_bypass,
-    input logic take
+    input logic cur_free
 );
 
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
@@ -31,6 +30,11 @@ module bw_rob_order_fv
   logic select_valid;
   logic [ROB_W-1:0] select_entry;
   rob_info_t select_info;
+  logic take;
+  logic held_q;
+  logic [ROB_W-1:0] held_entry_q;
+  rob_info_t held_info;
+  logic stage_load;
 
   // Use a few IDs only
   always_comb begin
@@ -39,8 +43,28 @@ module bw_rob_order_fv
   end
   assign arrive_entry = ROB_W'(arrive_index);
 
-  assign bypass = arrive && use_bypass && query_head;
+  // Stage the selected entry and let an arriving line pass only while the stage is empty, as the
+  // response unit does. The R register takes a burst whenever cur_free is high.
+  assign stage_load = held_q && cur_free;
+  assign take = select_valid && (!held_q || stage_load);
+  assign bypass = arrive && query_head && cur_free && !held_q;
   assign complete = arrive && !bypass;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else if (take) begin
+      held_q <= 1'b1;
+    end else if (stage_load) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      held_entry_q <= select_entry;
+    end
+  end
 
   bw_rob_order #(
       .ENTRIES(ENTRIES)
@@ -61,7 +85,10 @@ module bw_rob_order_fv
       .select_valid  (select_valid),
       .select_entry  (select_entry),
       .select_info   (select_info),
-      .take          (take)
+      .take          (take),
+      .held          (held_q),
+      .held_entry    (held_entry_q),
+      .held_info     (held_info)
   );
 
   // Start in reset
@@ -76,6 +103,7 @@ module bw_rob_order_fv
   logic [ENTRIES-1:0] answered_q;
   logic [ENTRIES-1:0] settled_q;
   logic [ENTRIES-1:0] young_q;
+  logic [ENTRIES-1:0] joining_q;
   logic [ENTRIES-1:0][ID_BITS-1:0] id_q;
   logic [ENTRIES-1:0][ENTRIES-1:0] older_q;
   logic [ENTRIES-1:0][INDEX_W:0] starved_q;
@@ -89,7 +117,7 @@ module bw_rob_order_fv
   assign select_leave = select_valid && take;
   assign new_index = entry[INDEX_W-1:0];
   assign select_index = select_entry[INDEX_W-1:0];
-  assign unused_info = ^{query_info, select_info};
+  assign unused_info = ^{query_info, select_info, held_info};
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
@@ -109,10 +137,12 @@ module bw_rob_order_fv
       answered_q <= '0;
       settled_q <= '0;
       young_q <= '0;
+      joining_q <= '0;
       older_q <= '0;
       starved_q <= '0;
     end else begin
-      settled_q <= settled_q | (live_q & young_q);
+      settled_q <= settled_q | (live_q & joining_q);
+      joining_q <= live_q & young_q;
       young_q <= '0;
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         starved_q[e] <= eligible[e] && take && !leaving[e] ? starved_q[e] + 1'b1 : '0;
@@ -128,6 +158,7 @@ module bw_rob_order_fv
         live_q[new_index] <= 1'b1;
         answered_q[new_index] <= alloc_info.err;
         young_q[new_index] <= 1'b1;
+        joining_q[new_index] <= 1'b0;
         settled_q[new_index] <= 1'b0;
         id_q[new_index] <= alloc_id;
         for (int unsigned o = 0; o < ENTRIES; o++) begin
@@ -139,7 +170,7 @@ module bw_rob_order_fv
   end
 
   // Environment: the ingress allocates only what is offered, and the slice answers a live entry once,
-  // no sooner than two cycles after its allocation
+  // no sooner than three cycles after its allocation
   always_comb begin
     if (!started_q) begin
       assume (!rst_n);
@@ -156,6 +187,9 @@ module bw_rob_order_fv
     if (started_q && rst_n) begin
       if (alloc && avail) begin
         a_offer_free : assert (32'(entry) < ENTRIES && !live_q[new_index]);
+      end
+      if (avail && held_q) begin
+        a_offer_not_held : assert (entry != held_entry_q);
       end
       if (select_leave) begin
         a_select_answered : assert (32'(select_entry) < ENTRIES && live_q[select_index] &&
