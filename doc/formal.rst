@@ -54,7 +54,7 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - 1 to 2 s each (10 to 17 s)
+     - 1 to 2 s each (10 to 16 s)
    * - Same-ID order, every entry answered once, no starving entry, no offer
        of a held entry
      - ``bw_rob_order`` (``rob_order2``)
@@ -62,7 +62,7 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - 2 s (15 s)
+     - 2 s (18 s)
    * - Every entry answered once, no starving entry, no offer of a held entry
      - ``bw_rob_order`` (``rob_order4``)
      - 4 entries, 2 IDs
@@ -76,14 +76,14 @@ Results
      - abc bmc3
      - bounded, 16 cycles
      - no failure
-     - 39 s (162 s)
+     - 40 s (199 s)
    * - No write-back entry allocated or counted free before its B
      - ``bw_writeback`` (``writeback``)
      - 16 entries, 2 MSHRs, 4 lines
      - abc pdr
      - unbounded
      - proved
-     - 12 s (63 s)
+     - 11 s (62 s)
    * - One live MSHR per line, allocation of a free MSHR, victim legality in
        the pipeline
      - ``bw_tag_pipe`` with ``bw_mshr``, ``bw_replay_q`` and ``bw_repl``
@@ -92,15 +92,16 @@ Results
      - smtbmc bitwuzla
      - bounded, 20 cycles
      - no failure
-     - 97 s (236 s)
+     - 117 s (415 s)
 
 Every row is measured by ``make formal``, which prints the processor time that
 SymbiYosys reports for each job and the wall time in parentheses. The run
-took four jobs at a time on the shared build machine (8 cores) while its load
-average was between 35 and 53, and the whole target took 236 seconds of wall
-time. The longest job, the tag pipeline, used 97 seconds of processor time,
-so the target should take under two minutes on four free cores, which has not
-been measured.
+took four jobs at a time on the shared build machine (8 cores), beside a
+``make lint`` run, while the load average was between 44 and 54, and the
+whole target took 416 seconds of wall time. An earlier run of the same RTL
+under a load of 35 to 53 took 236 seconds. The longest job, the tag pipeline,
+used 117 seconds of processor time, so the target should take about two
+minutes on four free cores, which has not been measured.
 
 Properties and assumptions
 --------------------------
