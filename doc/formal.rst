@@ -173,8 +173,8 @@ The environment follows the ingress and the response unit:
   stage is empty. Whether the R register is free is left to the solver in
   every cycle.
 
-The harness uses IDs 0 and 1, which is enough for an entry of another ID to
-sit between two of one ID. The proof sets the start values of the link record
+The harness uses IDs 0 and 1, which at 4 entries is enough for an entry of
+another ID to sit between two of one ID. The proof sets the start values of the link record
 (``link_info_q``), the burst records (``info_q``) and the tail live flags
 (``tail_live_q``) to zero, so that the other 254 ID tails drop out of the
 model. The two records are read only after a link has written them, and the
@@ -183,12 +183,14 @@ tail live flags are reset in the first cycle.
 The proof runs at two sizes. At 2 entries every property is proved without a
 bound. At 4 entries the properties other than same-ID order are proved
 without a bound, and same-ID order is checked to a depth of 16 cycles from
-reset, and sequences that are longer are not covered at that size. An
+reset. Longer sequences are not covered at that size. An
 unbounded run of the order properties at 4 entries (abc pdr) was stopped
 after 15 minutes without an answer, and a bounded run took about twice as long
 for every further cycle of depth. The proof covers ``bw_rob_order`` with a
-model of the RAM stage, not the R register and RAM of ``bw_resp`` themselves,
-whose ordering is checked in simulation by ``bw_resp_chk``.
+model of the RAM stage, not the R register and RAM of ``bw_resp`` themselves.
+In simulation ``bw_resp_chk`` checks the RAM hazards and the R and B
+handshakes, and the top-level tests check the order of responses per ID at
+the ports.
 
 Write-back buffer
 ~~~~~~~~~~~~~~~~~
