@@ -235,13 +235,13 @@ hold any value from power-up, so tag errors and their corrections are part of
 the search.
 
 This proof is bounded. It covers every input sequence of 20 cycles from
-reset. The depth was chosen before the stage C sort was added, when it held
-the reset walk of the state array and four successive ops from A to D, and
-reached a miss with a second op to its line one, two or three stages behind
-it, the fill and reuse of an MSHR, and a replay of an op that met a live MSHR.
-The pipeline has kept its stages since, but that reach has not been measured
-again. Longer sequences are not covered, such as a replay queue with several
-waiting ops that are woken in turn. An unbounded attempt (abc pdr on the same
+reset, which holds the reset walk of the state array and several ops from A
+to D. A cover run of the same harness to 20 cycles, outside ``make formal``,
+reached the first miss at cycle 6, a merge into a live MSHR, a replay of an op
+whose line has a live MSHR and a finished maintenance op at cycle 7, a fill
+commit at cycle 10 and the reuse of a freed MSHR at cycle 11. Longer
+sequences are not covered, such as a replay queue with several waiting ops
+that are woken in turn. An unbounded attempt (abc pdr on the same
 harness) ran for ten minutes without an answer and is not part of the
 target.
 
