@@ -24,7 +24,7 @@ fragment ``dv/formal/formal.mk`` writes an absolute file list of the RTL into
 (``FORMAL_JOBS``), and passes only when SymbiYosys reports ``PASS`` for every
 job. A counterexample, an undecided result, a tool error and a time-out all
 fail the target. A bounded job passes when no assertion fails up to its
-depth. Each job has a limit of 900 seconds inside SymbiYosys (300 for the
+depth, and a cover job when every cover statement is reached. Each job has a limit of 900 seconds inside SymbiYosys (300 for the
 victim choice) and 960 seconds outside it, which leaves room for a heavily
 loaded machine.
 
@@ -54,7 +54,7 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - 1 to 2 s each (10 to 16 s)
+     - under 1 to 2 s each (5 to 11 s)
    * - Same-ID order, every entry answered once, no starving entry, no offer
        of a held entry
      - ``bw_rob_order`` (``rob_order2``)
@@ -62,28 +62,28 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - 2 s (18 s)
+     - 2 s (13 s)
    * - Every entry answered once, no starving entry, no offer of a held entry
      - ``bw_rob_order`` (``rob_order4``)
      - 4 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 3 s (23 s)
+     - 3 s (14 s)
    * - Same-ID order and the properties above
      - ``bw_rob_order`` (``rob_order4_order``)
      - 4 entries, 2 IDs
      - abc bmc3
      - bounded, 16 cycles
      - no failure
-     - 40 s (199 s)
+     - 38 s (150 s)
    * - No write-back entry allocated or counted free before its B
      - ``bw_writeback`` (``writeback``)
      - 16 entries, 2 MSHRs, 4 lines
      - abc pdr
      - unbounded
      - proved
-     - 11 s (62 s)
+     - 12 s (46 s)
    * - One live MSHR per line, allocation of a free MSHR, victim legality in
        the pipeline
      - ``bw_tag_pipe`` with ``bw_mshr``, ``bw_replay_q`` and ``bw_repl``
@@ -92,16 +92,22 @@ Results
      - smtbmc bitwuzla
      - bounded, 20 cycles
      - no failure
-     - 117 s (415 s)
+     - 102 s (277 s)
+   * - Reach of the bound above (cover statements)
+     - ``bw_tag_pipe`` (``tag_pipe_reach``)
+     - as above
+     - smtbmc bitwuzla
+     - 14 cycles
+     - every cover reached
+     - 158 s (332 s)
 
 Every row is measured by ``make formal``, which prints the processor time that
 SymbiYosys reports for each job and the wall time in parentheses. The run
-took four jobs at a time on the shared build machine (8 cores), beside a
-``make lint`` run, while the load average was between 44 and 54, and the
-whole target took 416 seconds of wall time. An earlier run of the same RTL
-under a load of 35 to 53 took 236 seconds. The longest job, the tag pipeline,
-used 117 seconds of processor time, so the target should take about two
-minutes on four free cores, which has not been measured.
+took four jobs at a time on the shared build machine (8 cores) while its load
+average was between 39 and 54, and the whole target took 332 seconds of wall
+time. The longest job, the reach of the tag pipeline bound, used 158 seconds
+of processor time, so the target should take about three minutes on four free
+cores, which has not been measured.
 
 Properties and assumptions
 --------------------------
@@ -236,12 +242,12 @@ the search.
 
 This proof is bounded. It covers every input sequence of 20 cycles from
 reset, which holds the reset walk of the state array and several ops from A
-to D. A cover run of the same harness to 20 cycles, outside ``make formal``,
-reached the first miss at cycle 6, a merge into a live MSHR, a replay of an op
-whose line has a live MSHR and a finished maintenance op at cycle 7, a fill
-commit at cycle 10 and the reuse of a freed MSHR at cycle 11. Longer
-sequences are not covered, such as a replay queue with several waiting ops
-that are woken in turn. An unbounded attempt (abc pdr on the same
+to D. The job ``tag_pipe_reach`` runs the cover statements of the harness to
+14 cycles and fails when one is not reached. It reaches the first miss at
+cycle 6, a merge into a live MSHR, a replay of an op whose line has a live
+MSHR and a finished maintenance op at cycle 7, a fill commit at cycle 10 and
+the reuse of a freed MSHR at cycle 11. Longer sequences are not covered, such
+as a replay queue with several waiting ops that are woken in turn. An unbounded attempt (abc pdr on the same
 harness) ran for ten minutes without an answer and is not part of the
 target.
 

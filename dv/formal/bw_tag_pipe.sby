@@ -1,6 +1,12 @@
+[tasks]
+proof
+reach
+
 [options]
-mode bmc
-depth 20
+proof: mode bmc
+proof: depth 20
+reach: mode cover
+reach: depth 14
 timeout 900
 
 [engines]

@@ -252,6 +252,37 @@ module bw_tag_pipe_fv
     end
   end
 
+  // Note freed MSHRs and commits to a line with a live MSHR
+  logic [NUM_MSHRS-1:0] freed_q;
+  logic line_live;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freed_q <= '0;
+    end else if (releases) begin
+      freed_q[commit_entry] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    line_live = 1'b0;
+    for (int unsigned i = 0; i < NUM_MSHRS; i++) begin
+      line_live |= live_q[i] && line_q[i] == commit.line;
+    end
+  end
+
+  // Reach of the bound
+  always_comb begin
+    if (started_q && rst_n) begin
+      c_miss : cover (allocates);
+      c_merge : cover (commit_valid && commit.outcome == OUT_MERGE);
+      c_fill : cover (releases);
+      c_reuse : cover (allocates && freed_q[commit_entry]);
+      c_replay_live : cover (commit_valid && commit.outcome == OUT_REPLAY && line_live);
+      c_maint : cover (maint_done);
+    end
+  end
+
   // Properties
   always_comb begin
     if (started_q && rst_n) begin
