@@ -54,7 +54,7 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - under 1 to 2 s each (5 to 11 s)
+     - 0 to 2 s each (5 to 11 s)
    * - Same-ID order, every entry answered once, no starving entry, no offer
        of a held entry
      - ``bw_rob_order`` (``rob_order2``)
