@@ -63,6 +63,14 @@ Results
      - unbounded
      - proved
      - 2 s (13 s)
+   * - Same-ID order, every entry answered once, no starving entry, no offer
+       of a held entry
+     - ``bw_rob_order`` (``rob_order4_one_id``)
+     - 4 entries, 1 ID
+     - abc pdr
+     - unbounded
+     - proved
+     - 28 s (59 s)
    * - Every entry answered once, no starving entry, no offer of a held entry
      - ``bw_rob_order`` (``rob_order4``)
      - 4 entries, 2 IDs
@@ -186,13 +194,15 @@ another ID to sit between two of one ID. The proof sets the start values of the 
 model. The two records are read only after a link has written them, and the
 tail live flags are reset in the first cycle.
 
-The proof runs at two sizes. At 2 entries every property is proved without a
-bound. At 4 entries the properties other than same-ID order are proved
+The proof runs at two sizes. At 2 entries with both IDs, and at 4 entries
+with ID 0 alone (``IDS`` set to 1), every property is proved without a bound.
+At 4 entries with both IDs the properties other than same-ID order are proved
 without a bound, and same-ID order is checked to a depth of 16 cycles from
-reset. Longer sequences are not covered at that size. An
-unbounded run of the order properties at 4 entries (abc pdr) was stopped
-after 15 minutes without an answer, and a bounded run took about twice as long
-for every further cycle of depth. The proof covers ``bw_rob_order`` with a
+reset. Longer sequences with an entry of another ID between two of one ID are
+not covered at that size. An unbounded run of the order properties at 4
+entries with both IDs (abc pdr) was stopped after 15 minutes without an
+answer, and a bounded run took about twice as long for every further cycle of
+depth. The proof covers ``bw_rob_order`` with a
 model of the RAM stage, not the R register and RAM of ``bw_resp`` themselves.
 In simulation ``bw_resp_chk`` checks the RAM hazards and the R and B
 handshakes, and the top-level tests check the order of responses per ID at
@@ -277,8 +287,8 @@ formal``.
      - ``a_early_same``, at cycle 1
    * - ``bw_rob_order``
      - a new entry never waits behind the tail of its ID
-     - ``rob_order2`` and ``rob_order4_order``
-     - same-ID order of a bypass, at cycle 6
+     - ``rob_order2``, ``rob_order4_one_id`` and ``rob_order4_order``
+     - same-ID order of a bypass, at cycle 6 (cycle 7 with one ID)
    * - ``bw_writeback``
      - an entry in flight drains without waiting for B
      - ``writeback``

@@ -1,10 +1,12 @@
 [tasks]
 entries2
-entries4 four
-entries4_order four
+entries4_one_id four
+entries4 four two_ids
+entries4_order four two_ids
 
 [options]
 entries2: mode prove
+entries4_one_id: mode prove
 entries4: mode prove
 entries4_order: mode bmc
 entries4_order: depth 16
@@ -12,12 +14,14 @@ timeout 900
 
 [engines]
 entries2: abc pdr
+entries4_one_id: abc pdr
 entries4: abc pdr
 entries4_order: abc bmc3
 
 [script]
 entries2: read_slang -f ../../rtl.f bw_rob_order_fv.sv --top bw_rob_order_fv -G ENTRIES=2 -G ID_BITS=1
-four: read_slang -f ../../rtl.f bw_rob_order_fv.sv --top bw_rob_order_fv -G ENTRIES=4 -G ID_BITS=1
+entries4_one_id: read_slang -f ../../rtl.f bw_rob_order_fv.sv --top bw_rob_order_fv -G ENTRIES=4 -G ID_BITS=1 -G IDS=1
+two_ids: read_slang -f ../../rtl.f bw_rob_order_fv.sv --top bw_rob_order_fv -G ENTRIES=4 -G ID_BITS=1
 prep -top bw_rob_order_fv
 flatten
 # Fix start values at zero so that the unused IDs fall away. The link record and the burst records are

@@ -4,7 +4,8 @@ module bw_rob_order_fv
   import bw_pkg::*;
 #(
     parameter int unsigned ENTRIES = 4,
-    parameter int unsigned ID_BITS = 1
+    parameter int unsigned ID_BITS = 1,
+    parameter int unsigned IDS = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -176,6 +177,7 @@ module bw_rob_order_fv
       assume (!rst_n);
     end
     assume (!alloc || avail);
+    assume (32'(alloc_id) < IDS);
     if (arrive) begin
       assume (live_q[arrive_index] && !answered_q[arrive_index] &&
               settled_q[arrive_index]);
