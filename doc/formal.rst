@@ -54,7 +54,7 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - 0 to 2 s each (5 to 11 s)
+     - 1 to 2 s each (8 to 12 s)
    * - Same-ID order, every entry answered once, no starving entry, no offer
        of a held entry
      - ``bw_rob_order`` (``rob_order2``)
@@ -62,7 +62,7 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - 2 s (13 s)
+     - 2 s (10 s)
    * - Same-ID order, every entry answered once, no starving entry, no offer
        of a held entry
      - ``bw_rob_order`` (``rob_order4_one_id``)
@@ -70,28 +70,28 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - 28 s (59 s)
+     - 28 s (110 s)
    * - Every entry answered once, no starving entry, no offer of a held entry
      - ``bw_rob_order`` (``rob_order4``)
      - 4 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 3 s (14 s)
+     - 3 s (12 s)
    * - Same-ID order and the properties above
      - ``bw_rob_order`` (``rob_order4_order``)
      - 4 entries, 2 IDs
      - abc bmc3
      - bounded, 16 cycles
      - no failure
-     - 38 s (150 s)
+     - 38 s (152 s)
    * - No write-back entry allocated or counted free before its B
      - ``bw_writeback`` (``writeback``)
      - 16 entries, 2 MSHRs, 4 lines
      - abc pdr
      - unbounded
      - proved
-     - 12 s (46 s)
+     - 11 s (42 s)
    * - One live MSHR per line, allocation of a free MSHR, victim legality in
        the pipeline
      - ``bw_tag_pipe`` with ``bw_mshr``, ``bw_replay_q`` and ``bw_repl``
@@ -100,20 +100,20 @@ Results
      - smtbmc bitwuzla
      - bounded, 20 cycles
      - no failure
-     - 102 s (277 s)
+     - 101 s (287 s)
    * - Reach of the bound above (cover statements)
      - ``bw_tag_pipe`` (``tag_pipe_reach``)
      - as above
      - smtbmc bitwuzla
      - 14 cycles
      - every cover reached
-     - 158 s (332 s)
+     - 163 s (349 s)
 
 Every row is measured by ``make formal``, which prints the processor time that
 SymbiYosys reports for each job and the wall time in parentheses. The run
 took four jobs at a time on the shared build machine (8 cores) while its load
-average was between 39 and 54, and the whole target took 332 seconds of wall
-time. The longest job, the reach of the tag pipeline bound, used 158 seconds
+average was between 30 and 44, and the whole target took 349 seconds of wall
+time. The longest job, the reach of the tag pipeline bound, used 163 seconds
 of processor time, so the target should take about three minutes on four free
 cores, which has not been measured.
 
@@ -242,24 +242,23 @@ op it gave the slice has been reported done. The pipeline registers the
 settings and relies on this, and the maintenance engine changes them only when
 it starts an operation from idle, after the last report of the one before
 (``bw_maint_chk``: ``a_cfg_stable``, ``a_valid_busy`` and ``a_done_idle``).
-The data path is free: fill-ready events come at any time after a miss for any live MSHR without a
-fill op in flight, the fill buffer, data array, write-back buffer and cost
-learning return any values, and the output queues may refuse answers at any
-cycle, which holds the pipeline. The way masks of the next cycle
-(``next_way_mask``) may change every cycle. Tags may
-hold any value from power-up, so tag errors and their corrections are part of
-the search.
+The data path is free: fill-ready events come at any time after a miss for any
+live MSHR without a fill op in flight, the fill buffer, data array, write-back
+buffer and cost learning return any values, and the output queues may refuse
+answers at any cycle, which holds the pipeline. The way masks of the next
+cycle (``next_way_mask``) may change every cycle. Tags may hold any value from
+power-up, so tag errors and their corrections are part of the search.
 
-This proof is bounded. It covers every input sequence of 20 cycles from
-reset, which holds the reset walk of the state array and several ops from A
-to D. The job ``tag_pipe_reach`` runs the cover statements of the harness to
-14 cycles and fails when one is not reached. It reaches the first miss at
-cycle 6, a merge into a live MSHR, a replay of an op whose line has a live
-MSHR and a finished maintenance op at cycle 7, a fill commit at cycle 10 and
-the reuse of a freed MSHR at cycle 11. Longer sequences are not covered, such
-as a replay queue with several waiting ops that are woken in turn. An unbounded attempt (abc pdr on the same
-harness) ran for ten minutes without an answer and is not part of the
-target.
+This proof is bounded. It covers every input sequence of 20 cycles from reset,
+which holds the reset walk of the state array and several ops from A to D. The
+job ``tag_pipe_reach`` runs the cover statements of the harness to 14 cycles
+and fails when one is not reached. It reaches the first miss at cycle 6, a
+merge into a live MSHR, a replay of an op whose line has a live MSHR and a
+finished maintenance op at cycle 7, a fill commit at cycle 10 and the reuse of
+a freed MSHR at cycle 11. Longer sequences are not covered, such as a replay
+queue with several waiting ops that are woken in turn. An unbounded attempt
+(abc pdr on the same harness) ran for ten minutes without an answer on the RTL
+before the stage C sort, and it was not repeated.
 
 Planted bugs
 ------------

@@ -67,8 +67,8 @@ make lint test elab mutants-ci formal
 
 A run of `.ci/run` on a clean clone with an empty HOME took 17.3 minutes on
 8 cores, of which `make test` (483 tests) took 14.2 minutes. That run was
-made before `make formal` joined the line, which took 332 seconds on the
-shared 8-core machine under a load average of 39 to 54.
+made before `make formal` joined the line, which took 349 seconds on the
+shared 8-core machine under a load average of 30 to 44.
 
 `make test` builds every simulation model with coverage counters, so that
 `make coverage` only adds the report of the same run (`build/coverage/report.txt`,
