@@ -233,9 +233,11 @@ Protocol models
        younger op of the same line, which then commits first.
      - high
      - A replayed op keeps its place in line order until it commits.
-     - found by reasoning. The protocol models cannot reach it at two
-       lines, and ``tag_pipe::line_order_wait`` covers line-order waiting but
-       not a second replay (known issue)
+     - ``top_hazards::write_replayed_twice_keeps_its_place``,
+       ``top_hazards::fifth_read_replayed_twice_keeps_its_place``, line
+       order of the scoreboard. Found by reasoning, since the protocol models
+       cannot reach it at two lines. The tests were run on the fixed design
+       only, not on a copy that puts a replayed op back at the queue's tail.
    * - A miss runs stage C in the cycle of a write-back entry's B handshake
        and orders its copy one cycle later, from D. The entry has already
        been freed and can even be taken by that same op's dirty victim.

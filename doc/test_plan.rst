@@ -157,6 +157,18 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - all
      - memory error on the first beat of a fill, then a partial write
      - SLVERR for reads that cover the poisoned words, OKAY for the clean half
+   * - top_hazards.write_replayed_twice_keeps_its_place
+     - default, min, odd
+     - in the first and last slice, a one-way mask whose way a 900-cycle miss keeps pending, a full-line write to another line of the set (no eligible way), a word write with the same ID to that line after the first replay, then three rounds of fills in other sets
+     - the older write replays again behind the younger one and commits first, a read and memory after an eviction hold the younger word over the older line, line order (scoreboard)
+   * - top_hazards.fifth_read_replayed_twice_keeps_its_place
+     - default, min, odd
+     - in the first and last slice, four reads that take every target of a 900-cycle miss, a fifth read, a word write to the line after the fifth read's first replay, then three rounds of fills in other sets
+     - the fifth read replays again behind the write and commits first, the four targets and the fifth read return memory's bytes for the written word, a later read returns the written word
+   * - top_hazards.drained_write_backs_take_a_full_burst
+     - default, min, odd
+     - in the first and last slice, a one-way mask over 16 sets that each hold a dirty line, bursts of 16 full-line write misses while memory refuses writes: the first use of the write-back entries, a burst after every entry has had its B and the pipeline stood idle for 200 cycles, and a burst to the lines that those drained entries named, then a burst of 17
+     - every miss of a 16-miss burst commits before memory takes writes again, exactly one of 17 waits, commit spans logged
    * - top_perf.idle_read_hit_latency
      - default
      - one resident line per slice read alone from every port
