@@ -707,6 +707,13 @@ operation can commit.
        writes for 500 cycles, a read of the line right after its op
      - the read takes the line from the write-back buffer, done comes after
        the stall
+   * - read_of_line_a_clean_left_in_write_back_buffer
+     - default, min, odd
+     - per slice, a clean of one dirty line while memory refuses writes for
+       600 cycles, a read right after its op, then a miss through the line's
+       way (one-way mask) that evicts the now clean line, and a second read
+     - the first read hits, the second takes the line from the write-back
+       buffer, done comes after the stall
    * - partial_write_meets_clean_invalidate
      - default, min, odd
      - a 4-byte write to a dirty line sent 0 to 11 cycles after the start of
@@ -761,6 +768,13 @@ operation can commit.
        made empty and an empty range made valid
      - PSLVERR as the new start line decides, and exactly the lines between
        the new start line and the end line reach memory
+   * - bounds_written_around_the_start
+     - default, min, odd
+     - a ``MAINT_ADDR_LO`` write 2 to 5 cycles before a range clean's
+       ``MAINT_CMD`` write (a valid range made empty, an empty range made
+       valid) and 2 to 5 cycles after it (a valid range)
+     - PSLVERR as the written start line decides, and exactly the lines of
+       accepted ranges reach memory
    * - done_after_a_failed_write_back
      - default, min, odd
      - a range clean of one dirty line whose write-back memory answers with

@@ -473,6 +473,54 @@ async def read_of_line_in_write_back_buffer(dut):
 
 
 @cocotb.test()
+async def read_of_line_a_clean_left_in_write_back_buffer(dut):
+    env, maint, stim = await setup(dut, watchdog=8000)
+    build = env.build
+    set_index = 13 % build.sets
+    ways_of = track_ways(env)
+    mask_address = REGS["way_mask_base"]
+    for s in range(env.slices):
+        line = env.addr_for(s, set_index, 0x81 + s) // LINE_BYTES
+        env.send(0, stim.full_line_write(line, ident=1))
+        await env.drain()
+
+        # The clean copies the line into the buffer, where memory refuses its write
+        stall_end = env.cycle + 600
+        env.mems[s].stall_writes_until = stall_end
+        mark = len(maint.records)
+        await maint.start(CLEAN, RANGE, lines=(line, line))
+        while not any(record["outcome_name"] == "maint" for record in maint.records[mark:]):
+            await env.cycles(1)
+        first = env.send(1, stim.full_line_read(line, ident=2))
+        await env.drain()
+        if final_outcome(first) != "hit":
+            raise TestbenchError(f"read of line {line:#x} right after its clean was a {final_outcome(first)}")
+
+        # A miss through the line's way drops the clean copy while the buffer still holds the line
+        assert not await maint.write(mask_address, 1 << ways_of[line])
+        await env.cycles(4)
+        other = env.addr_for(s, set_index, 0x181 + s) // LINE_BYTES
+        env.send(2, stim.full_line_read(other, ident=3))
+        await env.drain()
+        assert not await maint.write(mask_address, (1 << build.ways) - 1)
+        second = env.send(3, stim.full_line_read(line, ident=4))
+        await env.drain()
+        if env.cycle >= stall_end:
+            raise TestbenchError(f"slice {s}: the stall ended before the second read, the case was not reached")
+        if final_outcome(second) != "miss_wbuf":
+            raise TestbenchError(f"read of line {line:#x} after its clean copy was evicted was a "
+                                 f"{final_outcome(second)}, expected a miss served from the write-back buffer")
+        done = await maint.wait_done(maint.walk_limit() + 600)
+        if done <= stall_end:
+            raise TestbenchError(f"done in cycle {done} while memory refused the write-back until {stall_end}")
+        env.log.info("slice %d: hit after the clean, buffer read in cycle %d after the eviction, done in cycle %d",
+                     s, second.done_cycle, done)
+    await env.drain_memory()
+    check_model_memory(env)
+    await env.end()
+
+
+@cocotb.test()
 async def partial_write_meets_clean_invalidate(dut):
     env, maint, stim = await setup(dut)
     rng = random.Random(env.seed + 97)
@@ -855,6 +903,71 @@ async def start_uses_the_bounds_it_checked(dut):
             if written != (line in cleaned):
                 raise TestbenchError(f"clean of lines {new_first:#x}..{last:#x}: line {line:#x} "
                                      f"{'written' if written else 'not written'} to memory")
+    check_model_memory(env)
+    await env.end()
+
+
+async def two_transfers(env, maint, first, second, wait):
+    """Two APB writes, back to back when wait is 0 and otherwise with the second sent later."""
+    if wait == 0:
+        return maint.access(True, *first), maint.access(True, *second)
+    leading = maint.access(True, *first)
+    await env._apb_wait(leading)
+    await env.cycles(wait - 1)
+    return leading, maint.access(True, *second)
+
+
+@cocotb.test()
+async def bounds_written_around_the_start(dut):
+    env, maint, stim = await setup(dut)
+    base = 0x158000
+    lines = list(range(base, base + 60))
+    for index, line in enumerate(lines):
+        env.send(index % 4, stim.full_line_write(line, ident=index % 8))
+    await env.drain()
+
+    # Move the start line just before or just after the start, at several distances
+    cleaned = set()
+    distances = set()
+    first = base
+    for wait in range(4):
+        for kind in ("valid made empty", "empty made valid", "moved after the start"):
+            last = first + 3
+            if kind == "empty made valid":
+                await maint.bounds(last + 1, last)
+            else:
+                await maint.bounds(first, last)
+            moved = first if kind == "empty made valid" else last + 1
+            setting = (REGS["maint_addr_lo"], moved * LINE_BYTES)
+            start = (REGS["maint_cmd"], command(CLEAN, RANGE))
+            if kind == "moved after the start":
+                command_write, bound_write = await two_transfers(env, maint, start, setting, wait)
+            else:
+                bound_write, command_write = await two_transfers(env, maint, setting, start, wait)
+            await env._apb_wait(command_write)
+            await env._apb_wait(bound_write)
+            distance = command_write["cycle"] - bound_write["cycle"]
+            distances.add(distance)
+            refused = bool(command_write["pslverr"])
+            env.log.info("%s, start line %#x written %d cycles from the start: PSLVERR %d", kind, moved, distance,
+                         refused)
+            if refused != (kind == "valid made empty"):
+                raise TestbenchError(f"{kind}, start line written {distance} cycles from the start: PSLVERR "
+                                     f"{int(refused)}")
+            if not refused:
+                await maint.wait_done(maint.walk_limit())
+                cleaned.update(range(first, last + 1))
+            await env.drain_memory()
+
+            # Check that exactly the lines of accepted ranges reached memory
+            for line in lines:
+                written = memory_bytes(env, line) == shadow_bytes(env, line)
+                if written != (line in cleaned):
+                    raise TestbenchError(f"{kind}, start line written {distance} cycles from the start: line "
+                                         f"{line:#x} {'written' if written else 'not written'} to memory")
+            first += 5
+    env.log.info("start lines written at distances %s from the start, %d lines cleaned", sorted(distances),
+                 len(cleaned))
     check_model_memory(env)
     await env.end()
 
