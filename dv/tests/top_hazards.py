@@ -241,7 +241,8 @@ async def drained_write_backs_take_a_full_burst(dut):
                                  f"{len(late)} committed only after memory took writes again")
         first_span = cycles[-1] - cycles[0]
 
-        # Let every entry drain and the pipeline stand idle, then burst again. The third burst writes the
+        # Let every entry drain and the pipeline stand idle, then burst again. An entry may be reused once its
+        # B has arrived and no fill still reads it, so all sixteen must be free. The third burst writes the
         # lines that the drained entries of the second one still name.
         for label, tag in (("second", 0x53), ("third", 0x52)):
             await env.drain_memory()
