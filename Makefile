@@ -19,7 +19,7 @@ MACRO_DEFINE := BW_ASAP7_MACROS
 include rtl/builds.mk
 include tools/tools.mk
 
-.PHONY: all lint test coverage elab synth model formal mutants mutants-ci clean
+.PHONY: all lint test coverage elab synth model formal mutants mutants-ci undone-fixes clean
 
 all: lint test elab
 
@@ -97,6 +97,10 @@ mutants:
 
 mutants-ci:
 	$(PYTHON) dv/mutants/run.py --ci
+
+# Design fixes undone in copies of the tree, each against the test that targets it
+undone-fixes:
+	$(PYTHON) dv/mutants/undo_fixes.py
 
 clean:
 	rm -rf $(OUT)

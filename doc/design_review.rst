@@ -251,10 +251,12 @@ Review of maintenance and error handling
 
 A review of the maintenance engine and the error handling, made after both
 were written, found the cases below. The ``top_maint`` tests named here were
-run on the min and odd builds of the fixed design. None of them was run
-against the design before its fix, except
-``start_uses_the_bounds_it_checked``, which also passed there, so it does not
-show that the old fault is caught.
+run on the min and odd builds of the fixed design. The start way, fence and
+bounds fixes were also undone in copies of the tree (test plan, section
+"Top-level maintenance tests"). The hot-writer and miss-stream tests fail
+there, but ``start_uses_the_bounds_it_checked`` and
+``bounds_written_around_the_start`` pass with the bounds fix undone, so no
+test is known to catch that fault.
 
 .. list-table::
    :header-rows: 1

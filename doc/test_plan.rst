@@ -789,6 +789,52 @@ of the wait (plus the length of a deliberate memory stall). The
 specification sets no duration for an operation, so no tighter bound is
 checked.
 
+Three fixes of the review of maintenance were undone in copies of the tree by
+``make undone-fixes``, and the tests that target them were run there on the
+min and odd builds. These copies are deliberate test bugs, listed in
+``dv/mutants/undone_fixes.txt``. The bounds fix was undone by applying its
+change in reverse. The start way, the fence and the kept replay slots no
+longer revert cleanly, so that copy takes the RTL and the testbench top as
+they stood before all three, and its failures cannot be given to one of them
+alone. A run with ``BW_TB_SCOREBOARD_CONTINUE=1`` lets the scoreboard note
+its errors and go on, so that the done budget decides.
+
+.. list-table:: Results of ``make undone-fixes``
+   :header-rows: 1
+
+   * - Fix undone
+     - Test
+     - min
+     - odd
+   * - The engine takes the bounds that the refusal check read
+     - ``start_uses_the_bounds_it_checked``
+     - passes
+     - passes
+   * - The engine takes the bounds that the refusal check read
+     - ``bounds_written_around_the_start``
+     - passes
+     - passes
+   * - Start way, fence and replay slots
+     - ``clean_of_all_under_a_hot_writer``
+     - fails, set op with the wrong start way
+     - fails, set op with the wrong start way
+   * - Start way, fence and replay slots
+     - ``clean_of_all_beside_a_stream_of_misses``
+     - fails, missing replay
+     - fails, missing replay
+   * - Start way, fence and replay slots, scoreboard going on
+     - ``clean_of_all_under_a_hot_writer``
+     - fails, done not within the budget
+     - fails, done not within the budget
+   * - Start way, fence and replay slots, scoreboard going on
+     - ``clean_of_all_beside_a_stream_of_misses``
+     - fails, done not within the budget
+     - fails, done not within the budget
+
+No top-level test is known to catch the bounds fault. Both bounds tests pass
+with the fix undone, although the second writes the start line 2 to 5
+cycles before and after the start.
+
 .. list-table:: Model tests of maintenance (``dv/model/test_model_maint.py``)
    :header-rows: 1
 

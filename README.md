@@ -86,6 +86,12 @@ listed in `dv/mutants/equivalent.txt`, and their proofs are rerun in place of
 their tests. Survivors that no tool could decide are waived in
 `dv/mutants/waivers.txt`.
 
+`make undone-fixes` undoes the design fixes listed in `dv/mutants/undone_fixes.txt`,
+each in a copy of the tree under `build/undone_fixes/`, and runs the test that
+targets each fix on the min and odd builds. These copies are deliberate test
+bugs and never part of the product. A row counts as caught only when its test
+fails on the copy, and a build error or a wall-clock time-out does not count.
+
 `make formal` runs the SymbiYosys proofs described in the formal proof guide, and
 `make model` runs the protocol models of the slice. Synthesis and layout
 targets are described in `tools/README.rst`.
@@ -131,6 +137,6 @@ weaknesses found by reasoning or review.
 | The state row has no check bits | A changed state bit is used as it is and never counted or logged, and no test injects one. The outcomes are listed in the specification, section "Memory errors and ECC". |
 | Corrected data words are not scrubbed | A word with a corrected error keeps it in the array, so it is counted on every read and a second upset in the same word makes it uncorrectable. Fill buffers and write-back entries carry no check bits. |
 | The reference model leaves out some outcomes | It lets any op of a set replay for sixteen cycles after a tag fix (the specification gives no bound), does not predict the write-back error log, IRQ bit 0 or a changed state bit, and predicts the error log only for reads made while the slices are idle. Tag errors met by maintenance ops and data errors in lines that maintenance writes back are not modelled. The read after clean-invalidate of a poisoned word is not tested. |
-| Some review tests were not run against the faults they target | `top_maint.start_uses_the_bounds_it_checked` also passes on the design before the bounds fix, and the hot-writer and miss-stream tests were not run against the design before the start way and the fence. |
+| No test is known to catch the bounds fault of the maintenance review | With the bounds fix undone in a copy (`make undone-fixes`), `top_maint.start_uses_the_bounds_it_checked` and `top_maint.bounds_written_around_the_start` still pass on min and odd, although the second writes the start line 2 to 5 cycles before and after the start. The hot-writer and miss-stream tests fail on a copy with the start way, the fence and the replay slots undone, which cannot tell the three fixes apart, and were not run against the default build's copy. |
 | The tests of a second replay were not run against that fault | `top_hazards.write_replayed_twice_keeps_its_place` and `top_hazards.fifth_read_replayed_twice_keeps_its_place` pass on the default, min and odd builds, but no copy of the design that puts a replayed op back at the tail of the replay queue was built, so it is not shown that they catch that fault. |
 | Mutants of the slice and the maintenance engine survive | M002 and M028 survive the slice testbench, and whether they survive the top-level tests now added to the slice rows was not run. M027 is waived as equivalent by reasoning after undecided proofs at 24, 48 and 64 MSHRs. M034 in the maintenance engine is waived the same way after two undecided proofs. M013 is killed by `top_ecc.overflow_is_exact`, M021 by `top_order.reads_on_one_port_accepted_back_to_back`, and M017, M030 and M039 are proved equal. M011 no longer builds and M016's line is gone, so both left the table. `make mutants` is not in CI, and the slice, register and engine shares are not joined. |
