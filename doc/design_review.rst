@@ -319,7 +319,9 @@ test is known to catch that fault.
        start changes the operation after it was checked.
      - medium
      - The engine captures the bounds in the cycle of the check.
-     - ``top_maint::start_uses_the_bounds_it_checked``
+     - ``top_maint::start_uses_the_bounds_it_checked``,
+       ``top_maint::bounds_written_around_the_start``. Both pass with the
+       fix undone, so the fault is not shown to be caught.
    * - A read that follows a clean-invalidate of a line with a poisoned word
        gets SLVERR or memory's own word, depending on whether it takes the
        line from the write-back entry or from memory.
