@@ -817,8 +817,8 @@ min and odd builds. These copies are deliberate test bugs, listed in
 ``dv/mutants/undone_fixes.txt``. The bounds fix was undone by applying its
 change in reverse. The start way, the fence and the kept replay slots no
 longer revert cleanly, so that copy takes the RTL and the testbench top as
-they stood before all three, and its failures cannot be given to one of them
-alone. A run with ``BW_TB_SCOREBOARD_CONTINUE=1`` lets the scoreboard note
+they stood before all three, without the later RTL changes either, and its
+failures cannot be given to one fix alone. A run with ``BW_TB_SCOREBOARD_CONTINUE=1`` lets the scoreboard note
 its errors and go on, so that the done budget decides.
 
 .. list-table:: Results of ``make undone-fixes``
