@@ -233,9 +233,11 @@ Protocol models
        younger op of the same line, which then commits first.
      - high
      - A replayed op keeps its place in line order until it commits.
-     - found by reasoning. The protocol models cannot reach it at two
-       lines, and ``tag_pipe::line_order_wait`` covers line-order waiting but
-       not a second replay (known issue)
+     - ``top_hazards::write_replayed_twice_keeps_its_place``,
+       ``top_hazards::fifth_read_replayed_twice_keeps_its_place``, line
+       order of the scoreboard. Found by reasoning, since the protocol models
+       cannot reach it at two lines. The tests were run on the fixed design
+       only, not on a copy that puts a replayed op back at the queue's tail.
    * - A miss runs stage C in the cycle of a write-back entry's B handshake
        and orders its copy one cycle later, from D. The entry has already
        been freed and can even be taken by that same op's dirty victim.
@@ -249,10 +251,12 @@ Review of maintenance and error handling
 
 A review of the maintenance engine and the error handling, made after both
 were written, found the cases below. The ``top_maint`` tests named here were
-run on the min and odd builds of the fixed design. None of them was run
-against the design before its fix, except
-``start_uses_the_bounds_it_checked``, which also passed there, so it does not
-show that the old fault is caught.
+run on the min and odd builds of the fixed design. The start way, fence and
+bounds fixes were also undone in copies of the tree (test plan, section
+"Top-level maintenance tests"). The hot-writer and miss-stream tests fail
+there, but ``start_uses_the_bounds_it_checked`` and
+``bounds_written_around_the_start`` pass with the bounds fix undone, so no
+test is known to catch that fault.
 
 .. list-table::
    :header-rows: 1
@@ -315,7 +319,9 @@ show that the old fault is caught.
        start changes the operation after it was checked.
      - medium
      - The engine captures the bounds in the cycle of the check.
-     - ``top_maint::start_uses_the_bounds_it_checked``
+     - ``top_maint::start_uses_the_bounds_it_checked``,
+       ``top_maint::bounds_written_around_the_start``. Both pass with the
+       fix undone, so the fault is not shown to be caught.
    * - A read that follows a clean-invalidate of a line with a poisoned word
        gets SLVERR or memory's own word, depending on whether it takes the
        line from the write-back entry or from memory.

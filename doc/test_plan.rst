@@ -157,6 +157,18 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - all
      - memory error on the first beat of a fill, then a partial write
      - SLVERR for reads that cover the poisoned words, OKAY for the clean half
+   * - top_hazards.write_replayed_twice_keeps_its_place
+     - default, min, odd
+     - in the first and last slice, a one-way mask whose way a 900-cycle miss keeps pending, a full-line write to another line of the set (no eligible way), a word write with the same ID to that line after the first replay, then three rounds of fills in other sets
+     - the older write replays again behind the younger one and commits first, a read and memory after an eviction hold the younger word over the older line, line order (scoreboard)
+   * - top_hazards.fifth_read_replayed_twice_keeps_its_place
+     - default, min, odd
+     - in the first and last slice, four reads that take every target of a 900-cycle miss, a fifth read, a word write to the line after the fifth read's first replay, then three rounds of fills in other sets
+     - the fifth read replays again behind the write and commits first, the four targets and the fifth read return memory's bytes for the written word, a later read returns the written word
+   * - top_hazards.drained_write_backs_take_a_full_burst
+     - default, min, odd
+     - in the first and last slice, a one-way mask over 16 sets that each hold a dirty line, bursts of 16 full-line write misses while memory refuses writes: the first use of the write-back entries, a burst after every entry has had its B and the pipeline stood idle for 200 cycles, and a burst to the lines that those drained entries named, then a burst of 17
+     - every miss of a 16-miss burst commits before memory takes writes again, exactly one of 17 waits, commit spans logged
    * - top_perf.idle_read_hit_latency
      - default
      - one resident line per slice read alone from every port
@@ -717,6 +729,13 @@ operation can commit.
        writes for 500 cycles, a read of the line right after its op
      - the read takes the line from the write-back buffer, done comes after
        the stall
+   * - read_of_line_a_clean_left_in_write_back_buffer
+     - default, min, odd
+     - per slice, a clean of one dirty line while memory refuses writes for
+       600 cycles, a read right after its op, then a miss through the line's
+       way (one-way mask) that evicts the now clean line, and a second read
+     - the first read hits, the second takes the line from the write-back
+       buffer, done comes after the stall
    * - partial_write_meets_clean_invalidate
      - default, min, odd
      - a 4-byte write to a dirty line sent 0 to 11 cycles after the start of
@@ -771,6 +790,13 @@ operation can commit.
        made empty and an empty range made valid
      - PSLVERR as the new start line decides, and exactly the lines between
        the new start line and the end line reach memory
+   * - bounds_written_around_the_start
+     - default, min, odd
+     - a ``MAINT_ADDR_LO`` write 2 to 5 cycles before a range clean's
+       ``MAINT_CMD`` write (a valid range made empty, an empty range made
+       valid) and 2 to 5 cycles after it (a valid range)
+     - PSLVERR as the written start line decides, and exactly the lines of
+       accepted ranges reach memory
    * - done_after_a_failed_write_back
      - default, min, odd
      - a range clean of one dirty line whose write-back memory answers with
@@ -784,6 +810,52 @@ outstanding, and done within ``8 * NUM_SETS + 64 * NUM_WAYS + 4000`` cycles
 of the wait (plus the length of a deliberate memory stall). The
 specification sets no duration for an operation, so no tighter bound is
 checked.
+
+Three fixes of the review of maintenance were undone in copies of the tree by
+``make undone-fixes``, and the tests that target them were run there on the
+min and odd builds. These copies are deliberate test bugs, listed in
+``dv/mutants/undone_fixes.txt``. The bounds fix was undone by applying its
+change in reverse. The start way, the fence and the kept replay slots no
+longer revert cleanly, so that copy takes the RTL and the testbench top as
+they stood before all three, without the later RTL changes either, and its
+failures cannot be given to one fix alone. A run with ``BW_TB_SCOREBOARD_CONTINUE=1`` lets the scoreboard note
+its errors and go on, so that the done budget decides.
+
+.. list-table:: Results of ``make undone-fixes``
+   :header-rows: 1
+
+   * - Fix undone
+     - Test
+     - min
+     - odd
+   * - The engine takes the bounds that the refusal check read
+     - ``start_uses_the_bounds_it_checked``
+     - passes
+     - passes
+   * - The engine takes the bounds that the refusal check read
+     - ``bounds_written_around_the_start``
+     - passes
+     - passes
+   * - Start way, fence and replay slots
+     - ``clean_of_all_under_a_hot_writer``
+     - fails, set op with the wrong start way
+     - fails, set op with the wrong start way
+   * - Start way, fence and replay slots
+     - ``clean_of_all_beside_a_stream_of_misses``
+     - fails, missing replay
+     - fails, missing replay
+   * - Start way, fence and replay slots, scoreboard going on
+     - ``clean_of_all_under_a_hot_writer``
+     - fails, done not within the budget
+     - fails, done not within the budget
+   * - Start way, fence and replay slots, scoreboard going on
+     - ``clean_of_all_beside_a_stream_of_misses``
+     - fails, done not within the budget
+     - fails, done not within the budget
+
+No top-level test is known to catch the bounds fault. Both bounds tests pass
+with the fix undone, although the second writes the start line 2 to 5
+cycles before and after the start.
 
 .. list-table:: Model tests of maintenance (``dv/model/test_model_maint.py``)
    :header-rows: 1
