@@ -14,7 +14,9 @@ keeps its value, when:
 * the merged value breaks a rule given in the tables below.
 
 An accepted write takes effect in the second cycle after the access phase,
-when the new configuration reaches the slices.
+when the new configuration reaches the slices. The register itself holds the
+new value from the cycle after the access phase, so a read or a check in the
+next transfer already sees it.
 
 Register map
 ~~~~~~~~~~~~
