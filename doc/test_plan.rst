@@ -895,6 +895,14 @@ No top-level test is known to catch the bounds fault. Both bounds tests pass
 with the fix undone, although the second writes the start line 2 to 5
 cycles before and after the start.
 
+The queue of tag corrections in stage D is undone the same way, with the RTL
+and the testbench top as they stood before it. On the odd build
+``top_ecc.random_traffic_with_ram_errors`` then fails in cycle 3452 with a
+replay without a cause, the second replay of the read that handles a
+corrected tag in slice 1. The slice test ``tag_errors_in_four_sets_at_once``
+was also run on that RTL by hand and fails with two and three replays of
+the ops behind the first correction.
+
 .. list-table:: Model tests of maintenance (``dv/model/test_model_maint.py``)
    :header-rows: 1
 
