@@ -678,7 +678,7 @@ changes nothing, in these cases:
   whose line has an older op in the replay queue. It waits for a fill to
   commit in its slice, or for its place in line order, like a read.
 * A set op that finds any pending way in its set, in scope or not. It waits
-  for a fill to commit in its slice. Because the line of a pending way is
+  for a fill of its set to commit. Because the line of a pending way is
   not known until its fill, the op never skips such a way and never frees
   it. While the set op waits, it fences its set: every later read, write
   or line op of the set replays for line order until the set op has

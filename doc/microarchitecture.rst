@@ -408,10 +408,12 @@ that replays again keeps its place among the ops of its line.
        already mended
      - ``WAIT_LINE``
      - no older entry of the same line is left in the queue
-   * - Maintenance line op whose line has a live MSHR, or maintenance set
-       walk that finds a pending way
+   * - Maintenance line op whose line has a live MSHR
      - ``WAIT_FILL``
      - any fill op leaves D in this slice
+   * - Maintenance set walk that finds a pending way
+     - ``WAIT_FILL``
+     - a fill op of its set leaves D
 
 For line order, stage C matches the op's line against the valid queue
 entries, or for a replayed op against the entries older than its own. An
@@ -947,7 +949,7 @@ Known limitations
   ECC").
 * A tag error in a pending way, that is a way whose self-fill is in flight,
   is not reported, because the self-fill writes the tag again.
-* A set walk that waits for a pending way wakes at every fill of its slice,
-  not only at the fill of that way, so under miss traffic it can take several
-  pipeline slots before it commits. In ``tag_pipe::maint_under_traffic`` the
-  maintenance ops replayed 662 times for 254 that committed.
+* A set walk that waits for pending ways wakes at every fill of its set,
+  not only at the fill that clears the last pending way, so it replays once
+  for each fill of its set during its wait. A maintenance line op wakes at
+  every fill of its slice, like a read.

@@ -509,8 +509,13 @@ copy on the way to memory.
        reads memory after an invalidate.
    * - maint_under_traffic
      - Maintenance phases among random traffic from every port, on the small
-       and odd builds. line_ops, set_ops and miss_behind_clean_invalidate
-       also run on the odd or default build.
+       and odd builds. Every set-walk replay after the first of its op must
+       follow a fill of its own set, and the test logs the replay counts.
+       line_ops, set_ops and miss_behind_clean_invalidate also run on the odd
+       or default build.
+   * - set_walk_wakes_at_fills_of_its_set
+     - Maintenance: a set walk waits for one 300-cycle miss in its set while
+       more than ten fills of other sets commit. It replays exactly once.
    * - idle_rate_and_wb_busy
      - Maintenance: one op taken per cycle when idle, and ``wb_busy`` set
        during write-backs and clear after the last B

@@ -29,8 +29,9 @@ module bw_replay_q
     input logic [RQ_W-1:0] release_idx,
 
     // Wake-up events
-    input logic fill_commit,
-    input logic tag_fixed,
+    input logic             fill_commit,
+    input logic [SET_W-1:0] fill_set,
+    input logic             tag_fixed,
 
     // Oldest ready entry to stage A
     output logic out_valid,
@@ -47,6 +48,7 @@ module bw_replay_q
   op_t [DEPTH-1:0] op_q;
   logic [RQ_W:0] free_count_q;
 
+  logic [DEPTH-1:0] fill_wakes;
   logic [DEPTH-1:0] blocked;
   logic [DEPTH-1:0] ready;
   logic [DEPTH-1:0] pick;
@@ -69,6 +71,14 @@ module bw_replay_q
       blocked[i] = |(valid_q & same_line_q[i] & older_than[i]);
       ready[i] = valid_q[i] && !inflight_q[i] && !blocked[i] &&
           (wait_q[i] == WAIT_LINE || woken_q[i]);
+    end
+  end
+
+  // Wake a set walk only at a fill of its own set, because only such a fill clears a pending way there
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      fill_wakes[i] = fill_commit && wait_q[i] == WAIT_FILL &&
+          (!op_q[i].set_walk || op_q[i].line[SET_W-1:0] == fill_set);
     end
   end
 
@@ -127,7 +137,7 @@ module bw_replay_q
     end else begin
       // Wake waiting entries
       for (int unsigned i = 0; i < DEPTH; i++) begin
-        if ((wait_q[i] == WAIT_FILL && fill_commit) || (wait_q[i] == WAIT_TAG && tag_fixed)) begin
+        if (fill_wakes[i] || (wait_q[i] == WAIT_TAG && tag_fixed)) begin
           woken_q[i] <= 1'b1;
         end
       end

@@ -849,6 +849,7 @@ module bw_tag_pipe
       .release_valid   (rq_release),
       .release_idx     (d_op.rq_idx),
       .fill_commit     (fill_commit),
+      .fill_set        (d_set),
       .tag_fixed       (fix_write),
       .out_valid       (rq_out_valid),
       .out_op          (rq_out_op),

@@ -7,7 +7,7 @@ import cocotb
 
 from slice_env import (
     EVT_FIELDS, FILTER_ALL, FILTER_PART, FILTER_RANGE, MAINT_CLEAN, MAINT_CLEAN_INV, MAINT_INV,
-    OP_MAINT, OP_READ, OP_WRITE, OUT_MAINT, OUT_MISS, OUT_REPLAY, OUTCOME_NAMES, SRC_MEM,
+    OP_FILL, OP_MAINT, OP_READ, OP_WRITE, OUT_MAINT, OUT_MISS, OUT_REPLAY, OUTCOME_NAMES, SRC_MEM,
     SRC_WBUF, SliceEnv, unpack,
 )
 
@@ -30,6 +30,37 @@ def maint_commits(env, start=0, set_walk=None):
 
 def names(commits):
     return [OUTCOME_NAMES[c["outcome"]] for c in commits]
+
+
+def set_walk_wakes(env, start=0):
+    """Count set-walk replays, and fail one that was not woken by a fill of its own set.
+
+    A set walk replays once when it first finds a pending way, and after that only when a fill of its set
+    has committed since its last replay. Returns the number of set-walk replays.
+    """
+    waiting = {}
+    replays = 0
+    for commit in env.commits[start:]:
+        set_index = commit["line"] % env.num_sets
+        if commit["kind"] == OP_FILL:
+            for key, state in waiting.items():
+                if key % env.num_sets == set_index:
+                    state["filled"] = True
+            continue
+        if commit["kind"] != OP_MAINT or commit["src"] != 1:
+            continue
+        key = commit["line"]
+        if commit["outcome"] != OUT_REPLAY:
+            waiting.pop(key, None)
+            continue
+        replays += 1
+        state = waiting.get(key)
+        if state is not None and not state["filled"]:
+            raise AssertionError(f"set walk of set {set_index} (line field {key:#x}) replayed in cycle "
+                                 f"{commit['cycle']} without a fill of its set since its replay in cycle "
+                                 f"{state['cycle']}")
+        waiting[key] = {"cycle": commit["cycle"], "filled": False}
+    return replays
 
 
 def lines_in(env, set_index):
@@ -580,9 +611,47 @@ async def maint_under_traffic(dut):
     await read_back(env, lines)
     replays = sum(1 for c in maint_commits(env) if c["outcome"] == OUT_REPLAY)
     done = sum(1 for c in maint_commits(env) if c["outcome"] == OUT_MAINT)
+    walk_replays = set_walk_wakes(env)
+    walk_done = sum(1 for c in maint_commits(env, set_walk=1) if c["outcome"] == OUT_MAINT)
     dut._log.info("%d phases, %d maintenance ops done, %d replays, %d write-backs, %d busy cycles",
                   phases, done, replays, len(env.mem.writes), env.wb_busy_seen)
+    dut._log.info("set walks: %d done, %d replays, each after a fill of its own set", walk_done, walk_replays)
     assert replays, "no maintenance op replayed"
+    env.check()
+
+
+@cocotb.test()
+async def set_walk_wakes_at_fills_of_its_set(dut):
+    """A set walk that waits for a pending way sleeps through the fills of other sets."""
+    env = SliceEnv(dut, latency=300, jitter=1)
+    await env.start()
+    rng = random.Random(79)
+    set_index = 4
+    others = [set_index + 1 + index % (env.num_sets - 1) for index in range(12)]
+    others = [other % env.num_sets for other in others if other % env.num_sets != set_index]
+    await fill_set(env, rng, set_index, 2, dirty_every=1)
+    env.set_maint_cfg(MAINT_CLEAN, FILTER_ALL)
+
+    # One slow miss in the set, then the set walk and a stream of short misses elsewhere
+    env.read(0, line_in_set(env, set_index, 6))
+    await env.cycles(8)
+    start = len(env.commits)
+    env.maint_set(set_index)
+    env.mem.latency = 20
+    for index, other in enumerate(others * 3):
+        env.read(1 + index % 3, line_in_set(env, other, 10 + index))
+        await env.cycles(6)
+    await env.wait_idle()
+
+    fills = [c for c in env.commits[start:] if c["kind"] == OP_FILL]
+    own = [c for c in fills if c["line"] % env.num_sets == set_index]
+    walk = [c for c in maint_commits(env, start, set_walk=1)]
+    replays = set_walk_wakes(env, start)
+    dut._log.info("set walk of set %d: %s, %d fills in the slice meanwhile, %d of its set", set_index,
+                  names(walk), len(fills), len(own))
+    assert len(fills) > len(own) + 10, "too few fills of other sets to tell the wake rules apart"
+    assert names(walk)[0] == "REPLAY" and names(walk)[1:] == ["MAINT"] * (len(walk) - 1), names(walk)
+    assert replays == 1, f"{replays} replays of the set walk"
     env.check()
 
 

@@ -107,7 +107,7 @@ def test_default(testcase):
 MAINT_TESTS = [
     "line_ops", "set_ops", "set_op_again", "set_op_hot_writer", "set_fence",
     "maint_keeps_replay_slots", "replay_live_mshr", "poisoned_writeback", "occupancy_events", "miss_behind_clean_invalidate", "maint_under_traffic",
-    "idle_rate_and_wb_busy",
+    "set_walk_wakes_at_fills_of_its_set", "idle_rate_and_wb_busy",
 ]
 
 

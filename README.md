@@ -126,8 +126,8 @@ weaknesses found by reasoning or review.
 | A reorder answer in the cycle after allocation would be lost | Linking writes an entry's done flag in the cycle after allocation, so an answer arriving in that cycle is overwritten. No slice answers that fast, and the proof assumes answers two or more cycles after allocation. |
 | Reads past the end of arrays whose size is not a power of two | `make elab` reported 16 such reads in the default build and 21 in `mid` (MSHR file read ports, fill buffer reads, FIFO outputs, the write-back requester table and the tag pipeline's way selects). None is guarded yet. |
 | A stuck tag bit hangs its set | A tag bit that stays wrong after its correction is written makes every op of the set replay for the tag again, without limit. Found by the review of maintenance and error handling; no fix yet. |
-| A waiting set op wakes at every fill of its slice | A set op that waits for pending ways replays at every fill in its slice, not only those of its set (662 replays for 254 committed ops in the slice test `maint_under_traffic`). |
 | An op can replay twice for one corrected tag | In `top_ecc.random_traffic_with_ram_errors` on the odd build, the read that handles a correctable tag error replays again before the corrected tag is written. Counts, captures and data are right. Listed in `dv/known_issues.txt`. |
+| Waiting maintenance ops wake more often than needed | A set walk that waits for pending ways replays at every fill of its set, and a line op that waits for its line's miss at every fill of its slice, like a read. |
 | The state row has no check bits | A changed state bit is used as it is and never counted or logged, and no test injects one. The outcomes are listed in the specification, section "Memory errors and ECC". |
 | Corrected data words are not scrubbed | A word with a corrected error keeps it in the array, so it is counted on every read and a second upset in the same word makes it uncorrectable. Fill buffers and write-back entries carry no check bits. |
 | The reference model leaves out some outcomes | It lets any op of a set replay for sixteen cycles after a tag fix (the specification gives no bound), does not predict the write-back error log, IRQ bit 0 or a changed state bit, and predicts the error log only for reads made while the slices are idle. Tag errors met by maintenance ops and data errors in lines that maintenance writes back are not modelled. The read after clean-invalidate of a poisoned word is not tested. |
