@@ -303,8 +303,10 @@ show that the old fault is caught.
        read of its set, so every op of the set replays for the tag
        correction forever.
      - medium
-     - None yet. The README lists it as a known issue.
-     - Not tested
+     - A correction that does not hold drops its way. The next op of the set
+       that reads the tags after the corrected tag was written drops the way
+       as uncorrectable when it finds the same way in error.
+     - ``top_ecc::stuck_tag_bit_does_not_hold_its_set``
    * - Occupancy counters drift when a way with an uncorrectable tag is
        dropped.
      - medium

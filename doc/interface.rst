@@ -489,6 +489,16 @@ takes one replay of the op for each way. A fill checks no tag. The slice
 reports a tag error in the first cycle after the commit of the op that
 handles it.
 
+A correction that does not hold drops its way. The slice keeps the set and
+way of its last correction until the next op of that set that reads the tags
+after the corrected tag was written has been decided. When that op finds a
+correctable error in the same way again, the tag is handled as uncorrectable:
+the way is dropped, counted in ``TAG_UNCORR_COUNT`` and logged with the
+syndrome that the op found, as described above. A tag bit stuck at the wrong
+value therefore costs one correction and one drop for each line that meets
+it in its way, and the ops of the set go on. A later error in a way whose
+correction held is corrected again.
+
 State errors
 ^^^^^^^^^^^^
 
@@ -607,6 +617,13 @@ accepted request of the slice has its answer, every miss and self-fill of
 the slice has its fill in the commit record, and the slice has shown no
 commit record for the last four cycles. A change made while an op of the
 same set is in the slice's pipeline has no specified outcome.
+
+A stuck tag bit is the exception. The testbench holds a bit of one tag row
+at a fixed value by writing the bit back in every cycle after the row has
+been written. Every op of the set then completes, and when the set holds no
+other error, ``TAG_CORR_COUNT`` and ``TAG_UNCORR_COUNT`` have grown by the
+same number once the traffic ends (see `Tag errors`_). The order in which the ops of the set meet the
+bit is not specified.
 
 Partitions
 ~~~~~~~~~~

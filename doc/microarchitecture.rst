@@ -509,6 +509,14 @@ replays and handles only the lowest such way:
   partition. Ops behind it see the cleared way through row forwarding, so
   none of them finds the error again.
 
+A correction that does not hold drops its way. The fix register keeps the
+set and way after the write, and ``fix_check_q`` is set by the write. It is
+cleared when the next op of that set that read its tags after the write
+leaves D, or when a new correction is requested. If that op finds a
+correctable error in the same way (``error_again``), D treats it as
+uncorrectable and drops the way. This bounds a stuck tag bit to one
+correction and one drop per line.
+
 Up to three ops of the same set can read the tags before a correction is
 written: the ones in T, C and D when the fix is requested. The op in D while
 the fix waits replays on ``WAIT_TAG`` without reporting. The op that moves

@@ -371,8 +371,8 @@ RAM error tests
 
 The module ``top_ecc`` runs on the default, min and odd builds. It changes
 bits of the tag and data RAM rows that the interface specification names
-for error injection, always while every slice is idle, and tells the
-scoreboard which bits it changed. Every test checks the counts of the error
+for error injection, while every slice is idle except for the stuck bit
+below, and tells the scoreboard which bits it changed. Every test checks the counts of the error
 log against its own expectation and every log register against the
 reference model, reads the RAM rows to check the stored codes, and runs the
 scoreboard, which checks every commit record, read value and response code.
@@ -420,6 +420,15 @@ scoreboard, which checks every commit record, read value and response code.
      - The overflow bits of both logs through one error, corrected errors,
        an error while valid, a clear of the valid bit alone, two errors in one
        read and a clear of both bits.
+   * - stuck_tag_bit_does_not_hold_its_set
+     - In the first and last slice, one tag bit of a resident clean line is
+       held at the wrong value for four rounds of reads of that line and of
+       more lines of its set than it has ways, from every port. Every read
+       completes with memory's data, each correction is followed by one drop
+       (``TAG_CORR_COUNT`` equals ``TAG_UNCORR_COUNT``), and the capture
+       holds the stuck way with the syndrome of the stuck bit. The bit is
+       written back in mid-traffic, which the reference model does not
+       follow, so this test runs without the scoreboard.
    * - random_traffic_with_ram_errors
      - Twelve rounds of random reads and writes with memory read errors and
        backpressure. After each round the slices go idle and up to four
@@ -529,6 +538,12 @@ copy on the way to memory.
        the way with one report, its dirty flag and one occupancy drop. Reads
        of the set sent 0 to 2 cycles apart report the error once, and a set
        with a one-bit and a two-bit error takes one replay for each.
+   * - stuck_tag_bit
+     - One tag bit held at the wrong value after every write of its row. The
+       first read of the line replays for the correction, replays again for
+       the drop and misses. Reads of more lines of the set than it has ways
+       all finish, with one drop reported for every correction and tag write.
+       On the design without the drop rule the read never finishes.
    * - data_errors, data_corrected_on_every_path
      - Errors injected into the data RAM model. One-bit errors are corrected
        and reported on a read hit, a self-fill, a read merged into it, a

@@ -1,6 +1,7 @@
 """Tag and data RAM errors at the ports."""
 
 import cocotb
+from cocotb.triggers import FallingEdge
 
 from llc_agents import TestbenchError
 from llc_defs import LINE_BYTES, REGS, RESP_OKAY, RESP_SLVERR
@@ -239,8 +240,8 @@ class EccBench(ErrorBench):
                 self.env.shadow.bytes.pop(line * LINE_BYTES + word * WORD_BYTES + index, None)
 
 
-async def setup(dut, seed_salt, watchdog=6000):
-    env = LlcEnv(dut)
+async def setup(dut, seed_salt, watchdog=6000, scoreboard=True):
+    env = LlcEnv(dut, scoreboard=scoreboard)
     env.watchdog_cycles = watchdog
     await env.start()
     bench = EccBench(env, seed_salt)
@@ -740,6 +741,86 @@ async def overflow_is_exact(dut):
     assert not await env.reg_write(LOG_REGS["tag_err_status"], LOG_VALID | LOG_OVERFLOW)
     await bad_tag(double_bits(rng, width))
     await bench.check_log("one tag after clearing", tag_status=LOG_VALID)
+    env.finish()
+
+
+class StuckTagBit:
+    """Holds one bit of a tag row at a value by writing it back after every write of the row."""
+
+    def __init__(self, bench, s, set_index, way, bit, value):
+        self.bench = bench
+        self.row = bench.ram.tag_row(s, set_index, way)
+        self.bit = bit
+        self.value = value
+        self.restores = 0
+        self.running = True
+        self.task = cocotb.start_soon(self._hold())
+
+    async def _hold(self):
+        clk = self.bench.env.dut.clk
+        while self.running:
+            # Write at the falling edge, so the next tag read already sees the bit
+            await FallingEdge(clk)
+            row = int(self.row.value)
+            if (row >> self.bit & 1) != self.value:
+                self.row.value = row ^ (1 << self.bit)
+                self.restores += 1
+
+    async def release(self):
+        self.running = False
+        await self.task
+
+
+@cocotb.test()
+async def stuck_tag_bit_does_not_hold_its_set(dut):
+    # The reference model follows flips made while a slice is idle. A stuck bit is written back in the
+    # middle of traffic, so the scoreboard is left out and the test checks the data and the log itself.
+    env, bench = await setup(dut, 315, watchdog=6000, scoreboard=False)
+    rng = bench.rng
+    width = bench.ram.tag_code.width
+    ways = env.build.ways
+    assert not await env.reg_write(REGS["irq_enable"], IRQ_TAG)
+    for s in slices_to_test(env):
+        set_index = bench.fresh_set()
+        line, way, _ = await bench.resident(s, set_index)
+        lines = [line] + [bench.line(s, set_index) for _ in range(ways + 4)]
+
+        # Hold one tag bit of the line's way at the wrong value
+        bit = rng.randrange(width)
+        value = (bench.ram.stored_tag(s, set_index, way) >> bit & 1) ^ 1
+        stuck = StuckTagBit(bench, s, set_index, way, bit, value)
+        env.log.info("slice %d set %d way %d: tag bit %d held at %d", s, set_index, way, bit, value)
+
+        # Read the stuck line and more lines of the set than it has ways, from every port
+        reads = []
+        for round_index in range(4):
+            batch = [(rng.randrange(4), read(rng.choice(lines[:2] if round_index == 0 else lines) * LINE_BYTES, 1, 5,
+                                              ident=rng.randrange(8))) for _ in range(3 * ways)]
+            await bench.send_all(batch)
+            reads += [txn for _, txn in batch]
+            env.log.info("slice %d: round %d of reads done in cycle %d, bit written back %d times", s,
+                         round_index + 1, env.cycle, stuck.restores)
+        await bench.idle()
+        await stuck.release()
+
+        # Each correction that did not hold was followed by one drop of the way
+        replays = [sum(1 for record in txn.commits if record["outcome_name"] == "replay") for txn in reads]
+        await env.cycles(LOG_DELAY)
+        values = await bench.log()
+        corrected, dropped = values["tag_corr_count"], values["tag_uncorr_count"]
+        env.log.info("slice %d: %d reads, %d replays, at most %d for one read; %d corrections, %d drops", s,
+                     len(reads), sum(replays), max(replays), corrected, dropped)
+        expect(corrected >= 1 and dropped == corrected, f"tag counts with bit {bit} of way {way} stuck",
+               "one drop for each correction, at least one", f"{corrected} corrected, {dropped} dropped")
+        location = set_index | way << 16 | s << 24
+        expect((values["tag_first_loc"], values["tag_first_synd"]) == (location, bench.ram.tag_syndrome([bit])),
+               "TAG_FIRST_LOC and TAG_FIRST_SYND of the first drop",
+               f"{location:#x}, {bench.ram.tag_syndrome([bit]):#x}",
+               f"{values['tag_first_loc']:#x}, {values['tag_first_synd']:#x}")
+        expect(values["tag_err_status"] & LOG_VALID and values["irq_status"] & IRQ_TAG and bench.irq.value,
+               "TAG_ERR_STATUS valid, IRQ_STATUS bit 3 and irq", "set and high",
+               f"{values['tag_err_status']:#x}, {values['irq_status']:#x}, irq {bench.irq.value}")
+        await bench.clear()
     env.finish()
 
 

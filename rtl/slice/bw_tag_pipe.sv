@@ -120,6 +120,7 @@ module bw_tag_pipe
 
   // Tag correction waiting for a free T slot
   logic fix_pending_q;
+  logic fix_check_q;
   logic [SET_W-1:0] fix_set_q;
   logic [WAY_W-1:0] fix_way_q;
   logic [TAG_W-1:0] fix_tag_q;
@@ -534,6 +535,7 @@ module bw_tag_pipe
       .maint_filter           (maint_cfg_q.filter),
       .maint_part             (maint_cfg_q.part),
       .fix_pending            (fix_pending_q),
+      .fix_check              (fix_check_q),
       .d_before_fix           (d_before_fix),
       .fix_same_set           (fix_set_q == d_set),
       .fix_last_way           (fix_way_q),
@@ -696,6 +698,17 @@ module bw_tag_pipe
       fix_pending_q <= 1'b0;
     end else if (d_go && fix_request) begin
       fix_pending_q <= 1'b1;
+    end
+  end
+
+  // Check the last corrected way at the next op of its set that reads the tags after the write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fix_check_q <= 1'b0;
+    end else if (fix_write) begin
+      fix_check_q <= 1'b1;
+    end else if (d_go && d_op.kind != OP_FILL && (fix_request || (d_set == fix_set_q && !d_before_fix))) begin
+      fix_check_q <= 1'b0;
     end
   end
 

@@ -30,6 +30,7 @@ module bw_tag_pipe_decide
 
     // Tag correction state
     input logic             fix_pending,
+    input logic             fix_check,
     input logic             d_before_fix,
     input logic             fix_same_set,
     input logic [WAY_W-1:0] fix_last_way,
@@ -83,6 +84,7 @@ module bw_tag_pipe_decide
   logic [NUM_WAYS-1:0] error_ways;
   logic error_double;
   logic error_fixed;
+  logic error_again;
   logic full_line;
   logic whole_word_write;
   line_addr_t d_line;
@@ -121,8 +123,12 @@ module bw_tag_pipe_decide
 
   // An op that read its tags before the last correction was written sees that error again, and an op
   // that meets a waiting correction leaves its own error for its next attempt. Neither reports.
-  assign error_double = d_uncorrectable[fix_way[WAY_IDX_W-1:0]];
   assign error_fixed = d_before_fix && fix_same_set && fix_last_way == fix_way;
+
+  // Drop a way whose corrected tag reads wrong again, because a stuck bit would otherwise be corrected
+  // on every pass and hold its set for ever
+  assign error_again = fix_check && !d_before_fix && fix_same_set && fix_last_way == fix_way;
+  assign error_double = d_uncorrectable[fix_way[WAY_IDX_W-1:0]] || error_again;
   assign tag_report = |error_ways && (error_double || (!error_fixed && !fix_pending));
   assign tag_drop = |error_ways && error_double;
 

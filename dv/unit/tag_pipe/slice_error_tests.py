@@ -238,6 +238,53 @@ async def tag_errors_in_two_ways(dut):
 
 
 @cocotb.test()
+async def stuck_tag_bit(dut):
+    """A tag bit that reads wrong again after its correction drops the way, and the reads go on."""
+    env = SliceEnv(dut, latency=20)
+    await env.start()
+    code = TagCode(env.num_sets)
+    fixes = fix_counter(dut)
+    set_index = 9
+    lines = [line_in_set(env, set_index, index) for index in range(env.num_ways + 2)]
+    way = await fill_line(env, 0, lines[0])
+    bit = 7
+    value = (int(tag_row(dut, set_index, way).value) >> bit & 1) ^ 1
+    holding = [True]
+
+    async def hold():
+        while holding[0]:
+            await FallingEdge(dut.clk)
+            row = tag_row(dut, set_index, way)
+            if (int(row.value) >> bit & 1) != value:
+                row.value = int(row.value) ^ (1 << bit)
+
+    # Read the stuck line alone, then every line of the set from all ports
+    task = cocotb.start_soon(hold())
+    mark = env.cycle
+    env.read(1, lines[0])
+    await env.wait_idle()
+    names = outcome_names(commits_for(env, lines[0], (OP_READ,)))
+    first = reports_since(env.tag_errs, mark)
+    dut._log.info("read of the stuck line: %s, reports %s", names, first)
+    assert names[-4:] == ["MISS", "REPLAY", "REPLAY", "MISS"], names
+    assert [(r["corrected"], r["uncorrectable"], r["way"]) for r in first[:2]] == [(1, 0, way), (0, 1, way)], first
+    assert first[1]["syndrome"] == code.syndrome([bit]), f"syndrome {first[1]['syndrome']:#x}"
+    for round_index in range(3):
+        for index, line in enumerate(lines):
+            env.read(index % 4, line)
+        await env.wait_idle()
+    holding[0] = False
+    await task
+    reports = reports_since(env.tag_errs, mark)
+    corrected = sum(r["corrected"] for r in reports)
+    dropped = sum(r["uncorrectable"] for r in reports)
+    dut._log.info("bit %d of way %d held: %d corrections, %d drops, %d tag writes", bit, way, corrected, dropped,
+                  fixes.count)
+    assert corrected == dropped == fixes.count, "a correction was not followed by exactly one drop"
+    env.check()
+
+
+@cocotb.test()
 async def data_errors(dut):
     """An uncorrectable data word gives err on reads that cover it, survives a self-fill and is not written back."""
     env = SliceEnv(dut, latency=20)

@@ -75,7 +75,7 @@ SMALL_TESTS = [
 ]
 
 ERROR_TESTS = [
-    "tag_errors", "tag_error_ops_in_flight", "tag_errors_in_two_ways", "data_errors",
+    "tag_errors", "tag_error_ops_in_flight", "tag_errors_in_two_ways", "stuck_tag_bit", "data_errors",
     "data_corrected_on_every_path",
 ]
 

@@ -125,12 +125,12 @@ weaknesses found by reasoning or review.
 | MSHR uniqueness is proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs. An unbounded run did not finish in ten minutes. The reorder entry proof covers `bw_rob_order` at 4 entries, not the R register stage. See `doc/formal.rst`. |
 | A reorder answer in the cycle after allocation would be lost | Linking writes an entry's done flag in the cycle after allocation, so an answer arriving in that cycle is overwritten. No slice answers that fast, and the proof assumes answers two or more cycles after allocation. |
 | Reads past the end of arrays whose size is not a power of two | `make elab` reported 16 such reads in the default build and 21 in `mid` (MSHR file read ports, fill buffer reads, FIFO outputs, the write-back requester table and the tag pipeline's way selects). None is guarded yet. |
-| A stuck tag bit hangs its set | A tag bit that stays wrong after its correction is written makes every op of the set replay for the tag again, without limit. Found by the review of maintenance and error handling; no fix yet. |
 | An op can replay twice for one corrected tag | In `top_ecc.random_traffic_with_ram_errors` on the odd build, the read that handles a correctable tag error replays again before the corrected tag is written. Counts, captures and data are right. Listed in `dv/known_issues.txt`. |
 | Waiting maintenance ops wake more often than needed | A set walk that waits for pending ways replays at every fill of its set, and a line op that waits for its line's miss at every fill of its slice, like a read. |
+| A stuck tag bit drops each line that meets it | A correction that reads wrong again at the next op of its set drops the way as uncorrectable, so a stuck bit costs one correction and one drop per line that lands in its way, and a dirty line there is lost with a logged drop. |
 | The state row has no check bits | A changed state bit is used as it is and never counted or logged, and no test injects one. The outcomes are listed in the specification, section "Memory errors and ECC". |
 | Corrected data words are not scrubbed | A word with a corrected error keeps it in the array, so it is counted on every read and a second upset in the same word makes it uncorrectable. Fill buffers and write-back entries carry no check bits. |
-| The reference model leaves out some outcomes | It lets any op of a set replay for sixteen cycles after a tag fix (the specification gives no bound), does not predict the write-back error log, IRQ bit 0 or a changed state bit, and predicts the error log only for reads made while the slices are idle. Tag errors met by maintenance ops and data errors in lines that maintenance writes back are not modelled. The read after clean-invalidate of a poisoned word is not tested. |
+| The reference model leaves out some outcomes | It lets any op of a set replay for sixteen cycles after a tag fix (the specification gives no bound), does not follow a tag bit held stuck in mid-traffic (so `top_ecc.stuck_tag_bit_does_not_hold_its_set` runs without the scoreboard), does not predict the write-back error log, IRQ bit 0 or a changed state bit, and predicts the error log only for reads made while the slices are idle. Tag errors met by maintenance ops and data errors in lines that maintenance writes back are not modelled. The read after clean-invalidate of a poisoned word is not tested. |
 | Some review tests were not run against the faults they target | `top_maint.start_uses_the_bounds_it_checked` also passes on the design before the bounds fix, and the hot-writer and miss-stream tests were not run against the design before the start way and the fence. |
 | A second replay of one op is covered by reasoning only | No directed test makes an op replay twice behind a younger op of its line, and the test of drained write-back entries held out of the free count while the pipeline is idle is not written. |
 | Mutants of the slice and the maintenance engine survive | M002 and M028 survive the slice testbench, and whether they survive the top-level tests now added to the slice rows was not run. M027 is waived as equivalent by reasoning after undecided proofs at 24, 48 and 64 MSHRs. M034 in the maintenance engine is waived the same way after two undecided proofs. M013 is killed by `top_ecc.overflow_is_exact`, M021 by `top_order.reads_on_one_port_accepted_back_to_back`, and M017, M030 and M039 are proved equal. M011 no longer builds and M016's line is gone, so both left the table. `make mutants` is not in CI, and the slice, register and engine shares are not joined. |
