@@ -252,7 +252,10 @@ were written, found the cases below. The ``top_maint`` tests named here were
 run on the min and odd builds of the fixed design. None of them was run
 against the design before its fix, except
 ``start_uses_the_bounds_it_checked``, which also passed there, so it does not
-show that the old fault is caught.
+show that the old fault is caught. ``clean_of_all_beside_a_stream_of_misses``
+failed on the default build while a maintenance op still needed more than four
+free replay slots, and ``tag_pipe::stuck_tag_bit`` does not finish on the
+design without the drop of a way whose correction did not hold.
 
 .. list-table::
    :header-rows: 1
@@ -284,10 +287,13 @@ show that the old fault is caught.
    * - Set ops that wait for pending ways fill the replay queue, and port
        requests that need a replay slot are locked out.
      - medium
-     - A maintenance op is admitted only while more than four replay-queue
-       slots stay free for port requests.
-     - ``tag_pipe::maint_keeps_replay_slots``, checker
-       ``bw_replay_q_chk``
+     - Maintenance ops hold at most four replay-queue slots. The first fix
+       admitted a maintenance op only while more than four slots were free,
+       which let reads that wait for the ways of one busy set stall the walk
+       of their slice beside a miss stream. A port request now also leaves
+       the last free slot to a waiting maintenance op.
+     - ``tag_pipe::maint_keeps_replay_slots``, checkers
+       ``bw_replay_q_chk`` and ``bw_tag_pipe_chk``
    * - A dirty line whose tag has an uncorrectable error is dropped without
        a report when a data error is reported in the same cycle.
      - high

@@ -674,11 +674,13 @@ lines of one scope while the slave ports keep running. You write the bounds
 
 The engine sends maintenance ops into the tag pipelines of the slices, where
 they enter stage A round-robin with the four port inputs, behind fills and
-replays. An idle slice takes one op per cycle, and under traffic each port
-input keeps its round-robin share. A maintenance op is admitted only while
-more than four replay-queue slots are free beyond those that the ops between
-stages A and D may take, so that maintenance ops waiting in the replay queue
-never hold every slot that port requests need. A range of at most ``NUM_SETS *
+replays. An idle slice takes one op per cycle, and under traffic each of the
+five inputs keeps its round-robin share. Maintenance ops hold at most four of
+the eight replay-queue slots, counting the new ones between stages A and D,
+so port requests always have the other four. While the engine offers an op
+that may still take a slot, a port request is admitted only when a slot is
+left free beyond it, so port requests that wait for the ways of a busy set
+cannot take every slot as it frees and hold the walk back. A range of at most ``NUM_SETS *
 NUM_WAYS`` lines is sent as one op per line, in ascending line order, each to
 the line's home slice. A larger range, and every partition or whole-cache
 operation, is a set walk: every slice gets one op for each of its sets in

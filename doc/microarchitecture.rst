@@ -244,9 +244,17 @@ Maintenance ops
 The maintenance engine sends ops to a slice on ``bw_maint_if``. Stage A
 serves the maintenance port as the fifth source of the round-robin that
 serves the port FIFOs, so it waits behind fills and replays like a new
-request. An op is admitted like a new request, but only while more than four
-replay-queue slots are free beyond the new ops in T, C and D, and ``ready``
-is high in the cycle it is taken. An idle slice takes one op per cycle. Stages C and D read
+request. An op is admitted like a new request, and ``ready`` is high in the
+cycle it is taken. Maintenance ops may hold at most four replay-queue slots
+(``MAINT_SLOTS``). The replay queue counts its maintenance entries
+(``maint_count``), and stage A adds the new maintenance ops in T, C and D
+(``reserved_maint``). A maintenance op is admitted only while that sum is
+below four (``maint_room``). While ``valid`` is high and ``maint_room`` holds,
+a port request needs one free slot more than usual (``admit_port``), so the
+last free slot is kept for the maintenance op. Without it, reads that wait
+for the ways of one busy set take each slot as it frees, and the walk of that
+slice stalls for as long as such reads keep coming. An idle slice takes one op
+per cycle. Stages C and D read
 a registered copy of ``cfg``, which keeps the input off their paths. The
 engine must therefore drive ``cfg`` from the cycle in which it offers the
 first op and hold it until the last op has reported ``done``.
@@ -368,7 +376,9 @@ Admission and reservations
 Every op except a fill enters T only when the free MSHR count and the free
 write-back entry count are both larger than the number of non-fill ops in T,
 C and D. A new request also needs a free replay-queue slot beyond the new ops
-in T, C and D. A replay keeps its queue entry and needs no new slot. A
+in T, C and D, and a port request leaves one more slot free for a waiting
+maintenance op (see "Maintenance ops"). A replay keeps its queue entry and
+needs no new slot. A
 miss therefore does not wait for an MSHR or a write-back entry, and an op that
 replays always finds room in the queue. The free counts drop in the cycle
 after an allocation, which is also the cycle in which the allocating op

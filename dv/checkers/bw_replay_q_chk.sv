@@ -12,6 +12,7 @@ module bw_replay_q_chk
     input logic [DEPTH-1:0] valid_q,
     input logic [DEPTH-1:0] inflight_q,
     input logic [RQ_W:0] free_count,
+    input logic [RQ_W:0] maint_count,
     input logic enq_valid,
     input logic enq_replay,
     input logic [RQ_W-1:0] enq_idx,
@@ -57,6 +58,9 @@ module bw_replay_q_chk
   a_maint_keep :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(maint_entry) <= DEPTH - MAINT_KEEP);
 
+  a_maint_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(maint_count) == $countones(maint_entry));
+
   // No entry waits forever
   for (genvar i = 0; i < DEPTH; i++) begin : g_wait
     int unsigned waited;
@@ -82,6 +86,7 @@ bind bw_replay_q bw_replay_q_chk #(
     .valid_q      (valid_q),
     .inflight_q   (inflight_q),
     .free_count   (free_count),
+    .maint_count  (maint_count),
     .enq_valid    (enq_valid),
     .enq_replay   (enq_op.replay),
     .enq_idx      (enq_op.rq_idx),

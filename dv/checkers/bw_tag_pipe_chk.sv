@@ -37,6 +37,8 @@ module bw_tag_pipe_chk
     input logic maint_ready,
     input logic [RQ_W:0] rq_free,
     input logic [1:0] reserved_new,
+    input logic [RQ_W:0] rq_maint,
+    input logic [1:0] reserved_maint,
     input logic maint_done,
     input logic d_set_walk,
     input outcome_e d_outcome,
@@ -60,6 +62,7 @@ module bw_tag_pipe_chk
 );
 
   localparam int unsigned MAINT_KEEP = 4;
+  localparam int unsigned MAINT_SLOTS = RQ_DEPTH - MAINT_KEEP;
 
   logic [WAY_IDX_W-1:0] victim;
   logic [WAY_IDX_W-1:0] fill_way;
@@ -120,10 +123,16 @@ module bw_tag_pipe_chk
   a_maint_take :
   assert property (@(posedge clk) disable iff (!rst_n) maint_ready |-> maint_valid && in_take == '0);
 
-  // Keep the last replay slots for port requests
+  // Leave four replay slots to port requests
   a_maint_keep :
   assert property (@(posedge clk) disable iff (!rst_n)
-      maint_ready |-> 32'(rq_free) > 32'(reserved_new) + MAINT_KEEP);
+      maint_ready |-> 32'(rq_maint) + 32'(reserved_maint) < MAINT_SLOTS);
+
+  // Keep the last free slot for a maintenance op that may still take one
+  a_port_leaves_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |in_take && maint_valid && 32'(rq_maint) + 32'(reserved_maint) < MAINT_SLOTS |->
+      32'(rq_free) > 32'(reserved_new) + 1);
 
   // Maintenance ops allocate nothing, fetch nothing, train nothing and never step the LFSR
   logic d_maint;
@@ -245,6 +254,8 @@ bind bw_tag_pipe bw_tag_pipe_chk #(
     .maint_ready(maint_ready),
     .rq_free(rq_free),
     .reserved_new(reserved_new),
+    .rq_maint(rq_maint),
+    .reserved_maint(reserved_maint),
     .maint_done(maint_done),
     .d_set_walk(d_op.set_walk),
     .d_outcome(d_res.outcome),

@@ -10,8 +10,9 @@ module bw_replay_q
     input logic clk,
     input logic rst_n,
 
-    // Free slots for admission
+    // Free slots and maintenance entries for admission
     output logic [RQ_W:0] free_count,
+    output logic [RQ_W:0] maint_count,
 
     // Stage C line match against older entries
     input  line_addr_t            match_line,
@@ -47,6 +48,7 @@ module bw_replay_q
   logic [DEPTH-1:0][DEPTH-1:0] same_line_q;
   op_t [DEPTH-1:0] op_q;
   logic [RQ_W:0] free_count_q;
+  logic [RQ_W:0] maint_count_q;
 
   logic [DEPTH-1:0] fill_wakes;
   logic [DEPTH-1:0] blocked;
@@ -134,6 +136,7 @@ module bw_replay_q
       older_q <= '0;
       same_line_q <= '0;
       free_count_q <= (RQ_W + 1)'(DEPTH);
+      maint_count_q <= '0;
     end else begin
       // Wake waiting entries
       for (int unsigned i = 0; i < DEPTH; i++) begin
@@ -179,6 +182,11 @@ module bw_replay_q
       end else if (release_valid && !new_entry) begin
         free_count_q <= free_count_q + 1'b1;
       end
+      if (new_entry && enq_op.kind == OP_MAINT) begin
+        maint_count_q <= maint_count_q + 1'b1;
+      end else if (release_valid && op_q[release_idx].kind == OP_MAINT) begin
+        maint_count_q <= maint_count_q - 1'b1;
+      end
     end
   end
 
@@ -191,6 +199,7 @@ module bw_replay_q
     end
   end
 
-  assign free_count = free_count_q;
+  assign free_count  = free_count_q;
+  assign maint_count = maint_count_q;
 
 endmodule

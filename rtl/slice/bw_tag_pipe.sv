@@ -149,6 +149,7 @@ module bw_tag_pipe
   logic mshr_release;
 
   logic [RQ_W:0] rq_free;
+  logic [RQ_W:0] rq_maint;
   logic rq_match_hit;
   logic rq_enq;
   replay_wait_e rq_wait;
@@ -202,17 +203,31 @@ module bw_tag_pipe
       wb.free_count > (WB_W + 1)'(reserved_all);
   assign admit_new = admit_replay && rq_free > (RQ_W + 1)'(reserved_new);
 
-  // Keep four replay-queue slots for port requests, so that waiting maintenance ops never hold
-  // every slot
+  // Let maintenance ops hold at most four replay-queue slots, so that port requests always have the
+  // other four
+  localparam int unsigned MAINT_SLOTS = RQ_DEPTH - 4;
+  logic [1:0] reserved_maint;
+  logic maint_room;
   logic admit_maint;
-  assign admit_maint = admit_new && rq_free > (RQ_W + 1)'(reserved_new) + (RQ_W + 1)'(4);
+  logic admit_port;
+
+  assign reserved_maint = 2'(t_reserves && !t_op.replay && t_op.kind == OP_MAINT) +
+      2'(c_reserves && !c_op.replay && c_op.kind == OP_MAINT) +
+      2'(d_reserves && !d_op.replay && d_op.kind == OP_MAINT);
+  assign maint_room = rq_maint + (RQ_W + 1)'(reserved_maint) < (RQ_W + 1)'(MAINT_SLOTS);
+  assign admit_maint = admit_new && maint_room;
+
+  // Keep the last free slot for a waiting maintenance op. Port requests that wait for ways of a busy
+  // set would otherwise take every slot as it frees and hold the walk back for as long as they come.
+  assign admit_port = admit_new &&
+      rq_free > (RQ_W + 1)'(reserved_new) + (RQ_W + 1)'(maint_valid && maint_room);
 
   // Pick fills, then replays, then new requests
   assign a_block = hold || !walk_done || !cost_init_done || fix_pending_q;
   assign pick_fill = !a_block && fill.valid;
   assign pick_replay = !a_block && !fill.valid && rq_out_valid && admit_replay;
-  assign pick_new = !a_block && !fill.valid && !rq_out_valid && admit_new &&
-      (|in_valid || (maint_valid && admit_maint));
+  assign pick_new = !a_block && !fill.valid && !rq_out_valid &&
+      ((|in_valid && admit_port) || (maint_valid && admit_maint));
 
   // Round-robin over the ports, with maintenance ops in the last slot
   bw_rr_arb #(
@@ -220,7 +235,7 @@ module bw_tag_pipe
   ) u_port_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      ({maint_valid && admit_maint, in_valid}),
+      .req      ({maint_valid && admit_maint, in_valid & {NUM_PORTS{admit_port}}}),
       .take     (pick_new),
       .grant    (source_grant),
       .grant_idx(source_idx)
@@ -852,6 +867,7 @@ module bw_tag_pipe
       .clk             (clk),
       .rst_n           (rst_n),
       .free_count      (rq_free),
+      .maint_count     (rq_maint),
       .match_line      (c_line),
       .match_self_valid(c_op.replay),
       .match_self_idx  (c_op.rq_idx),
