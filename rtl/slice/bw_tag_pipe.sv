@@ -722,7 +722,8 @@ module bw_tag_pipe
       fix_check_q <= 1'b0;
     end else if (fix_write) begin
       fix_check_q <= 1'b1;
-    end else if (d_go && d_op.kind != OP_FILL && (fix_request || (d_set == fix_set_q && !d_before_fix))) begin
+    end else if (d_go && d_op.kind != OP_FILL &&
+                 (fix_request || (d_set == fix_set_q && !d_before_fix))) begin
       fix_check_q <= 1'b0;
     end
   end

@@ -126,7 +126,7 @@ module bw_tag_pipe_decide
   assign error_fixed = d_before_fix && fix_same_set && fix_last_way == fix_way;
 
   // Drop a way whose corrected tag reads wrong again, because a stuck bit would otherwise be corrected
-  // on every pass and hold its set for ever
+  // on every pass and hold its set forever
   assign error_again = fix_check && !d_before_fix && fix_same_set && fix_last_way == fix_way;
   assign error_double = d_uncorrectable[fix_way[WAY_IDX_W-1:0]] || error_again;
   assign tag_report = |error_ways && (error_double || (!error_fixed && !fix_pending));

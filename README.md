@@ -117,7 +117,7 @@ weaknesses found by reasoning or review.
 | Issue | Reason |
 |---|---|
 | Fourteen top-level tests fail on the mid build | Since the tag-error handling was merged with the maintenance set fence, the first ops on the mid build (5 slices, 10 ways, 32 sets) replay with no cause the specification allows. The mid build passes on each of the two branches alone. A probe of `top_basic.smoke_every_port_and_slice` showed the first write (line 0x40130, slice 1) leave stage D by the tag-error branch with a tag report, while the error vector of the decision, its valid ways and its state row all read zero at that clock edge, so the decision does not follow its own inputs on this build. The cause is not found yet, and the tests are listed in `dv/known_issues.txt`. |
-| 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 17.4 ps at three endpoints of slice 4, on the route from an output queue through the pipeline hold and the fill commit of stage D into the cost unit's lookup queue. That route has 398 ps to spare in the slice built alone. Every unit built alone meets the clock, the slice by 298 ps, the maintenance engine by 354 ps. The flat top has not been synthesized with the maintenance engine and the tag-error changes, and the slice not with both the victim sort and the maintenance ops, see `doc/timing.rst`. |
+| 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 17.4 ps at three endpoints of slice 4, on the route from an output queue through the pipeline hold and the fill commit of stage D into the cost unit's lookup queue. That route has 398 ps to spare in the slice built alone. Every unit built alone meets the clock, the slice by 298 ps, the maintenance engine by 354 ps. The flat top has not been synthesized with the maintenance engine and the tag-error changes, and the slice not with both the victim sort and the maintenance ops, see `doc/timing.rst`. `make synth-slice` on the RTL with the maintenance replay slot and the drop of a way whose tag correction does not hold gave +259.1 ps for the slice, with the worst path in the cost unit's period logic. The other units and the flat top were not synthesized again. |
 | No layout, equivalence check or netlist simulation | `make pnr`, the equivalence run and the netlist test from unknown state are not written. |
 | Coverage is not in CI | `make coverage` is written and `make test` collects the data, but no run of the whole suite has produced a report yet, so no line or branch figure of the whole suite is known. Partial runs gave 94.0% of line points and 93.3% of branch points (the 16 slice testbench runs) and 91.4% and 93.5% (14 top-level runs), with four of the six cover points missed. In those runs `top_review.all_ways_at_cost_three_while_hit_raises_one` on the min build did not reach its own cover point. |
 | The formal proofs fail on the current RTL | `make formal` passed on its own branch, but after the timing changes were merged the victim proof fails at once (its harness leaves the new stage C sort inputs of `bw_repl` free), the reorder proof finds a starving entry at step 9 against the two-cycle linking, and the tag pipeline harness no longer elaborates against the new ports. The harnesses must follow the RTL before `make formal` can rejoin CI, so it is not on the CI make line. |
