@@ -312,10 +312,11 @@ not visible at the ports except as latency and in the commit record.
 
 A slice takes a new request into its pipeline only while it holds a free
 MSHR, a free write-back entry and a free replay-queue slot for it beyond those
-that the requests already between admission and decision may take. A miss
-therefore never waits for an MSHR or a write-back entry, and a request that
-finds none of them free waits in its port queue, which shows at the port as
-backpressure. A write-back entry is free once its B has arrived and every fill
+that the requests already between admission and decision may take. While
+a maintenance op waits to enter, a port request also leaves one more slot
+free for it (see `Maintenance`_). A miss therefore never waits for an MSHR or
+a write-back entry, and a request that finds none of them free waits in its
+port queue, which shows at the port as backpressure. A write-back entry is free once its B has arrived and every fill
 that takes the line from it has read it (see `Write-back buffer`_), so entries
 whose writes have drained are free while the slice is idle.
 
