@@ -120,6 +120,7 @@ module bw_tag_pipe
 
   // Tag correction waiting for a free T slot
   logic fix_pending_q;
+  logic fix_check_q;
   logic [SET_W-1:0] fix_set_q;
   logic [WAY_W-1:0] fix_way_q;
   logic [TAG_W-1:0] fix_tag_q;
@@ -148,6 +149,7 @@ module bw_tag_pipe
   logic mshr_release;
 
   logic [RQ_W:0] rq_free;
+  logic [RQ_W:0] rq_maint;
   logic rq_match_hit;
   logic rq_enq;
   replay_wait_e rq_wait;
@@ -201,17 +203,31 @@ module bw_tag_pipe
       wb.free_count > (WB_W + 1)'(reserved_all);
   assign admit_new = admit_replay && rq_free > (RQ_W + 1)'(reserved_new);
 
-  // Keep four replay-queue slots for port requests, so that waiting maintenance ops never hold
-  // every slot
+  // Let maintenance ops hold at most four replay-queue slots, so that port requests always have the
+  // other four
+  localparam int unsigned MAINT_SLOTS = RQ_DEPTH - 4;
+  logic [1:0] reserved_maint;
+  logic maint_room;
   logic admit_maint;
-  assign admit_maint = admit_new && rq_free > (RQ_W + 1)'(reserved_new) + (RQ_W + 1)'(4);
+  logic admit_port;
+
+  assign reserved_maint = 2'(t_reserves && !t_op.replay && t_op.kind == OP_MAINT) +
+      2'(c_reserves && !c_op.replay && c_op.kind == OP_MAINT) +
+      2'(d_reserves && !d_op.replay && d_op.kind == OP_MAINT);
+  assign maint_room = rq_maint + (RQ_W + 1)'(reserved_maint) < (RQ_W + 1)'(MAINT_SLOTS);
+  assign admit_maint = admit_new && maint_room;
+
+  // Keep the last free slot for a waiting maintenance op. Port requests that wait for ways of a busy
+  // set would otherwise take every slot as it frees and hold the walk back for as long as they come.
+  assign admit_port = admit_new &&
+      rq_free > (RQ_W + 1)'(reserved_new) + (RQ_W + 1)'(maint_valid && maint_room);
 
   // Pick fills, then replays, then new requests
   assign a_block = hold || !walk_done || !cost_init_done || fix_pending_q;
   assign pick_fill = !a_block && fill.valid;
   assign pick_replay = !a_block && !fill.valid && rq_out_valid && admit_replay;
-  assign pick_new = !a_block && !fill.valid && !rq_out_valid && admit_new &&
-      (|in_valid || (maint_valid && admit_maint));
+  assign pick_new = !a_block && !fill.valid && !rq_out_valid &&
+      ((|in_valid && admit_port) || (maint_valid && admit_maint));
 
   // Round-robin over the ports, with maintenance ops in the last slot
   bw_rr_arb #(
@@ -219,7 +235,7 @@ module bw_tag_pipe
   ) u_port_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      ({maint_valid && admit_maint, in_valid}),
+      .req      ({maint_valid && admit_maint, in_valid & {NUM_PORTS{admit_port}}}),
       .take     (pick_new),
       .grant    (source_grant),
       .grant_idx(source_idx)
@@ -534,6 +550,7 @@ module bw_tag_pipe
       .maint_filter           (maint_cfg_q.filter),
       .maint_part             (maint_cfg_q.part),
       .fix_pending            (fix_pending_q),
+      .fix_check              (fix_check_q),
       .d_before_fix           (d_before_fix),
       .fix_same_set           (fix_set_q == d_set),
       .fix_last_way           (fix_way_q),
@@ -699,6 +716,18 @@ module bw_tag_pipe
     end
   end
 
+  // Check the last corrected way at the next op of its set that reads the tags after the write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fix_check_q <= 1'b0;
+    end else if (fix_write) begin
+      fix_check_q <= 1'b1;
+    end else if (d_go && d_op.kind != OP_FILL &&
+                 (fix_request || (d_set == fix_set_q && !d_before_fix))) begin
+      fix_check_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (d_go && fix_request && !fix_pending_q) begin
       fix_set_q <= d_set;
@@ -839,6 +868,7 @@ module bw_tag_pipe
       .clk             (clk),
       .rst_n           (rst_n),
       .free_count      (rq_free),
+      .maint_count     (rq_maint),
       .match_line      (c_line),
       .match_self_valid(c_op.replay),
       .match_self_idx  (c_op.rq_idx),
@@ -849,6 +879,7 @@ module bw_tag_pipe
       .release_valid   (rq_release),
       .release_idx     (d_op.rq_idx),
       .fill_commit     (fill_commit),
+      .fill_set        (d_set),
       .tag_fixed       (fix_write),
       .out_valid       (rq_out_valid),
       .out_op          (rq_out_op),

@@ -139,19 +139,18 @@ weaknesses found by reasoning or review.
 | Issue | Reason |
 |---|---|
 | Fourteen top-level tests fail on the mid build | Since the tag-error handling was merged with the maintenance set fence, the first ops on the mid build (5 slices, 10 ways, 32 sets) replay with no cause the specification allows. The mid build passes on each of the two branches alone. A probe of `top_basic.smoke_every_port_and_slice` showed the first write (line 0x40130, slice 1) leave stage D by the tag-error branch with a tag report, while the error vector of the decision, its valid ways and its state row all read zero at that clock edge, so the decision does not follow its own inputs on this build. The cause is not found yet, and the tests are listed in `dv/known_issues.txt`. |
-| A clean of all does not finish beside a miss stream on the default build | `top_maint.clean_of_all_beside_a_stream_of_misses` passes on min and odd, but on the default build done does not come within the walk budget plus four memory round trips while read misses keep ways of one set pending. Whether the fenced set op waits without bound or the budget is too small for 2,048 sets is not known. Listed in `dv/known_issues.txt`. |
-| 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 17.4 ps at three endpoints of slice 4, on the route from an output queue through the pipeline hold and the fill commit of stage D into the cost unit's lookup queue. That route has 398 ps to spare in the slice built alone. Every unit built alone meets the clock, the slice by 298 ps, the maintenance engine by 354 ps. The flat top has not been synthesized with the maintenance engine and the tag-error changes, and the slice not with both the victim sort and the maintenance ops, see `doc/timing.rst`. |
+| 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 17.4 ps at three endpoints of slice 4, on the route from an output queue through the pipeline hold and the fill commit of stage D into the cost unit's lookup queue. That route has 398 ps to spare in the slice built alone. Every unit built alone meets the clock, the slice by 298 ps, the maintenance engine by 354 ps. The flat top has not been synthesized with the maintenance engine and the tag-error changes, and the slice not with both the victim sort and the maintenance ops, see `doc/timing.rst`. `make synth-slice` on the RTL with the maintenance replay slot and the drop of a way whose tag correction does not hold gave +259.1 ps for the slice, with the worst path in the cost unit's period logic. The other units and the flat top were not synthesized again. |
 | No layout, equivalence check or netlist simulation | `make pnr`, the equivalence run and the netlist test from unknown state are not written. |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See `doc/formal.rst`. |
 | The reorder proofs miss a late release | With the check of a tail that left in the cycle before taken out of the link step of `bw_rob_order` (a deliberate test bug, applied to a copy), no proof fails. The new entry then waits on an entry that has already left until that slot is taken again, which at 2 and 4 entries stays inside the starvation bound. At 128 entries the wait could last much longer. The same copy was not run against the simulation tests. |
 | A reorder answer in the two cycles after allocation would be lost | Linking writes an entry's done flag two cycles after allocation, so an answer arriving earlier is overwritten and the entry never leaves. No slice answers that fast. The proof assumes answers three or more cycles after allocation, and `bw_rob_order_chk` asserts it in simulation. |
 | Reads past the end of arrays whose size is not a power of two | `make elab` reported 16 such reads in the default build and 21 in `mid` (MSHR file read ports, fill buffer reads, FIFO outputs, the write-back requester table and the tag pipeline's way selects). None is guarded yet. |
-| A stuck tag bit hangs its set | A tag bit that stays wrong after its correction is written makes every op of the set replay for the tag again, without limit. Found by the review of maintenance and error handling; no fix yet. |
-| A waiting set op wakes at every fill of its slice | A set op that waits for pending ways replays at every fill in its slice, not only those of its set (662 replays for 254 committed ops in the slice test `maint_under_traffic`). |
 | An op can replay twice for one corrected tag | In `top_ecc.random_traffic_with_ram_errors` on the odd build, the read that handles a correctable tag error replays again before the corrected tag is written. Counts, captures and data are right. Listed in `dv/known_issues.txt`. |
+| Waiting maintenance ops wake more often than needed | A set walk that waits for pending ways replays at every fill of its set, and a line op that waits for its line's miss at every fill of its slice, like a read. |
+| A stuck tag bit drops each line that meets it | A correction that reads wrong again at the next op of its set drops the way as uncorrectable, so a stuck bit costs one correction and one drop per line that lands in its way, and a dirty line there is lost with a logged drop. |
 | The state row has no check bits | A changed state bit is used as it is and never counted or logged, and no test injects one. The outcomes are listed in the specification, section "Memory errors and ECC". |
 | Corrected data words are not scrubbed | A word with a corrected error keeps it in the array, so it is counted on every read and a second upset in the same word makes it uncorrectable. Fill buffers and write-back entries carry no check bits. |
-| The reference model leaves out some outcomes | It lets any op of a set replay for sixteen cycles after a tag fix (the specification gives no bound), does not predict the write-back error log, IRQ bit 0 or a changed state bit, and predicts the error log only for reads made while the slices are idle. Tag errors met by maintenance ops and data errors in lines that maintenance writes back are not modelled. The read after clean-invalidate of a poisoned word is not tested. |
+| The reference model leaves out some outcomes | It lets any op of a set replay for sixteen cycles after a tag fix (the specification gives no bound), does not follow a tag bit held stuck in mid-traffic (so `top_ecc.stuck_tag_bit_does_not_hold_its_set` runs without the scoreboard), does not predict the write-back error log, IRQ bit 0 or a changed state bit, and predicts the error log only for reads made while the slices are idle. Tag errors met by maintenance ops and data errors in lines that maintenance writes back are not modelled. The read after clean-invalidate of a poisoned word is not tested. |
 | No test is known to catch the bounds fault of the maintenance review | With the bounds fix undone in a copy (`make undone-fixes`), `top_maint.start_uses_the_bounds_it_checked` and `top_maint.bounds_written_around_the_start` still pass on min and odd, although the second writes the start line 2 to 5 cycles before and after the start. The hot-writer and miss-stream tests fail on a copy with the start way, the fence and the replay slots undone, which cannot tell the three fixes apart, and were not run against the default build's copy. |
 | The tests of a second replay were not run against that fault | `top_hazards.write_replayed_twice_keeps_its_place` and `top_hazards.fifth_read_replayed_twice_keeps_its_place` pass on the default, min and odd builds, but no copy of the design that puts a replayed op back at the tail of the replay queue was built, so it is not shown that they catch that fault. |
 | Mutants of the slice and the maintenance engine survive | M002 and M028 survive the slice testbench, and whether they survive the top-level tests now added to the slice rows was not run. M027 is waived as equivalent by reasoning after undecided proofs at 24, 48 and 64 MSHRs. M034 in the maintenance engine is waived the same way after two undecided proofs. M013 is killed by `top_ecc.overflow_is_exact`, M021 by `top_order.reads_on_one_port_accepted_back_to_back`, and M017, M030 and M039 are proved equal. M011 no longer builds and M016's line is gone, so both left the table. `make mutants` is not in CI, and the slice, register and engine shares are not joined. |
