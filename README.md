@@ -148,6 +148,8 @@ weaknesses found by reasoning or review.
 | An op can replay twice for one corrected tag | In `top_ecc.random_traffic_with_ram_errors` on the odd build, the read that handles a correctable tag error replays again before the corrected tag is written. Counts, captures and data are right. Listed in `dv/known_issues.txt`. |
 | Waiting maintenance ops wake more often than needed | A set walk that waits for pending ways replays at every fill of its set, and a line op that waits for its line's miss at every fill of its slice, like a read. |
 | A stuck tag bit drops each line that meets it | A correction that reads wrong again at the next op of its set drops the way as uncorrectable, so a stuck bit costs one correction and one drop per line that lands in its way, and a dirty line there is lost with a logged drop. |
+| A second upset just after a correction drops the way | Found by reasoning, not tested: an independent upset in a way whose tag was just corrected, arriving in the few cycles before the next op of its set reads the tags, is taken for a correction that did not hold, so the way is dropped as uncorrectable instead of being corrected again. |
+| Port requests have seven replay slots while maintenance waits | Found by reasoning, not measured: while a maintenance op waits to enter, a port request leaves the last free replay slot to it, so port traffic can hold seven of the eight slots during maintenance. |
 | The state row has no check bits | A changed state bit is used as it is and never counted or logged, and no test injects one. The outcomes are listed in the specification, section "Memory errors and ECC". |
 | Corrected data words are not scrubbed | A word with a corrected error keeps it in the array, so it is counted on every read and a second upset in the same word makes it uncorrectable. Fill buffers and write-back entries carry no check bits. |
 | The reference model leaves out some outcomes | It lets any op of a set replay for sixteen cycles after a tag fix (the specification gives no bound), does not follow a tag bit held stuck in mid-traffic (so `top_ecc.stuck_tag_bit_does_not_hold_its_set` runs without the scoreboard), does not predict the write-back error log, IRQ bit 0 or a changed state bit, and predicts the error log only for reads made while the slices are idle. Tag errors met by maintenance ops and data errors in lines that maintenance writes back are not modelled. The read after clean-invalidate of a poisoned word is not tested. |
