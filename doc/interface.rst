@@ -312,10 +312,11 @@ not visible at the ports except as latency and in the commit record.
 
 A slice takes a new request into its pipeline only while it holds a free
 MSHR, a free write-back entry and a free replay-queue slot for it beyond those
-that the requests already between admission and decision may take. A miss
-therefore never waits for an MSHR or a write-back entry, and a request that
-finds none of them free waits in its port queue, which shows at the port as
-backpressure. A write-back entry is free once its B has arrived and every fill
+that the requests already between admission and decision may take. While
+a maintenance op waits to enter, a port request also leaves one more slot
+free for it (see `Maintenance`_). A miss therefore never waits for an MSHR or
+a write-back entry, and a request that finds none of them free waits in its
+port queue, which shows at the port as backpressure. A write-back entry is free once its B has arrived and every fill
 that takes the line from it has read it (see `Write-back buffer`_), so entries
 whose writes have drained are free while the slice is idle.
 
@@ -502,6 +503,16 @@ takes one replay of the op for each way. A fill checks no tag. The slice
 reports a tag error in the first cycle after the commit of the op that
 handles it.
 
+A correction that does not hold drops its way. The slice keeps the set and
+way of its last correction until the next op of that set that reads the tags
+after the corrected tag was written has been decided. When that op finds a
+correctable error in the same way again, the tag is handled as uncorrectable:
+the way is dropped, counted in ``TAG_UNCORR_COUNT`` and logged with the
+syndrome that the op found, as described above. A tag bit stuck at the wrong
+value therefore costs one correction and one drop for each line that meets
+it in its way, and the ops of the set go on. A later error in a way whose
+correction held is corrected again.
+
 State errors
 ^^^^^^^^^^^^
 
@@ -621,6 +632,13 @@ the slice has its fill in the commit record, and the slice has shown no
 commit record for the last four cycles. A change made while an op of the
 same set is in the slice's pipeline has no specified outcome.
 
+A stuck tag bit is the exception. The testbench holds a bit of one tag row
+at a fixed value by writing the bit back in every cycle after the row has
+been written. Every op of the set then completes, and when the set holds no
+other error, ``TAG_CORR_COUNT`` and ``TAG_UNCORR_COUNT`` have grown by the
+same number once the traffic ends (see `Tag errors`_). The order in which the ops of the set meet the
+bit is not specified.
+
 Partitions
 ~~~~~~~~~~
 
@@ -670,11 +688,13 @@ lines of one scope while the slave ports keep running. You write the bounds
 
 The engine sends maintenance ops into the tag pipelines of the slices, where
 they enter stage A round-robin with the four port inputs, behind fills and
-replays. An idle slice takes one op per cycle, and under traffic each port
-input keeps its round-robin share. A maintenance op is admitted only while
-more than four replay-queue slots are free beyond those that the ops between
-stages A and D may take, so that maintenance ops waiting in the replay queue
-never hold every slot that port requests need. A range of at most ``NUM_SETS *
+replays. An idle slice takes one op per cycle, and under traffic each of the
+five inputs keeps its round-robin share. Maintenance ops hold at most four of
+the eight replay-queue slots, counting the new ones between stages A and D,
+so port requests always have the other four. While the engine offers an op
+that may still take a slot, a port request is admitted only when a slot is
+left free beyond it, so port requests that wait for the ways of a busy set
+cannot take every slot as it frees and hold the walk back. A range of at most ``NUM_SETS *
 NUM_WAYS`` lines is sent as one op per line, in ascending line order, each to
 the line's home slice. A larger range, and every partition or whole-cache
 operation, is a set walk: every slice gets one op for each of its sets in
@@ -691,7 +711,7 @@ changes nothing, in these cases:
   whose line has an older op in the replay queue. It waits for a fill to
   commit in its slice, or for its place in line order, like a read.
 * A set op that finds any pending way in its set, in scope or not. It waits
-  for a fill to commit in its slice. Because the line of a pending way is
+  for a fill of its set to commit. Because the line of a pending way is
   not known until its fill, the op never skips such a way and never frees
   it. While the set op waits, it fences its set: every later read, write
   or line op of the set replays for line order until the set op has

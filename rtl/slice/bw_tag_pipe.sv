@@ -128,6 +128,7 @@ module bw_tag_pipe
   logic [SET_W-1:0] fixed_set_q;
   logic [WAY_W-1:0] fixed_way_q;
   logic fix_pending;
+  logic fix_check_q;
   logic fix_write;
   logic fix_push;
   logic fix_last;
@@ -156,6 +157,7 @@ module bw_tag_pipe
   logic mshr_release;
 
   logic [RQ_W:0] rq_free;
+  logic [RQ_W:0] rq_maint;
   logic rq_match_hit;
   logic rq_enq;
   replay_wait_e rq_wait;
@@ -209,17 +211,31 @@ module bw_tag_pipe
       wb.free_count > (WB_W + 1)'(reserved_all);
   assign admit_new = admit_replay && rq_free > (RQ_W + 1)'(reserved_new);
 
-  // Keep four replay-queue slots for port requests, so that waiting maintenance ops never hold
-  // every slot
+  // Let maintenance ops hold at most four replay-queue slots, so that port requests always have the
+  // other four
+  localparam int unsigned MAINT_SLOTS = RQ_DEPTH - 4;
+  logic [1:0] reserved_maint;
+  logic maint_room;
   logic admit_maint;
-  assign admit_maint = admit_new && rq_free > (RQ_W + 1)'(reserved_new) + (RQ_W + 1)'(4);
+  logic admit_port;
+
+  assign reserved_maint = 2'(t_reserves && !t_op.replay && t_op.kind == OP_MAINT) +
+      2'(c_reserves && !c_op.replay && c_op.kind == OP_MAINT) +
+      2'(d_reserves && !d_op.replay && d_op.kind == OP_MAINT);
+  assign maint_room = rq_maint + (RQ_W + 1)'(reserved_maint) < (RQ_W + 1)'(MAINT_SLOTS);
+  assign admit_maint = admit_new && maint_room;
+
+  // Keep the last free slot for a waiting maintenance op. Port requests that wait for ways of a busy
+  // set would otherwise take every slot as it frees and hold the walk back for as long as they come.
+  assign admit_port = admit_new &&
+      rq_free > (RQ_W + 1)'(reserved_new) + (RQ_W + 1)'(maint_valid && maint_room);
 
   // Pick fills, then replays, then new requests
   assign a_block = hold || !walk_done || !cost_init_done || fix_pending;
   assign pick_fill = !a_block && fill.valid;
   assign pick_replay = !a_block && !fill.valid && rq_out_valid && admit_replay;
-  assign pick_new = !a_block && !fill.valid && !rq_out_valid && admit_new &&
-      (|in_valid || (maint_valid && admit_maint));
+  assign pick_new = !a_block && !fill.valid && !rq_out_valid &&
+      ((|in_valid && admit_port) || (maint_valid && admit_maint));
 
   // Round-robin over the ports, with maintenance ops in the last slot
   bw_rr_arb #(
@@ -227,7 +243,7 @@ module bw_tag_pipe
   ) u_port_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      ({maint_valid && admit_maint, in_valid}),
+      .req      ({maint_valid && admit_maint, in_valid & {NUM_PORTS{admit_port}}}),
       .take     (pick_new),
       .grant    (source_grant),
       .grant_idx(source_idx)
@@ -542,6 +558,7 @@ module bw_tag_pipe
       .maint_filter           (maint_cfg_q.filter),
       .maint_part             (maint_cfg_q.part),
       .fix_queued             (fix_queued),
+      .fix_check              (fix_check_q),
       .d_before_fix           (d_before_fix),
       .fix_same_set           (fixed_set_q == d_set),
       .fix_last_way           (fixed_way_q),
@@ -735,6 +752,18 @@ module bw_tag_pipe
     end
   end
 
+  // Check the last corrected way at the next op of its set that reads the tags after the write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fix_check_q <= 1'b0;
+    end else if (fix_write) begin
+      fix_check_q <= 1'b1;
+    end else if (d_go && d_op.kind != OP_FILL &&
+                 (fix_request || (d_set == fixed_set_q && !d_before_fix))) begin
+      fix_check_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fix_valid_q <= '0;
@@ -898,6 +927,7 @@ module bw_tag_pipe
       .clk             (clk),
       .rst_n           (rst_n),
       .free_count      (rq_free),
+      .maint_count     (rq_maint),
       .match_line      (c_line),
       .match_self_valid(c_op.replay),
       .match_self_idx  (c_op.rq_idx),
@@ -908,6 +938,7 @@ module bw_tag_pipe
       .release_valid   (rq_release),
       .release_idx     (d_op.rq_idx),
       .fill_commit     (fill_commit),
+      .fill_set        (d_set),
       .tag_fixed       (fix_last),
       .out_valid       (rq_out_valid),
       .out_op          (rq_out_op),
