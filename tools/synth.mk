@@ -38,12 +38,17 @@ SYNTH_PARAMS_regs := $(BUILD_default)
 SYNTH_TOP_maint := bw_maint
 SYNTH_PARAMS_maint := -GNUM_SLICES=8 -GNUM_WAYS=16 -GNUM_SETS=2048
 
+# Small full build for the netlist simulations, not part of make synth
+SYNTH_EXTRA_UNITS := llc_min
+SYNTH_TOP_llc_min := bw_llc
+SYNTH_PARAMS_llc_min := $(BUILD_min)
+
 SYNTH_FLAGS = -sdc $(SYNTH_SDC) -threads $(SYNTH_THREADS) \
   $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -macro_lib ,$(SYNTH_MACRO_LIBS)) \
   $(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)') -define $(MACRO_DEFINE) \
   -list $(SYNTH_RTL)/bw_llc.f -list $(SYNTH_RTL)/asap7_macros.f
 
-.PHONY: synth $(addprefix synth-,$(SYNTH_UNITS))
+.PHONY: synth $(addprefix synth-,$(SYNTH_UNITS) $(SYNTH_EXTRA_UNITS))
 
 # Run every unit, then fail if a report is missing or a unit misses the clock
 synth:
@@ -52,7 +57,7 @@ synth:
 	  $(PYTHON) tools/synth_summary.py $(SYNTH_OUT) $(SYNTH_UNITS) || status=1; \
 	  exit $$status
 
-$(addprefix synth-,$(SYNTH_UNITS)): synth-%:
+$(addprefix synth-,$(SYNTH_UNITS) $(SYNTH_EXTRA_UNITS)): synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth $*: FLOW_HOME is not set" >&2; exit 1; }
 	@test -f $(SYNTH_STAGES) || { echo "synth $*: $(SYNTH_STAGES) is missing" >&2; exit 1; }
 	@rm -rf $(SYNTH_OUT)/$* && mkdir -p $(SYNTH_OUT)/$*

@@ -92,9 +92,9 @@ read_sdc $sdc
 # because timing the netlist at the constraints came out up to 300 ps behind the layout estimate.
 set_layout_estimate -figures {pin_trees 4 aim 0.8}
 
-# Map
+# Map, keeping the stage files that guide the equivalence check
 puts "synth: mapping $top"
-synthesize
+synthesize -stages $out_dir/stages
 write_netlist $out_dir/netlist.v
 
 # Report at the constrained period even where the tool freed it

@@ -1,0 +1,85 @@
+#!/usr/bin/env python3
+"""Prove the routed netlist of the layout equal to its RTL with gatesyn's reference and eqcheck."""
+
+import argparse
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+LIB_DIR = "platforms/asap7/lib/NLDM"
+LIBS = ["asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz", "asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz",
+        "asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz", "asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib",
+        "asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"]
+MACROS = ["fakeram7_2048x39", "fakeram7_256x256", "fakeram7_256x32", "fakeram7_256x34", "fakeram7_128x64",
+          "fakeram7_64x256", "fakeregfile_128x64", "fakeregfile_64x64", "fakeregfile_32x46"]
+
+
+def run(command, log, cwd=None):
+    print("layout equiv: " + " ".join(command), flush=True)
+    with open(log, "w") as out:
+        return subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT).returncode
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--netlist", type=Path, required=True)
+    parser.add_argument("--stages", type=Path, required=True, help="stage files of the synthesis run")
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--param", action="append", default=[], help="NAME=VALUE")
+    parser.add_argument("--flow-home", required=True)
+    parser.add_argument("--wall", type=int, default=3600, help="wall-clock budget of the proof, s")
+    parser.add_argument("--out", type=Path, required=True)
+    args = parser.parse_args()
+
+    for path in (args.netlist, args.stages):
+        if not path.exists():
+            sys.exit(f"layout equiv: FAILED, {path} is missing")
+    out = args.out.resolve()
+    shutil.rmtree(out, ignore_errors=True)
+    for folder in ("golden", "layout"):
+        (out / folder).mkdir(parents=True)
+
+    # Copy the inputs one folder below the job, because eqcheck refuses links and its own folder
+    shutil.copyfile(args.netlist, out / "layout" / "net.v")
+    shutil.copytree(args.stages, out / "layout" / "st")
+
+    # Write the reference of the RTL with the macros as black boxes
+    params = [f"-G{item}" for item in args.param]
+    boxes = [word for macro in MACROS for word in ("--blackbox", macro)]
+    status = run(["gatesyn", "ref", "--top", args.top, *params, "-D", "BW_ASAP7_MACROS", *boxes,
+                  "-o", str(out / "golden" / "ref.v"), "--findings", str(out / "golden" / "findings.txt"),
+                  "-F", str(ROOT / "rtl" / "bw_llc.f"), "-F", str(ROOT / "rtl" / "asap7_macros.f")],
+                 out / "ref.log")
+    if status:
+        sys.exit(f"layout equiv: FAILED, the reference was not written, see {out / 'ref.log'}")
+    kinds = sorted({line.split()[0] for line in (out / "golden" / "findings.txt").read_text().splitlines()
+                    if line.strip()})
+    print(f"layout equiv: reference findings: {', '.join(kinds) or 'none'}", flush=True)
+
+    libs = [f"{args.flow_home}/{LIB_DIR}/{name}" for name in LIBS]
+    (out / "job.yaml").write_text(
+        "input_paths:\n"
+        "  - ['golden/ref.v', 'golden/ref.v.boxes']\n"
+        "  - ['layout/net.v', 'golden/ref.v.boxes']\n"
+        f"verilog_design1_top: '{args.top}'\n"
+        f"verilog_design2_top: '{args.top}'\n"
+        f"liberty_files: [{', '.join(repr(lib) for lib in libs)}]\n"
+        "mode: replace\n"
+        "golden_x: free\n"
+        "coarse_cells: true\n"
+        "clock: ['clk']\n"
+        "hints: ['layout/st']\n"
+        f"budget_wall_s: {args.wall}\n"
+        "report_json: 'report.json'\n")
+    status = run(["eqcheck", "--config", "job.yaml"], out / "eqcheck.log", cwd=out)
+    verdict = [line for line in (out / "eqcheck.log").read_text().splitlines() if "Verdict" in line]
+    print(f"layout equiv: eqcheck exit {status}: {verdict[-1] if verdict else 'no verdict'}")
+    if status != 0:
+        sys.exit(f"layout equiv: FAILED, only exit 0 is a proof, see {out / 'eqcheck.log'}")
+    print("layout equiv: PASSED, the routed netlist is equal to the RTL")
+
+
+if __name__ == "__main__":
+    main()
