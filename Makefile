@@ -73,6 +73,12 @@ elab:
 # Synthesis of every unit and the flat top with the ASAP7 macros, outside CI
 include tools/synth.mk
 
+# Layout of the 256 KiB slice at both corners, outside CI
+include tools/pnr.mk
+
+# Netlist simulations and the equivalence of the layout, outside CI
+include tools/netlist.mk
+
 # Protocol models, outside CI
 ifneq ($(wildcard dv/protocol/model.mk),)
 include dv/protocol/model.mk

@@ -1,0 +1,55 @@
+# Layout sign-off figures
+
+set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+set paths [open $::env(REPORTS_DIR)/6_signoff_paths.rpt w]
+
+# Count signal nets with and without wires
+set routed 0
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+puts $report "nets routed $routed unrouted $unrouted"
+
+# Check the routed layout with fill cells in place
+drt::check_drc -output_file $::env(REPORTS_DIR)/6_drc.rpt
+set handle [open $::env(REPORTS_DIR)/6_drc.rpt]
+set violations [regexp -all -line {^\s*violation type:} [read $handle]]
+close $handle
+puts $report "drc violations $violations"
+
+# List ports that lack a minimum or maximum delay
+with_output_to_variable missing {check_setup -verbose -no_input_delay -no_output_delay}
+set missing [string trim $missing]
+puts $report "port delays [expr {$missing eq {} ? {complete} : {incomplete}}]"
+if {$missing ne {}} {
+  puts $paths "Ports without delays\n$missing\n"
+}
+
+# Worst setup and hold path of each corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    with_output_to_variable text {
+      report_checks -path_delay $delay -corner $corner -group_path_count 1 \
+        -format full_clock_expanded -fields {slew cap fanout} -digits 1
+    }
+    if {![regexp -line {^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)} $text -> slack]} {
+      set slack none
+    }
+    puts $report "$check $corner slack $slack"
+    puts $paths "Worst $check path, corner $corner\n$text\n"
+  }
+}
+
+close $paths
+close $report
