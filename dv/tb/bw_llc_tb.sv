@@ -368,6 +368,13 @@ module bw_llc_tb
     m_axi_arvalid & m_axi_arready
   };
 
+`ifdef BW_TB_NETLIST
+  // A synthesized netlist has no commit records and no parameters, so run with the scoreboard off
+  assign tb_commit_valid = '0;
+  assign tb_commit = '0;
+
+  bw_llc u_llc (
+`else
   // Collect commit records from every slice
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_commit
     assign tb_commit_valid[s] = u_llc.g_slice[s].u_slice.commit_valid;
@@ -382,6 +389,7 @@ module bw_llc_tb
       .NUM_PARTS(NUM_PARTS),
       .HIST_ENTRIES(HIST_ENTRIES)
   ) u_llc (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .s_axi_awvalid(s_axi_awvalid),
