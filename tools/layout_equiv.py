@@ -45,20 +45,24 @@ def main():
     shutil.copyfile(args.netlist, out / "layout" / "net.v")
     shutil.copytree(args.stages, out / "layout" / "st")
 
-    # Write the reference of the RTL with the macros as black boxes
+    # Write the reference of the RTL, with the macros declared by their models and kept as black boxes
     params = [f"-G{item}" for item in args.param]
     boxes = [word for macro in MACROS for word in ("--blackbox", macro)]
     status = run(["gatesyn", "ref", "--top", args.top, *params, "-D", "BW_ASAP7_MACROS", *boxes,
                   "-o", str(out / "golden" / "ref.v"), "--findings", str(out / "golden" / "findings.txt"),
-                  "-F", str(ROOT / "rtl" / "bw_llc.f"), "-F", str(ROOT / "rtl" / "asap7_macros.f")],
+                  "-F", str(ROOT / "rtl" / "bw_llc.f"), "-F", str(ROOT / "rtl" / "asap7_macros.f"),
+                  "-F", str(ROOT / "rtl" / "asap7_models.f")],
                  out / "ref.log")
     if status:
         sys.exit(f"layout equiv: FAILED, the reference was not written, see {out / 'ref.log'}")
+    # Reads past the end of arrays of 48 entries are x in the reference and any value in the netlist,
+    # so an x of the reference must let any value pass
     kinds = sorted({line.split()[0] for line in (out / "golden" / "findings.txt").read_text().splitlines()
                     if line.strip()})
     print(f"layout equiv: reference findings: {', '.join(kinds) or 'none'}", flush=True)
 
-    libs = [f"{args.flow_home}/{LIB_DIR}/{name}" for name in LIBS]
+    # The macro libraries declare the macros that the stage files name
+    libs = [f"{args.flow_home}/{LIB_DIR}/{name}" for name in LIBS + [f"{macro}.lib" for macro in MACROS]]
     (out / "job.yaml").write_text(
         "input_paths:\n"
         "  - ['golden/ref.v', 'golden/ref.v.boxes']\n"
@@ -67,10 +71,11 @@ def main():
         f"verilog_design2_top: '{args.top}'\n"
         f"liberty_files: [{', '.join(repr(lib) for lib in libs)}]\n"
         "mode: replace\n"
-        "golden_x: free\n"
+        "golden_x: dont_care\n"
         "coarse_cells: true\n"
         "clock: ['clk']\n"
         "hints: ['layout/st']\n"
+        "threads: 2\n"
         f"budget_wall_s: {args.wall}\n"
         "report_json: 'report.json'\n")
     status = run(["eqcheck", "--config", "job.yaml"], out / "eqcheck.log", cwd=out)
