@@ -152,6 +152,10 @@ module bw_llc_reset_tb
     // Data and ID outputs may be unknown while no valid is asserted, so they are only counted
     $display("reset: %0d of %0d cycles had an unknown ID, response, address or prdata bit",
              data_unknown_cycles, CHECK_CYCLES);
+    $display("reset: unknown at the end: bid %b bresp %b rid %b rresp %b awid %b awaddr %b arid %b araddr %b prdata %b",
+             $isunknown(s_axi_bid), $isunknown(s_axi_bresp), $isunknown(s_axi_rid),
+             $isunknown(s_axi_rresp), $isunknown(m_axi_awid), $isunknown(m_axi_awaddr),
+             $isunknown(m_axi_arid), $isunknown(m_axi_araddr), $isunknown(prdata));
     if (unknown_cycles != 0) begin
       $error("reset: FAILED, %0d of %0d cycles had an unknown control output", unknown_cycles,
              CHECK_CYCLES);
