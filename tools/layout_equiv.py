@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Prove the routed netlist of the layout equal to its RTL with gatesyn's reference and eqcheck."""
+"""Prove the routed netlist of the layout equal to its RTL with gatesyn's reference and eqcheck.
+
+The proof has two jobs: the routed netlist against the synthesized one, register by register, and
+the synthesized netlist against the reference of the RTL, guided by the stage files of synthesis.
+"""
 
 import argparse
 import shutil
@@ -22,28 +26,53 @@ def run(command, log, cwd=None):
         return subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT).returncode
 
 
+def prove(out, name, golden, candidate, top, libs, keys, wall):
+    """Run one eqcheck job in out; return True on a proof."""
+    (out / f"{name}.yaml").write_text(
+        "input_paths:\n"
+        f"  - ['{golden}']\n"
+        f"  - ['{candidate}']\n"
+        f"verilog_design1_top: '{top}'\n"
+        f"verilog_design2_top: '{top}'\n"
+        f"liberty_files: [{', '.join(repr(lib) for lib in libs)}]\n"
+        + "".join(f"{key}: {value}\n" for key, value in keys.items())
+        + "clock: ['clk']\n"
+        "threads: 2\n"
+        f"budget_wall_s: {wall}\n"
+        f"report_json: '{name}.json'\n")
+    status = run(["eqcheck", "--config", f"{name}.yaml"], out / f"{name}.log", cwd=out)
+    verdict = [line for line in (out / f"{name}.log").read_text().splitlines() if "Verdict" in line]
+    print(f"layout equiv: {name}: eqcheck exit {status}: {verdict[-1] if verdict else 'no verdict'}",
+          flush=True)
+    return status == 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--netlist", type=Path, required=True)
+    parser.add_argument("--netlist", type=Path, required=True, help="routed netlist")
+    parser.add_argument("--synth-netlist", type=Path, required=True)
     parser.add_argument("--stages", type=Path, required=True, help="stage files of the synthesis run")
     parser.add_argument("--top", required=True)
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE")
     parser.add_argument("--flow-home", required=True)
-    parser.add_argument("--wall", type=int, default=3600, help="wall-clock budget of the proof, s")
+    parser.add_argument("--wall", type=int, default=3000, help="wall-clock budget of each job, s")
+    parser.add_argument("--job", choices=["both", "layout", "synthesis"], default="both",
+                        help="run one job alone; only both together make the proof")
     parser.add_argument("--out", type=Path, required=True)
     args = parser.parse_args()
 
-    for path in (args.netlist, args.stages):
+    for path in (args.netlist, args.synth_netlist, args.stages):
         if not path.exists():
             sys.exit(f"layout equiv: FAILED, {path} is missing")
     out = args.out.resolve()
     shutil.rmtree(out, ignore_errors=True)
-    for folder in ("golden", "layout"):
+    for folder in ("golden", "synth", "layout"):
         (out / folder).mkdir(parents=True)
 
-    # Copy the inputs one folder below the job, because eqcheck refuses links and its own folder
+    # Copy the inputs one folder below the jobs, because eqcheck refuses links and its own folder
     shutil.copyfile(args.netlist, out / "layout" / "net.v")
-    shutil.copytree(args.stages, out / "layout" / "st")
+    shutil.copyfile(args.synth_netlist, out / "synth" / "net.v")
+    shutil.copytree(args.stages, out / "synth" / "st")
 
     # Write the reference of the RTL, with the macros declared by their models and kept as black boxes
     params = [f"-G{item}" for item in args.param]
@@ -55,34 +84,26 @@ def main():
                  out / "ref.log")
     if status:
         sys.exit(f"layout equiv: FAILED, the reference was not written, see {out / 'ref.log'}")
-    # Reads past the end of arrays of 48 entries are x in the reference and any value in the netlist,
-    # so an x of the reference must let any value pass
     kinds = sorted({line.split()[0] for line in (out / "golden" / "findings.txt").read_text().splitlines()
                     if line.strip()})
     print(f"layout equiv: reference findings: {', '.join(kinds) or 'none'}", flush=True)
 
-    # The macro libraries declare the macros that the stage files name
+    # The macro libraries declare the macros, which the stage files name without a declaration
     libs = [f"{args.flow_home}/{LIB_DIR}/{name}" for name in LIBS + [f"{macro}.lib" for macro in MACROS]]
-    (out / "job.yaml").write_text(
-        "input_paths:\n"
-        "  - ['golden/ref.v', 'golden/ref.v.boxes']\n"
-        "  - ['layout/net.v', 'golden/ref.v.boxes']\n"
-        f"verilog_design1_top: '{args.top}'\n"
-        f"verilog_design2_top: '{args.top}'\n"
-        f"liberty_files: [{', '.join(repr(lib) for lib in libs)}]\n"
-        "mode: replace\n"
-        "golden_x: dont_care\n"
-        "coarse_cells: true\n"
-        "clock: ['clk']\n"
-        "hints: ['layout/st']\n"
-        "threads: 2\n"
-        f"budget_wall_s: {args.wall}\n"
-        "report_json: 'report.json'\n")
-    status = run(["eqcheck", "--config", "job.yaml"], out / "eqcheck.log", cwd=out)
-    verdict = [line for line in (out / "eqcheck.log").read_text().splitlines() if "Verdict" in line]
-    print(f"layout equiv: eqcheck exit {status}: {verdict[-1] if verdict else 'no verdict'}")
-    if status != 0:
-        sys.exit(f"layout equiv: FAILED, only exit 0 is a proof, see {out / 'eqcheck.log'}")
+
+    # Routed against synthesized, register by register
+    layout = args.job != "synthesis" and prove(out, "layout", "synth/net.v", "layout/net.v", args.top,
+                                               libs, {}, args.wall)
+
+    # Synthesized against the RTL. Reads past the end of arrays of 48 entries are x in the reference
+    # and any value in the netlist, so an x of the reference lets any value pass.
+    synthesis_keys = {"mode": "replace", "golden_x": "dont_care", "coarse_cells": "true",
+                      "hints": "['synth/st']"}
+    synthesis = args.job != "layout" and prove(out, "synthesis", "golden/ref.v", "synth/net.v", args.top,
+                                               libs, synthesis_keys, args.wall)
+
+    if not (layout and synthesis):
+        sys.exit("layout equiv: FAILED, only exit 0 of both jobs is a proof, see the logs in " + str(out))
     print("layout equiv: PASSED, the routed netlist is equal to the RTL")
 
 

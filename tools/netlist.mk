@@ -34,5 +34,5 @@ netlist-top:
 # Prove the routed netlist of the layout equal to the RTL of the 256 KiB slice
 equiv:
 	$(PYTHON) tools/layout_equiv.py --netlist $(PNR_WORK)/results/asap7/bw_slice_256k/base/6_final.v \
-	  --stages $(SYNTH_OUT)/$(PNR_UNIT)/stages --top bw_slice $(patsubst -G%,--param %,$(SYNTH_PARAMS_$(PNR_UNIT))) \
+	  --synth-netlist $(PNR_NETLIST) --stages $(SYNTH_OUT)/$(PNR_UNIT)/stages --top bw_slice $(patsubst -G%,--param %,$(SYNTH_PARAMS_$(PNR_UNIT))) \
 	  --flow-home $(FLOW_HOME) --out $(OUT)/equiv
