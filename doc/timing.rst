@@ -56,8 +56,10 @@ changing), and ``SYNTH_THREADS`` sets the thread count (4 by default).
      - ``bw_maint``
      - 8 slices, 16 ways, 2048 sets
 
-The flat ``llc`` needs about 11 GB of memory and 7 to 10 minutes, so you
-should not start it beside another run of that size.
+The flat ``llc`` needed about 11 GB of memory before the maintenance engine
+was merged. With the engine it passed 13.9 GB while still optimizing words,
+so you need more than 16 GB free and should not start it beside another run
+of that size.
 
 Each unit writes its netlist, cell and area reports, the worst paths and the
 log to ``build/synth/<unit>/``. Units listed in ``syn/stages.txt`` also get
@@ -411,7 +413,9 @@ After two attempts in the RTL the flat top still misses the clock by 17.4 ps
 through the pipeline hold and the fill commit of stage D into the cost unit's
 lookup queue. The route was not among those changed here, and it meets the
 clock with 397.9 ps to spare in ``slice`` built alone. The flat top has not
-been built with the maintenance engine. ``top_shell``, ``slice``,
+been built with the maintenance engine. A run of ``make synth-llc`` on the
+merged RTL was stopped after 26 minutes in word optimization, when it held
+13.9 GB and the shared machine had 1 GB left, so its slack is not known. ``top_shell``, ``slice``,
 ``slice_256k``, ``resp`` and ``regs`` have not been run again on the RTL with
 the engine merged, and ``resp`` and the slice builds not on the RTL of the
 second attempt either.
@@ -427,4 +431,6 @@ The following were not run, and their results are not known:
 * ``bw_req_xbar`` on its own. It has no clock and is timed only inside
   ``llc`` and ``top_shell``.
 * Builds other than the default and the 256 KiB slice.
-* Placement and routing.
+
+The layout of the 256 KiB slice, its equivalence check and the netlist
+simulations are described in the layout guide (``doc/layout.rst``).
