@@ -87,8 +87,9 @@ their tests. Survivors that no tool could decide are waived in
 `dv/mutants/waivers.txt`.
 
 `make formal` runs the SymbiYosys proofs described in the formal proof guide, and
-`make model` runs the protocol models of the slice. Synthesis and layout
-targets are described in `tools/README.rst`.
+`make model` runs the protocol models of the slice. Synthesis, layout,
+equivalence and netlist simulation targets are described in `tools/README.rst`,
+the synthesis results in the timing guide and the layout in the layout guide.
 
 ## Measured results
 
@@ -103,10 +104,16 @@ are explained in `doc/timing.rst`.
 | Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% | `make test` |
 | Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% | `make test` |
 | Streaming misses, every slice | 85% of the memory R peak | 87.0% | `make test` |
-| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2,222 ps) | not met in the flat top, worst slack -17 ps. Every unit alone meets it, the slice by 298 ps (325 ps at 256 KiB). | `make synth` |
+| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2,222 ps) | not met in the flat top, worst slack -17 ps. Every unit alone meets it, the slice by 298 ps (327 ps at 256 KiB). | `make synth` |
+| Clock, routed 256 KiB slice, setup at the slow corner | 450 MHz (2,222 ps) | not met, worst slack -1,021.5 ps after the clock tree and repair, best of two runs; routing not reached | `make pnr` |
+| Hold, routed 256 KiB slice | no negative slack at either corner | not met, 54,360 endpoints, worst -576.8 ps (inputs) | `make pnr` |
+| Routed netlist equal to the RTL | proved | not proved, synthesized netlist against RTL undecided | `make equiv` |
+| Control outputs known after reset from x, min build netlist | every cycle | passed | `make netlist-reset` |
+| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed | `make netlist-top` |
 
-`make pnr` is not written yet. When it is, it runs one slice reduced to
-256 KiB (256 sets).
+The layout of one slice reduced to 256 KiB (256 sets), its equivalence check
+and the netlist simulations are described in the layout guide
+(`doc/layout.rst`).
 
 ## Known issues
 
@@ -119,7 +126,11 @@ weaknesses found by reasoning or review.
 | Fourteen top-level tests fail on the mid build | Since the tag-error handling was merged with the maintenance set fence, the first ops on the mid build (5 slices, 10 ways, 32 sets) replay with no cause the specification allows. The mid build passes on each of the two branches alone. A probe of `top_basic.smoke_every_port_and_slice` showed the first write (line 0x40130, slice 1) leave stage D by the tag-error branch with a tag report, while the error vector of the decision, its valid ways and its state row all read zero at that clock edge, so the decision does not follow its own inputs on this build. The cause is not found yet, and the tests are listed in `dv/known_issues.txt`. |
 | A clean of all does not finish beside a miss stream on the default build | `top_maint.clean_of_all_beside_a_stream_of_misses` passes on min and odd, but on the default build done does not come within the walk budget plus four memory round trips while read misses keep ways of one set pending. Whether the fenced set op waits without bound or the budget is too small for 2,048 sets is not known. Listed in `dv/known_issues.txt`. |
 | 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 17.4 ps at three endpoints of slice 4, on the route from an output queue through the pipeline hold and the fill commit of stage D into the cost unit's lookup queue. That route has 398 ps to spare in the slice built alone. Every unit built alone meets the clock, the slice by 298 ps, the maintenance engine by 354 ps. The flat top has not been synthesized with the maintenance engine and the tag-error changes, and the slice not with both the victim sort and the maintenance ops, see `doc/timing.rst`. |
-| No layout, equivalence check or netlist simulation | `make pnr`, the equivalence run and the netlist test from unknown state are not written. |
+| The 256 KiB slice layout misses setup and hold | After two runs the best setup slack at the slow corner is -1,021.5 ps after the clock tree, on the read of the 32 data macros through the multiplexer and SECDED decoder into the fill buffer, which met the clock by 327 ps in synthesis. 54,360 endpoints miss hold by up to 576.8 ps, because the 20 ps minimum input delay is given against the port while the clock tree adds about 550 ps. Neither run reached routing, so the routed-net, DRC and fast-corner figures are not known. See the layout guide. |
+| The slice is not proved equal to its RTL | `make equiv` needs two eqcheck jobs. The synthesized 256 KiB slice against its RTL ended undecided after 1,500 s, and a 3,000 s run was stopped at 7.9 GB for lack of memory. The routed-against-synthesized job needs a finished layout. |
+| The flat top was not synthesized again | `make synth-llc` on the RTL with the maintenance engine and the tag-error changes was stopped after 26 minutes at 13.9 GB, when the shared machine had 1 GB left, so its slack is not known. |
+| The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. |
+| No minimum reset length is specified | The specification does not say how many cycles `rst_n` must be low. The tests hold it for 8 cycles. The synthesized min build left reset with every control output known after 1 cycle, in a check by hand. |
 | Coverage is not in CI | `make coverage` is written and `make test` collects the data, but no run of the whole suite has produced a report yet, so no line or branch figure of the whole suite is known. Partial runs gave 94.0% of line points and 93.3% of branch points (the 16 slice testbench runs) and 91.4% and 93.5% (14 top-level runs), with four of the six cover points missed. In those runs `top_review.all_ways_at_cost_three_while_hit_raises_one` on the min build did not reach its own cover point. |
 | The formal proofs fail on the current RTL | `make formal` passed on its own branch, but after the timing changes were merged the victim proof fails at once (its harness leaves the new stage C sort inputs of `bw_repl` free), the reorder proof finds a starving entry at step 9 against the two-cycle linking, and the tag pipeline harness no longer elaborates against the new ports. The harnesses must follow the RTL before `make formal` can rejoin CI, so it is not on the CI make line. |
 | MSHR uniqueness is proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs. An unbounded run did not finish in ten minutes. The reorder entry proof covers `bw_rob_order` at 4 entries, not the R register stage. See `doc/formal.rst`. |
