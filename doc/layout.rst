@@ -54,11 +54,15 @@ macro LEF and Liberty files are listed in ``ADDITIONAL_LEFS`` and
    * - Corners
      - ``WC`` (SS, 0.63 V, 100 C) and ``BC`` (FF, 0.77 V, 25 C)
    * - Core utilization
-     - 40%, square die
+     - 60%, square die
    * - Placement density
-     - 0.55
+     - 0.60
    * - Macro halo
-     - 4 um on each side
+     - 2 um on each side
+   * - Timing repair
+     - worst 5% of failing endpoints (``TNS_END_PERCENT``), no repair
+       during routing (``SKIP_INCREMENTAL_REPAIR``), no last gasp
+       (``SKIP_LAST_GASP``)
    * - Final report hook
      - ``syn/layout/signoff.tcl``
 
@@ -164,11 +168,12 @@ row says otherwise.
      - not reached
      - not reached
 
-The first run used the full repair of the flow. Its repair after the clock
-tree worked on all 26,948 failing endpoints and had reached −1,096.5 ps
-after its first pass when it was stopped, 34 minutes into the flow, because
-it would not have ended in the time left. The second run made the die
-smaller and repaired the worst 5% of the failing endpoints only. The smaller
+The first run used the platform's floorplan defaults and the full repair of
+the flow. Its repair after the clock tree worked on all 26,948 failing
+endpoints, and its first pass gained 85 ps (to −1,096.5 ps). The run was
+stopped there, 34 minutes into the flow, to make room for a run with a
+bounded repair. The second run made the die smaller and repaired the worst
+5% of the failing endpoints only, with the settings above. The smaller
 die did not help. Its placement spread the data macros differently, and its
 worst path after placement was 2,032 ps longer.
 
@@ -179,9 +184,9 @@ and ends at the fill buffer (``u_fill_buf.poison_q``) or at the data error
 flags of the tag pipeline (``u_pipe.u_back.data_err``). The 32 macros are
 each 20.3 by 166.6 um, so the multiplexer spans several hundred microns and
 most of the delay is in buffered wire. The same path met the clock by 327 ps
-in synthesis, which has no wires. Meeting the clock needs a register stage
-between the macro outputs and the decoder or a tighter macro placement, and
-neither was tried.
+in synthesis, which has no wires. A register stage between the macro
+outputs and the decoder, or a macro placement that keeps the data macros
+together, is the likely remedy. Neither was tried.
 
 The hold misses are at inputs. The clock reaches the registers 529 to 574 ps
 after the port, while the minimum input delay is 20 ps, so every path from
@@ -268,3 +273,6 @@ The following were not run, and their results are not known:
   build.
 * Simulation of the routed netlist, and of the synthesized 256 KiB slice.
 * Any other top-level test on a netlist.
+* The final report hook on a real layout. No run reached it, so the hook and
+  ``syn/layout/report.py`` were checked only on hand-written reports, where
+  the script failed on a negative slack and on a line it could not parse.
