@@ -26,7 +26,7 @@ def run(command, log, cwd=None):
         return subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT).returncode
 
 
-def prove(out, name, golden, candidate, top, libs, keys, wall):
+def prove(out, name, golden, candidate, top, libs, keys, wall, memory):
     """Run one eqcheck job in out; return True on a proof."""
     (out / f"{name}.yaml").write_text(
         "input_paths:\n"
@@ -39,6 +39,7 @@ def prove(out, name, golden, candidate, top, libs, keys, wall):
         + "clock: ['clk']\n"
         "threads: 2\n"
         f"budget_wall_s: {wall}\n"
+        f"budget_rss_gb: {memory}\n"
         f"report_json: '{name}.json'\n")
     status = run(["eqcheck", "--config", f"{name}.yaml"], out / f"{name}.log", cwd=out)
     verdict = [line for line in (out / f"{name}.log").read_text().splitlines() if "Verdict" in line]
@@ -56,6 +57,7 @@ def main():
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE")
     parser.add_argument("--flow-home", required=True)
     parser.add_argument("--wall", type=int, default=3000, help="wall-clock budget of each job, s")
+    parser.add_argument("--memory", type=int, default=10, help="memory budget of each job, GB")
     parser.add_argument("--job", choices=["both", "layout", "synthesis"], default="both",
                         help="run one job alone; only both together make the proof")
     parser.add_argument("--out", type=Path, required=True)
@@ -93,15 +95,19 @@ def main():
 
     # Routed against synthesized, register by register
     layout = args.job != "synthesis" and prove(out, "layout", "synth/net.v", "layout/net.v", args.top,
-                                               libs, {}, args.wall)
+                                               libs, {}, args.wall, args.memory)
 
     # Synthesized against the RTL. Reads past the end of arrays of 48 entries are x in the reference
     # and any value in the netlist, so an x of the reference lets any value pass.
     synthesis_keys = {"mode": "replace", "golden_x": "dont_care", "coarse_cells": "true",
                       "hints": "['synth/st']"}
     synthesis = args.job != "layout" and prove(out, "synthesis", "golden/ref.v", "synth/net.v", args.top,
-                                               libs, synthesis_keys, args.wall)
+                                               libs, synthesis_keys, args.wall, args.memory)
 
+    if args.job != "both":
+        passed = layout or synthesis
+        sys.exit(f"layout equiv: the {args.job} job {'passed' if passed else 'FAILED'}; the other job was "
+                 "not run, so nothing is proved against the RTL")
     if not (layout and synthesis):
         sys.exit("layout equiv: FAILED, only exit 0 of both jobs is a proof, see the logs in " + str(out))
     print("layout equiv: PASSED, the routed netlist is equal to the RTL")
