@@ -221,7 +221,12 @@ shared machine was close to running out of memory. The slice is therefore
 not proved equal to its RTL, and ``make equiv`` fails.
 
 The ``layout`` job, the routed netlist against the synthesized one, was not
-run, because neither layout run reached the final netlist.
+run on a routed netlist, because neither layout run reached one. It was run
+by hand (``--job layout``) on the netlist written from the placed design of
+the second run (``3_place.odb``), after the placement repair had resized
+cells and added buffers. eqcheck proved it equal to the synthesized netlist
+in under a minute, register by register, with the 74 macros compared at
+their pins.
 
 Netlist simulation
 ------------------
