@@ -217,8 +217,9 @@ RTL, was run by hand with the same job file and did not decide. With a
 budget of 1,500 s it ended with exit 2 (budget exhausted), after eqcheck had
 left the stage files out for passing their share of time and memory. A
 second run with 3,000 s was stopped after 720 s, when it held 7.9 GB and the
-shared machine was close to running out of memory. The slice is therefore
-not proved equal to its RTL, and ``make equiv`` fails.
+shared machine was close to running out of memory. A third run with a
+memory budget of 10 GB was stopped after 240 s for the same reason. The
+slice is therefore not proved equal to its RTL, and ``make equiv`` fails.
 
 The ``layout`` job, the routed netlist against the synthesized one, was not
 run on a routed netlist, because neither layout run reached one. It was run
@@ -258,6 +259,12 @@ with the platform's cell models and without specify blocks:
    * - ``top_basic.smoke_every_port_and_slice``
      - passed in 790 s (4 writes, 5 reads, 1 memory read)
      - ``make netlist-top``
+
+The top-level test passed before the four-state changes to the
+testbench's commit sampling were merged. Those changes read the commit
+record only when a commit is valid, which never happens here. A run on the
+merged testbench matched the first one up to the read checks at 373 ns and
+was then stopped to free memory for the layout.
 
 Two runs of the reset check by hand, not part of the target, showed that it
 can fail: with ``RESET_CYCLES=0`` every handshake output was x, and with 1
