@@ -415,10 +415,18 @@ lookup queue. The route was not among those changed here, and it meets the
 clock with 397.9 ps to spare in ``slice`` built alone. The flat top has not
 been built with the maintenance engine. A run of ``make synth-llc`` on the
 merged RTL was stopped after 26 minutes in word optimization, when it held
-13.9 GB and the shared machine had 1 GB left, so its slack is not known. ``top_shell``, ``slice``,
-``slice_256k``, ``resp`` and ``regs`` have not been run again on the RTL with
-the engine merged, and ``resp`` and the slice builds not on the RTL of the
+13.9 GB and the shared machine had 1 GB left, so its slack is not known.
+``top_shell``, ``slice``, ``resp`` and ``regs`` have not been run again on the
+RTL with the engine merged, and ``resp`` and ``slice`` not on the RTL of the
 second attempt either.
+
+``make synth-slice_256k`` was run again on the merged RTL, with the
+maintenance engine and the tag-error changes, for the layout. It gave
+363,544 cells (74 macros), 172,355 um², a worst slack of +327.0 ps from the
+input ``rst_n`` to ``u_cost.u_period.limit_hi_end_q`` and an estimate of
++423 ps. Stage C had +510.6 ps, its victim sort +516.5 ps and stage D
++456.3 ps. The layout of that netlist misses the clock, as the layout guide
+(``doc/layout.rst``) describes.
 
 Not run
 -------
