@@ -20,15 +20,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan. At 40% utilization the data macros spread over 400 by 650 um and the read of the data
-# array missed the clock by 1.2 ns after placement, so the die is kept small.
+# array missed the clock by 1.2 ns after placement. This smaller die missed by 3.2 ns after placement
+# and by 1.0 ns after the clock tree and repair.
 export CORE_UTILIZATION = 60
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Repair the worst 5% of failing endpoints only, because repairing all 27,000 endpoints of a far miss
-# did not end within an hour. Incremental repair during routing is skipped, as it stops the router
-# after a clock that is missed by far.
+# Repair the worst 5% of failing endpoints only, because the full repair of about 27,000 failing
+# endpoints gained 85 ps in its first pass. Incremental repair during routing is skipped, as it stops
+# the router after a clock that is missed by far.
 export TNS_END_PERCENT = 5
 export SKIP_INCREMENTAL_REPAIR = 1
 export SKIP_LAST_GASP = 1
