@@ -154,7 +154,11 @@ row says otherwise.
    * - Setup worst slack after the clock tree and repair (ps)
      - 0 or more
      - not reached
-     - −1,021.5
+     - −976.2
+   * - Setup total negative slack after the clock tree and repair (ps)
+     - 0
+     - not reached
+     - −151,864
    * - Setup endpoints failing after the clock tree
      - 0
      - not reached
@@ -162,7 +166,16 @@ row says otherwise.
    * - Hold endpoints failing after the clock tree, both corners
      - 0
      - not reached
-     - 54,360, worst −576.8 ps
+     - 54,360 before repair, 46,997 after 85,394 hold buffers
+   * - Hold worst slack after repair (ps)
+     - 0 or more
+     - not reached
+     - −544.8 (``WC``, input ``maint.cfg[86]``), −42.8 between registers
+       (``BC``, ``u_pipe.c_op`` to ``u_pipe.d_op``)
+   * - Shortest period met after the clock tree
+     - 2,222 ps
+     - not reached
+     - 3,198.2 ps (312.7 MHz)
    * - Routed nets, router DRC violations, hold and setup at ``BC``
      - every net, 0, 0 or more
      - not reached
@@ -188,11 +201,12 @@ in synthesis, which has no wires. A register stage between the macro
 outputs and the decoder, or a macro placement that keeps the data macros
 together, is the likely remedy. Neither was tried.
 
-The hold misses are at inputs. The clock reaches the registers 529 to 574 ps
-after the port, while the minimum input delay is 20 ps, so every path from
+The large hold misses are at inputs, and paths between registers miss hold
+by at most 42.8 ps at the fast corner. The clock reaches the registers 529
+to 574 ps after the port, while the minimum input delay is 20 ps, so every path from
 an input to a register needs about 550 ps of added delay at the fast corner.
-The worst endpoint is ``u_pipe.maint_cfg_q`` behind the input
-``maint.cfg``. The input and output delays would have to be given against a
+The worst endpoints are ``u_pipe.maint_cfg_q`` behind the input
+``maint.cfg``, whose paths had 69.8 ps of delay after the repair. The input and output delays would have to be given against a
 clock that follows the tree, as the neighbouring blocks are clocked by the
 same tree. This was not tried.
 
