@@ -67,7 +67,11 @@ macro LEF and Liberty files are listed in ``ADDITIONAL_LEFS`` and
      - ``syn/layout/signoff.tcl``
 
 The macro Liberty files of the platform have a single corner, so the macros
-are timed with the same tables at both corners.
+are timed with the same tables at both corners. For the fast-corner Liberty
+file of the simple cells, the timer warns (STA-1122) that the A to Y arcs of
+``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2`` have no such group in the
+linked cell and passes them by. How those arcs are timed at ``BC`` was not
+checked.
 
 Constraints
 -----------
@@ -118,7 +122,8 @@ following:
 Results
 -------
 
-The layout was run twice on the RTL of this branch, with the netlist of
+The layout was run twice on the RTL of this branch (unchanged since commit
+``a6bb03f``), with the netlist of
 ``make synth-slice_256k`` (worst slack +327.0 ps at the slow corner without
 wires). Neither run met the clock. The figures below come from the flow's
 stage reports and logs of ``make pnr``, at the slow corner (``WC``) unless a
@@ -176,10 +181,34 @@ row says otherwise.
      - 2,222 ps
      - not reached
      - 3,198.2 ps (312.7 MHz)
-   * - Routed nets, router DRC violations, hold and setup at ``BC``
-     - every net, 0, 0 or more
+   * - Global routing
+     - no overflow
      - not reached
+     - 496,561 nets, 11,323 tracks over capacity on 10,717 gcell edges,
+       0 antenna violations
+   * - Setup worst slack and total after global routing (ps)
+     - 0 or more, 0
      - not reached
+     - −916.9, −1,332,564
+   * - Hold endpoints failing after global routing
+     - 0
+     - not reached
+     - 45,592
+   * - Router DRC violations after detailed routing
+     - 0
+     - not reached
+     - 1,316 (576 metal spacing, 253 end-of-line spacing, 228 end-of-line
+       keep-out, 110 corner spacing, 97 shorts, 50 cut spacing, 2 cut
+       shorts)
+   * - Routed nets and sign-off slack from extracted wires, both corners
+     - every net, 0 or more
+     - not reached
+     - not measured, extraction refused the layout (112 faults, RCX-0577)
+
+The second run went through detailed routing in 78 minutes, but the router
+left 1,316 violations after four rounds, and the final report stopped at
+extraction, which refuses a layout with shorts. The sign-off hook therefore
+did not run, and ``make pnr-report`` fails on the missing ``6_signoff.rpt``.
 
 The first run used the platform's floorplan defaults and the full repair of
 the flow. Its repair after the clock tree worked on all 26,948 failing
@@ -235,13 +264,12 @@ shared machine was close to running out of memory. A third run with a
 memory budget of 10 GB was stopped after 240 s for the same reason. The
 slice is therefore not proved equal to its RTL, and ``make equiv`` fails.
 
-The ``layout`` job, the routed netlist against the synthesized one, was not
-run on a routed netlist, because neither layout run reached one. It was run
-by hand (``--job layout``) on the netlist written from the placed design of
-the second run (``3_place.odb``), after the placement repair had resized
-cells and added buffers. eqcheck proved it equal to the synthesized netlist
-in under a minute, register by register, with the 74 macros compared at
-their pins.
+The ``layout`` job was run by hand (``--job layout``) on the routed netlist
+of the second run (``6_final.v``, written before extraction) and, earlier,
+on the netlist of its placed design. eqcheck proved both equal to the
+synthesized netlist in under a minute, register by register, with the 74
+macros compared at their pins. The routed netlist holds the cells that the
+repairs resized and added, among them 85,394 hold buffers.
 
 Netlist simulation
 ------------------
@@ -299,6 +327,7 @@ The following were not run, and their results are not known:
   build.
 * Simulation of the routed netlist, and of the synthesized 256 KiB slice.
 * Any other top-level test on a netlist.
-* The final report hook on a real layout. No run reached it, so the hook and
-  ``syn/layout/report.py`` were checked only on hand-written reports, where
-  the script failed on a negative slack and on a line it could not parse.
+* The final report hook on a real layout. The second run stopped before it,
+  so the hook was not run, and ``syn/layout/report.py`` was checked only on
+  hand-written reports (where it failed on a negative slack and on a line it
+  could not parse) and on the missing report of that run.

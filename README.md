@@ -111,9 +111,10 @@ are explained in `doc/timing.rst`.
 | Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% | `make test` |
 | Streaming misses, every slice | 85% of the memory R peak | 87.0% | `make test` |
 | Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2,222 ps) | not met in the flat top, worst slack -17 ps. Every unit alone meets it, the slice by 298 ps (327 ps at 256 KiB). | `make synth` |
-| Clock, 256 KiB slice layout, setup at the slow corner | 450 MHz (2,222 ps) | not met, worst slack -976.2 ps after the clock tree and repair, best of two runs, before routing | `make pnr` |
-| Hold, 256 KiB slice layout | no negative slack at either corner | not met, 46,997 endpoints after repair, worst -544.8 ps (inputs), before routing | `make pnr` |
-| Routed netlist equal to the RTL | proved | not proved, synthesized netlist against RTL undecided | `make equiv` |
+| Clock, 256 KiB slice layout, setup at the slow corner | 450 MHz (2,222 ps) | not met, worst slack -976.2 ps after the clock tree and repair and -916.9 ps after global routing, best of two runs | `make pnr` |
+| Hold, 256 KiB slice layout | no negative slack at either corner | not met, 45,592 endpoints after global routing, worst -544.8 ps after the clock tree (inputs) | `make pnr` |
+| Routed 256 KiB slice | every net routed, no DRC violation | not met, 1,316 router DRC violations | `make pnr` |
+| Routed netlist equal to the RTL | proved | not proved. Routed equals synthesized, synthesized against RTL undecided | `make equiv` |
 | Control outputs known after reset from x, min build netlist | every cycle | passed | `make netlist-reset` |
 | `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed | `make netlist-top` |
 
@@ -132,10 +133,10 @@ weaknesses found by reasoning or review.
 | Fourteen top-level tests fail on the mid build | Since the tag-error handling was merged with the maintenance set fence, the first ops on the mid build (5 slices, 10 ways, 32 sets) replay with no cause the specification allows. The mid build passes on each of the two branches alone. A probe of `top_basic.smoke_every_port_and_slice` showed the first write (line 0x40130, slice 1) leave stage D by the tag-error branch with a tag report, while the error vector of the decision, its valid ways and its state row all read zero at that clock edge, so the decision does not follow its own inputs on this build. The cause is not found yet, and the tests are listed in `dv/known_issues.txt`. |
 | A clean of all does not finish beside a miss stream on the default build | `top_maint.clean_of_all_beside_a_stream_of_misses` passes on min and odd, but on the default build done does not come within the walk budget plus four memory round trips while read misses keep ways of one set pending. Whether the fenced set op waits without bound or the budget is too small for 2,048 sets is not known. Listed in `dv/known_issues.txt`. |
 | 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 17.4 ps at three endpoints of slice 4, on the route from an output queue through the pipeline hold and the fill commit of stage D into the cost unit's lookup queue. That route has 398 ps to spare in the slice built alone. Every unit built alone meets the clock, the slice by 298 ps, the maintenance engine by 354 ps. The flat top has not been synthesized with the maintenance engine and the tag-error changes, and the slice not with both the victim sort and the maintenance ops, see `doc/timing.rst`. |
-| The 256 KiB slice layout misses setup and hold | After two runs the best setup slack at the slow corner is -976.2 ps after the clock tree and its repair, on the read of the 32 data macros through the multiplexer and SECDED decoder into the fill buffer, which met the clock by 327 ps in synthesis. 46,997 endpoints still miss hold after 85,394 hold buffers, by up to 544.8 ps, because the 20 ps minimum input delay is given against the port while the clock tree adds about 550 ps. Neither run reached routing, so the routed-net, DRC and fast-corner figures are not known. See the layout guide. |
-| The slice is not proved equal to its RTL | `make equiv` needs two eqcheck jobs. The synthesized 256 KiB slice against its RTL ended undecided after 1,500 s, and two longer runs were stopped for lack of memory on the shared machine, one at 7.9 GB. The routed-against-synthesized job needs a finished layout. The same job proved the placed netlist of the second run equal to the synthesized one. |
+| The 256 KiB slice layout misses setup and hold | After two runs the best setup slack at the slow corner is -976.2 ps after the clock tree and its repair, on the read of the 32 data macros through the multiplexer and SECDED decoder into the fill buffer, which met the clock by 327 ps in synthesis. 46,997 endpoints still miss hold after 85,394 hold buffers, by up to 544.8 ps, because the 20 ps minimum input delay is given against the port while the clock tree adds about 550 ps. The second run reached detailed routing, which left 1,316 DRC violations (97 of them shorts), and extraction refused the layout, so no sign-off slack from extracted wires is known. See the layout guide. |
+| The slice is not proved equal to its RTL | `make equiv` needs two eqcheck jobs. The synthesized 256 KiB slice against its RTL ended undecided after 1,500 s, and two longer runs were stopped for lack of memory on the shared machine, one at 7.9 GB. The routed-against-synthesized job proved the routed netlist of the second run equal to the synthesized one. |
 | The flat top was not synthesized again | `make synth-llc` on the RTL with the maintenance engine and the tag-error changes was stopped after 26 minutes at 13.9 GB, when the shared machine had 1 GB left, so its slack is not known. |
-| The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. |
+| The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
 | No minimum reset length is specified | The specification does not say how many cycles `rst_n` must be low. The tests hold it for 8 cycles. The synthesized min build left reset with every control output known after 1 cycle, in a check by hand. |
 | Coverage is not in CI | `make coverage` is written and `make test` collects the data, but no run of the whole suite has produced a report yet, so no line or branch figure of the whole suite is known. Partial runs gave 94.0% of line points and 93.3% of branch points (the 16 slice testbench runs) and 91.4% and 93.5% (14 top-level runs), with four of the six cover points missed. In those runs `top_review.all_ways_at_cost_three_while_hit_raises_one` on the min build did not reach its own cover point. |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See `doc/formal.rst`. |
