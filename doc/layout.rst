@@ -205,7 +205,7 @@ row says otherwise.
      - not reached
      - not measured, extraction refused the layout (112 faults, RCX-0577)
 
-The second run went through detailed routing in 78 minutes, but the router
+The second run took 78 minutes up to the final report. The router
 left 1,316 violations after four rounds, and the final report stopped at
 extraction, which refuses a layout with shorts. The sign-off hook therefore
 did not run, and ``make pnr-report`` fails on the missing ``6_signoff.rpt``.
