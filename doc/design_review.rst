@@ -256,7 +256,10 @@ bounds fixes were also undone in copies of the tree (test plan, section
 "Top-level maintenance tests"). The hot-writer and miss-stream tests fail
 there, but ``start_uses_the_bounds_it_checked`` and
 ``bounds_written_around_the_start`` pass with the bounds fix undone, so no
-test is known to catch that fault.
+test is known to catch that fault. ``clean_of_all_beside_a_stream_of_misses``
+failed on the default build while a maintenance op still needed more than four
+free replay slots, and ``tag_pipe::stuck_tag_bit`` does not finish on the
+design without the drop of a way whose correction did not hold.
 
 .. list-table::
    :header-rows: 1
@@ -288,10 +291,13 @@ test is known to catch that fault.
    * - Set ops that wait for pending ways fill the replay queue, and port
        requests that need a replay slot are locked out.
      - medium
-     - A maintenance op is admitted only while more than four replay-queue
-       slots stay free for port requests.
-     - ``tag_pipe::maint_keeps_replay_slots``, checker
-       ``bw_replay_q_chk``
+     - Maintenance ops hold at most four replay-queue slots. The first fix
+       admitted a maintenance op only while more than four slots were free,
+       which let reads that wait for the ways of one busy set stall the walk
+       of their slice beside a miss stream. A port request now also leaves
+       the last free slot to a waiting maintenance op.
+     - ``tag_pipe::maint_keeps_replay_slots``, checkers
+       ``bw_replay_q_chk`` and ``bw_tag_pipe_chk``
    * - A dirty line whose tag has an uncorrectable error is dropped without
        a report when a data error is reported in the same cycle.
      - high
@@ -307,8 +313,10 @@ test is known to catch that fault.
        read of its set, so every op of the set replays for the tag
        correction forever.
      - medium
-     - None yet. The README lists it as a known issue.
-     - Not tested
+     - A correction that does not hold drops its way. The next op of the set
+       that reads the tags after the corrected tag was written drops the way
+       as uncorrectable when it finds the same way in error.
+     - ``top_ecc::stuck_tag_bit_does_not_hold_its_set``
    * - Occupancy counters drift when a way with an uncorrectable tag is
        dropped.
      - medium

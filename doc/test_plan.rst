@@ -123,8 +123,8 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - no period end from I/O misses
    * - top_cost.period_boundary_under_streaming_fills
      - default, min
-     - back-to-back fills across many period ends, mixed rates, cores that stall on their misses
-     - scoreboard (classification, history, victims), threshold in its limits
+     - back-to-back fills across many period ends from interleaved memory beats, mixed rates, cores that stall on their misses, then groups of 13 misses with frozen counts, so that the period end falls at every place of a group
+     - fills in consecutive cycles, scoreboard (classification, history, victims), threshold in its limits
    * - top_review.same_line_back_to_back
      - all
      - miss, read, write and read of one line in one cycle on four ports
@@ -147,8 +147,8 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - completion within the watchdog, data
    * - top_review.all_ways_at_cost_three_while_hit_raises_one
      - all
-     - a set at cost 3, a miss and a hit on the set in one cycle
-     - scoreboard victim choice
+     - every way of a set at cost 3 but one, a hit that raises that one to 3 and a miss into the set one cycle behind it, four rounds
+     - the miss commits in the cycle after the hit, scoreboard victim choice
    * - top_review.write_back_errors_are_logged
      - all
      - a dirty line evicted into a memory error response, then a line with poisoned words evicted (one-way mask forces the victim)
@@ -383,8 +383,8 @@ RAM error tests
 
 The module ``top_ecc`` runs on the default, min and odd builds. It changes
 bits of the tag and data RAM rows that the interface specification names
-for error injection, always while every slice is idle, and tells the
-scoreboard which bits it changed. Every test checks the counts of the error
+for error injection, while every slice is idle except for the stuck bit
+below, and tells the scoreboard which bits it changed. Every test checks the counts of the error
 log against its own expectation and every log register against the
 reference model, reads the RAM rows to check the stored codes, and runs the
 scoreboard, which checks every commit record, read value and response code.
@@ -432,6 +432,15 @@ scoreboard, which checks every commit record, read value and response code.
      - The overflow bits of both logs through one error, corrected errors,
        an error while valid, a clear of the valid bit alone, two errors in one
        read and a clear of both bits.
+   * - stuck_tag_bit_does_not_hold_its_set
+     - In the first and last slice, one tag bit of a resident clean line is
+       held at the wrong value for four rounds of reads of that line and of
+       more lines of its set than it has ways, from every port. Every read
+       completes with memory's data, each correction is followed by one drop
+       (``TAG_CORR_COUNT`` equals ``TAG_UNCORR_COUNT``), and the capture
+       holds the stuck way with the syndrome of the stuck bit. The bit is
+       written back in mid-traffic, which the reference model does not
+       follow, so this test runs without the scoreboard.
    * - random_traffic_with_ram_errors
      - Twelve rounds of random reads and writes with memory read errors and
        backpressure. After each round the slices go idle and up to four
@@ -521,8 +530,14 @@ copy on the way to memory.
        reads memory after an invalidate.
    * - maint_under_traffic
      - Maintenance phases among random traffic from every port, on the small
-       and odd builds. line_ops, set_ops and miss_behind_clean_invalidate
-       also run on the odd or default build.
+       and odd builds. Every set-walk replay after the first of its op must
+       follow a fill of its own set. In one run of ``make test`` on the
+       small build, set walks replayed 367 times for 317 that committed.
+       line_ops, set_ops and miss_behind_clean_invalidate also run on the odd
+       or default build.
+   * - set_walk_wakes_at_fills_of_its_set
+     - Maintenance: a set walk waits for one 300-cycle miss in its set while
+       more than ten fills of other sets commit. It replays exactly once.
    * - idle_rate_and_wb_busy
      - Maintenance: one op taken per cycle when idle, and ``wb_busy`` set
        during write-backs and clear after the last B
@@ -536,6 +551,12 @@ copy on the way to memory.
        the way with one report, its dirty flag and one occupancy drop. Reads
        of the set sent 0 to 2 cycles apart report the error once, and a set
        with a one-bit and a two-bit error takes one replay for each.
+   * - stuck_tag_bit
+     - One tag bit held at the wrong value after every write of its row. The
+       first read of the line replays for the correction, replays again for
+       the drop and misses. Reads of more lines of the set than it has ways
+       all finish, with one drop reported for every correction and tag write.
+       On the design without the drop rule the read never finishes.
    * - data_errors, data_corrected_on_every_path
      - Errors injected into the data RAM model. One-bit errors are corrected
        and reported on a read hit, a self-fill, a read merged into it, a
@@ -588,8 +609,13 @@ Coverage
 --------
 
 ``make test`` builds every simulation model with Verilator's line and
-user coverage counters, and each run writes its own data file, so that
-``make coverage`` needs no second run of the suite. The report merges the
+user coverage counters, and each run writes its own data file into
+``build/coverage/data``. ``make coverage-report`` judges the data that the
+last ``make test`` left there, so CI runs ``make test coverage-report`` and
+the suite runs once. ``make coverage`` runs the suite and then the report.
+The report refuses data of a run that was narrowed by ``TESTS``,
+``BW_TB_BUILDS`` or ``BW_TB_MODULES`` or that did not finish, and it fails
+when the data folder is missing. It merges the
 data of every build of every testbench, top level and units alike, and counts
 the points of files under ``rtl/`` only. Line coverage counts Verilator's
 line points (one per statement block, ``if`` and ``case`` arm) and branch
@@ -602,29 +628,38 @@ listed.
 
 The cover points are cover properties bound into the design by
 ``dv/checkers/bw_tag_pipe_cover.sv`` and ``dv/checkers/bw_cost_cover.sv``,
-and ``dv/coverage/cover_points.txt`` lists them. Each is reported as hit or
-missed.
+and ``dv/coverage/cover_points.txt`` lists them with the test that must reach
+each one. Each is reported as hit or missed over the whole run, and again in
+the run of its own test on every build that test runs on. A miss in either
+fails the report, also where the run is a listed known issue.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
      - Hit when
+     - Test
    * - c_all_ways_at_cost_three_while_hit_raises_one
      - a miss allocates while every eligible way of its set is valid at cost 3,
        and the op one stage ahead is a hit on the same set that writes the row
+     - top_review.all_ways_at_cost_three_while_hit_raises_one
    * - c_read_of_line_in_write_back_buffer
      - a read miss is fetched from the write-back buffer
+     - top_review.read_of_line_in_write_back_buffer
    * - c_hit_outside_way_mask
      - a read or write hits a way outside its partition's current mask
+     - top_partition.shrunk_mask_keeps_lines_resident
    * - c_miss_beside_lines_outside_way_mask
      - a miss allocates in a set that holds valid lines outside the
        requester's mask
+     - top_partition.shrunk_mask_keeps_lines_resident
    * - c_issued_count_wraps_during_miss
      - a trained fill commits with an issued count below its snapshot
+     - top_cost.issued_count_wraps_during_long_miss
    * - c_period_end_with_high_cost_fill
      - a period ends in the cycle a high-cost fill is counted, which starts
        the new period's high-cost count
+     - top_cost.period_boundary_under_streaming_fills
 
 Four-state run
 --------------
@@ -782,7 +817,9 @@ operation can commit.
        same set miss with 300-cycle memory latency, about one new miss per
        way and round trip
      - done within the walk budget plus four round trips, the dirty line in
-       memory at done, the set op replayed at least once
+       memory at done, the set op replayed at least once. Before maintenance
+       ops kept a replay slot, the walk of the streamed slice stalled here
+       while the reads waited for ways.
    * - start_uses_the_bounds_it_checked
      - default, min, odd
      - a ``MAINT_ADDR_LO`` write followed back to back by a ``MAINT_CMD``
