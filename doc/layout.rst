@@ -122,8 +122,8 @@ following:
 Results
 -------
 
-The layout was run twice on the RTL of this branch (unchanged since commit
-``a6bb03f``), with the netlist of
+The layout was run twice on the RTL of commit ``a6bb03f``, before the
+replay slot and admission changes to the tag pipeline were merged, with the netlist of
 ``make synth-slice_256k`` (worst slack +327.0 ps at the slow corner without
 wires). Neither run met the clock. The figures below come from the flow's
 stage reports and logs of ``make pnr``, at the slow corner (``WC``) unless a

@@ -426,7 +426,12 @@ maintenance engine and the tag-error changes, for the layout. It gave
 input ``rst_n`` to ``u_cost.u_period.limit_hi_end_q`` and an estimate of
 +423 ps. Stage C had +510.6 ps, its victim sort +516.5 ps and stage D
 +456.3 ps. The layout of that netlist misses the clock, as the layout guide
-(``doc/layout.rst``) describes.
+(``doc/layout.rst``) describes. After the replay slot and admission changes
+to the tag pipeline and the replay queue were merged (commit ``856eb33``), a
+further run gave 363,340 cells, 172,311 um², a worst slack of +264.0 ps from
+``cfg_q`` to ``u_cost.u_period.limit_lo_end_q`` and an estimate of +360 ps.
+Stage C and its victim sort then had +296.4 ps and stage D +359.1 ps. That
+netlist has not been laid out.
 
 Not run
 -------
