@@ -274,6 +274,7 @@ repairs resized and added, among them 85,394 hold buffers.
 Netlist simulation
 ------------------
 
+The netlist checks below were run on the RTL of commit ``a6bb03f``.
 ``make netlist`` synthesizes the ``min`` build of the full top (1 slice, 8
 ways, 16 sets, 16 MSHRs, 1 partition) with the macros, as the unit
 ``llc_min``, and runs two checks on its netlist in the four-state simulator
