@@ -815,8 +815,11 @@ in which ``psel``, ``penable`` and ``pready`` are all high.
 Reset and initialization
 ------------------------
 
-Reset clears every control state. Every transaction in flight is abandoned, so
-the testbench resets its memory model with the block. After reset each slice
+Reset clears every control state. ``rst_n`` is sampled at the rising edge of
+``clk``, and one edge that samples it low is enough to reset the block, also
+from an unknown state. The testbench holds it low for eight cycles. Every
+transaction in flight is abandoned, so the testbench resets its memory model
+with the block. After reset each slice
 writes every state row invalid and every history counter to 1. The slave ports
 accept nothing until every slice has finished (``INIT_STATUS``); this takes
 ``max(NUM_SETS, HIST_ENTRIES / 32)`` cycles plus a few. The APB port is usable
