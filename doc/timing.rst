@@ -193,11 +193,12 @@ synth-maint`` on the RTL of the maintenance engine. Area includes the macros.
      - +525.2
      - not run
 
-``make synth-slice_256k`` was run once more after the tag corrections
-became a four-entry queue in stage D. It gave 363,370 cells, 172,481 um²
-and a worst slack of +316.3 ps, on a path from the write-back buffer's copy
-orders into the fill buffer queue. Stage D (``tag_stage_d``) keeps
-+355.7 ps. The ``slice`` and ``llc`` units were not run on that RTL.
+``make synth-slice_256k`` was also run on the RTL in which the tag
+corrections became a four-entry queue in stage D, before the replay slot and
+admission changes were merged. It gave 363,370 cells, 172,481 um² and a
+worst slack of +316.3 ps, on a path from the write-back buffer's copy orders
+into the fill buffer queue, with +355.7 ps in stage D (``tag_stage_d``). The
+RTL that holds both changes has not been synthesized.
 
 The ``resp`` row was measured before the second change to the reorder
 linking and the staged read record (see below), so it does not yet show them.
