@@ -533,6 +533,11 @@ copy on the way to memory.
        (the design review's case).
    * - line_order_wait, reset_mid_traffic
      - Line-order replays and reset under traffic
+   * - power_up_fill_of_a_way_past_the_last
+     - On the mid (10 ways) and odd (12 ways) slices, stage D starts out
+       holding a fill of each way number from the way count to 15, as its
+       registers without reset may. The following misses, hits and writes in
+       every set commit with no replay and no tag error report.
 
 Maintenance engine testbench
 ----------------------------

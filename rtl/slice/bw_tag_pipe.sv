@@ -612,9 +612,12 @@ module bw_tag_pipe
   // Select the written-back tag from the victim or the one-hot maintenance way, not from d_res.way,
   // to keep the outcome mux off the path into the write-back buffer's line compares.
   logic [TAG_W-1:0] wb_tag;
+  logic [WAY_IDX_W-1:0] victim_index;
+
+  assign victim_index = repl_victim[WAY_IDX_W-1:0];
 
   always_comb begin
-    wb_tag = d_stored_tag[repl_victim[WAY_IDX_W-1:0]];
+    wb_tag = 32'(victim_index) < NUM_WAYS ? d_stored_tag[victim_index] : '0;
     if (d_op.kind == OP_MAINT) begin
       wb_tag = '0;
       for (int unsigned w = 0; w < NUM_WAYS; w++) begin
@@ -699,18 +702,37 @@ module bw_tag_pipe
     end
   end
 
+  // Select the state, syndrome and corrected tag of the way in error
+  logic [WAY_IDX_W-1:0] error_way;
+  logic error_dirty;
+  logic [PART_W-1:0] error_part;
+  logic [WORD_CHECK_W-1:0] error_syndrome;
+  logic [TAG_W-1:0] error_corrected_tag;
+
+  assign error_way = fix_way[WAY_IDX_W-1:0];
+
+  always_comb begin
+    error_dirty = 1'b0;
+    error_part = '0;
+    error_syndrome = '0;
+    error_corrected_tag = '0;
+    if (32'(error_way) < NUM_WAYS) begin
+      error_dirty = d_row[error_way].dirty;
+      error_part = d_row[error_way].part;
+      error_syndrome = d_syndrome[error_way];
+      error_corrected_tag = d_corrected_tag[error_way];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (d_go && fix_request && !fix_pending_q) begin
       fix_set_q <= d_set;
       fix_way_q <= fix_way;
-      fix_tag_q <= d_corrected_tag[fix_way[WAY_IDX_W-1:0]];
+      fix_tag_q <= error_corrected_tag;
     end
   end
 
   // Report the tag error that this op handles
-  logic [WAY_IDX_W-1:0] error_way;
-  assign error_way = fix_way[WAY_IDX_W-1:0];
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_err <= '0;
@@ -719,15 +741,18 @@ module bw_tag_pipe
       if (d_go && tag_report) begin
         tag_err.corrected <= !tag_drop;
         tag_err.uncorrectable <= tag_drop;
-        tag_err.dirty <= tag_drop && d_row[error_way].dirty;
+        tag_err.dirty <= tag_drop && error_dirty;
         tag_err.set <= 16'(d_set);
         tag_err.way <= fix_way;
-        tag_err.syndrome <= d_syndrome[error_way];
+        tag_err.syndrome <= error_syndrome;
       end
     end
   end
 
   // Slice events
+  logic [WAY_IDX_W-1:0] result_way;
+  assign result_way = d_res.way[WAY_IDX_W-1:0];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       evt <= '0;
@@ -742,10 +767,10 @@ module bw_tag_pipe
           evt.occ_dec_part  <= maint_drop_part;
         end else begin
           evt.occ_dec_count <= (WAY_W + 1)'(d_res.evict);
-          evt.occ_dec_part  <= d_row[d_res.way[WAY_IDX_W-1:0]].part;
+          evt.occ_dec_part  <= 32'(result_way) < NUM_WAYS ? d_row[result_way].part : '0;
         end
         evt.occ_drop <= tag_drop;
-        evt.occ_drop_part <= d_row[error_way].part;
+        evt.occ_drop_part <= error_part;
       end
       if (d_go && d_op.kind == OP_FILL && d_op.fill.info.kind != FK_KEEP) begin
         evt.occ_inc <= 1'b1;

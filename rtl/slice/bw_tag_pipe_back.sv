@@ -86,10 +86,13 @@ module bw_tag_pipe_back
   assign m_set = m_op.line[SET_W-1:0];
 
   // Insert the fill cost from cost learning
+  logic [WAY_IDX_W-1:0] m_way;
+  assign m_way = m_res.way[WAY_IDX_W-1:0];
+
   always_comb begin
     m_row = m_row_q;
-    if (m_res.fill_cost) begin
-      m_row[m_res.way[WAY_IDX_W-1:0]].cost = fill_cost;
+    if (m_res.fill_cost && 32'(m_way) < NUM_WAYS) begin
+      m_row[m_way].cost = fill_cost;
     end
   end
 

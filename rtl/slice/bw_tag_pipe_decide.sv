@@ -87,9 +87,20 @@ module bw_tag_pipe_decide
   logic whole_word_write;
   line_addr_t d_line;
   logic [WAY_IDX_W-1:0] victim;
+  logic [WAY_IDX_W-1:0] fill_index;
+  logic [WAY_IDX_W-1:0] fix_index;
+  logic [WAY_IDX_W-1:0] ahead_index;
+  logic [WAY_IDX_W-1:0] hit_index;
 
+  // Narrow the way indices. Each access by one is guarded by a compare with NUM_WAYS, because with
+  // a way count that is not a power of two Verilator writes past the end of a packed row into other
+  // variables. The compare folds away at 2^n ways.
   assign d_line = d_op.line;
   assign victim = repl_victim[WAY_IDX_W-1:0];
+  assign fill_index = d_op.fill.info.way[WAY_IDX_W-1:0];
+  assign fix_index = fix_way[WAY_IDX_W-1:0];
+  assign ahead_index = ahead.way[WAY_IDX_W-1:0];
+  assign hit_index = hit_way[WAY_IDX_W-1:0];
 
   // Fields of the op ahead that no recheck needs
   logic unused_fields;
@@ -121,7 +132,7 @@ module bw_tag_pipe_decide
 
   // An op that read its tags before the last correction was written sees that error again, and an op
   // that meets a waiting correction leaves its own error for its next attempt. Neither reports.
-  assign error_double = d_uncorrectable[fix_way[WAY_IDX_W-1:0]];
+  assign error_double = 32'(fix_index) < NUM_WAYS ? d_uncorrectable[fix_index] : 1'b0;
   assign error_fixed = d_before_fix && fix_same_set && fix_last_way == fix_way;
   assign tag_report = |error_ways && (error_double || (!error_fixed && !fix_pending));
   assign tag_drop = |error_ways && error_double;
@@ -132,7 +143,7 @@ module bw_tag_pipe_decide
   assign ahead_replay_same = ahead_valid && ahead.outcome == OUT_REPLAY &&
       (d_same_line_ahead || d_fence_ahead) && !d_op.replay;
   assign ahead_evict_same = ahead_valid && ahead.evict_dirty && d_same_set_ahead &&
-      d_raw_match[ahead.way[WAY_IDX_W-1:0]];
+      (32'(ahead_index) < NUM_WAYS ? d_raw_match[ahead_index] : 1'b0);
   assign mshr_idx = ahead_alloc_same ? ahead.mshr : d_mshr_idx;
   assign mshr_live = ahead_alloc_same || (d_mshr_hit && entry_valid);
   assign line_order = d_rq_hit || ahead_replay_same;
@@ -245,20 +256,26 @@ module bw_tag_pipe_decide
       d_res.data_write = 1'b1;
       d_res.target_valid = entry_target_valid;
       d_res.targets = entry_targets;
-      d_new_row[d_op.fill.info.way[WAY_IDX_W-1:0]].valid = 1'b1;
-      d_new_row[d_op.fill.info.way[WAY_IDX_W-1:0]].pending = 1'b0;
-      d_new_row[d_op.fill.info.way[WAY_IDX_W-1:0]].dirty = d_op.fill.info.write || entry_merged;
       if (d_op.fill.info.kind != FK_KEEP) begin
         d_res.fill_cost = 1'b1;
-        d_new_row[d_op.fill.info.way[WAY_IDX_W-1:0]].part = d_op.fill.info.part;
+      end
+      if (32'(fill_index) < NUM_WAYS) begin
+        d_new_row[fill_index].valid = 1'b1;
+        d_new_row[fill_index].pending = 1'b0;
+        d_new_row[fill_index].dirty = d_op.fill.info.write || entry_merged;
+        if (d_op.fill.info.kind != FK_KEEP) begin
+          d_new_row[fill_index].part = d_op.fill.info.part;
+        end
       end
     end else if (|error_ways) begin
       // Handle one tag error and replay: drop an uncorrectable way, or wait for the corrected tag
       d_res.outcome = OUT_REPLAY;
       if (error_double) begin
         d_res.state_we = 1'b1;
-        d_new_row[fix_way[WAY_IDX_W-1:0]].valid = 1'b0;
-        d_new_row[fix_way[WAY_IDX_W-1:0]].dirty = 1'b0;
+        if (32'(fix_index) < NUM_WAYS) begin
+          d_new_row[fix_index].valid = 1'b0;
+          d_new_row[fix_index].dirty = 1'b0;
+        end
         rq_wait = WAIT_LINE;
       end else if (error_fixed) begin
         rq_wait = WAIT_LINE;
@@ -310,8 +327,10 @@ module bw_tag_pipe_decide
       d_res.way = hit_way;
       d_res.state_we = 1'b1;
       d_res.answer = 1'b1;
-      if (d_new_row[hit_way[WAY_IDX_W-1:0]].cost != COST_MAX) begin
-        d_new_row[hit_way[WAY_IDX_W-1:0]].cost = d_new_row[hit_way[WAY_IDX_W-1:0]].cost + 1'b1;
+      if (32'(hit_index) < NUM_WAYS) begin
+        if (d_row[hit_index].cost != COST_MAX) begin
+          d_new_row[hit_index].cost = d_row[hit_index].cost + 1'b1;
+        end
       end
       if (d_op.kind == OP_READ) begin
         d_res.outcome   = OUT_HIT;
@@ -319,7 +338,9 @@ module bw_tag_pipe_decide
       end else if (whole_word_write) begin
         d_res.outcome = OUT_HIT;
         d_res.data_write = 1'b1;
-        d_new_row[hit_way[WAY_IDX_W-1:0]].dirty = 1'b1;
+        if (32'(hit_index) < NUM_WAYS) begin
+          d_new_row[hit_index].dirty = 1'b1;
+        end
       end else begin
         // Partial word write: refetch the line through a fill buffer
         d_res.outcome = OUT_SELF_FILL;
@@ -328,7 +349,9 @@ module bw_tag_pipe_decide
         d_res.mshr_alloc = 1'b1;
         d_res.data_read = 1'b1;
         d_res.fb_merge = 1'b1;
-        d_new_row[hit_way[WAY_IDX_W-1:0]].pending = 1'b1;
+        if (32'(hit_index) < NUM_WAYS) begin
+          d_new_row[hit_index].pending = 1'b1;
+        end
         mshr_alloc_info.way = hit_way;
         mshr_alloc_info.kind = FK_KEEP;
         mshr_alloc_info.src = SRC_SELF;
@@ -341,17 +364,21 @@ module bw_tag_pipe_decide
       d_res.way = repl_victim;
       d_res.mshr = mshr_alloc_idx;
       d_res.mshr_alloc = 1'b1;
-      d_res.evict = valid_ways[victim];
-      d_res.evict_dirty = valid_ways[victim] && d_row[victim].dirty;
+      if (32'(victim) < NUM_WAYS) begin
+        d_res.evict = valid_ways[victim];
+        d_res.evict_dirty = valid_ways[victim] && d_row[victim].dirty;
+      end
       d_res.wb_entry = wb_alloc_entry;
       d_res.data_read = d_res.evict_dirty;
       d_res.state_we = 1'b1;
       for (int unsigned w = 0; w < NUM_WAYS; w++) begin
         d_new_row[w].cost = repl_cost_after[w];
       end
-      d_new_row[victim].valid   = 1'b0;
-      d_new_row[victim].dirty   = 1'b0;
-      d_new_row[victim].pending = 1'b1;
+      if (32'(victim) < NUM_WAYS) begin
+        d_new_row[victim].valid   = 1'b0;
+        d_new_row[victim].dirty   = 1'b0;
+        d_new_row[victim].pending = 1'b1;
+      end
       if (d_op.kind == OP_WRITE && full_line) begin
         d_res.src = SRC_FULL;
       end else if (ahead_evict_same) begin

@@ -4,6 +4,7 @@ import os
 import random
 
 import cocotb
+from cocotb.triggers import FallingEdge
 
 from slice_env import (
     OP_FILL, OP_READ, OP_WRITE, OUT_FILL, OUT_HIT, OUT_MERGE, OUT_MISS, OUT_REPLAY,
@@ -449,4 +450,42 @@ async def reset_mid_traffic(dut):
     dut._log.info("reset with %d requests outstanding", len(env.outstanding))
     await env.reset()
     await random_run(dut, env, rng, lines, 400, 60)
+    env.check()
+
+
+@cocotb.test()
+async def power_up_fill_of_a_way_past_the_last(dut):
+    """Stage D may power up holding a fill of a way past the last one. No later op may notice it."""
+    env = SliceEnv(dut, latency=20)
+    pipe = dut.u_slice.u_pipe
+    op_width = len(pipe.c_op)
+    ways = range(env.num_ways, 16)
+
+    # Put a fill of each way past the last into stage C during reset. Each reaches D at the next
+    # edge, with the stage not valid, as a register without reset can start.
+    async def power_up_fills():
+        for way in ways:
+            await FallingEdge(dut.clk)
+            # The fill's MSHR record ends the op, with the way above the fill kind, source and write flag
+            pipe.c_op.value = (OP_FILL << (op_width - 3)) | (way << 5) | 1
+            dut._log.info("stage C holds a fill of way %d", way)
+
+    cocotb.start_soon(power_up_fills())
+    await env.start()
+
+    # Miss and hit once in every set, then write every line
+    rng = random.Random(11)
+    lines = [line_in_set(env, set_index, 0) for set_index in range(env.num_sets)]
+    await read_back(env, lines, port=0)
+    await read_back(env, lines, port=1)
+    for index, line in enumerate(lines):
+        env.write(index % 4, line, random_data(rng))
+    await env.wait_idle()
+    await read_back(env, lines, port=2)
+
+    replays = [c for c in env.commits if c["outcome"] == OUT_REPLAY]
+    dut._log.info("%d commits, %d replays, %d tag reports", len(env.commits), len(replays),
+                  len(env.tag_errs))
+    assert not replays, f"replay with no cause: {replays[0]}"
+    assert not env.tag_errs, f"tag error report with no error: {env.tag_errs[0]}"
     env.check()

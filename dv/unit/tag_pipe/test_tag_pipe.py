@@ -15,6 +15,7 @@ BUILDS = {
     "small": {"NUM_WAYS": 16, "NUM_SETS": 16, "NUM_MSHRS": 48, "NUM_PARTS": 16},
     "mshr16": {"NUM_WAYS": 8, "NUM_SETS": 16, "NUM_MSHRS": 16, "NUM_PARTS": 1},
     "odd": {"NUM_WAYS": 12, "NUM_SETS": 64, "NUM_MSHRS": 32, "NUM_PARTS": 4},
+    "mid": {"NUM_WAYS": 10, "NUM_SETS": 32, "NUM_MSHRS": 24, "NUM_PARTS": 7},
     "default": {"NUM_WAYS": 16, "NUM_SETS": 2048, "NUM_MSHRS": 48, "NUM_PARTS": 16},
 }
 
@@ -102,6 +103,11 @@ def test_odd(testcase):
 @pytest.mark.parametrize("testcase", ["main_path", "streaming_misses"])
 def test_default(testcase):
     run("default", testcase)
+
+
+@pytest.mark.parametrize("name", ["mid", "odd"])
+def test_power_up_fill_past_the_last_way(name):
+    run(name, "power_up_fill_of_a_way_past_the_last")
 
 
 MAINT_TESTS = [

@@ -116,7 +116,6 @@ weaknesses found by reasoning or review.
 
 | Issue | Reason |
 |---|---|
-| Fourteen top-level tests fail on the mid build | Since the tag-error handling was merged with the maintenance set fence, the first ops on the mid build (5 slices, 10 ways, 32 sets) replay with no cause the specification allows. The mid build passes on each of the two branches alone. A probe of `top_basic.smoke_every_port_and_slice` showed the first write (line 0x40130, slice 1) leave stage D by the tag-error branch with a tag report, while the error vector of the decision, its valid ways and its state row all read zero at that clock edge, so the decision does not follow its own inputs on this build. The cause is not found yet, and the tests are listed in `dv/known_issues.txt`. |
 | A clean of all does not finish beside a miss stream on the default build | `top_maint.clean_of_all_beside_a_stream_of_misses` passes on min and odd, but on the default build done does not come within the walk budget plus four memory round trips while read misses keep ways of one set pending. Whether the fenced set op waits without bound or the budget is too small for 2,048 sets is not known. Listed in `dv/known_issues.txt`. |
 | 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 17.4 ps at three endpoints of slice 4, on the route from an output queue through the pipeline hold and the fill commit of stage D into the cost unit's lookup queue. That route has 398 ps to spare in the slice built alone. Every unit built alone meets the clock, the slice by 298 ps, the maintenance engine by 354 ps. The flat top has not been synthesized with the maintenance engine and the tag-error changes, and the slice not with both the victim sort and the maintenance ops, see `doc/timing.rst`. |
 | No layout, equivalence check or netlist simulation | `make pnr`, the equivalence run and the netlist test from unknown state are not written. |
