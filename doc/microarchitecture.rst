@@ -780,6 +780,17 @@ bit each), 16 write-back entries (line address, 512 data bits, 8 poison bits),
 the MSHR file, the replay queue, the fill-ready queue, the output queues
 (four lines per port) and the slice input FIFOs (two requests per port).
 
+An index into an array or a packed vector whose size is not a power of two
+(ways of a 10- or 12-way slice, 48 MSHRs and fill buffers, FIFO entries, the
+data lines of a 10-way slice) is compared with that size at every read and
+write, and a read past the end gives zero. No reachable state indexes past
+the end, so the compare only settles what the language leaves open. It folds
+away where the size is a power of two, and elsewhere it joins the read select
+without adding a level. Note that the simulator writes a packed element past
+the end into the variables beside it, which made the first ops of the mid
+build replay for a tag error that no way held. ``make elab`` fails on a read
+or write by index that can pass the end.
+
 The wrappers hold a behavioural array unless ``BW_ASAP7_MACROS`` is defined
 and the array holds more than 4,096 bits. A mapped ``bw_ram_1rw`` is tiled by
 ``bw_ram_1rw_asap7`` on the one-port fakeram macro with the least total area

@@ -25,6 +25,8 @@ module bw_fifo #(
     $error("bw_fifo: DEPTH must be 1 or more");
   end
 
+  logic [WIDTH-1:0] head;
+
   logic [WIDTH-1:0] storage[DEPTH];
   logic [PTR_W-1:0] write_ptr_q;
   logic [PTR_W-1:0] read_ptr_q;
@@ -38,15 +40,19 @@ module bw_fifo #(
   assign in_ready = count_q != FULL;
   assign count = count_q;
 
+  // Read the oldest entry. The compare keeps the read inside the storage at any depth and folds into
+  // the read select.
+  assign head = 32'(read_ptr_q) < DEPTH ? storage[read_ptr_q] : '0;
+
   // Pass an input straight through while empty
   if (FALL_THROUGH) begin : g_fall_through
     assign bypass    = empty;
     assign out_valid = empty ? in_valid : 1'b1;
-    assign out_data  = empty ? in_data : storage[read_ptr_q];
+    assign out_data  = empty ? in_data : head;
   end else begin : g_registered
     assign bypass    = 1'b0;
     assign out_valid = !empty;
-    assign out_data  = storage[read_ptr_q];
+    assign out_data  = head;
   end
 
   // Store unless the bypass consumed it

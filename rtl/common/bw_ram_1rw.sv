@@ -60,10 +60,11 @@ module bw_ram_1rw #(
       end
     end
 
-    // Read, held until the next read
+    // Read, held until the next read. The compare keeps a read inside a memory whose depth is not
+    // a power of two, such as a data array of 10 or 12 ways.
     always_ff @(posedge clk) begin
       if (req && !we) begin
-        rdata <= memory[addr];
+        rdata <= 32'(addr) < DEPTH ? memory[addr] : '0;
       end
     end
   end

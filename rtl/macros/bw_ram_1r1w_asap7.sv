@@ -112,7 +112,7 @@ module bw_ram_1r1w_asap7 #(
   end
 
   // Select row and entry of the last read
-  assign read_word = read_words[read_row_q];
+  assign read_word = 32'(read_row_q) < ROWS ? read_words[read_row_q] : '0;
   always_comb begin
     rd_data = read_word[WIDTH-1:0];
     for (int unsigned e = 1; e < FOLD; e++) begin

@@ -80,7 +80,7 @@ module bw_ram_1rw_asap7 #(
 
   // Select the row of the last read
   for (genvar g = 0; g < GROUPS; g++) begin : g_read
-    assign rdata[g*GROUP_W+:GROUP_W] = read_words[read_row][g][GROUP_W-1:0];
+    assign rdata[g*GROUP_W+:GROUP_W] = 32'(read_row) < ROWS ? read_words[read_row][g][GROUP_W-1:0] : '0;
   end
 
 endmodule

@@ -87,20 +87,35 @@ module bw_fill_buf #(
     end
   end
 
-  // Read for the fill op. A poisoned word wholly covered by merges reads as good.
+  // Read for the fill op. A poisoned word wholly covered by merges reads as good. The compare with
+  // NUM_MSHRS keeps the read inside the buffers when their count is not a power of two.
+  line_data_t read_data;
+  byte_mask_t read_merged;
+  word_mask_t read_poison;
+
   always_comb begin
-    pipe.rd_data   = data_q[read_entry];
-    pipe.rd_merged = merged_q[read_entry];
+    read_data = '0;
+    read_merged = '0;
+    read_poison = '0;
+    if (32'(read_entry) < NUM_MSHRS) begin
+      read_data = data_q[read_entry];
+      read_merged = merged_q[read_entry];
+      read_poison = poison_q[read_entry];
+    end
+  end
+
+  always_comb begin
+    pipe.rd_data   = read_data;
+    pipe.rd_merged = read_merged;
     for (int unsigned word = 0; word < WORDS; word++) begin
-      pipe.rd_poison[word] = poison_q[read_entry][word] &&
-          !(&merged_q[read_entry][word*WORD_BYTES+:WORD_BYTES]);
+      pipe.rd_poison[word] = read_poison[word] && !(&read_merged[word*WORD_BYTES+:WORD_BYTES]);
     end
   end
 
   // Collect this cycle's fill-ready events in order
   logic [EVENTS-1:0] event_valid;
   fill_t [EVENTS-1:0] event_fill;
-  fill_t [EVENTS-1:0] slot;
+  fill_t [3:0] slot;
   logic [EVENT_COUNT_W-1:0] event_count;
 
   assign event_valid[0] = mem.valid && mem.last;
@@ -108,7 +123,7 @@ module bw_fill_buf #(
           mshr: mem.idx,
           src: mem.source,
           now: mem.now,
-          err: err_q[mem_entry] || mem.err
+          err: (32'(mem_entry) < NUM_MSHRS && err_q[mem_entry]) || mem.err
       };
   assign event_valid[1] = pipe.line_wr;
   assign event_fill[1] = '{mshr: pipe.line_idx, src: SRC_SELF, now: '0, err: 1'b0};
@@ -120,6 +135,10 @@ module bw_fill_buf #(
   assign slot[0] = event_valid[0] ? event_fill[0] : event_valid[1] ? event_fill[1] : event_fill[2];
   assign slot[1] = event_valid[0] && event_valid[1] ? event_fill[1] : event_fill[2];
   assign slot[2] = event_fill[2];
+
+  // Repeat the last slot, because the store index below can name a fourth slot in the text although
+  // no cycle stores from it. Four slots keep that read inside the array without a compare.
+  assign slot[3] = event_fill[2];
 
   // Queue events, falling through when empty. One pending event per MSHR bounds the depth.
   fill_t queue_q[NUM_MSHRS];
@@ -133,7 +152,7 @@ module bw_fill_buf #(
 
   assign empty = count_q == '0;
   assign fill.valid = !empty || event_count != '0;
-  assign fill.fill = empty ? slot[0] : queue_q[head_q];
+  assign fill.fill = empty ? slot[0] : 32'(head_q) < NUM_MSHRS ? queue_q[head_q] : '0;
   assign bypass = empty && fill.ready && event_count != '0;
   assign pop = !empty && fill.ready;
   assign store_count = event_count - EVENT_COUNT_W'(bypass);

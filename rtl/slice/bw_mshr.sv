@@ -86,13 +86,33 @@ module bw_mshr
   end
   assign lookup_hit = |match;
 
-  // Read ports
-  assign info = info_q[info_entry];
-  assign entry_valid = valid_q[read_entry];
-  assign entry_count = count_q[read_entry];
-  assign entry_target_valid = target_valid_q[read_entry];
-  assign entry_targets = targets_q[read_entry];
-  assign entry_merged = merged_q[read_entry];
+  // Read ports. Every access by index is guarded by a compare with NUM_MSHRS, so that no read or
+  // write passes the end of the file when NUM_MSHRS is not a power of two.
+  always_comb begin
+    info = '0;
+    if (32'(info_entry) < NUM_MSHRS) begin
+      info = info_q[info_entry];
+    end
+  end
+
+  always_comb begin
+    entry_valid = 1'b0;
+    entry_count = '0;
+    entry_target_valid = '0;
+    entry_targets = '0;
+    entry_merged = 1'b0;
+    if (32'(read_entry) < NUM_MSHRS) begin
+      entry_valid = valid_q[read_entry];
+      entry_count = count_q[read_entry];
+      entry_target_valid = target_valid_q[read_entry];
+      entry_targets = targets_q[read_entry];
+      entry_merged = merged_q[read_entry];
+    end
+  end
+
+  // Count the targets of the entry that takes one
+  logic [TARGET_W:0] add_count;
+  assign add_count = 32'(add_entry) < NUM_MSHRS ? count_q[add_entry] : '0;
 
   // Offer the lowest free entry
   always_comb begin
@@ -125,20 +145,20 @@ module bw_mshr
       target_valid_q <= '0;
       merged_q <= '0;
     end else begin
-      if (alloc) begin
+      if (alloc && 32'(new_entry) < NUM_MSHRS) begin
         valid_q[new_entry] <= 1'b1;
         count_q[new_entry] <= alloc_target_valid ? (TARGET_W + 1)'(1) : '0;
         target_valid_q[new_entry] <= MAX_TARGETS'(alloc_target_valid);
         merged_q[new_entry] <= 1'b0;
       end
-      if (add_target) begin
-        count_q[add_entry] <= count_q[add_entry] + 1'b1;
-        target_valid_q[add_entry][count_q[add_entry][TARGET_W-1:0]] <= 1'b1;
+      if (add_target && 32'(add_entry) < NUM_MSHRS) begin
+        count_q[add_entry] <= add_count + 1'b1;
+        target_valid_q[add_entry][add_count[TARGET_W-1:0]] <= 1'b1;
       end
-      if (set_merged) begin
+      if (set_merged && 32'(merged_entry) < NUM_MSHRS) begin
         merged_q[merged_entry] <= 1'b1;
       end
-      if (release_valid) begin
+      if (release_valid && 32'(release_entry) < NUM_MSHRS) begin
         valid_q[release_entry] <= 1'b0;
       end
     end
@@ -146,12 +166,12 @@ module bw_mshr
 
   // Entry payload
   always_ff @(posedge clk) begin
-    if (alloc) begin
+    if (alloc && 32'(new_entry) < NUM_MSHRS) begin
       info_q[new_entry] <= alloc_info;
       targets_q[new_entry][0] <= alloc_target;
     end
-    if (add_target) begin
-      targets_q[add_entry][count_q[add_entry][TARGET_W-1:0]] <= add_data;
+    if (add_target && 32'(add_entry) < NUM_MSHRS) begin
+      targets_q[add_entry][add_count[TARGET_W-1:0]] <= add_data;
     end
   end
 

@@ -494,7 +494,9 @@ module bw_writeback #(
     end else begin
       r_valid_q <= mem.rvalid;
       if (mem.rvalid) begin
-        upper_next_q[r_index] <= !mem.rlast;
+        if (32'(r_index) < NUM_MSHRS) begin
+          upper_next_q[r_index] <= !mem.rlast;
+        end
       end
     end
   end
@@ -505,8 +507,8 @@ module bw_writeback #(
       r_data_q  <= mem.rdata;
       r_error_q <= mem.rresp != RESP_OKAY;
       r_last_q  <= mem.rlast;
-      r_upper_q <= upper_next_q[r_index];
-      r_now_q   <= issued[requester_q[r_index]];
+      r_upper_q <= 32'(r_index) < NUM_MSHRS ? upper_next_q[r_index] : 1'b0;
+      r_now_q   <= 32'(r_index) < NUM_MSHRS ? issued[requester_q[r_index]] : '0;
     end
   end
 
