@@ -9,18 +9,36 @@ ASAP7_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x3
 ELAB_RULES := --rules chip --no-latches
 
 .PHONY: $(addprefix elab-,$(BUILDS)) elab-asap7
+
+# Messages of reads past the end of an array (SV-276) and of writes past the end that simulators
+# place elsewhere (SV-254). The tool shows 20 of one code and then notes how many more it held back.
+ELAB_INDEX_CODES := SV-276|SV-254
+
+# Fail on a read or write past the end, or on any form that the simulator runs otherwise than
+# synthesis builds it (--cases)
+define elab_index_check
+	@test -f $(1).cases || { echo "elab $(2): $(1).cases was not written" >&2; exit 1; }
+	@awk '/\[($(ELAB_INDEX_CODES))\]/ { print; if ($$1 == "Note:") { if ($$3 !~ /^[0-9]+$$/) { bad = 1 } \
+	  else { count += $$3 } } else { count++ } } \
+	  END { if (bad) { print "elab $(2): a note on an array end was not understood"; exit 1 } \
+	  printf "elab $(2): %d reads or writes that can pass an array end\n", count; exit count > 0 }' $(1).log
+	@if [ -s $(1).cases ]; then echo "elab $(2): the simulator runs these otherwise than synthesis:"; \
+	  cat $(1).cases; exit 1; fi
+endef
+
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(OUT)/elab
 	@echo "elab $*: gatesyn lint $(ELAB_RULES)"
-	$(GATESYN) lint --top $(TOP) $(ELAB_RULES) $(BUILD_$*) -F $(RTL_LIST) > $(OUT)/elab/$*.log 2>&1 \
-	  || { cat $(OUT)/elab/$*.log; exit 1; }
-	@echo "elab $*: passed, $$(grep -c SV-276 $(OUT)/elab/$*.log || true) reads that can pass an array end ($(OUT)/elab/$*.log)"
+	$(GATESYN) lint --top $(TOP) $(ELAB_RULES) --cases $(OUT)/elab/$*.cases $(BUILD_$*) -F $(RTL_LIST) \
+	  > $(OUT)/elab/$*.log 2>&1 || { cat $(OUT)/elab/$*.log; exit 1; }
+	$(call elab_index_check,$(OUT)/elab/$*,$*)
+	@echo "elab $*: passed ($(OUT)/elab/$*.log)"
 
 elab-asap7:
 	@mkdir -p $(OUT)/elab
 	@echo "elab default with ASAP7 macros: gatesyn lint $(ELAB_RULES)"
-	$(GATESYN) lint --top $(TOP) $(ELAB_RULES) -D$(MACRO_DEFINE) $(addprefix --blackbox ,$(ASAP7_MACROS)) \
-	  $(BUILD_default) -F $(RTL_LIST) -F $(MACRO_LIST) -F $(MACRO_MODELS) > $(OUT)/elab/asap7.log 2>&1 \
-	  || { cat $(OUT)/elab/asap7.log; exit 1; }
-	@echo "elab default with ASAP7 macros: passed"
-
+	$(GATESYN) lint --top $(TOP) $(ELAB_RULES) --cases $(OUT)/elab/asap7.cases -D$(MACRO_DEFINE) \
+	  $(addprefix --blackbox ,$(ASAP7_MACROS)) $(BUILD_default) -F $(RTL_LIST) -F $(MACRO_LIST) \
+	  -F $(MACRO_MODELS) > $(OUT)/elab/asap7.log 2>&1 || { cat $(OUT)/elab/asap7.log; exit 1; }
+	$(call elab_index_check,$(OUT)/elab/asap7,default with ASAP7 macros)
+	@echo "elab default with ASAP7 macros: passed ($(OUT)/elab/asap7.log)"
