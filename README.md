@@ -123,7 +123,7 @@ weaknesses found by reasoning or review.
 | The formal proofs fail on the current RTL | `make formal` passed on its own branch, but after the timing changes were merged the victim proof fails at once (its harness leaves the new stage C sort inputs of `bw_repl` free), the reorder proof finds a starving entry at step 9 against the two-cycle linking, and the tag pipeline harness no longer elaborates against the new ports. The harnesses must follow the RTL before `make formal` can rejoin CI, so it is not on the CI make line. |
 | MSHR uniqueness is proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs. An unbounded run did not finish in ten minutes. The reorder entry proof covers `bw_rob_order` at 4 entries, not the R register stage. See `doc/formal.rst`. |
 | A reorder answer in the cycle after allocation would be lost | Linking writes an entry's done flag in the cycle after allocation, so an answer arriving in that cycle is overwritten. No slice answers that fast, and the proof assumes answers two or more cycles after allocation. |
-| Reads past the end of arrays whose size is not a power of two | `make elab` reported 16 such reads in the default build and 21 in `mid` (MSHR file read ports, fill buffer reads, FIFO outputs, the write-back requester table and the tag pipeline's way selects). None is guarded yet. |
+| Reads past the end of arrays whose size is not a power of two | Every index into an array whose size is not a power of two is now compared with that size, and `make elab` reports none left in any build and fails when one appears. Before the guards it found 16 such reads in the default build and 26 in `mid`, of which it printed 21, because the elaboration log shows at most 20 messages of one kind. No reachable state indexes past the end, but this rests on reasoning, not on a proof. The check of writes past the end relies on a list of forms that the simulator runs otherwise, which the elaboration tool does not claim to be complete, and the testbench checkers are not checked. |
 | A stuck tag bit hangs its set | A tag bit that stays wrong after its correction is written makes every op of the set replay for the tag again, without limit. Found by the review of maintenance and error handling; no fix yet. |
 | A waiting set op wakes at every fill of its slice | A set op that waits for pending ways replays at every fill in its slice, not only those of its set (662 replays for 254 committed ops in the slice test `maint_under_traffic`). |
 | An op can replay twice for one corrected tag | In `top_ecc.random_traffic_with_ram_errors` on the odd build, the read that handles a correctable tag error replays again before the corrected tag is written. Counts, captures and data are right. Listed in `dv/known_issues.txt`. |
