@@ -537,7 +537,9 @@ copy on the way to memory.
      - On the mid (10 ways) and odd (12 ways) slices, stage D starts out
        holding a fill of each way number from the way count to 15, as its
        registers without reset may. The following misses, hits and writes in
-       every set commit with no replay and no tag error report.
+       every set commit with no replay and no tag error report. On the RTL
+       before the way guards it failed on 10 ways, where the reads replayed
+       until the cycle limit, and passed on 12 ways.
 
 Maintenance engine testbench
 ----------------------------
