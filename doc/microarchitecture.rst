@@ -785,8 +785,9 @@ An index into an array or a packed vector whose size is not a power of two
 data lines of a 10-way slice) is compared with that size at every read and
 write, and a read past the end gives zero. No reachable state indexes past
 the end, so the compare only settles what the language leaves open. It folds
-away where the size is a power of two, and elsewhere it joins the read select
-without adding a level. Note that the simulator writes a packed element past
+away where the size is a power of two, and in the default slice it slowed no
+path that passes a guarded read (timing guide, section "Index guards"). Note
+that the simulator writes a packed element past
 the end into the variables beside it, which made the first ops of the mid
 build replay for a tag error that no way held. ``make elab`` fails on a read
 or write by index that can pass the end.

@@ -403,6 +403,52 @@ registered carry. The stages are timed in ``regs`` and in the flat top.
 
 Every counter stage meets the clock.
 
+Index guards
+~~~~~~~~~~~~
+
+Every read by an index into an array whose size is not a power of two is
+compared with that size (microarchitecture guide, section "RAMs"). In the
+default build this adds a compare to the reads of the MSHR file, the fill
+buffers, the FIFO heads and the write-back read bookkeeping, all at 48
+entries. ``make synth-slice`` was run on the RTL just before the guards and on
+the RTL with them. The paths below were timed on both netlists by the stage timing
+of ``make synth``, given a list of these paths in place of
+``syn/stages.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before (ps)
+     - With guards (ps)
+   * - Worst slack of ``slice``
+     - +230.9
+     - +226.7
+   * - ``u_writeback.u_copy_orders.read_ptr_q`` to ``u_fill_buf.queue_q``
+     - +230.9
+     - +371.4
+   * - ``u_pipe.d_*`` to ``u_cost.queue_q``
+     - +515.4
+     - +580.9
+   * - ``u_fill_buf.head_q`` to ``u_pipe.t_op``
+     - +599.0
+     - +610.8
+   * - From ``u_pipe.d_mshr_idx``
+     - +680.1
+     - +741.4
+   * - Any start to ``u_pipe.t_op``
+     - +258.3
+     - +226.7
+
+The worst path before the guards, from the read pointer of the copy orders
+into the fill-ready queue, passes the guarded FIFO head and gained 140.5 ps.
+With the guards the worst path runs from the request valid of port 0 into
+stage T, through the port arbiter and the two-entry input FIFOs, whose
+compare folds away. Its loss of 31.6 ps is therefore put down to the spread
+between two runs of the synthesis, which trades spare time for area. The
+slice's +230.9 ps before the guards is below the +298.1 ps of the table
+above, which was measured before the maintenance engine was merged.
+
 Known misses
 ------------
 
