@@ -123,8 +123,8 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - no period end from I/O misses
    * - top_cost.period_boundary_under_streaming_fills
      - default, min
-     - back-to-back fills across many period ends, mixed rates, cores that stall on their misses
-     - scoreboard (classification, history, victims), threshold in its limits
+     - back-to-back fills across many period ends from interleaved memory beats, mixed rates, cores that stall on their misses, then groups of 13 misses with frozen counts, so that the period end falls at every place of a group
+     - fills in consecutive cycles, scoreboard (classification, history, victims), threshold in its limits
    * - top_review.same_line_back_to_back
      - all
      - miss, read, write and read of one line in one cycle on four ports
@@ -147,8 +147,8 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - completion within the watchdog, data
    * - top_review.all_ways_at_cost_three_while_hit_raises_one
      - all
-     - a set at cost 3, a miss and a hit on the set in one cycle
-     - scoreboard victim choice
+     - every way of a set at cost 3 but one, a hit that raises that one to 3 and a miss into the set one cycle behind it, four rounds
+     - the miss commits in the cycle after the hit, scoreboard victim choice
    * - top_review.write_back_errors_are_logged
      - all
      - a dirty line evicted into a memory error response, then a line with poisoned words evicted (one-way mask forces the victim)
@@ -157,6 +157,18 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - all
      - memory error on the first beat of a fill, then a partial write
      - SLVERR for reads that cover the poisoned words, OKAY for the clean half
+   * - top_hazards.write_replayed_twice_keeps_its_place
+     - default, min, odd
+     - in the first and last slice, a one-way mask whose way a 900-cycle miss keeps pending, a full-line write to another line of the set (no eligible way), a word write with the same ID to that line after the first replay, then three rounds of fills in other sets
+     - the older write replays again behind the younger one and commits first, a read and memory after an eviction hold the younger word over the older line, line order (scoreboard)
+   * - top_hazards.fifth_read_replayed_twice_keeps_its_place
+     - default, min, odd
+     - in the first and last slice, four reads that take every target of a 900-cycle miss, a fifth read, a word write to the line after the fifth read's first replay, then three rounds of fills in other sets
+     - the fifth read replays again behind the write and commits first, the four targets and the fifth read return memory's bytes for the written word, a later read returns the written word
+   * - top_hazards.drained_write_backs_take_a_full_burst
+     - default, min, odd
+     - in the first and last slice, a one-way mask over 16 sets that each hold a dirty line, bursts of 16 full-line write misses while memory refuses writes: the first use of the write-back entries, a burst after every entry has had its B and the pipeline stood idle for 200 cycles, and a burst to the lines that those drained entries named, then a burst of 17
+     - every miss of a 16-miss burst commits before memory takes writes again, exactly one of 17 waits, commit spans logged
    * - top_perf.idle_read_hit_latency
      - default
      - one resident line per slice read alone from every port
@@ -583,8 +595,13 @@ Coverage
 --------
 
 ``make test`` builds every simulation model with Verilator's line and
-user coverage counters, and each run writes its own data file, so that
-``make coverage`` needs no second run of the suite. The report merges the
+user coverage counters, and each run writes its own data file into
+``build/coverage/data``. ``make coverage-report`` judges the data that the
+last ``make test`` left there, so CI runs ``make test coverage-report`` and
+the suite runs once. ``make coverage`` runs the suite and then the report.
+The report refuses data of a run that was narrowed by ``TESTS``,
+``BW_TB_BUILDS`` or ``BW_TB_MODULES`` or that did not finish, and it fails
+when the data folder is missing. It merges the
 data of every build of every testbench, top level and units alike, and counts
 the points of files under ``rtl/`` only. Line coverage counts Verilator's
 line points (one per statement block, ``if`` and ``case`` arm) and branch
@@ -597,29 +614,38 @@ listed.
 
 The cover points are cover properties bound into the design by
 ``dv/checkers/bw_tag_pipe_cover.sv`` and ``dv/checkers/bw_cost_cover.sv``,
-and ``dv/coverage/cover_points.txt`` lists them. Each is reported as hit or
-missed.
+and ``dv/coverage/cover_points.txt`` lists them with the test that must reach
+each one. Each is reported as hit or missed over the whole run, and again in
+the run of its own test on every build that test runs on. A miss in either
+fails the report, also where the run is a listed known issue.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
      - Hit when
+     - Test
    * - c_all_ways_at_cost_three_while_hit_raises_one
      - a miss allocates while every eligible way of its set is valid at cost 3,
        and the op one stage ahead is a hit on the same set that writes the row
+     - top_review.all_ways_at_cost_three_while_hit_raises_one
    * - c_read_of_line_in_write_back_buffer
      - a read miss is fetched from the write-back buffer
+     - top_review.read_of_line_in_write_back_buffer
    * - c_hit_outside_way_mask
      - a read or write hits a way outside its partition's current mask
+     - top_partition.shrunk_mask_keeps_lines_resident
    * - c_miss_beside_lines_outside_way_mask
      - a miss allocates in a set that holds valid lines outside the
        requester's mask
+     - top_partition.shrunk_mask_keeps_lines_resident
    * - c_issued_count_wraps_during_miss
      - a trained fill commits with an issued count below its snapshot
+     - top_cost.issued_count_wraps_during_long_miss
    * - c_period_end_with_high_cost_fill
      - a period ends in the cycle a high-cost fill is counted, which starts
        the new period's high-cost count
+     - top_cost.period_boundary_under_streaming_fills
 
 Four-state run
 --------------
@@ -724,6 +750,13 @@ operation can commit.
        writes for 500 cycles, a read of the line right after its op
      - the read takes the line from the write-back buffer, done comes after
        the stall
+   * - read_of_line_a_clean_left_in_write_back_buffer
+     - default, min, odd
+     - per slice, a clean of one dirty line while memory refuses writes for
+       600 cycles, a read right after its op, then a miss through the line's
+       way (one-way mask) that evicts the now clean line, and a second read
+     - the first read hits, the second takes the line from the write-back
+       buffer, done comes after the stall
    * - partial_write_meets_clean_invalidate
      - default, min, odd
      - a 4-byte write to a dirty line sent 0 to 11 cycles after the start of
@@ -778,6 +811,13 @@ operation can commit.
        made empty and an empty range made valid
      - PSLVERR as the new start line decides, and exactly the lines between
        the new start line and the end line reach memory
+   * - bounds_written_around_the_start
+     - default, min, odd
+     - a ``MAINT_ADDR_LO`` write 2 to 5 cycles before a range clean's
+       ``MAINT_CMD`` write (a valid range made empty, an empty range made
+       valid) and 2 to 5 cycles after it (a valid range)
+     - PSLVERR as the written start line decides, and exactly the lines of
+       accepted ranges reach memory
    * - done_after_a_failed_write_back
      - default, min, odd
      - a range clean of one dirty line whose write-back memory answers with
@@ -791,6 +831,52 @@ outstanding, and done within ``8 * NUM_SETS + 64 * NUM_WAYS + 4000`` cycles
 of the wait (plus the length of a deliberate memory stall). The
 specification sets no duration for an operation, so no tighter bound is
 checked.
+
+Three fixes of the review of maintenance were undone in copies of the tree by
+``make undone-fixes``, and the tests that target them were run there on the
+min and odd builds. These copies are deliberate test bugs, listed in
+``dv/mutants/undone_fixes.txt``. The bounds fix was undone by applying its
+change in reverse. The start way, the fence and the kept replay slots no
+longer revert cleanly, so that copy takes the RTL and the testbench top as
+they stood before all three, without the later RTL changes either, and its
+failures cannot be given to one fix alone. A run with ``BW_TB_SCOREBOARD_CONTINUE=1`` lets the scoreboard note
+its errors and go on, so that the done budget decides.
+
+.. list-table:: Results of ``make undone-fixes``
+   :header-rows: 1
+
+   * - Fix undone
+     - Test
+     - min
+     - odd
+   * - The engine takes the bounds that the refusal check read
+     - ``start_uses_the_bounds_it_checked``
+     - passes
+     - passes
+   * - The engine takes the bounds that the refusal check read
+     - ``bounds_written_around_the_start``
+     - passes
+     - passes
+   * - Start way, fence and replay slots
+     - ``clean_of_all_under_a_hot_writer``
+     - fails, set op with the wrong start way
+     - fails, set op with the wrong start way
+   * - Start way, fence and replay slots
+     - ``clean_of_all_beside_a_stream_of_misses``
+     - fails, missing replay
+     - fails, missing replay
+   * - Start way, fence and replay slots, scoreboard going on
+     - ``clean_of_all_under_a_hot_writer``
+     - fails, done not within the budget
+     - fails, done not within the budget
+   * - Start way, fence and replay slots, scoreboard going on
+     - ``clean_of_all_beside_a_stream_of_misses``
+     - fails, done not within the budget
+     - fails, done not within the budget
+
+No top-level test is known to catch the bounds fault. Both bounds tests pass
+with the fix undone, although the second writes the start line 2 to 5
+cycles before and after the start.
 
 .. list-table:: Model tests of maintenance (``dv/model/test_model_maint.py``)
    :header-rows: 1

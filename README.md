@@ -62,22 +62,31 @@ The CI entry point is `.ci/run`, which installs what it needs and then runs
 the test command:
 
 ```
-make lint test elab mutants-ci
+make lint test coverage-report elab mutants-ci formal
 ```
 
 A run of `.ci/run` on a clean clone with an empty HOME took 17.3 minutes on
-8 cores, of which `make test` (483 tests) took 14.2 minutes. `make formal`
-fails on the current RTL and is not on the CI line, as the known issues below
-say.
+8 cores, of which `make test` (483 tests) took 14.2 minutes. That run was
+made before `make formal` and `make coverage-report` joined the line.
+`make formal` took 349 seconds on the shared 8-core machine under a load
+average of 30 to 44, and `make coverage-report` took 6.5 seconds on the data
+of the whole suite.
 
-`make test` builds every simulation model with coverage counters, so that
-`make coverage` only adds the report of the same run (`build/coverage/report.txt`,
-with annotated sources in `build/coverage/annotated/`). The report fails when
-line or branch coverage of `rtl/` is below 90%, when a cover point of
-`dv/coverage/cover_points.txt` is missed, or when data is missing. Exclusions
-and their reasons are listed in `dv/coverage/exclusions.txt`, which is empty.
-Compiles go through ccache when it is installed, with the cache in
-`build/ccache`.
+`make test` builds every simulation model with coverage counters and leaves
+the data of each run in `build/coverage/data`, so the suite runs once.
+`make coverage-report` judges the data of the last `make test`
+(`build/coverage/report.txt`, with annotated sources in
+`build/coverage/annotated/`), and `make coverage` runs the suite first. The
+report fails when line or branch coverage of `rtl/` is below 90%, when a cover
+point of `dv/coverage/cover_points.txt` is missed in the whole run or in a run
+of the test that must reach it, when the data comes from a run narrowed by
+`TESTS`, `BW_TB_BUILDS` or `BW_TB_MODULES` or one that did not finish, or when
+the data folder is missing. Exclusions and their reasons are listed in
+`dv/coverage/exclusions.txt`, which is empty. A point counts as hit when any
+instance in any build hits it. The missed points include functions that run
+only during elaboration (in `bw_asap7_pkg`, `bw_secded_pkg` and `bw_pkg`),
+which stay in the count. Compiles go through ccache when it is installed, with
+the cache in `build/ccache`.
 
 `make mutants` applies every row of `dv/mutants/mutants.tsv` to a copy of the
 tree and runs the row's test, and `make mutants-ci` runs the rows of the units
@@ -86,16 +95,26 @@ listed in `dv/mutants/equivalent.txt`, and their proofs are rerun in place of
 their tests. Survivors that no tool could decide are waived in
 `dv/mutants/waivers.txt`.
 
+`make undone-fixes` undoes the design fixes listed in `dv/mutants/undone_fixes.txt`,
+each in a copy of the tree under `build/undone_fixes/`, and runs the test that
+targets each fix on the min and odd builds. These copies are deliberate test
+bugs and never part of the product. A row counts as caught only when its test
+fails on the copy, and a build error or a wall-clock time-out does not count.
+
 `make formal` runs the SymbiYosys proofs described in the formal proof guide, and
 `make model` runs the protocol models of the slice. Synthesis and layout
 targets are described in `tools/README.rst`.
 
 ## Measured results
 
-The figures below come from `make test`, whose `top_perf` tests run on the
-default build (8 slices, 16 ways, 2,048 sets, 48 MSHRs) against a memory model
-with a fixed 100-cycle read latency. Timing figures come from `make synth` and
-are explained in `doc/timing.rst`.
+The performance figures below come from `make test`, whose `top_perf` tests
+run on the default build (8 slices, 16 ways, 2,048 sets, 48 MSHRs) against a
+memory model with a fixed 100-cycle read latency. The coverage figures come
+from one run of the whole suite (334 simulation runs on every build), made
+before the `top_hazards` tests and the newest `top_maint` tests joined it.
+Those tests have not been run with coverage since, and the RTL has not
+changed. Timing figures come from `make synth` and are explained in
+`doc/timing.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -103,6 +122,9 @@ are explained in `doc/timing.rst`.
 | Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% | `make test` |
 | Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% | `make test` |
 | Streaming misses, every slice | 85% of the memory R peak | 87.0% | `make test` |
+| Line coverage of `rtl/`, whole suite | at least 90% | 96.6% (489 of 506 points) | `make test coverage-report` |
+| Branch coverage of `rtl/`, whole suite | at least 90% | 98.1% (610 of 622 points) | `make test coverage-report` |
+| Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 6 of 6 | `make test coverage-report` |
 | Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2,222 ps) | not met in the flat top, worst slack -17 ps. Every unit alone meets it, the slice by 298 ps (325 ps at 256 KiB). | `make synth` |
 
 `make pnr` is not written yet. When it is, it runs one slice reduced to
@@ -119,10 +141,9 @@ weaknesses found by reasoning or review.
 | A clean of all does not finish beside a miss stream on the default build | `top_maint.clean_of_all_beside_a_stream_of_misses` passes on min and odd, but on the default build done does not come within the walk budget plus four memory round trips while read misses keep ways of one set pending. Whether the fenced set op waits without bound or the budget is too small for 2,048 sets is not known. Listed in `dv/known_issues.txt`. |
 | 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 17.4 ps at three endpoints of slice 4, on the route from an output queue through the pipeline hold and the fill commit of stage D into the cost unit's lookup queue. That route has 398 ps to spare in the slice built alone. Every unit built alone meets the clock, the slice by 298 ps, the maintenance engine by 354 ps. The flat top has not been synthesized with the maintenance engine and the tag-error changes, and the slice not with both the victim sort and the maintenance ops, see `doc/timing.rst`. |
 | No layout, equivalence check or netlist simulation | `make pnr`, the equivalence run and the netlist test from unknown state are not written. |
-| Coverage is not in CI | `make coverage` is written and `make test` collects the data, but no run of the whole suite has produced a report yet, so no line or branch figure of the whole suite is known. Partial runs gave 94.0% of line points and 93.3% of branch points (the 16 slice testbench runs) and 91.4% and 93.5% (14 top-level runs), with four of the six cover points missed. In those runs `top_review.all_ways_at_cost_three_while_hit_raises_one` on the min build did not reach its own cover point. |
-| The formal proofs fail on the current RTL | `make formal` passed on its own branch, but after the timing changes were merged the victim proof fails at once (its harness leaves the new stage C sort inputs of `bw_repl` free), the reorder proof finds a starving entry at step 9 against the two-cycle linking, and the tag pipeline harness no longer elaborates against the new ports. The harnesses must follow the RTL before `make formal` can rejoin CI, so it is not on the CI make line. |
-| MSHR uniqueness is proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs. An unbounded run did not finish in ten minutes. The reorder entry proof covers `bw_rob_order` at 4 entries, not the R register stage. See `doc/formal.rst`. |
-| A reorder answer in the cycle after allocation would be lost | Linking writes an entry's done flag in the cycle after allocation, so an answer arriving in that cycle is overwritten. No slice answers that fast, and the proof assumes answers two or more cycles after allocation. |
+| MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See `doc/formal.rst`. |
+| The reorder proofs miss a late release | With the check of a tail that left in the cycle before taken out of the link step of `bw_rob_order` (a deliberate test bug, applied to a copy), no proof fails. The new entry then waits on an entry that has already left until that slot is taken again, which at 2 and 4 entries stays inside the starvation bound. At 128 entries the wait could last much longer. The same copy was not run against the simulation tests. |
+| A reorder answer in the two cycles after allocation would be lost | Linking writes an entry's done flag two cycles after allocation, so an answer arriving earlier is overwritten and the entry never leaves. No slice answers that fast. The proof assumes answers three or more cycles after allocation, and `bw_rob_order_chk` asserts it in simulation. |
 | Reads past the end of arrays whose size is not a power of two | Every index into an array whose size is not a power of two is now compared with that size, and `make elab` reports none left in any build and fails when one appears. Before the guards it found 16 such reads in the default build and 26 in `mid`, of which it printed 21, because the elaboration log shows at most 20 messages of one kind. No reachable state indexes past the end, but this rests on reasoning, not on a proof. The check of writes past the end relies on a list of forms that the simulator runs otherwise, which the elaboration tool does not claim to be complete, and the testbench checkers are not checked. |
 | A stuck tag bit hangs its set | A tag bit that stays wrong after its correction is written makes every op of the set replay for the tag again, without limit. Found by the review of maintenance and error handling; no fix yet. |
 | A waiting set op wakes at every fill of its slice | A set op that waits for pending ways replays at every fill in its slice, not only those of its set (662 replays for 254 committed ops in the slice test `maint_under_traffic`). |
@@ -130,6 +151,6 @@ weaknesses found by reasoning or review.
 | The state row has no check bits | A changed state bit is used as it is and never counted or logged, and no test injects one. The outcomes are listed in the specification, section "Memory errors and ECC". |
 | Corrected data words are not scrubbed | A word with a corrected error keeps it in the array, so it is counted on every read and a second upset in the same word makes it uncorrectable. Fill buffers and write-back entries carry no check bits. |
 | The reference model leaves out some outcomes | It lets any op of a set replay for sixteen cycles after a tag fix (the specification gives no bound), does not predict the write-back error log, IRQ bit 0 or a changed state bit, and predicts the error log only for reads made while the slices are idle. Tag errors met by maintenance ops and data errors in lines that maintenance writes back are not modelled. The read after clean-invalidate of a poisoned word is not tested. |
-| Some review tests were not run against the faults they target | `top_maint.start_uses_the_bounds_it_checked` also passes on the design before the bounds fix, and the hot-writer and miss-stream tests were not run against the design before the start way and the fence. |
-| A second replay of one op is covered by reasoning only | No directed test makes an op replay twice behind a younger op of its line, and the test of drained write-back entries held out of the free count while the pipeline is idle is not written. |
+| No test is known to catch the bounds fault of the maintenance review | With the bounds fix undone in a copy (`make undone-fixes`), `top_maint.start_uses_the_bounds_it_checked` and `top_maint.bounds_written_around_the_start` still pass on min and odd, although the second writes the start line 2 to 5 cycles before and after the start. The hot-writer and miss-stream tests fail on a copy with the start way, the fence and the replay slots undone, which cannot tell the three fixes apart, and were not run against the default build's copy. |
+| The tests of a second replay were not run against that fault | `top_hazards.write_replayed_twice_keeps_its_place` and `top_hazards.fifth_read_replayed_twice_keeps_its_place` pass on the default, min and odd builds, but no copy of the design that puts a replayed op back at the tail of the replay queue was built, so it is not shown that they catch that fault. |
 | Mutants of the slice and the maintenance engine survive | M002 and M028 survive the slice testbench, and whether they survive the top-level tests now added to the slice rows was not run. M027 is waived as equivalent by reasoning after undecided proofs at 24, 48 and 64 MSHRs. M034 in the maintenance engine is waived the same way after two undecided proofs. M013 is killed by `top_ecc.overflow_is_exact`, M021 by `top_order.reads_on_one_port_accepted_back_to_back`, and M017, M030 and M039 are proved equal. M011 no longer builds and M016's line is gone, so both left the table. `make mutants` is not in CI, and the slice, register and engine shares are not joined. |
