@@ -244,9 +244,17 @@ Maintenance ops
 The maintenance engine sends ops to a slice on ``bw_maint_if``. Stage A
 serves the maintenance port as the fifth source of the round-robin that
 serves the port FIFOs, so it waits behind fills and replays like a new
-request. An op is admitted like a new request, but only while more than four
-replay-queue slots are free beyond the new ops in T, C and D, and ``ready``
-is high in the cycle it is taken. An idle slice takes one op per cycle. Stages C and D read
+request. An op is admitted like a new request, and ``ready`` is high in the
+cycle it is taken. Maintenance ops may hold at most four replay-queue slots
+(``MAINT_SLOTS``). The replay queue counts its maintenance entries
+(``maint_count``), and stage A adds the new maintenance ops in T, C and D
+(``reserved_maint``). A maintenance op is admitted only while that sum is
+below four (``maint_room``). While ``valid`` is high and ``maint_room`` holds,
+a port request needs one free slot more than usual (``admit_port``), so the
+last free slot is kept for the maintenance op. Without it, reads that wait
+for the ways of one busy set take each slot as it frees, and the walk of that
+slice stalls for as long as such reads keep coming. An idle slice takes one op
+per cycle. Stages C and D read
 a registered copy of ``cfg``, which keeps the input off their paths. The
 engine must therefore drive ``cfg`` from the cycle in which it offers the
 first op and hold it until the last op has reported ``done``.
@@ -368,7 +376,9 @@ Admission and reservations
 Every op except a fill enters T only when the free MSHR count and the free
 write-back entry count are both larger than the number of non-fill ops in T,
 C and D. A new request also needs a free replay-queue slot beyond the new ops
-in T, C and D. A replay keeps its queue entry and needs no new slot. A
+in T, C and D, and a port request leaves one more slot free for a waiting
+maintenance op (see "Maintenance ops"). A replay keeps its queue entry and
+needs no new slot. A
 miss therefore does not wait for an MSHR or a write-back entry, and an op that
 replays always finds room in the queue. The free counts drop in the cycle
 after an allocation, which is also the cycle in which the allocating op
@@ -408,10 +418,12 @@ that replays again keeps its place among the ops of its line.
        already mended
      - ``WAIT_LINE``
      - no older entry of the same line is left in the queue
-   * - Maintenance line op whose line has a live MSHR, or maintenance set
-       walk that finds a pending way
+   * - Maintenance line op whose line has a live MSHR
      - ``WAIT_FILL``
      - any fill op leaves D in this slice
+   * - Maintenance set walk that finds a pending way
+     - ``WAIT_FILL``
+     - a fill op of its set leaves D
 
 For line order, stage C matches the op's line against the valid queue
 entries, or for a replayed op against the entries older than its own. An
@@ -506,6 +518,14 @@ replays and handles only the lowest such way:
   valid and dirty. The slice event carries ``occ_drop`` with the way's
   partition. Ops behind it see the cleared way through row forwarding, so
   none of them finds the error again.
+
+A correction that does not hold drops its way. The fix register keeps the
+set and way after the write, and ``fix_check_q`` is set by the write. It is
+cleared when the next op of that set that read its tags after the write
+leaves D, or when a new correction is requested. If that op finds a
+correctable error in the same way (``error_again``), D treats it as
+uncorrectable and drops the way. This bounds a stuck tag bit to one
+correction and one drop per line.
 
 Up to three ops of the same set can read the tags before a correction is
 written: the ones in T, C and D when the fix is requested. The op in D while
@@ -959,7 +979,7 @@ Known limitations
   ECC").
 * A tag error in a pending way, that is a way whose self-fill is in flight,
   is not reported, because the self-fill writes the tag again.
-* A set walk that waits for a pending way wakes at every fill of its slice,
-  not only at the fill of that way, so under miss traffic it can take several
-  pipeline slots before it commits. In ``tag_pipe::maint_under_traffic`` the
-  maintenance ops replayed 662 times for 254 that committed.
+* A set walk that waits for pending ways wakes at every fill of its set,
+  not only at the fill that clears the last pending way, so it replays once
+  for each fill of its set during its wait. A maintenance line op wakes at
+  every fill of its slice, like a read.
