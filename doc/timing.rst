@@ -447,7 +447,9 @@ stage T, through the port arbiter and the two-entry input FIFOs, whose
 compare folds away. Its loss of 31.6 ps is therefore put down to the spread
 between two runs of the synthesis, which trades spare time for area. The
 slice's +230.9 ps before the guards is below the +298.1 ps of the table
-above, which was measured before the maintenance engine was merged.
+above, which was measured before the maintenance engine was merged. The RTL
+with both the guards and the maintenance replay slot has not been
+synthesized.
 
 Known misses
 ------------
