@@ -709,7 +709,11 @@ cycle writes the entry's state from registers, with the entry as a one-hot
 vector, and clears the wait if the predecessor leaves in that cycle. An
 entry is ready when it is linked, complete and no longer waiting for its
 predecessor, and one ready entry leaves per cycle, round-robin. An entry in
-error is complete as soon as it is linked.
+error is complete as soon as it is linked. An answer can arrive at any cycle
+after allocation, also before the entry is linked. The join sets the done
+flag only for an entry in error and leaves it as it is otherwise, and an
+error answer that arrives in the first link cycle is carried into the record
+that the join writes.
 
 Read lines go into a 1R1W RAM of 128 lines. A line whose entry is already at
 the head of its ID bypasses that RAM and loads the R register directly, when

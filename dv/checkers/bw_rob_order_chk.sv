@@ -123,10 +123,10 @@ module bw_rob_order_chk
   a_offer_not_held :
   assert property (@(posedge clk) disable iff (!rst_n) avail && held |-> entry != held_entry);
 
-  // Linking writes the done flag two cycles after allocation, so an earlier answer would be lost
-  a_answer_after_link :
+  // The reorder proof lets an answer come from the cycle after allocation on, not sooner
+  a_answer_after_alloc :
   assert property (@(posedge clk) disable iff (!rst_n)
-      complete |-> clock_q - age_q[complete_entry[INDEX_W-1:0]] >= AGE_W'(3));
+      complete |-> clock_q - age_q[complete_entry[INDEX_W-1:0]] >= AGE_W'(1));
 
   // Shadow each entry from allocation to its single leave and check same-ID order
   // A waiting entry must wait on an older live entry of its ID, or it would never leave.

@@ -78,6 +78,8 @@ module bw_rob_order
   logic bypass_leave;
 
   logic [INDEX_W-1:0] complete_index;
+  logic link_answer_err;
+  logic [ENTRIES-1:0] answer_err;
 
   assign query_index = query_entry[INDEX_W-1:0];
   assign complete_index = complete_entry[INDEX_W-1:0];
@@ -205,9 +207,13 @@ module bw_rob_order
     end
   end
 
+  // Carry an error answer that came while linking, because the join rewrites the record
+  assign link_answer_err = complete && complete_err && complete_index == link_entry_q;
+
   always_ff @(posedge clk) begin
     if (link_valid_q) begin
       join_info_q <= link_info_q;
+      join_info_q.err <= link_info_q.err || link_answer_err;
       join_tail_q <= link_tail;
       join_behind_q <= link_behind;
     end
@@ -241,10 +247,14 @@ module bw_rob_order
         done_q[complete_index] <= 1'b1;
       end
 
+      // Set done only for an entry in error. An answer may already have come, and the done flag of a
+      // free entry is low.
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         if (join_hot_q[e]) begin
           linked_q[e] <= 1'b1;
-          done_q[e]   <= join_info_q.err;
+          if (join_info_q.err) begin
+            done_q[e] <= 1'b1;
+          end
         end
       end
 
@@ -266,15 +276,19 @@ module bw_rob_order
   end
 
   // Keep the burst record and predecessor of each entry
-  always_ff @(posedge clk) begin
-    if (complete) begin
-      info_q[complete_index].err <= info_q[complete_index].err | complete_err;
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      answer_err[e] = complete && complete_err && complete_index == INDEX_W'(e);
     end
+  end
+
+  always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       if (join_hot_q[e]) begin
         prev_q[e] <= join_tail_q;
         info_q[e] <= join_info_q;
       end
+      info_q[e].err <= (join_hot_q[e] ? join_info_q.err : info_q[e].err) || answer_err[e];
     end
   end
 
