@@ -54,44 +54,50 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - 1 to 2 s each (8 to 12 s)
-   * - Same-ID order, every entry answered once, no starving entry, no offer
-       of a held entry
+     - 1 to 2 s each (1 to 3 s)
+   * - Same-ID order, every entry answered once, no starving or stalled
+       entry, error flags, no offer of a held entry
      - ``bw_rob_order`` (``rob_order2``)
      - 2 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 2 s (10 s)
-   * - Same-ID order, every entry answered once, no starving entry, no offer
-       of a held entry
+     - 3 s (3 s)
+   * - As above
+     - ``bw_rob_order`` (``rob_order3``)
+     - 3 entries, 2 IDs
+     - abc pdr
+     - unbounded
+     - proved
+     - 26 s (28 s)
+   * - As above
      - ``bw_rob_order`` (``rob_order4_one_id``)
      - 4 entries, 1 ID
      - abc pdr
      - unbounded
      - proved
-     - 28 s (110 s)
-   * - Every entry answered once, no starving entry, no offer of a held entry
+     - 53 s (101 s)
+   * - As above, without same-ID order
      - ``bw_rob_order`` (``rob_order4``)
      - 4 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 3 s (12 s)
-   * - Same-ID order and the properties above
+     - 16 s (35 s)
+   * - Same-ID order
      - ``bw_rob_order`` (``rob_order4_order``)
      - 4 entries, 2 IDs
      - abc bmc3
      - bounded, 16 cycles
      - no failure
-     - 38 s (152 s)
+     - 31 s (60 s)
    * - No write-back entry allocated or counted free before its B
      - ``bw_writeback`` (``writeback``)
      - 16 entries, 2 MSHRs, 4 lines
      - abc pdr
      - unbounded
      - proved
-     - 11 s (42 s)
+     - 11 s (10 s)
    * - One live MSHR per line, allocation of a free MSHR, victim legality in
        the pipeline
      - ``bw_tag_pipe`` with ``bw_mshr``, ``bw_replay_q`` and ``bw_repl``
@@ -100,20 +106,20 @@ Results
      - smtbmc bitwuzla
      - bounded, 20 cycles
      - no failure
-     - 101 s (287 s)
+     - 95 s (141 s)
    * - Reach of the bound above (cover statements)
      - ``bw_tag_pipe`` (``tag_pipe_reach``)
      - as above
      - smtbmc bitwuzla
      - 14 cycles
      - every cover reached
-     - 163 s (349 s)
+     - 161 s (203 s)
 
 Every row is measured by ``make formal``, which prints the processor time that
 SymbiYosys reports for each job and the wall time in parentheses. The run
 took four jobs at a time on the shared build machine (8 cores) while its load
-average was between 30 and 44, and the whole target took 349 seconds of wall
-time. The longest job, the reach of the tag pipeline bound, used 163 seconds
+average fell from about 20 to 6, and the whole target took 203 seconds of wall
+time. The longest job, the reach of the tag pipeline bound, used 161 seconds
 of processor time, so the target should take about three minutes on four free
 cores, which has not been measured.
 
@@ -166,19 +172,29 @@ following at every cycle:
 - An answered entry at the head of its ID is passed over in fewer than
   ``ENTRIES`` cycles in which the unit takes an entry, so every entry is
   answered exactly once.
+- While a linked, answered entry has no older live entry of its ID, some
+  entry is ready (``select_valid``, ``a_ready_when_eligible``). The bound
+  above counts only cycles in which an entry is taken, so without this
+  property an entry that waits on a predecessor that has already left, or
+  whose answer was lost, would stall the unit unnoticed.
+- The error flag in the record of a selected entry, and of the entry held in
+  the RAM stage, is set exactly when the entry was allocated in error or an
+  answer for it carried an error (``a_select_err``, ``a_held_err``).
 - An offered entry is never the entry held in the RAM stage of ``bw_resp``,
   whose record is still being read (``a_offer_not_held``).
 
 The environment follows the ingress and the response unit:
 
 - The ingress allocates only when ``avail`` is high.
-- The slice answers each live entry once, no sooner than three cycles after
-  its allocation. An answer passes the request register of the ingress and
-  stages A to D of a slice, so it cannot come sooner than four cycles after
-  allocation. Linking writes the done flag two cycles after allocation, so an
-  answer in either of the first two cycles would be lost and the entry would
-  never leave. ``bw_rob_order_chk`` asserts the three cycles in simulation
-  (``a_answer_after_link``).
+- The slice answers each live entry once, at any cycle after its
+  allocation, and names an entry below ``ENTRIES``. A real answer passes the
+  request register of the ingress and stages A to D of a slice, so it comes
+  four or more cycles after allocation, but the unit does not rely on this.
+  An answer that arrives while the entry is being linked keeps its done flag,
+  because the join sets that flag only for an entry in error. An error answer
+  in the first link cycle is carried into the record that the join writes.
+  ``bw_rob_order_chk`` asserts in simulation that no answer comes in the
+  allocation cycle (``a_answer_after_alloc``).
 - Entries with ``err`` set are answered at allocation and get no slice answer.
 - The harness models the RAM stage of ``bw_resp`` as it is written. The unit
   takes a selected entry whenever the stage is empty or is emptied in that
@@ -194,15 +210,27 @@ another ID to sit between two of one ID. The proof sets the start values of the 
 model. The two records are read only after a link has written them, and the
 tail live flags are reset in the first cycle.
 
-The proof runs at two sizes. At 2 entries with both IDs, and at 4 entries
-with ID 0 alone (``IDS`` set to 1), every property is proved without a bound.
-At 4 entries with both IDs the properties other than same-ID order are proved
-without a bound, and same-ID order is checked to a depth of 16 cycles from
-reset. Longer sequences with an entry of another ID between two of one ID are
-not covered at that size. An unbounded run of the order properties at 4
-entries with both IDs (abc pdr) was stopped after 15 minutes without an
-answer, and a bounded run took about twice as long for every further cycle of
-depth. The proof covers ``bw_rob_order`` with a
+The proof runs at three sizes. At 2 and 3 entries with both IDs, and at 4
+entries with ID 0 alone (``IDS`` set to 1), every property is proved without
+a bound. At 4 entries with both IDs the properties other than same-ID order
+are proved without a bound, and same-ID order is checked to a depth of 16
+cycles from reset. Longer sequences with an entry of another ID between two of one ID are
+not covered at that size, but 3 entries with both IDs hold such a sequence
+and are proved without a bound. The bounded job checks only the order
+properties, because the others are proved without a bound at the same size.
+With every property in it and answers allowed from the cycle after
+allocation, the bounded job reached only depth 14 within its 900 seconds on
+the loaded machine. An unbounded run of the order properties at 4 entries
+with both IDs (abc pdr) was stopped after 15 minutes without an answer, on
+the harness that still held answers back for three cycles.
+
+At 3 entries the index field of an answer can hold 3, which names no entry.
+The harness must keep the arriving index below ``ENTRIES``, because an index
+past the end reads the shadow state out of range, which the solver may set
+freely. Before that limit was added, the 3-entry run failed at cycle 3 with a
+bypass of entry 3 (``a_bypass_order``), a fault of the harness and not of
+the RTL. The product has 128 read and 64 write entries, so every index it
+receives names an entry. The proof covers ``bw_rob_order`` with a
 model of the RAM stage, not the R register and RAM of ``bw_resp`` themselves.
 In simulation ``bw_resp_chk`` checks the RAM hazards and the R and B
 handshakes, and the top-level tests check the order of responses per ID at
@@ -287,7 +315,20 @@ formal``.
    * - ``bw_rob_order``
      - a new entry never waits behind the tail of its ID
      - ``rob_order2``, ``rob_order4_one_id`` and ``rob_order4_order``
-     - same-ID order of a bypass, at cycle 6 (cycle 7 with one ID)
+     - same-ID order of a bypass, at cycle 6 (cycle 8 with one ID)
+   * - ``bw_rob_order``
+     - the link step counts a tail that left in the cycle before as live
+     - ``rob_order2`` and ``rob_order3``
+     - ``a_ready_when_eligible``, at cycle 8
+   * - ``bw_rob_order``
+     - the join writes the done flag from the allocation error, which drops an
+       answer that came while linking (the RTL before answers were kept)
+     - ``rob_order2``
+     - ``a_ready_when_eligible``, at cycle 5
+   * - ``bw_rob_order``
+     - an error answer in the first link cycle is not carried into the join
+     - ``rob_order2``
+     - ``a_select_err``, at cycle 5
    * - ``bw_writeback``
      - an entry in flight drains without waiting for B
      - ``writeback``
@@ -297,11 +338,10 @@ formal``.
      - ``tag_pipe``
      - one live MSHR per line, at cycle 8
 
-Dropping the check of a tail that left in the cycle before from the link step
-of ``bw_rob_order`` fails no property at 2 entries or within the bound at 4.
-The new entry then waits on an entry that has already left, and it is
-released when that slot is next taken, so the change costs latency but keeps
-order and the starvation bound.
+The late release in the second ``bw_rob_order`` row keeps order and the
+starvation bound, because the new entry is released when the slot of the
+departed tail is next taken. It failed no property until
+``a_ready_when_eligible`` was added.
 
 Checkers in simulation
 ----------------------
@@ -325,8 +365,7 @@ Checkers in simulation
      - ``bw_rob_order_chk``: ``a_select_answered``, ``a_bypass_unanswered``,
        ``a_select_in_order``, ``a_bypass_in_order``, ``a_no_starving``,
        ``a_two_leaves_differ``, ``a_offer_not_held``
-   * - Answers no sooner than three cycles after allocation (assumed by the
-       reorder proof)
-     - ``bw_rob_order_chk``: ``a_answer_after_link``
+   * - No answer in the allocation cycle (assumed by the reorder proof)
+     - ``bw_rob_order_chk``: ``a_answer_after_alloc``
    * - No write-back entry freed before its B
      - ``bw_writeback_chk``: ``a_alloc_not_owed``, ``a_free_not_owed``

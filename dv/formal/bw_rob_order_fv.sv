@@ -106,6 +106,7 @@ module bw_rob_order_fv
   logic [ENTRIES-1:0] young_q;
   logic [ENTRIES-1:0] joining_q;
   logic [ENTRIES-1:0][ID_BITS-1:0] id_q;
+  logic [ENTRIES-1:0] err_q;
   logic [ENTRIES-1:0][ENTRIES-1:0] older_q;
   logic [ENTRIES-1:0][INDEX_W:0] starved_q;
   logic [ENTRIES-1:0] eligible;
@@ -118,7 +119,7 @@ module bw_rob_order_fv
   assign select_leave = select_valid && take;
   assign new_index = entry[INDEX_W-1:0];
   assign select_index = select_entry[INDEX_W-1:0];
-  assign unused_info = ^{query_info, select_info, held_info};
+  assign unused_info = ^{query_info, select_info[$bits(rob_info_t)-1:1], held_info[$bits(rob_info_t)-1:1]};
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
@@ -154,6 +155,7 @@ module bw_rob_order_fv
       end
       if (arrive) begin
         answered_q[arrive_index] <= 1'b1;
+        err_q[arrive_index] <= err_q[arrive_index] || arrive_err;
       end
       if (alloc && avail) begin
         live_q[new_index] <= 1'b1;
@@ -162,6 +164,7 @@ module bw_rob_order_fv
         joining_q[new_index] <= 1'b0;
         settled_q[new_index] <= 1'b0;
         id_q[new_index] <= alloc_id;
+        err_q[new_index] <= alloc_info.err;
         for (int unsigned o = 0; o < ENTRIES; o++) begin
           older_q[o][new_index] <= live_q[o] && !leaving[o];
           older_q[new_index][o] <= 1'b0;
@@ -171,7 +174,7 @@ module bw_rob_order_fv
   end
 
   // Environment: the ingress allocates only what is offered, and the slice answers a live entry once,
-  // no sooner than three cycles after its allocation
+  // at any cycle after its allocation
   always_comb begin
     if (!started_q) begin
       assume (!rst_n);
@@ -179,8 +182,7 @@ module bw_rob_order_fv
     assume (!alloc || avail);
     assume (32'(alloc_id) < IDS);
     if (arrive) begin
-      assume (live_q[arrive_index] && !answered_q[arrive_index] &&
-              settled_q[arrive_index]);
+      assume (32'(arrive_index) < ENTRIES && live_q[arrive_index] && !answered_q[arrive_index]);
     end
   end
 
@@ -196,12 +198,19 @@ module bw_rob_order_fv
       if (select_leave) begin
         a_select_answered : assert (32'(select_entry) < ENTRIES && live_q[select_index] &&
                                     answered_q[select_index]);
+        a_select_err : assert (select_info.err == err_q[select_index]);
+      end
+      if (held_q) begin
+        a_held_err : assert (held_info.err == err_q[held_entry_q[INDEX_W-1:0]]);
       end
       if (bypass) begin
         a_bypass_live : assert (live_q[arrive_index] && !answered_q[arrive_index]);
       end
       if (select_leave && bypass) begin
         a_one_leave_each : assert (select_entry != arrive_entry);
+      end
+      if (|eligible) begin
+        a_ready_when_eligible : assert (select_valid);
       end
     end
   end

@@ -121,9 +121,7 @@ weaknesses found by reasoning or review.
 | 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 17.4 ps at three endpoints of slice 4, on the route from an output queue through the pipeline hold and the fill commit of stage D into the cost unit's lookup queue. That route has 398 ps to spare in the slice built alone. Every unit built alone meets the clock, the slice by 298 ps, the maintenance engine by 354 ps. The flat top has not been synthesized with the maintenance engine and the tag-error changes, and the slice not with both the victim sort and the maintenance ops, see `doc/timing.rst`. |
 | No layout, equivalence check or netlist simulation | `make pnr`, the equivalence run and the netlist test from unknown state are not written. |
 | Coverage is not in CI | `make coverage` is written and `make test` collects the data, but no run of the whole suite has produced a report yet, so no line or branch figure of the whole suite is known. Partial runs gave 94.0% of line points and 93.3% of branch points (the 16 slice testbench runs) and 91.4% and 93.5% (14 top-level runs), with four of the six cover points missed. In those runs `top_review.all_ways_at_cost_three_while_hit_raises_one` on the min build did not reach its own cover point. |
-| MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See `doc/formal.rst`. |
-| The reorder proofs miss a late release | With the check of a tail that left in the cycle before taken out of the link step of `bw_rob_order` (a deliberate test bug, applied to a copy), no proof fails. The new entry then waits on an entry that has already left until that slot is taken again, which at 2 and 4 entries stays inside the starvation bound. At 128 entries the wait could last much longer. The same copy was not run against the simulation tests. |
-| A reorder answer in the two cycles after allocation would be lost | Linking writes an entry's done flag two cycles after allocation, so an answer arriving earlier is overwritten and the entry never leaves. No slice answers that fast. The proof assumes answers three or more cycles after allocation, and `bw_rob_order_chk` asserts it in simulation. |
+| MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See `doc/formal.rst`. |
 | Reads past the end of arrays whose size is not a power of two | `make elab` reported 16 such reads in the default build and 21 in `mid` (MSHR file read ports, fill buffer reads, FIFO outputs, the write-back requester table and the tag pipeline's way selects). None is guarded yet. |
 | A stuck tag bit hangs its set | A tag bit that stays wrong after its correction is written makes every op of the set replay for the tag again, without limit. Found by the review of maintenance and error handling; no fix yet. |
 | A waiting set op wakes at every fill of its slice | A set op that waits for pending ways replays at every fill in its slice, not only those of its set (662 replays for 254 committed ops in the slice test `maint_under_traffic`). |
