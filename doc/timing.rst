@@ -89,13 +89,15 @@ The figures below were measured by ``make synth`` unit by unit. The column
 "Before" holds the worst slack of the run on a copy of the RTL taken on
 20 December 2026 at 12:09 UTC, before the changes described under "Changes
 for the clock". The other columns come from the runs after those changes:
-``slice``, ``slice_256k``, ``resp`` and ``regs`` alone on the RTL of this
+``slice``, ``slice_256k`` and ``regs`` alone on the RTL of this
 branch before the maintenance engine was merged, and ``llc`` on a copy taken
 at 16:38 UTC, also without the engine. That run took 65 minutes on a loaded
 machine. ``ingress`` and ``rsp_xbar`` were
 not run again, because their RTL has not changed since the first run.
 ``top_shell`` was not run again. The ``maint`` row was measured by ``make
-synth-maint`` on the RTL of the maintenance engine. Area includes the macros.
+synth-maint`` on the RTL of the maintenance engine, and the ``resp`` row by
+``make synth-resp`` on the RTL that keeps a reorder answer arriving during
+linking. Area includes the macros.
 
 .. list-table::
    :header-rows: 1
@@ -155,13 +157,13 @@ synth-maint`` on the RTL of the maintenance engine. Area includes the macros.
      - +739.2
      - +346.8
    * - ``resp``
-     - 55,621
+     - 54,035
      - 8
-     - 9,899
-     - +392.4
+     - 9,685
+     - +375.5
      - 0
-     - +454
-     - +441.8
+     - +446
+     - +383.4
      - +386.0
    * - ``rsp_xbar``
      - 3,402
@@ -191,10 +193,14 @@ synth-maint`` on the RTL of the maintenance engine. Area includes the macros.
      - +525.2
      - not run
 
-The ``resp`` row was measured before the second change to the reorder
-linking and the staged read record (see below), so it does not yet show them.
-Its worst path then ran from the response tag input through the bypass check
-into the wait decision of the tail lookup (``join_behind_q``).
+The worst path of ``resp`` runs from the response tag input into the burst
+offset of the R register (``cur_wrap_low_q``). The tail lookup of the read
+entries (stage ``rob_lookup``, to ``join_*``) has +472.0 ps and the join
+(``rob_join``) +1,316.8 ps. A run of ``make synth-resp`` on the RTL before
+early answers were kept gave +348.1 ps, on the same kind of path into
+``cur_offset_q``, and +481.8 ps and +1,378.0 ps for the two stages. The
+change does not touch the load of the R register, so the difference between
+the two runs comes from synthesis.
 
 The flat top was built twice. The first run, on the RTL with the first
 change to the reorder linking, missed the clock by 199.3 ps, against 342.2 ps
@@ -274,10 +280,10 @@ Worst paths
      - ``u_fill_buf.queue_q``
      - 30 cells
    * - ``resp``
-     - +392.4
+     - +375.5
      - input ``rsp`` (response tag)
-     - ``u_rd_order.join_behind_q``
-     - 29 cells of bypass check and tail lookup
+     - ``cur_wrap_low_q``
+     - 15 cells of R register load
    * - ``regs``
      - +377.3
      - input ``penable``
@@ -412,9 +418,8 @@ through the pipeline hold and the fill commit of stage D into the cost unit's
 lookup queue. The route was not among those changed here, and it meets the
 clock with 397.9 ps to spare in ``slice`` built alone. The flat top has not
 been built with the maintenance engine. ``top_shell``, ``slice``,
-``slice_256k``, ``resp`` and ``regs`` have not been run again on the RTL with
-the engine merged, and ``resp`` and the slice builds not on the RTL of the
-second attempt either.
+``slice_256k`` and ``regs`` have not been run again on the RTL with the engine
+merged, and the slice builds not on the RTL of the second attempt either.
 
 Not run
 -------
