@@ -233,9 +233,11 @@ Protocol models
        younger op of the same line, which then commits first.
      - high
      - A replayed op keeps its place in line order until it commits.
-     - found by reasoning. The protocol models cannot reach it at two
-       lines, and ``tag_pipe::line_order_wait`` covers line-order waiting but
-       not a second replay (known issue)
+     - ``top_hazards::write_replayed_twice_keeps_its_place``,
+       ``top_hazards::fifth_read_replayed_twice_keeps_its_place``, line
+       order of the scoreboard. Found by reasoning, since the protocol models
+       cannot reach it at two lines. The tests were run on the fixed design
+       only, not on a copy that puts a replayed op back at the queue's tail.
    * - A miss runs stage C in the cycle of a write-back entry's B handshake
        and orders its copy one cycle later, from D. The entry has already
        been freed and can even be taken by that same op's dirty victim.
@@ -249,10 +251,15 @@ Review of maintenance and error handling
 
 A review of the maintenance engine and the error handling, made after both
 were written, found the cases below. The ``top_maint`` tests named here were
-run on the min and odd builds of the fixed design. None of them was run
-against the design before its fix, except
-``start_uses_the_bounds_it_checked``, which also passed there, so it does not
-show that the old fault is caught.
+run on the min and odd builds of the fixed design. The start way, fence and
+bounds fixes were also undone in copies of the tree (test plan, section
+"Top-level maintenance tests"). The hot-writer and miss-stream tests fail
+there, but ``start_uses_the_bounds_it_checked`` and
+``bounds_written_around_the_start`` pass with the bounds fix undone, so no
+test is known to catch that fault. ``clean_of_all_beside_a_stream_of_misses``
+failed on the default build while a maintenance op still needed more than four
+free replay slots, and ``tag_pipe::stuck_tag_bit`` does not finish on the
+design without the drop of a way whose correction did not hold.
 
 .. list-table::
    :header-rows: 1
@@ -284,10 +291,13 @@ show that the old fault is caught.
    * - Set ops that wait for pending ways fill the replay queue, and port
        requests that need a replay slot are locked out.
      - medium
-     - A maintenance op is admitted only while more than four replay-queue
-       slots stay free for port requests.
-     - ``tag_pipe::maint_keeps_replay_slots``, checker
-       ``bw_replay_q_chk``
+     - Maintenance ops hold at most four replay-queue slots. The first fix
+       admitted a maintenance op only while more than four slots were free,
+       which let reads that wait for the ways of one busy set stall the walk
+       of their slice beside a miss stream. A port request now also leaves
+       the last free slot to a waiting maintenance op.
+     - ``tag_pipe::maint_keeps_replay_slots``, checkers
+       ``bw_replay_q_chk`` and ``bw_tag_pipe_chk``
    * - A dirty line whose tag has an uncorrectable error is dropped without
        a report when a data error is reported in the same cycle.
      - high
@@ -303,8 +313,10 @@ show that the old fault is caught.
        read of its set, so every op of the set replays for the tag
        correction forever.
      - medium
-     - None yet. The README lists it as a known issue.
-     - Not tested
+     - A correction that does not hold drops its way. The next op of the set
+       that reads the tags after the corrected tag was written drops the way
+       as uncorrectable when it finds the same way in error.
+     - ``top_ecc::stuck_tag_bit_does_not_hold_its_set``
    * - Occupancy counters drift when a way with an uncorrectable tag is
        dropped.
      - medium
@@ -315,7 +327,9 @@ show that the old fault is caught.
        start changes the operation after it was checked.
      - medium
      - The engine captures the bounds in the cycle of the check.
-     - ``top_maint::start_uses_the_bounds_it_checked``
+     - ``top_maint::start_uses_the_bounds_it_checked``,
+       ``top_maint::bounds_written_around_the_start``. Both pass with the
+       fix undone, so the fault is not shown to be caught.
    * - A read that follows a clean-invalidate of a line with a poisoned word
        gets SLVERR or memory's own word, depending on whether it takes the
        line from the write-back entry or from memory.
