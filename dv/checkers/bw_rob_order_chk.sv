@@ -126,7 +126,7 @@ module bw_rob_order_chk
   // The reorder proof lets an answer come from the cycle after allocation on, not sooner
   a_answer_after_alloc :
   assert property (@(posedge clk) disable iff (!rst_n)
-      complete |-> clock_q - age_q[complete_entry[INDEX_W-1:0]] >= AGE_W'(1));
+      complete && alloc && avail |-> complete_entry[INDEX_W-1:0] != new_index);
 
   // Shadow each entry from allocation to its single leave and check same-ID order
   // A waiting entry must wait on an older live entry of its ID, or it would never leave.
