@@ -54,7 +54,7 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - 1 to 2 s each (1 to 3 s)
+     - 1 to 2 s each (3 to 4 s)
    * - Same-ID order, every entry answered once, no starving or stalled
        entry, error flags, no offer of a held entry
      - ``bw_rob_order`` (``rob_order2``)
@@ -62,42 +62,42 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - 3 s (3 s)
+     - 3 s (6 s)
    * - As above
      - ``bw_rob_order`` (``rob_order3``)
      - 3 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 26 s (28 s)
+     - 23 s (44 s)
    * - As above
      - ``bw_rob_order`` (``rob_order4_one_id``)
      - 4 entries, 1 ID
      - abc pdr
      - unbounded
      - proved
-     - 53 s (101 s)
+     - 62 s (116 s)
    * - As above, without same-ID order
      - ``bw_rob_order`` (``rob_order4``)
      - 4 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 16 s (35 s)
+     - 52 s (103 s)
    * - Same-ID order
      - ``bw_rob_order`` (``rob_order4_order``)
      - 4 entries, 2 IDs
      - abc bmc3
      - bounded, 16 cycles
      - no failure
-     - 31 s (60 s)
+     - 34 s (68 s)
    * - No write-back entry allocated or counted free before its B
      - ``bw_writeback`` (``writeback``)
      - 16 entries, 2 MSHRs, 4 lines
      - abc pdr
      - unbounded
      - proved
-     - 11 s (10 s)
+     - 11 s (18 s)
    * - One live MSHR per line, allocation of a free MSHR, victim legality in
        the pipeline
      - ``bw_tag_pipe`` with ``bw_mshr``, ``bw_replay_q`` and ``bw_repl``
@@ -106,20 +106,20 @@ Results
      - smtbmc bitwuzla
      - bounded, 20 cycles
      - no failure
-     - 95 s (141 s)
+     - 100 s (189 s)
    * - Reach of the bound above (cover statements)
      - ``bw_tag_pipe`` (``tag_pipe_reach``)
      - as above
      - smtbmc bitwuzla
      - 14 cycles
      - every cover reached
-     - 161 s (203 s)
+     - 174 s (262 s)
 
 Every row is measured by ``make formal``, which prints the processor time that
 SymbiYosys reports for each job and the wall time in parentheses. The run
 took four jobs at a time on the shared build machine (8 cores) while its load
-average fell from about 20 to 6, and the whole target took 203 seconds of wall
-time. The longest job, the reach of the tag pipeline bound, used 161 seconds
+average fell from about 17 to 3, and the whole target took 262 seconds of wall
+time. The longest job, the reach of the tag pipeline bound, used 174 seconds
 of processor time, so the target should take about three minutes on four free
 cores, which has not been measured.
 
