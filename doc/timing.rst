@@ -56,8 +56,10 @@ changing), and ``SYNTH_THREADS`` sets the thread count (4 by default).
      - ``bw_maint``
      - 8 slices, 16 ways, 2048 sets
 
-The flat ``llc`` needs about 11 GB of memory and 7 to 10 minutes, so you
-should not start it beside another run of that size.
+The flat ``llc`` needed about 11 GB of memory before the maintenance engine
+was merged. With the engine it passed 13.9 GB while still optimizing words,
+so you need more than 16 GB free and should not start it beside another run
+of that size.
 
 Each unit writes its netlist, cell and area reports, the worst paths and the
 log to ``build/synth/<unit>/``. Units listed in ``syn/stages.txt`` also get
@@ -409,6 +411,54 @@ registered carry. The stages are timed in ``regs`` and in the flat top.
 
 Every counter stage meets the clock.
 
+Index guards
+~~~~~~~~~~~~
+
+Every read by an index into an array whose size is not a power of two is
+compared with that size (microarchitecture guide, section "RAMs"). In the
+default build this adds a compare to the reads of the MSHR file, the fill
+buffers, the FIFO heads and the write-back read bookkeeping, all at 48
+entries. ``make synth-slice`` was run on the RTL just before the guards and on
+the RTL with them. The paths below were timed on both netlists by the stage timing
+of ``make synth``, given a list of these paths in place of
+``syn/stages.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before (ps)
+     - With guards (ps)
+   * - Worst slack of ``slice``
+     - +230.9
+     - +226.7
+   * - ``u_writeback.u_copy_orders.read_ptr_q`` to ``u_fill_buf.queue_q``
+     - +230.9
+     - +371.4
+   * - ``u_pipe.d_*`` to ``u_cost.queue_q``
+     - +515.4
+     - +580.9
+   * - ``u_fill_buf.head_q`` to ``u_pipe.t_op``
+     - +599.0
+     - +610.8
+   * - From ``u_pipe.d_mshr_idx``
+     - +680.1
+     - +741.4
+   * - Any start to ``u_pipe.t_op``
+     - +258.3
+     - +226.7
+
+The worst path before the guards, from the read pointer of the copy orders
+into the fill-ready queue, passes the guarded FIFO head and gained 140.5 ps.
+With the guards the worst path runs from the request valid of port 0 into
+stage T, through the port arbiter and the two-entry input FIFOs, whose
+compare folds away. Its loss of 31.6 ps is therefore put down to the spread
+between two runs of the synthesis, which trades spare time for area. The
+slice's +230.9 ps before the guards is below the +298.1 ps of the table
+above, which was measured before the maintenance engine was merged. The RTL
+with both the guards and the maintenance replay slot has not been
+synthesized.
+
 Known misses
 ------------
 
@@ -417,9 +467,24 @@ After two attempts in the RTL the flat top still misses the clock by 17.4 ps
 through the pipeline hold and the fill commit of stage D into the cost unit's
 lookup queue. The route was not among those changed here, and it meets the
 clock with 397.9 ps to spare in ``slice`` built alone. The flat top has not
-been built with the maintenance engine. ``top_shell``, ``slice``,
-``slice_256k`` and ``regs`` have not been run again on the RTL with the engine
-merged, and the slice builds not on the RTL of the second attempt either.
+been built with the maintenance engine. A run of ``make synth-llc`` on the
+merged RTL was stopped after 26 minutes in word optimization, when it held
+13.9 GB and the shared machine had 1 GB left, so its slack is not known.
+``top_shell``, ``slice`` and ``regs`` have not been run again on the RTL with
+the engine merged, and ``slice`` not on the RTL of the second attempt either.
+
+``make synth-slice_256k`` was run again on the merged RTL, with the
+maintenance engine and the tag-error changes, for the layout. It gave
+363,544 cells (74 macros), 172,355 um², a worst slack of +327.0 ps from the
+input ``rst_n`` to ``u_cost.u_period.limit_hi_end_q`` and an estimate of
++423 ps. Stage C had +510.6 ps, its victim sort +516.5 ps and stage D
++456.3 ps. The layout of that netlist misses the clock, as the layout guide
+(``doc/layout.rst``) describes. After the replay slot and admission changes
+to the tag pipeline and the replay queue were merged (commit ``856eb33``), a
+further run gave 363,340 cells, 172,311 um², a worst slack of +264.0 ps from
+``cfg_q`` to ``u_cost.u_period.limit_lo_end_q`` and an estimate of +360 ps.
+Stage C and its victim sort then had +296.4 ps and stage D +359.1 ps. That
+netlist has not been laid out.
 
 Not run
 -------
@@ -432,4 +497,6 @@ The following were not run, and their results are not known:
 * ``bw_req_xbar`` on its own. It has no clock and is timed only inside
   ``llc`` and ``top_shell``.
 * Builds other than the default and the 256 KiB slice.
-* Placement and routing.
+
+The layout of the 256 KiB slice, its equivalence check and the netlist
+simulations are described in the layout guide (``doc/layout.rst``).

@@ -102,8 +102,9 @@ bugs and never part of the product. A row counts as caught only when its test
 fails on the copy, and a build error or a wall-clock time-out does not count.
 
 `make formal` runs the SymbiYosys proofs described in the formal proof guide, and
-`make model` runs the protocol models of the slice. Synthesis and layout
-targets are described in `tools/README.rst`.
+`make model` runs the protocol models of the slice. Synthesis, layout,
+equivalence and netlist simulation targets are described in `tools/README.rst`,
+the synthesis results in the timing guide and the layout in the layout guide.
 
 ## Measured results
 
@@ -125,10 +126,17 @@ changed. Timing figures come from `make synth` and are explained in
 | Line coverage of `rtl/`, whole suite | at least 90% | 96.6% (489 of 506 points) | `make test coverage-report` |
 | Branch coverage of `rtl/`, whole suite | at least 90% | 98.1% (610 of 622 points) | `make test coverage-report` |
 | Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 6 of 6 | `make test coverage-report` |
-| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2,222 ps) | not met in the flat top, worst slack -17 ps. Every unit alone meets it, the slice by 298 ps (325 ps at 256 KiB). | `make synth` |
+| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2,222 ps) | not met in the flat top, worst slack -17 ps. Every unit alone meets it, the slice by 298 ps (264 ps at 256 KiB on the current RTL). | `make synth` |
+| Clock, 256 KiB slice layout, setup at the slow corner | 450 MHz (2,222 ps) | not met, worst slack -976.2 ps after the clock tree and repair and -916.9 ps after global routing, best of two runs | `make pnr` |
+| Hold, 256 KiB slice layout | no negative slack at either corner | not met, 45,592 endpoints after global routing, worst -544.8 ps after the clock tree (inputs) | `make pnr` |
+| Routed 256 KiB slice | every net routed, no DRC violation | not met, 1,316 router DRC violations | `make pnr` |
+| Routed netlist equal to the RTL | proved | not proved. Routed equals synthesized, synthesized against RTL undecided | `make equiv` |
+| Control outputs known after reset from x, min build netlist | every cycle | passed | `make netlist-reset` |
+| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed | `make netlist-top` |
 
-`make pnr` is not written yet. When it is, it runs one slice reduced to
-256 KiB (256 sets).
+The layout of one slice reduced to 256 KiB (256 sets), its equivalence check
+and the netlist simulations are described in the layout guide
+(`doc/layout.rst`).
 
 ## Known issues
 
@@ -138,11 +146,14 @@ weaknesses found by reasoning or review.
 
 | Issue | Reason |
 |---|---|
-| Fourteen top-level tests fail on the mid build | Since the tag-error handling was merged with the maintenance set fence, the first ops on the mid build (5 slices, 10 ways, 32 sets) replay with no cause the specification allows. The mid build passes on each of the two branches alone. A probe of `top_basic.smoke_every_port_and_slice` showed the first write (line 0x40130, slice 1) leave stage D by the tag-error branch with a tag report, while the error vector of the decision, its valid ways and its state row all read zero at that clock edge, so the decision does not follow its own inputs on this build. The cause is not found yet, and the tests are listed in `dv/known_issues.txt`. |
 | 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 17.4 ps at three endpoints of slice 4, on the route from an output queue through the pipeline hold and the fill commit of stage D into the cost unit's lookup queue. That route has 398 ps to spare in the slice built alone. Every unit built alone meets the clock, the slice by 298 ps, the maintenance engine by 354 ps. The flat top has not been synthesized with the maintenance engine and the tag-error changes, and the slice not with both the victim sort and the maintenance ops, see `doc/timing.rst`. `make synth-slice` on the RTL with the maintenance replay slot and the drop of a way whose tag correction does not hold gave +259.1 ps for the slice, with the worst path in the cost unit's period logic. The other units and the flat top were not synthesized again. |
-| No layout, equivalence check or netlist simulation | `make pnr`, the equivalence run and the netlist test from unknown state are not written. |
+| The 256 KiB slice layout misses setup and hold | After two runs the best setup slack at the slow corner is -976.2 ps after the clock tree and its repair, on the read of the 32 data macros through the multiplexer and SECDED decoder into the fill buffer, which met the clock by 327 ps in synthesis. 46,997 endpoints still miss hold after 85,394 hold buffers, by up to 544.8 ps, because the 20 ps minimum input delay is given against the port while the clock tree adds about 550 ps. The second run reached detailed routing, which left 1,316 DRC violations (97 of them shorts), and extraction refused the layout, so no sign-off slack from extracted wires is known. See the layout guide. |
+| The slice is not proved equal to its RTL | `make equiv` needs two eqcheck jobs. The synthesized 256 KiB slice against its RTL ended undecided after 1,500 s, and two longer runs were stopped for lack of memory on the shared machine, one at 7.9 GB. The routed-against-synthesized job proved the routed netlist of the second run equal to the synthesized one. |
+| The flat top was not synthesized again | `make synth-llc` on the RTL with the maintenance engine and the tag-error changes was stopped after 26 minutes at 13.9 GB, when the shared machine had 1 GB left, so its slack is not known. |
+| The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
+| No minimum reset length is specified | The specification does not say how many cycles `rst_n` must be low. The tests hold it for 8 cycles. The synthesized min build left reset with every control output known after 1 cycle, in a check by hand. |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See `doc/formal.rst`. |
-| Reads past the end of arrays whose size is not a power of two | `make elab` reported 16 such reads in the default build and 21 in `mid` (MSHR file read ports, fill buffer reads, FIFO outputs, the write-back requester table and the tag pipeline's way selects). None is guarded yet. |
+| Reads past the end of arrays whose size is not a power of two | Every index into an array whose size is not a power of two is now compared with that size, and `make elab` reports none left in any build and fails when one appears. Before the guards it found 16 such reads in the default build and 26 in `mid`, of which it printed 21, because the elaboration log shows at most 20 messages of one kind. No reachable state indexes past the end, but this rests on reasoning, not on a proof. The check of writes past the end relies on a list of forms that the simulator runs otherwise, which the elaboration tool does not claim to be complete, and the testbench checkers are not checked. |
 | An op can replay twice for one corrected tag | In `top_ecc.random_traffic_with_ram_errors` on the odd build, the read that handles a correctable tag error replays again before the corrected tag is written. Counts, captures and data are right. Listed in `dv/known_issues.txt`. |
 | Waiting maintenance ops wake more often than needed | A set walk that waits for pending ways replays at every fill of its set, and a line op that waits for its line's miss at every fill of its slice, like a read. |
 | A stuck tag bit drops each line that meets it | A correction that reads wrong again at the next op of its set drops the way as uncorrectable, so a stuck bit costs one correction and one drop per line that lands in its way, and a dirty line there is lost with a logged drop. |
