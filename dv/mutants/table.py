@@ -1,4 +1,4 @@
-"""Mutant table, unit list, joined units and waivers."""
+"""Mutant table, unit list, proofs and waivers."""
 
 import dataclasses
 from pathlib import Path
@@ -7,7 +7,6 @@ ROOT = Path(__file__).resolve().parents[2]
 FOLDER = Path("dv/mutants")
 TABLE_FILE = FOLDER / "mutants.tsv"
 UNITS_FILE = FOLDER / "units.txt"
-JOINED_FILE = FOLDER / "joined.txt"
 WAIVERS_FILE = FOLDER / "waivers.txt"
 EQUIVALENT_FILE = FOLDER / "equivalent.txt"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
@@ -68,10 +67,6 @@ def read_units(root):
     return units
 
 
-def read_joined(root):
-    return {text for _, text in listed_lines(root / JOINED_FILE)}
-
-
 def read_waivers(root):
     waivers = {}
     for number, text in listed_lines(root / WAIVERS_FILE):
@@ -82,20 +77,26 @@ def read_waivers(root):
     return waivers
 
 
+METHODS = ("netlist", "rtl")
+
+
 @dataclasses.dataclass
 class Proof:
+    method: str
     top: str
     sources: list
     parameter_sets: list
 
 
 def read_equivalent(root):
-    """Survivors proved equal to the design: id, top module, sources and the parameter sets proved."""
+    """Survivors proved equal to the design: id, method, top module, sources and the parameter sets proved."""
     proofs = {}
     for number, text in listed_lines(root / EQUIVALENT_FILE):
-        mutant, top, sources, parameters = split_fields(EQUIVALENT_FILE, number, text, 4)
+        mutant, method, top, sources, parameters = split_fields(EQUIVALENT_FILE, number, text, 5)
+        if method not in METHODS:
+            raise SystemExit(f"{EQUIVALENT_FILE}:{number}: method must be one of {', '.join(METHODS)}")
         sets = [] if parameters == "-" else [part.split() for part in parameters.split(";")]
-        proofs[mutant] = Proof(top, sources.split(), sets or [[]])
+        proofs[mutant] = Proof(method, top, sources.split(), sets or [[]])
     return proofs
 
 
