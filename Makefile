@@ -6,6 +6,7 @@ SHELL := bash
 
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
+MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
 OUT := build
 
 TOP := bw_llc
@@ -19,7 +20,7 @@ MACRO_DEFINE := BW_ASAP7_MACROS
 include rtl/builds.mk
 include tools/tools.mk
 
-.PHONY: all lint test coverage elab synth model formal mutants mutants-ci clean
+.PHONY: all lint test coverage elab synth model formal mutants clean
 
 all: lint test elab
 
@@ -91,12 +92,9 @@ formal:
 	@exit 1
 endif
 
-# Mutants: the whole table, or the rows of units that have joined CI
+# Every row of the mutant table
 mutants:
-	$(PYTHON) dv/mutants/run.py --all
-
-mutants-ci:
-	$(PYTHON) dv/mutants/run.py --ci
+	$(PYTHON) dv/mutants/run.py --all --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(OUT)

@@ -41,9 +41,10 @@ def build_failed(output):
     return "SimBuildError" in output
 
 
-def run_test(copy, command, timeout, log):
+def run_test(copy, command, timeout, log, suffix=""):
     environment = dict(os.environ)
     environment["PYTHONPATH"] = f"{copy / 'dv'}{os.pathsep}{environment.get('PYTHONPATH', '')}"
+    environment["BW_TB_RUN_SUFFIX"] = suffix
     start = time.monotonic()
     try:
         result = subprocess.run(command, shell=True, cwd=copy, env=environment, timeout=timeout,
@@ -60,27 +61,38 @@ def run_test(copy, command, timeout, log):
     return "failed", time.monotonic() - start
 
 
-def baseline(root, work, unit, timeout):
-    copy = work / f"baseline-{unit.name}"
-    copy_tree(root, copy)
-    status, seconds = run_test(copy, unit.test, timeout, work / f"baseline-{unit.name}.log")
+def baseline(copy, work, unit, timeout):
+    # Units can share a top-level test, so each keeps its own run folders
+    status, seconds = run_test(copy, unit.test, timeout, work / f"baseline-{unit.name}.log", f"-{unit.name}")
     print(f"mutants: baseline {unit.name}: {status} ({seconds:.0f} s)", flush=True)
     return status == "passed"
 
 
+def proof_command(root, work, row, proof, index, parameters):
+    """Command that proves the row equal to the design at one parameter set, or why it cannot run."""
+    out = str(work / "equiv" / str(index))
+    if proof.method == "rtl":
+        command = [sys.executable, str(root / "dv" / "mutants" / "equiv_rtl.py"), row.id, "--top", proof.top,
+                   "--out", out, "--sources", *proof.sources]
+    else:
+        flow_home = os.environ.get("FLOW_HOME")
+        if not flow_home:
+            return None, "FLOW_HOME is not set"
+        command = [sys.executable, str(root / "tools" / "mutant_equiv.py"), row.id, "--top", proof.top,
+                   "--flow-home", flow_home, "--out", out, "--sources", *proof.sources]
+    if parameters:
+        command += ["--param", *parameters]
+    return command, None
+
+
 def prove_mutant(root, work, row, proof, timeout):
     """Run the equivalence proof of a survivor for every parameter set it was proved at."""
-    flow_home = os.environ.get("FLOW_HOME")
-    if not flow_home:
-        print(f"mutants: {row.id}: FLOW_HOME is not set, so the proof cannot run", flush=True)
-        return "proof not run", 0.0
     start = time.monotonic()
     for index, parameters in enumerate(proof.parameter_sets):
-        command = [sys.executable, str(root / "tools" / "mutant_equiv.py"), row.id, "--top", proof.top,
-                   "--flow-home", flow_home, "--out", str(work / "equiv" / str(index)),
-                   "--sources", *proof.sources]
-        if parameters:
-            command += ["--param", *parameters]
+        command, problem = proof_command(root, work, row, proof, index, parameters)
+        if problem:
+            print(f"mutants: {row.id}: {problem}, so the proof cannot run", flush=True)
+            return "proof not run", 0.0
         log = work / f"{row.id}-proof{index}.log"
         try:
             with open(log, "w") as out:
@@ -111,7 +123,6 @@ def main():
     parser.add_argument("--root", type=Path, default=table.ROOT, help="tree with the table")
     selection = parser.add_mutually_exclusive_group(required=True)
     selection.add_argument("--all", action="store_true", help="every row")
-    selection.add_argument("--ci", action="store_true", help="rows of units that have joined CI")
     selection.add_argument("--ids", nargs="+", help="these rows")
     parser.add_argument("--timeout", type=float, default=1800, help="wall-clock limit of one test run, s")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 4))
@@ -122,16 +133,7 @@ def main():
     units = table.read_units(root)
     waivers = table.read_waivers(root)
     proofs = table.read_equivalent(root)
-    if args.ci:
-        joined = table.read_joined(root)
-        if not joined:
-            print("mutants: no unit has joined CI, nothing to run")
-            return 0
-        rows = [row for row in rows if row.unit in joined]
-        if not rows:
-            print(f"mutants: units {sorted(joined)} have joined CI but have no rows in the table")
-            return 1
-    elif args.ids:
+    if args.ids:
         rows = [row for row in rows if row.id in args.ids]
     if not rows:
         print("mutants: no rows selected")
@@ -148,9 +150,12 @@ def main():
     os.environ.setdefault("CCACHE_DIR", str(root / "build" / "ccache"))
 
     # The unmutated tests must pass, or a failure says nothing about a mutant
+    # Run them in one copy, so that units whose tests share a simulation build compile it once
     names = sorted({row.unit for row in rows if row.id not in proofs})
+    copy = work / "baseline"
+    copy_tree(root, copy)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        passed = dict(zip(names, pool.map(lambda name: baseline(root, work, units[name], args.timeout), names)))
+        passed = dict(zip(names, pool.map(lambda name: baseline(copy, work, units[name], args.timeout), names)))
     failed = [name for name in names if not passed[name]]
     for name in failed:
         print(f"mutants: the tests of {name} fail without a mutant, see {work}/baseline-{name}.log")

@@ -152,7 +152,7 @@ def run(build, module, test=None, seed=SIM_SEED, extra_env=None):
 
     directory = ensure_built(build)
     name = module if test is None else f"{module}.{test}"
-    run_dir = directory / "run" / name
+    run_dir = directory / "run" / (name + os.environ.get("BW_TB_RUN_SUFFIX", ""))
     run_dir.mkdir(parents=True, exist_ok=True)
     env = {
         "BW_TB_BUILD": build.name,
