@@ -392,6 +392,12 @@ scoreboard, which checks every commit record, read value and response code.
        and the line is never written back. A clean drop overflows the
        capture. Two bad ways take two replays, and four ops that meet one bad
        tag in one cycle count it once.
+   * - corrected_tag_replays_its_op_once
+     - In the first and last slice, reads and word writes in turn each meet
+       one one-bit tag error while the slice is idle. Each op commits exactly
+       one replay and then a hit, because the slice writes the corrected tag
+       before it wakes the op. The error is counted once and the stored tag
+       is rewritten.
    * - data_errors_on_every_word_and_path
      - One-bit and two-bit errors in each of the eight words, met by a read
        hit, a partial write to the bad word, a partial write to another word,

@@ -373,6 +373,77 @@ async def tag_errors_are_corrected_or_drop_the_way(dut):
     env.finish()
 
 
+@cocotb.test()
+async def corrected_tag_replays_its_op_once(dut):
+    env, bench = await setup(dut, 307)
+    rng = bench.rng
+    width = bench.ram.tag_code.width
+    for s in slices_to_test(env):
+        set_index = bench.fresh_set()
+        line, way, _ = await bench.resident(s, set_index)
+        for index in range(4):
+            write = index % 2 == 1
+            kind = "write" if write else "read"
+
+            # One op meets one correctable tag in an idle slice
+            bench.ram.tag(s, set_index, way, single_bits(rng, width))
+            before = len(bench.outcomes(line, kind))
+            if write:
+                txn = word_write(line, rng.randrange(WORDS_PER_LINE), rng.getrandbits(64), ident=3)
+            else:
+                txn = read(line * LINE_BYTES, 1, 5, ident=3)
+            await bench.send_all([(index % 4, txn)])
+            await bench.idle()
+
+            # The tag is written once before the op wakes, so it replays once and then hits
+            outcomes = bench.outcomes(line, kind)[before:]
+            expect(outcomes == ["replay", "hit"], f"{kind} of line {line:#x} meeting a correctable tag",
+                   "one replay, then a hit", outcomes)
+            bench.check_stored(s, line, way, {})
+            bench.expected["tag_corr_count"] += 1
+            await bench.check_log(f"correctable tag met by a {kind} in slice {s}", tag_status=0)
+        env.log.info("slice %d: every op that met a correctable tag replayed once", s)
+    await env.drain_memory()
+    env.finish()
+
+
+@cocotb.test()
+async def corrected_tag_replays_once_beside_fills(dut):
+    env, bench = await setup(dut, 309)
+    rng = bench.rng
+    width = bench.ram.tag_code.width
+    latency = 20
+    for mem in env.mems:
+        mem.read_latency = latency
+        mem.read_jitter = 0
+    s = env.slices - 1
+    set_index = bench.fresh_set()
+    line, way, _ = await bench.resident(s, set_index)
+    others = [index for index in range(env.build.sets) if index != set_index]
+
+    # Sweep the read over the fills of three misses, so that the tag fix meets a fill's tag write
+    delays = range(latency - 12, latency + 28)
+    for delay in delays:
+        bench.ram.tag(s, set_index, way, single_bits(rng, width))
+        before = len(bench.outcomes(line))
+        misses = [bench.line(s, others[(3 * delay + index) % len(others)]) for index in range(3)]
+        for port, miss in enumerate(misses):
+            env.send(port, read(miss * LINE_BYTES, 0, 5, ident=4))
+        await env.cycles(delay)
+        probe = read(line * LINE_BYTES, 1, 5, ident=5)
+        await bench.send_all([(3, probe)])
+        await bench.idle()
+        outcomes = bench.outcomes(line)[before:]
+        expect(outcomes == ["replay", "hit"], f"read of line {line:#x} sent {delay} cycles after three misses",
+               "one replay, then a hit", outcomes)
+        bench.expected["tag_corr_count"] += 1
+    bench.check_stored(s, line, way, {})
+    await bench.check_log(f"correctable tags met beside fills in slice {s}", tag_status=0)
+    env.log.info("slice %d: %d reads met a correctable tag beside fills and replayed once each", s, len(delays))
+    await env.drain_memory()
+    env.finish()
+
+
 async def data_case(bench, s, word, bits, path, delay=0):
     """One data error met by one path, with the counts it adds to the expected log."""
     env = bench.env
