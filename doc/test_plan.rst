@@ -398,6 +398,11 @@ scoreboard, which checks every commit record, read value and response code.
        one replay and then a hit, because the slice writes the corrected tag
        before it wakes the op. The error is counted once and the stored tag
        is rewritten.
+   * - corrected_tag_replays_once_beside_fills
+     - In the last slice, with a fixed memory latency of 20 cycles, a read
+       meets a one-bit tag error at 40 offsets from three misses to other
+       sets, so that the tag correction competes with their fills for the
+       tag RAM. Every read replays exactly once and then hits.
    * - data_errors_on_every_word_and_path
      - One-bit and two-bit errors in each of the eight words, met by a read
        hit, a partial write to the bad word, a partial write to another word,
