@@ -54,13 +54,15 @@ lint-dv:
 
 # Unit, model and top-level tests in parallel; listed known issues are expected to fail.
 # Every simulation writes coverage data, so that the coverage report needs no second run.
+# The top-level builds start with the session, and the tests that need no top-level build run
+# while they compile.
 TESTS ?= dv
 COVERAGE_DATA := $(OUT)/coverage/data
 test:
 	@rm -rf $(COVERAGE_DATA) && mkdir -p $(OUT)/test $(COVERAGE_DATA)
 	BW_COVERAGE_DIR=$(CURDIR)/$(COVERAGE_DATA) PYTHONPATH=$(CURDIR)/dv$${PYTHONPATH:+:$$PYTHONPATH} \
-	  $(PYTHON) -m pytest -p known_issues -p no:cacheprovider --rootdir=$(CURDIR) -n $(JOBS) -v -rfEX \
-	  --dist worksteal --junitxml=$(OUT)/test/results.xml $(TESTS)
+	  $(PYTHON) -m pytest -p known_issues -p build_first -p no:cacheprovider --rootdir=$(CURDIR) -n $(JOBS) -v \
+	  -rfEX --dist load --durations=25 --junitxml=$(OUT)/test/results.xml $(TESTS)
 
 # Line, branch and cover-point coverage of the whole test run
 coverage: test

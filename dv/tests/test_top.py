@@ -24,21 +24,14 @@ def _cases():
     selected = os.environ.get("BW_TB_BUILDS")
     names = selected.split(",") if selected else list(SUITES)
     modules = os.environ.get("BW_TB_MODULES")
-    per_build = []
+    cases = []
     for build_name in names:
-        cases = []
         for module in SUITES[build_name]:
             if modules and module not in modules.split(","):
                 continue
             for test in list_tests(module):
                 cases.append(pytest.param(build_name, module, test, id=f"{build_name}-{module}-{test}"))
-        per_build.append(cases)
-
-    # Interleave the builds, so that parallel workers start every build at once
-    ordered = []
-    for index in range(max((len(cases) for cases in per_build), default=0)):
-        ordered += [cases[index] for cases in per_build if index < len(cases)]
-    return ordered
+    return cases
 
 
 @pytest.mark.parametrize("build_name,module,test", _cases())

@@ -1,0 +1,74 @@
+"""Pytest plugin: top-level builds start with the session, and tests wait for them as late as possible."""
+
+import os
+import sys
+import threading
+from pathlib import Path
+
+# Slowest build first, from the coverage builds of a whole run of make test
+BUILD_ORDER = ["default", "max", "odd", "mid", "min"]
+
+
+def _top_level_selected(config):
+    """True when the session runs top-level tests on several workers."""
+    workers = getattr(config.option, "numprocesses", None)
+    if hasattr(config, "workerinput") or not isinstance(workers, int) or workers < 2:
+        return False
+    tests = (Path(config.rootpath) / "dv" / "tests" / "test_top.py").resolve()
+    for arg in config.args:
+        path = Path(arg.split("::")[0]).resolve()
+        if path == tests or path in tests.parents:
+            return True
+    return False
+
+
+def _build(build, failures):
+    import llc_builds
+
+    try:
+        llc_builds.ensure_built(build)
+    except Exception as error:  # noqa: BLE001
+        # The workers build it again and report the error on their first test
+        failures.append(f"{build.name}: {error}")
+
+
+def pytest_sessionstart(session):
+    config = session.config
+    config.build_threads = []
+    config.build_failures = []
+    if not _top_level_selected(config):
+        return
+    sys.path.insert(0, str(Path(config.rootpath) / "dv" / "tests"))
+    import llc_builds
+    import test_top
+
+    builds, _ = llc_builds.load_builds()
+    selected = os.environ.get("BW_TB_BUILDS")
+    names = selected.split(",") if selected else list(test_top.SUITES)
+    names = sorted(names, key=lambda name: BUILD_ORDER.index(name) if name in BUILD_ORDER else 0)
+    print(f"\nbuild_first: starting top-level builds {', '.join(names)}", flush=True)
+    for name in names:
+        thread = threading.Thread(target=_build, args=(builds[name], config.build_failures), daemon=True)
+        thread.start()
+        config.build_threads.append(thread)
+
+
+def _rank(item):
+    """Tests without a top-level build first, then the top-level ones from the quickest build on."""
+    callspec = getattr(item, "callspec", None)
+    if callspec is None or "build_name" not in callspec.params:
+        return 0
+    name = callspec.params["build_name"]
+    return len(BUILD_ORDER) - BUILD_ORDER.index(name) if name in BUILD_ORDER else len(BUILD_ORDER) + 1
+
+
+def pytest_collection_modifyitems(config, items):
+    items.sort(key=_rank)
+
+
+def pytest_sessionfinish(session):
+    config = session.config
+    for thread in getattr(config, "build_threads", []):
+        thread.join()
+    for failure in getattr(config, "build_failures", []):
+        print(f"build_first: {failure}", flush=True)
