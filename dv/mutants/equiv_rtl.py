@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Prove a surviving mutant equal to the design on the RTL with Yosys, cut at its registers."""
+"""Prove a surviving mutant equal to the design on the RTL with Yosys, cut at its registers or from reset."""
 
 import argparse
+import json
 import shutil
 import subprocess
 import sys
@@ -9,9 +10,8 @@ from pathlib import Path
 
 import table
 
-# Cut both copies at their registers and compare next values and outputs for every state. This
-# is stronger than equality from reset, so it suits mutants that keep every register by name.
-SCRIPT = """\
+# Both copies of the module, the mutant's with the row applied
+READ = """\
 read_slang -Wno-range-oob {params} --top {top} {golden}
 rename {top} golden
 design -stash golden
@@ -20,6 +20,11 @@ rename {top} mutant
 design -stash mutant
 design -copy-from golden -as golden golden
 design -copy-from mutant -as mutant mutant
+"""
+
+# Cut both copies at their registers and compare next values and outputs for every state. This
+# is stronger than equality from reset, so it suits mutants that keep every register by name.
+CUT = """\
 proc
 opt_clean
 expose -evert-dff
@@ -29,6 +34,62 @@ opt -full
 sat -verify -prove-asserts miter
 """
 
+# Both copies side by side behind one reset cycle, outputs compared in every later cycle. Registers
+# that the reset leaves alone start at zero in both copies.
+SBY = """\
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+{read}read_verilog -formal pair.sv
+prep -top pair
+flatten
+setundef -zero -init
+prep -top pair
+
+[files]
+golden/
+mutant/
+pair.sv
+"""
+
+
+def ports(out, params, top, golden):
+    """Name, direction and width of every port of the unchanged module."""
+    listing = out / "ports.json"
+    command = f"read_slang -Wno-range-oob {params} --top {top} {golden}; write_json {listing}"
+    subprocess.run(["yosys", "-m", "slang", "-q", "-p", command], cwd=out, check=True,
+                   stdout=subprocess.DEVNULL)
+    modules = json.loads(listing.read_text())["modules"]
+    module = next(value for name, value in modules.items() if name.split("$")[0] == top)
+    return [(name, port["direction"], len(port["bits"])) for name, port in module["ports"].items()]
+
+
+def write_pair(out, port_list, reset):
+    """Wrapper that holds reset low in the first cycle and asserts equal outputs after it."""
+    inputs = [f"    input wire [{width - 1}:0] {name}" for name, direction, width in port_list if direction == "input"]
+    lines = ["module pair (", ",\n".join(inputs), ");",
+             "  reg first = 1'b1;",
+             "  always @(posedge clk) first <= 1'b0;",
+             f"  wire reset_in = first ? 1'b0 : {reset};"]
+    for copy in ("golden", "mutant"):
+        connections = []
+        for name, direction, width in port_list:
+            if direction == "input":
+                connections.append(f".{name}({'reset_in' if name == reset else name})")
+            else:
+                lines.append(f"  wire [{width - 1}:0] {copy}_{name};")
+                connections.append(f".{name}({copy}_{name})")
+        lines.append(f"  {copy} u_{copy} ({', '.join(connections)});")
+    lines.append("  always @* if (!first) begin")
+    lines += [f"    assert (golden_{name} == mutant_{name});" for name, direction, _ in port_list
+              if direction == "output"]
+    lines += ["  end", "endmodule"]
+    (out / "pair.sv").write_text("\n".join(lines) + "\n")
+
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
@@ -36,6 +97,8 @@ def main():
     parser.add_argument("--top", required=True, help="module that holds the mutated line")
     parser.add_argument("--sources", nargs="+", required=True, help="RTL files in order, the mutated one among them")
     parser.add_argument("--param", nargs="*", default=[], help="NAME=VALUE")
+    parser.add_argument("--from-reset", action="store_true",
+                        help="compare the outputs from reset with a PDR proof instead of cutting at the registers")
     parser.add_argument("--wall", type=int, default=900, help="wall-clock budget of the proof, s")
     parser.add_argument("--out", type=Path, default=table.ROOT / "build" / "equiv_rtl")
     args = parser.parse_args()
@@ -65,20 +128,33 @@ def main():
             target.write_text("".join(lines))
             copies[folder].append(str(target))
 
-    # Prove every paired signal equal
-    script = out / "equiv.ys"
-    script.write_text(SCRIPT.format(params=" ".join(f"-G {item}" for item in args.param), top=args.top,
-                                    golden=" ".join(copies["golden"]), mutant=" ".join(copies["mutant"])))
+    params = " ".join(f"-G {item}" for item in args.param)
+    golden = " ".join(str(Path(path).relative_to(out)) for path in copies["golden"])
+    mutant = " ".join(str(Path(path).relative_to(out)) for path in copies["mutant"])
+    how = "from reset" if args.from_reset else "cut at the registers"
+    print(f"equiv_rtl: {row.id} {args.top} {args.param and ' '.join(args.param) or 'default parameters'}, {how}",
+          flush=True)
+
+    # Prove the outputs equal from reset, or every paired signal equal in any state
+    if args.from_reset:
+        write_pair(out, ports(out, params, args.top, golden), "rst_n")
+        read = READ.format(params=params, top=args.top, golden=golden, mutant=mutant)
+        (out / "pair.sby").write_text(SBY.format(read=read))
+        command = ["sby", "-f", "pair.sby"]
+        passed = "DONE (PASS"
+    else:
+        (out / "equiv.ys").write_text(READ.format(params=params, top=args.top, golden=golden, mutant=mutant) + CUT)
+        command = ["yosys", "-m", "slang", "equiv.ys"]
+        passed = "SAT proof finished - no model found: SUCCESS!"
     log = out / "equiv.log"
-    print(f"equiv_rtl: {row.id} {args.top} {' '.join(args.param) or 'default parameters'}", flush=True)
     try:
-        status = subprocess.run(["yosys", "-m", "slang", "-q", "-l", str(log), str(script)], cwd=out,
-                                stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT, timeout=args.wall).returncode
+        with open(log, "w") as output:
+            status = subprocess.run(command, cwd=out, stdout=output, stderr=subprocess.STDOUT,
+                                    timeout=args.wall).returncode
     except subprocess.TimeoutExpired:
         print(f"equiv_rtl: {row.id} undecided after {args.wall} s, see {log}")
         return 1
-    text = log.read_text() if log.is_file() else ""
-    proved = status == 0 and "SAT proof finished - no model found: SUCCESS!" in text
+    proved = status == 0 and passed in log.read_text()
     print(f"equiv_rtl: {row.id} {'equal' if proved else 'not proved'} (exit {status}, {log})")
     return 0 if proved else 1
 

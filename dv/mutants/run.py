@@ -71,9 +71,11 @@ def baseline(copy, work, unit, timeout):
 def proof_command(root, work, row, proof, index, parameters):
     """Command that proves the row equal to the design at one parameter set, or why it cannot run."""
     out = str(work / "equiv" / str(index))
-    if proof.method == "rtl":
+    if proof.method in ("rtl", "reset"):
         command = [sys.executable, str(root / "dv" / "mutants" / "equiv_rtl.py"), row.id, "--top", proof.top,
                    "--out", out, "--sources", *proof.sources]
+        if proof.method == "reset":
+            command.append("--from-reset")
     else:
         flow_home = os.environ.get("FLOW_HOME")
         if not flow_home:

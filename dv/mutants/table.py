@@ -77,7 +77,7 @@ def read_waivers(root):
     return waivers
 
 
-METHODS = ("netlist", "rtl")
+METHODS = ("netlist", "rtl", "reset")
 
 
 @dataclasses.dataclass
