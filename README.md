@@ -62,13 +62,26 @@ The CI entry point is `.ci/run`, which installs what it needs and then runs
 the test command:
 
 ```
-make lint test elab mutants-ci
+make lint test elab mutants
 ```
 
 A run of `.ci/run` on a clean clone with an empty HOME took 17.3 minutes on
-8 cores, of which `make test` (483 tests) took 14.2 minutes. `make formal`
-fails on the current RTL and is not on the CI line, as the known issues below
-say.
+8 cores, of which `make test` (483 tests) took 14.2 minutes. That run had only
+the mutant rows of the cost and common units, and the whole line has not been
+timed on a clean clone since. `make formal` fails on the current RTL and is
+not on the CI line, as the known issues below say.
+
+`make test` starts the five top-level builds when the session starts and runs
+the unit and model tests while they compile, then the top-level tests from
+the quickest build to the slowest. Before this change the workers started
+each build at the first test that needed it, one after another. In a whole run
+of `make test` (483 tests, 21.4 minutes by its `build/test/results.xml`) the coverage
+builds took 6.6 minutes (default), 5.5 (max), 2.0 (odd), 1.6 (mid) and 1.0
+(min), the max build started 2.0 minutes and the mid build 7.7 minutes into the
+run, and the workers waited for builds about 3,100 seconds in all. Tests on
+the default build took 4,670 of the 9,160 worker-seconds, top_maint alone
+1,420. No whole run of `make test` has been timed since the change, and no
+test was shortened.
 
 `make test` builds every simulation model with coverage counters, so that
 `make coverage` only adds the report of the same run (`build/coverage/report.txt`,
@@ -80,11 +93,18 @@ Compiles go through ccache when it is installed, with the cache in
 `build/ccache`.
 
 `make mutants` applies every row of `dv/mutants/mutants.tsv` to a copy of the
-tree and runs the row's test, and `make mutants-ci` runs the rows of the units
-in `dv/mutants/joined.txt`. Survivors that were proved equal to the design are
-listed in `dv/mutants/equivalent.txt`, and their proofs are rerun in place of
-their tests. Survivors that no tool could decide are waived in
-`dv/mutants/waivers.txt`.
+tree and runs the row's test, `MUTANT_JOBS` rows at a time (half of `JOBS`).
+The rows are deliberate test bugs, never switches in the design. Slice rows
+run the slice's unit tests and then the top-level tests of the min build that
+exercise the slice, including the tag-error and maintenance tests. Engine rows
+run the engine's unit tests and then the top-level maintenance tests. The
+unmutated tests of every unit run first in one shared copy, so that units whose
+tests share a simulation build compile it once, and every copy shares one
+compiler cache. Survivors that were proved equal to the design are listed in
+`dv/mutants/equivalent.txt`, and their proofs are rerun in place of their
+tests. Survivors that no tool could decide are waived in
+`dv/mutants/waivers.txt`, at most two. A build error or a wall-clock time-out
+is not a kill, and the testbench's cycle watchdog is.
 
 `make formal` runs the SymbiYosys proofs described in the formal proof guide, and
 `make model` runs the protocol models of the slice. Synthesis and layout
@@ -133,4 +153,4 @@ weaknesses found by reasoning or review.
 | The reference model leaves out some outcomes | It lets any op of a set replay for sixteen cycles after a tag fix (the specification gives no bound), does not predict the write-back error log, IRQ bit 0 or a changed state bit, and predicts the error log only for reads made while the slices are idle. Tag errors met by maintenance ops and data errors in lines that maintenance writes back are not modelled. The read after clean-invalidate of a poisoned word is not tested. |
 | Some review tests were not run against the faults they target | `top_maint.start_uses_the_bounds_it_checked` also passes on the design before the bounds fix, and the hot-writer and miss-stream tests were not run against the design before the start way and the fence. |
 | A second replay of one op is covered by reasoning only | No directed test makes an op replay twice behind a younger op of its line, and the test of drained write-back entries held out of the free count while the pipeline is idle is not written. |
-| Mutants of the slice and the maintenance engine survive | M002 and M028 survive the slice testbench, and whether they survive the top-level tests now added to the slice rows was not run. M027 is waived as equivalent by reasoning after undecided proofs at 24, 48 and 64 MSHRs. M034 in the maintenance engine is waived the same way after two undecided proofs. M013 is killed by `top_ecc.overflow_is_exact`, M021 by `top_order.reads_on_one_port_accepted_back_to_back`, and M017, M030 and M039 are proved equal. M011 no longer builds and M016's line is gone, so both left the table. `make mutants` is not in CI, and the slice, register and engine shares are not joined. |
+| Three mutants survive as equivalent by reasoning | `make mutants` runs all 40 rows. M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and are waived with their reasons in `dv/mutants/waivers.txt`. Neither was proved: M002's extra wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the engine sizes listed in `dv/mutants/equivalent.txt`, and at the default size (8 slices, 2,048 sets) the proof did not finish in 15 minutes, so at that size it rests on reasoning. M027 is now proved at all five MSHR counts. |
