@@ -115,6 +115,16 @@ tests. Survivors that no tool could decide are waived in
 `dv/mutants/waivers.txt`, at most two. A build error or a wall-clock time-out
 is not a kill, and the testbench's cycle watchdog is.
 
+`make mutants` with three rows at a time took 69 minutes on the shared 8-core
+machine under a load average of 40 to 95, of which the unmutated tests took
+11 minutes. Its processes used 45 minutes of processor time in all, which on
+eight idle cores with four rows at a time would come to roughly 11 to 15
+minutes. That is still more than the half hour of CI leaves after `make test`
+and `make formal`, and it has not been measured. The run came before M034's
+proof from reset, M002's waiver and the hazard tests of the slice rows. 33 rows
+were killed, 4 were proved equal (M017, M027, M030 and M039) and 3 survived
+(M002, M028 and M034).
+
 `make undone-fixes` undoes the design fixes listed in `dv/mutants/undone_fixes.txt`,
 each in a copy of the tree under `build/undone_fixes/`, and runs the test that
 targets each fix on the min and odd builds. These copies are deliberate test
