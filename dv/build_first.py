@@ -1,4 +1,4 @@
-"""Pytest plugin: top-level builds start with the session, and tests wait for them as late as possible."""
+"""Pytest plugin that starts the top-level builds with the session."""
 
 import os
 import sys
@@ -27,7 +27,7 @@ def _build(build, failures):
 
     try:
         llc_builds.ensure_built(build)
-    except Exception as error:  # noqa: BLE001
+    except Exception as error:
         # The workers build it again and report the error on their first test
         failures.append(f"{build.name}: {error}")
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prove a surviving mutant equal to the design on the RTL with Yosys, cut at its registers or from reset."""
+"""Prove a surviving mutant equal to the design on the RTL."""
 
 import argparse
 import json
