@@ -124,7 +124,7 @@ and `make formal`, and it has not been measured. The run came before M034's
 proof from reset, M002's waiver and the hazard tests of the slice rows. 33 rows
 were killed, 4 were proved equal (M017, M027, M030 and M039) and 3 survived
 (M002, M028 and M034). After the replay queue, the tag pipeline and its decision
-changed, the eight slice rows in those files and M013 were renumbered and run
+changed, the seven slice rows in those files were renumbered and, with M013, run
 again on the merged tree (`dv/mutants/run.py --ids`, 10.8 minutes with the
 unmutated slice tests): seven were killed and M002 survived, waived. M027 and
 M034 were proved again by the same script after the proof methods were added.
