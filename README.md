@@ -131,7 +131,8 @@ M034 were proved again by the same script after the proof methods were added.
 After the index guards, the rows in the changed slice files (M004, M008, M010,
 M012, M013, M014, M022, M024, M025, M027 and M028) were renumbered and run again:
 nine were killed, M027 was proved and M028 survived, waived. M024's line now
-indexes the row by `fill_index`, so its row follows that text.
+indexes the row by `fill_index`, so its row follows that text. After the reorder
+unit changed, M021 and M023 were renumbered and run again, and both were killed.
 
 `make undone-fixes` undoes the design fixes listed in `dv/mutants/undone_fixes.txt`,
 each in a copy of the tree under `build/undone_fixes/`, and runs the test that
