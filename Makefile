@@ -6,6 +6,7 @@ SHELL := bash
 
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
+MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
 OUT := build
 
 TOP := bw_llc
@@ -19,7 +20,7 @@ MACRO_DEFINE := BW_ASAP7_MACROS
 include rtl/builds.mk
 include tools/tools.mk
 
-.PHONY: all lint test coverage coverage-report elab synth model formal mutants mutants-ci undone-fixes clean
+.PHONY: all lint test coverage coverage-report elab synth model formal mutants undone-fixes clean
 
 all: lint test elab
 
@@ -53,6 +54,8 @@ lint-dv:
 
 # Unit, model and top-level tests in parallel; listed known issues are expected to fail.
 # Every simulation writes coverage data, so that the coverage report needs no second run.
+# The top-level builds start with the session, and the tests that need no top-level build run
+# while they compile.
 TESTS ?= dv
 COVERAGE_DATA := $(OUT)/coverage/data
 test:
@@ -60,8 +63,8 @@ test:
 	@printf 'tests: %s\nbuilds: %s\nmodules: %s\n' "$(TESTS)" "$${BW_TB_BUILDS:-all}" "$${BW_TB_MODULES:-all}" \
 	  > $(COVERAGE_DATA)/run.txt
 	BW_COVERAGE_DIR=$(CURDIR)/$(COVERAGE_DATA) PYTHONPATH=$(CURDIR)/dv$${PYTHONPATH:+:$$PYTHONPATH} \
-	  $(PYTHON) -m pytest -p known_issues -p no:cacheprovider --rootdir=$(CURDIR) -n $(JOBS) -v -rfEX \
-	  --dist worksteal --junitxml=$(OUT)/test/results.xml $(TESTS) || status=$$?; \
+	  $(PYTHON) -m pytest -p known_issues -p build_first -p no:cacheprovider --rootdir=$(CURDIR) -n $(JOBS) -v \
+	  -rfEX --dist load --durations=25 --junitxml=$(OUT)/test/results.xml $(TESTS) || status=$$?; \
 	  echo "exit: $${status:-0}" >> $(COVERAGE_DATA)/run.txt; exit $${status:-0}
 
 # Line, branch and cover-point coverage of a new test run, or of the data the last one left
@@ -104,12 +107,9 @@ formal:
 	@exit 1
 endif
 
-# Mutants: the whole table, or the rows of units that have joined CI
+# Every row of the mutant table
 mutants:
-	$(PYTHON) dv/mutants/run.py --all
-
-mutants-ci:
-	$(PYTHON) dv/mutants/run.py --ci
+	$(PYTHON) dv/mutants/run.py --all --jobs $(MUTANT_JOBS)
 
 # Design fixes undone in copies of the tree, each against the test that targets it
 undone-fixes:

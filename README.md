@@ -62,15 +62,28 @@ The CI entry point is `.ci/run`, which installs what it needs and then runs
 the test command:
 
 ```
-make lint test coverage-report elab mutants-ci formal
+make lint test coverage-report elab mutants formal
 ```
 
 A run of `.ci/run` on a clean clone with an empty HOME took 17.3 minutes on
 8 cores, of which `make test` (483 tests) took 14.2 minutes. That run was
-made before `make formal` and `make coverage-report` joined the line.
-`make formal` took 349 seconds on the shared 8-core machine under a load
-average of 30 to 44, and `make coverage-report` took 6.5 seconds on the data
-of the whole suite.
+made before `make formal` and `make coverage-report` joined the line, and it
+had only the mutant rows of the cost and common units. `make formal` took 349
+seconds on the shared 8-core machine under a load average of 30 to 44, and
+`make coverage-report` took 6.5 seconds on the data of the whole suite. The
+whole line has not been timed on a clean clone since.
+
+`make test` starts the five top-level builds when the session starts and runs
+the unit and model tests while they compile, then the top-level tests from
+the quickest build to the slowest. Before this change the workers started
+each build at the first test that needed it, one after another. In a whole run
+of `make test` (483 tests, 21.4 minutes by its `build/test/results.xml`) the coverage
+builds took 6.6 minutes (default), 5.5 (max), 2.0 (odd), 1.6 (mid) and 1.0
+(min), the max build started 2.0 minutes and the mid build 7.7 minutes into the
+run, and the workers waited for builds about 3,100 seconds in all. Tests on
+the default build took 4,670 of the 9,160 worker-seconds, top_maint alone
+1,420. No whole run of `make test` has been timed since the change, and no
+test was shortened.
 
 `make test` builds every simulation model with coverage counters and leaves
 the data of each run in `build/coverage/data`, so the suite runs once.
@@ -89,11 +102,37 @@ which stay in the count. Compiles go through ccache when it is installed, with
 the cache in `build/ccache`.
 
 `make mutants` applies every row of `dv/mutants/mutants.tsv` to a copy of the
-tree and runs the row's test, and `make mutants-ci` runs the rows of the units
-in `dv/mutants/joined.txt`. Survivors that were proved equal to the design are
-listed in `dv/mutants/equivalent.txt`, and their proofs are rerun in place of
-their tests. Survivors that no tool could decide are waived in
-`dv/mutants/waivers.txt`.
+tree and runs the row's test, `MUTANT_JOBS` rows at a time (half of `JOBS`).
+The rows are deliberate test bugs, never switches in the design. Slice rows
+run the slice's unit tests and then the top-level tests of the min build that
+exercise the slice, including the tag-error and maintenance tests. Engine rows
+run the engine's unit tests and then the top-level maintenance tests. The
+unmutated tests of every unit run first in one shared copy, so that units whose
+tests share a simulation build compile it once, and every copy shares one
+compiler cache. Survivors that were proved equal to the design are listed in
+`dv/mutants/equivalent.txt`, and their proofs are rerun in place of their
+tests. Survivors that no tool could decide are waived in
+`dv/mutants/waivers.txt`, at most two. A build error or a wall-clock time-out
+is not a kill, and the testbench's cycle watchdog is.
+
+`make mutants` with three rows at a time took 69 minutes on the shared 8-core
+machine under a load average of 40 to 95, of which the unmutated tests took
+11 minutes. Its processes used 45 minutes of processor time in all, which on
+eight idle cores with four rows at a time would come to roughly 11 to 15
+minutes. That is still more than the half hour of CI leaves after `make test`
+and `make formal`, and it has not been measured. The run came before M034's
+proof from reset, M002's waiver and the hazard tests of the slice rows. 33 rows
+were killed, 4 were proved equal (M017, M027, M030 and M039) and 3 survived
+(M002, M028 and M034). After the replay queue, the tag pipeline and its decision
+changed, the seven slice rows in those files were renumbered and, with M013, run
+again on the merged tree (`dv/mutants/run.py --ids`, 10.8 minutes with the
+unmutated slice tests): seven were killed and M002 survived, waived. M027 and
+M034 were proved again by the same script after the proof methods were added.
+After the index guards, the rows in the changed slice files (M004, M008, M010,
+M012, M013, M014, M022, M024, M025, M027 and M028) were renumbered and run again:
+nine were killed, M027 was proved and M028 survived, waived. M024's line now
+indexes the row by `fill_index`, so its row follows that text. After the reorder
+unit changed, M021 and M023 were renumbered and run again, and both were killed.
 
 `make undone-fixes` undoes the design fixes listed in `dv/mutants/undone_fixes.txt`,
 each in a copy of the tree under `build/undone_fixes/`, and runs the test that
@@ -164,4 +203,5 @@ weaknesses found by reasoning or review.
 | The reference model leaves out some outcomes | It does not predict the write-back error log, IRQ bit 0 or a changed state bit, and tag errors met by maintenance ops are not modelled. It does not follow a tag bit held stuck in mid-traffic, so `top_ecc.stuck_tag_bit_does_not_hold_its_set` runs without the scoreboard. It lets each of the three ops committed after a tag correction replay for it, because it cannot tell which of them read the tags before the write. For the same reason, when such an op meets a second error of the set, the model may log that error a few cycles late, so reads of the log under traffic leave the tag fields and the interrupt status unchecked until the slices are idle again. Under traffic the log is predicted only while no write to the log is in progress. |
 | No test is known to catch the bounds fault of the maintenance review | With the bounds fix undone in a copy (`make undone-fixes`), `top_maint.start_uses_the_bounds_it_checked` and `top_maint.bounds_written_around_the_start` still pass on min and odd, although the second writes the start line 2 to 5 cycles before and after the start. The hot-writer and miss-stream tests fail on a copy with the start way, the fence and the replay slots undone, which cannot tell the three fixes apart, and were not run against the default build's copy. |
 | The tests of a second replay were not run against that fault | `top_hazards.write_replayed_twice_keeps_its_place` and `top_hazards.fifth_read_replayed_twice_keeps_its_place` pass on the default, min and odd builds, but no copy of the design that puts a replayed op back at the tail of the replay queue was built, so it is not shown that they catch that fault. |
-| Mutants of the slice and the maintenance engine survive | M002 and M028 survive the slice testbench, and whether they survive the top-level tests now added to the slice rows was not run. M027 is waived as equivalent by reasoning after undecided proofs at 24, 48 and 64 MSHRs. M034 in the maintenance engine is waived the same way after two undecided proofs. M013 is killed by `top_ecc.overflow_is_exact`, M021 by `top_order.reads_on_one_port_accepted_back_to_back`, and M017, M030 and M039 are proved equal. M011 no longer builds and M016's line is gone, so both left the table. `make mutants` is not in CI, and the slice, register and engine shares are not joined. |
+| Three mutants survive as equivalent by reasoning | `make mutants` runs all 40 rows. M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M027 is proved at all five MSHR counts. |
+| The half-hour CI target is not shown to be met | The CI line now holds the whole mutant table, `make formal` and `make coverage-report`. `make test` starts its builds earlier, but no whole run of it or of `.ci/run` was timed after the change, and no long test was capped. The mutant table alone took 69 minutes on the loaded shared machine and needs an estimated 11 to 15 minutes on eight idle cores. |
