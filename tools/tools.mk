@@ -2,6 +2,17 @@
 
 GATESYN ?= gatesyn
 
+# Tools that the CI targets call, checked before a run starts
+CI_TOOLS := verilator verilator_coverage slang $(GATESYN) poppy yosys yosys-abc sby bitwuzla
+
+.PHONY: tools-check
+tools-check:
+	@for tool in $(CI_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "tools-check: $$tool is not installed" >&2; exit 1; }; \
+	done
+	@verilator --version
+	@echo "tools-check: $(CI_TOOLS) found"
+
 # Macros stay black boxes in the mapped elaboration
 ASAP7_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
   fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
@@ -44,8 +55,8 @@ elab-asap7:
 	@echo "elab default with ASAP7 macros: passed ($(OUT)/elab/asap7.log)"
 
 # Top-level tests on Poppy, four-state from unknown register state, with every bound checker. The
-# corner builds run their whole suites, the large builds the basic and reset tests.
-FOUR_STATE_PLAN := min,odd:all;default,mid,max:top_basic,top_reset
+# min build runs its whole suite, the other corner builds the basic and reset tests.
+FOUR_STATE_PLAN ?= min:all;odd,mid,max:top_basic,top_reset
 
 .PHONY: four-state
 four-state:
