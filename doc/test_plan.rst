@@ -708,8 +708,9 @@ Four-state run
 
 ``make four-state`` runs the top-level tests on a four-state simulator, in
 which every register and RAM word starts unknown, with every bound checker and
-cover property compiled in. The min and odd builds run their whole suites, and
-the default, mid and max builds run ``top_basic`` and ``top_reset``. A run
+cover property compiled in. The min build runs its whole suite, and the odd,
+mid and max builds run ``top_basic`` and ``top_reset``. You can widen the run
+with ``FOUR_STATE_PLAN`` (for example ``min,odd:all;default:top_basic``). A run
 fails on a failed test, on a failed assertion, and on a listed known issue that
 passes. Known issues of this run are listed in ``dv/known_issues.txt`` under
 the prefix ``four-state::``.
