@@ -58,35 +58,29 @@ Locality-Aware Cost-Sensitive Cache Replacement Algorithm", Section IV.
 
 ## Running
 
-The CI entry point is `.ci/run`, which installs what it needs and then runs
-the test command:
+The CI entry point is `.ci/run`, which installs what it needs, checks that
+the tools it calls are installed (`make tools-check`) and then runs the test
+command:
 
 ```
-make lint test coverage-report elab mutants formal
+make lint test coverage-report elab mutants formal four-state
 ```
 
-A run of `.ci/run` on a clean clone with an empty HOME took 17.3 minutes on
-8 cores, of which `make test` (483 tests) took 14.2 minutes. That run was
-made before `make formal` and `make coverage-report` joined the line, and it
-had only the mutant rows of the cost and common units. `make formal` took 349
-seconds on the shared 8-core machine under a load average of 30 to 44, and
-`make coverage-report` took 6.5 seconds on the data of the whole suite. The
-whole line has not been timed on a clean clone since.
+A run of `.ci/run` on a clean clone with an empty HOME took 47.3 minutes on
+8 otherwise idle cores, and passed. Of that, `make test` (526 tests) took 20.2
+minutes, and lint, the coverage report, elaboration, the mutant table, the
+proofs and the four-state run took the other 26 minutes together; the log gives
+no time for each of them. In the mutant table the unmutated tests of the slice
+took 6.2 minutes, and the two surviving slice rows 7.5 and 6.3 minutes. CI aims
+at half an hour, which this run misses by 17 minutes, as the known issues say.
 
 `make test` starts the five top-level builds when the session starts and runs
 the unit and model tests while they compile, then the top-level tests from
-the quickest build to the slowest. Before this change the workers started
-each build at the first test that needed it, one after another. In a whole run
-of `make test` (483 tests, 21.4 minutes by its `build/test/results.xml`) the coverage
-builds took 6.6 minutes (default), 5.5 (max), 2.0 (odd), 1.6 (mid) and 1.0
-(min), the max build started 2.0 minutes and the mid build 7.7 minutes into the
-run, and the workers waited for builds about 3,100 seconds in all. Tests on
-the default build took 4,670 of the 9,160 worker-seconds, top_maint alone
-1,420. No whole run of `make test` has been timed since the change, and no
-test was shortened.
+the quickest build to the slowest. Every simulation model is built with
+coverage counters, and each run leaves its data in `build/coverage/data`, so
+the suite runs once. Compiles go through ccache when it is installed, with the
+cache in `build/ccache`.
 
-`make test` builds every simulation model with coverage counters and leaves
-the data of each run in `build/coverage/data`, so the suite runs once.
 `make coverage-report` judges the data of the last `make test`
 (`build/coverage/report.txt`, with annotated sources in
 `build/coverage/annotated/`), and `make coverage` runs the suite first. The
@@ -94,45 +88,30 @@ report fails when line or branch coverage of `rtl/` is below 90%, when a cover
 point of `dv/coverage/cover_points.txt` is missed in the whole run or in a run
 of the test that must reach it, when the data comes from a run narrowed by
 `TESTS`, `BW_TB_BUILDS` or `BW_TB_MODULES` or one that did not finish, or when
-the data folder is missing. Exclusions and their reasons are listed in
-`dv/coverage/exclusions.txt`, which is empty. A point counts as hit when any
-instance in any build hits it. The missed points include functions that run
-only during elaboration (in `bw_asap7_pkg`, `bw_secded_pkg` and `bw_pkg`),
-which stay in the count. Compiles go through ccache when it is installed, with
-the cache in `build/ccache`.
+the data folder is missing. `dv/coverage/exclusions.txt` lists exclusions with
+their reasons and is empty. A point counts as hit when any instance in any
+build hits it. The missed points include functions that run only during
+elaboration (in `bw_asap7_pkg`, `bw_secded_pkg` and `bw_pkg`), which stay in
+the count.
 
 `make mutants` applies every row of `dv/mutants/mutants.tsv` to a copy of the
 tree and runs the row's test, `MUTANT_JOBS` rows at a time (half of `JOBS`).
 The rows are deliberate test bugs, never switches in the design. Slice rows
 run the slice's unit tests and then the top-level tests of the min build that
-exercise the slice, including the tag-error and maintenance tests. Engine rows
-run the engine's unit tests and then the top-level maintenance tests. The
-unmutated tests of every unit run first in one shared copy, so that units whose
-tests share a simulation build compile it once, and every copy shares one
-compiler cache. Survivors that were proved equal to the design are listed in
-`dv/mutants/equivalent.txt`, and their proofs are rerun in place of their
-tests. Survivors that no tool could decide are waived in
-`dv/mutants/waivers.txt`, at most two. A build error or a wall-clock time-out
-is not a kill, and the testbench's cycle watchdog is.
+exercise the slice, including the tag-error, maintenance and hazard tests.
+Engine rows run the engine's unit tests and then the top-level maintenance
+tests. The unmutated tests of every unit run first in one shared copy. Survivors
+that were proved equal to the design are listed in `dv/mutants/equivalent.txt`,
+and their proofs are rerun in place of their tests. Survivors that no tool
+could decide are waived in `dv/mutants/waivers.txt`, at most two. A build
+error or a wall-clock time-out is not a kill, and the testbench's cycle
+watchdog is. In the CI run above, 33 rows were killed, 5 were proved equal (M017, M027,
+M030, M034 and M039) and 2 survived and are waived (M002 and M028).
 
-`make mutants` with three rows at a time took 69 minutes on the shared 8-core
-machine under a load average of 40 to 95, of which the unmutated tests took
-11 minutes. Its processes used 45 minutes of processor time in all, which on
-eight idle cores with four rows at a time would come to roughly 11 to 15
-minutes. That is still more than the half hour of CI leaves after `make test`
-and `make formal`, and it has not been measured. The run came before M034's
-proof from reset, M002's waiver and the hazard tests of the slice rows. 33 rows
-were killed, 4 were proved equal (M017, M027, M030 and M039) and 3 survived
-(M002, M028 and M034). After the replay queue, the tag pipeline and its decision
-changed, the seven slice rows in those files were renumbered and, with M013, run
-again on the merged tree (`dv/mutants/run.py --ids`, 10.8 minutes with the
-unmutated slice tests): seven were killed and M002 survived, waived. M027 and
-M034 were proved again by the same script after the proof methods were added.
-After the index guards, the rows in the changed slice files (M004, M008, M010,
-M012, M013, M014, M022, M024, M025, M027 and M028) were renumbered and run again:
-nine were killed, M027 was proved and M028 survived, waived. M024's line now
-indexes the row by `fill_index`, so its row follows that text. After the reorder
-unit changed, M021 and M023 were renumbered and run again, and both were killed.
+`make formal` runs the SymbiYosys proofs described in the formal proof guide
+(`doc/formal.rst`). `make four-state` runs the top-level tests on a
+four-state simulator from unknown register and RAM contents with every bound
+checker, as the test plan's section "Four-state run" describes.
 
 `make undone-fixes` undoes the design fixes listed in `dv/mutants/undone_fixes.txt`,
 each in a copy of the tree under `build/undone_fixes/`, and runs the test that
@@ -140,7 +119,6 @@ targets each fix on the min and odd builds. These copies are deliberate test
 bugs and never part of the product. A row counts as caught only when its test
 fails on the copy, and a build error or a wall-clock time-out does not count.
 
-`make formal` runs the SymbiYosys proofs described in the formal proof guide, and
 `make model` runs the protocol models of the slice. Synthesis, layout,
 equivalence and netlist simulation targets are described in `tools/README.rst`,
 the synthesis results in the timing guide and the layout in the layout guide.
@@ -149,12 +127,10 @@ the synthesis results in the timing guide and the layout in the layout guide.
 
 The performance figures below come from `make test`, whose `top_perf` tests
 run on the default build (8 slices, 16 ways, 2,048 sets, 48 MSHRs) against a
-memory model with a fixed 100-cycle read latency. The coverage figures come
-from one run of the whole suite (334 simulation runs on every build), made
-before the `top_hazards` tests and the newest `top_maint` tests joined it.
-Those tests have not been run with coverage since, and the RTL has not
-changed. Timing figures come from `make synth` and are explained in
-`doc/timing.rst`.
+memory model with a fixed 100-cycle read latency. They and the coverage
+figures (372 simulation runs on every build) come from the CI run described
+above. Timing figures come from `make synth` and `make pnr` and are explained
+in `doc/timing.rst` and `doc/layout.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -162,10 +138,10 @@ changed. Timing figures come from `make synth` and are explained in
 | Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% | `make test` |
 | Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% | `make test` |
 | Streaming misses, every slice | 85% of the memory R peak | 87.0% | `make test` |
-| Line coverage of `rtl/`, whole suite | at least 90% | 96.6% (489 of 506 points) | `make test coverage-report` |
-| Branch coverage of `rtl/`, whole suite | at least 90% | 98.1% (610 of 622 points) | `make test coverage-report` |
+| Line coverage of `rtl/`, whole suite | at least 90% | 96.7% (505 of 522 points) | `make test coverage-report` |
+| Branch coverage of `rtl/`, whole suite | at least 90% | 96.2% (652 of 678 points) | `make test coverage-report` |
 | Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 6 of 6 | `make test coverage-report` |
-| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2,222 ps) | not met in the flat top, worst slack -17 ps. Every unit alone meets it, the slice by 298 ps (264 ps at 256 KiB on the current RTL). | `make synth` |
+| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2,222 ps) | not known for the flat top on the current RTL, which was not synthesized again. On the RTL before the maintenance engine and the tag-error changes the flat top missed by 17 ps. Every unit alone met it on its last run, the slice by 255 ps on the current RTL. | `make synth`, `make synth-slice` |
 | Clock, 256 KiB slice layout, setup at the slow corner | 450 MHz (2,222 ps) | not met, worst slack -976.2 ps after the clock tree and repair and -916.9 ps after global routing, best of two runs | `make pnr` |
 | Hold, 256 KiB slice layout | no negative slack at either corner | not met, 45,592 endpoints after global routing, worst -544.8 ps after the clock tree (inputs) | `make pnr` |
 | Routed 256 KiB slice | every net routed, no DRC violation | not met, 1,316 router DRC violations | `make pnr` |
@@ -185,7 +161,7 @@ weaknesses found by reasoning or review.
 
 | Issue | Reason |
 |---|---|
-| 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 17.4 ps at three endpoints of slice 4, on the route from an output queue through the pipeline hold and the fill commit of stage D into the cost unit's lookup queue. That route has 398 ps to spare in the slice built alone. Every unit built alone meets the clock, the slice by 298 ps, the maintenance engine by 354 ps. The flat top has not been synthesized with the maintenance engine and the tag-error changes, and the slice not with both the victim sort and the maintenance ops, see `doc/timing.rst`. `make synth-slice` on the RTL with the maintenance replay slot and the drop of a way whose tag correction does not hold gave +259.1 ps for the slice, with the worst path in the cost unit's period logic. The other units and the flat top were not synthesized again. |
+| 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 17.4 ps at three endpoints of slice 4, on the route from an output queue through the pipeline hold and the fill commit of stage D into the cost unit's lookup queue. That route has 398 ps to spare in the slice built alone. Every unit built alone meets the clock, the slice by 298 ps, the maintenance engine by 354 ps. The flat top has not been synthesized with the maintenance engine and the tag-error changes, and the slice not with both the victim sort and the maintenance ops, see `doc/timing.rst`. `make synth-slice` on the RTL with the maintenance replay slot and the drop of a way whose tag correction does not hold gave +259.1 ps for the slice, with the worst path in the cost unit's period logic. The other units and the flat top were not synthesized again. `make synth-slice` on the RTL of this release candidate, with the index guards, the correction queue and the reorder fix, gave +255.0 ps. |
 | The 256 KiB slice layout misses setup and hold | After two runs the best setup slack at the slow corner is -976.2 ps after the clock tree and its repair, on the read of the 32 data macros through the multiplexer and SECDED decoder into the fill buffer, which met the clock by 327 ps in synthesis. 46,997 endpoints still miss hold after 85,394 hold buffers, by up to 544.8 ps, because the 20 ps minimum input delay is given against the port while the clock tree adds about 550 ps. The second run reached detailed routing, which left 1,316 DRC violations (97 of them shorts), and extraction refused the layout, so no sign-off slack from extracted wires is known. See the layout guide. |
 | The slice is not proved equal to its RTL | `make equiv` needs two eqcheck jobs. The synthesized 256 KiB slice against its RTL ended undecided after 1,500 s, and two longer runs were stopped for lack of memory on the shared machine, one at 7.9 GB. The routed-against-synthesized job proved the routed netlist of the second run equal to the synthesized one. |
 | The flat top was not synthesized again | `make synth-llc` on the RTL with the maintenance engine and the tag-error changes was stopped after 26 minutes at 13.9 GB, when the shared machine had 1 GB left, so its slack is not known. |
@@ -196,12 +172,11 @@ weaknesses found by reasoning or review.
 | A stuck tag bit drops each line that meets it | A correction that reads wrong again at the next op of its set drops the way as uncorrectable, so a stuck bit costs one correction and one drop per line that lands in its way, and a dirty line there is lost with a logged drop. |
 | The stuck-tag check follows the last correction written | Found by reasoning, not tested: when the correction queue writes several tags back to back, only the last one written is checked at the next op of its set. A stuck bit in an earlier one is corrected once more, and is dropped after that second correction. |
 | A second upset just after a correction drops the way | Found by reasoning, not tested: an independent upset in a way whose tag was just corrected, arriving in the few cycles before the next op of its set reads the tags, is taken for a correction that did not hold, so the way is dropped as uncorrectable instead of being corrected again. |
-| A stuck bit in an earlier queued correction gets one more correction | Found by reasoning, not tested: the check that drops a way whose correction does not hold compares only the last correction written, so when several corrections queue, a stuck bit in an earlier one is corrected once more before it is dropped. |
 | Port requests have seven replay slots while maintenance waits | Found by reasoning, not measured: while a maintenance op waits to enter, a port request leaves the last free replay slot to it, so port traffic can hold seven of the eight slots during maintenance. |
 | The state row has no check bits | A changed state bit is used as it is and never counted or logged, and no test injects one. The outcomes are listed in the specification, section "Memory errors and ECC". |
 | Corrected data words are not scrubbed | A word with a corrected error keeps it in the array, so it is counted on every read and a second upset in the same word makes it uncorrectable. Fill buffers and write-back entries carry no check bits. |
 | The reference model leaves out some outcomes | It does not predict the write-back error log, IRQ bit 0 or a changed state bit, and tag errors met by maintenance ops are not modelled. It does not follow a tag bit held stuck in mid-traffic, so `top_ecc.stuck_tag_bit_does_not_hold_its_set` runs without the scoreboard. It lets each of the three ops committed after a tag correction replay for it, because it cannot tell which of them read the tags before the write. For the same reason, when such an op meets a second error of the set, the model may log that error a few cycles late, so reads of the log under traffic leave the tag fields and the interrupt status unchecked until the slices are idle again. Under traffic the log is predicted only while no write to the log is in progress. |
 | No test is known to catch the bounds fault of the maintenance review | With the bounds fix undone in a copy (`make undone-fixes`), `top_maint.start_uses_the_bounds_it_checked` and `top_maint.bounds_written_around_the_start` still pass on min and odd, although the second writes the start line 2 to 5 cycles before and after the start. The hot-writer and miss-stream tests fail on a copy with the start way, the fence and the replay slots undone, which cannot tell the three fixes apart, and were not run against the default build's copy. |
 | The tests of a second replay were not run against that fault | `top_hazards.write_replayed_twice_keeps_its_place` and `top_hazards.fifth_read_replayed_twice_keeps_its_place` pass on the default, min and odd builds, but no copy of the design that puts a replayed op back at the tail of the replay queue was built, so it is not shown that they catch that fault. |
-| Three mutants survive as equivalent by reasoning | `make mutants` runs all 40 rows. M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M027 is proved at all five MSHR counts. |
-| The half-hour CI target is not shown to be met | The CI line now holds the whole mutant table, `make formal` and `make coverage-report`. `make test` starts its builds earlier, but no whole run of it or of `.ci/run` was timed after the change, and no long test was capped. The mutant table alone took 69 minutes on the loaded shared machine and needs an estimated 11 to 15 minutes on eight idle cores. |
+| Two mutants are waived and one is proved only at the smallest size | `make mutants` runs all 40 rows. M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M027 is proved at all five MSHR counts. |
+| CI takes 47 minutes, not half an hour | A run of `.ci/run` on a clean clone took 47.3 minutes on 8 idle cores, of which `make test` took 20.2 minutes and the other six targets 26 minutes together. The whole mutant table, the proofs and the four-state run joined the CI line, no test was shortened, and the unmutated tests that `make mutants` runs first repeat tests that `make test` has already run. |
