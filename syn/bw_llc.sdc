@@ -3,7 +3,19 @@
 # Clock, 450 MHz (ASAP7 works in picoseconds)
 set clock_period 2222
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Clock tree insertion delay
+# The neighbouring blocks are clocked by the same tree, so the port delays count from the virtual
+# clock clk_ports, whose source latency is the expected insertion delay of the tree, and clk takes
+# the same figure as ideal latency until the tree is built. The figure cannot follow the corner.
+# The second layout run measured 529 to 574 ps at the slow corner, and the cells of the fast
+# corner are about twice as fast, so 400 ps lies between the two. Hold at the slow corner then
+# pads the inputs, and hold at the fast corner the outputs.
+set tree_latency 400
+set_clock_latency $tree_latency [get_clocks clk]
+create_clock -name clk_ports -period $clock_period
+set_clock_latency -source $tree_latency [get_clocks clk_ports]
+set_clock_uncertainty 50 [get_clocks {clk clk_ports}]
 
 # Port budgets: the neighbouring blocks register both ends
 set input_max [expr {0.30 * $clock_period}]
@@ -12,10 +24,10 @@ set output_max [expr {0.30 * $clock_period}]
 set output_min 20
 
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay -max $input_max -clock clk_ports $data_inputs
+set_input_delay -min $input_min -clock clk_ports $data_inputs
+set_output_delay -max $output_max -clock clk_ports [all_outputs]
+set_output_delay -min $output_min -clock clk_ports [all_outputs]
 
 # Reset is synchronous and timed like data
 set_max_fanout 32 [current_design]
