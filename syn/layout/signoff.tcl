@@ -31,6 +31,43 @@ puts $report "drc violations $violations"
 # List ports that lack a minimum or maximum delay
 with_output_to_variable missing {check_setup -verbose -no_input_delay -no_output_delay}
 set missing [string trim $missing]
+
+# Find the ports without a separate minimum or maximum delay in the constraints as written
+write_sdc $::env(REPORTS_DIR)/6_signoff.sdc
+set handle [open $::env(REPORTS_DIR)/6_signoff.sdc]
+set delays [dict create]
+foreach line [split [read $handle] \n] {
+  if {[regexp {^set_(input|output)_delay .*\[get_ports (?:\{(.+)\}|(\S+))\]$} $line -> direction braced bare]} {
+    set port "$braced$bare"
+    set limits [regexp -all -inline -- {-min|-max} $line]
+    if {$limits eq {}} {
+      set limits {-min -max}
+    }
+    foreach limit $limits {
+      dict set delays "$direction $port" $limit 1
+    }
+  }
+}
+close $handle
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+foreach port [concat [all_inputs] [all_outputs]] {
+  set name [get_full_name $port]
+  if {$name in $clock_ports} {
+    continue
+  }
+  set direction [expr {[get_property $port direction] eq "output" ? "output" : "input"}]
+  foreach limit {-min -max} {
+    if {![dict exists $delays "$direction $name" $limit]} {
+      append missing "\n$direction $name has no $limit delay"
+    }
+  }
+}
+set missing [string trim $missing]
 puts $report "port delays [expr {$missing eq {} ? {complete} : {incomplete}}]"
 if {$missing ne {}} {
   puts $paths "Ports without delays\n$missing\n"
