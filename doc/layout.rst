@@ -54,17 +54,33 @@ macro LEF and Liberty files are listed in ``ADDITIONAL_LEFS`` and
    * - Corners
      - ``WC`` (SS, 0.63 V, 100 C) and ``BC`` (FF, 0.77 V, 25 C)
    * - Core utilization
-     - 60%, square die
+     - 45%, square die
    * - Placement density
-     - 0.60
-   * - Macro halo
-     - 2 um on each side
+     - 0.45
+   * - Data macros
+     - two tiers of eight facing pairs, centred on the bottom edge of the
+       core (``syn/layout/macros.tcl``)
+   * - Other macros
+     - macro placer, 4 um halo on each side
+   * - Pins
+     - left, top and right edges, none on the bottom edge
+   * - Cells kept out
+     - as on the platform, but the hold buffers ``HB1xp67`` to ``HB4xp67``
+       are allowed
    * - Timing repair
      - worst 5% of failing endpoints (``TNS_END_PERCENT``), no repair
        during routing (``SKIP_INCREMENTAL_REPAIR``), no last gasp
-       (``SKIP_LAST_GASP``)
+       (``SKIP_LAST_GASP``), hold repaired to 10 ps (``HOLD_SLACK_MARGIN``)
    * - Final report hook
      - ``syn/layout/signoff.tcl``
+
+Each data macro of row 0 is mirrored (``MY``) and faces the macro of row 1
+in the same group and column across an 18 um channel, where the row
+multiplexer of those 39 bits is placed. The channel leaves rows of 14 um
+between the 2 um row halos, wide enough for well taps. Pairs stand back to
+back 4 um apart, and the two tiers are 4 um apart. Groups 0 to 3 form the
+bottom tier and groups 4 to 7 the top one. The script stops the flow if it
+does not find exactly 32 data macros.
 
 The macro Liberty files of the platform have a single corner, so the macros
 are timed with the same tables at both corners. For the fast-corner Liberty
@@ -84,19 +100,41 @@ Constraints
    * - Clock ``clk``
      - 2,222 ps (450 MHz)
    * - Clock uncertainty
-     - 50 ps
+     - 50 ps, also on ``clk_ports``
+   * - Clock tree insertion delay
+     - 400 ps, as source latency of the virtual clock ``clk_ports`` and as
+       ideal latency of ``clk`` before the clock tree is built
    * - Maximum input and output delay
-     - 30% of the period (666.6 ps), every port but ``clk``
+     - 30% of the period (666.6 ps) after ``clk_ports``, every port but
+       ``clk``
    * - Minimum input and output delay
-     - 20 ps, every port but ``clk``
+     - 20 ps after ``clk_ports``, every port but ``clk``
    * - Maximum fan-out
      - 32
    * - Timing exceptions
      - none
 
-The port delays model neighbouring blocks that register both ends. An
-exception added later must have a comment above it with its reason, or the
-report fails.
+The port delays model neighbouring blocks that register both ends and are
+clocked by the same clock tree. They are therefore given against the virtual
+clock ``clk_ports``, which reaches those blocks 400 ps after the clock port.
+Before the tree is built, ``clk`` has the same 400 ps as ideal latency, so
+synthesis and placement see the budget that the routed layout is timed
+against. After the tree, ``clk`` is propagated and the source latency of
+``clk_ports`` stays. A latency without ``-source`` would be dropped at that
+point.
+
+One SDC serves both corners, so the figure cannot follow the tree from one
+corner to the other. The tree of the second run reached its registers 529 to
+574 ps after the port at the slow corner, and the cells of the fast corner
+are about twice as fast. The 400 ps lie between the two. Hold at the slow
+corner then asks for delay on the input paths, and hold at the fast corner
+on the output paths, by the distance between 400 ps and the tree at that
+corner. The same distance makes input setup and output hold at the slow
+corner, and input hold and output setup at the fast corner, look better than
+they would be against a neighbour on the same tree.
+
+An exception added later must have a comment above it with its reason, or
+the report fails.
 
 Sign-off checks
 ---------------
@@ -107,7 +145,9 @@ filled layout with parasitics extracted from the wires. It writes
 ``6_signoff_paths.rpt``, both in ``build/pnr/reports/asap7/bw_slice_256k/base``.
 It counts the signal nets with two or more pins that have no wire, checks
 the design rules of the filled layout again, lists ports that lack a minimum
-or maximum delay, and reports the worst setup and hold slack of each corner.
+or a maximum delay (in the timer's own check and in the constraints that it
+writes out as ``6_signoff.sdc``), and reports the worst setup and hold slack
+of each corner.
 
 ``syn/layout/report.py`` reads that report and the router's own DRC report
 (``5_route_drc.rpt``), prints every figure and fails on any of the

@@ -4,7 +4,11 @@ Synthesis and timing
 Basswood-LLC is synthesized for ASAP7 with the RVT standard cells at the slow
 corner (SS). The clock and port budgets are those of ``syn/bw_llc.sdc``: one
 clock ``clk`` of 2222 ps (450 MHz), 50 ps of uncertainty, and 30% of the
-period as input and output delay on every port. RAM wrappers are built with
+period as input and output delay on every port. The port delays count from
+the virtual clock ``clk_ports``, which has the expected insertion delay of
+the clock tree (400 ps) as source latency, and ``clk`` has the same 400 ps as
+ideal latency. Paths between registers are therefore timed as before. The
+reason is given in *Layout and netlist checks*, section Constraints. RAM wrappers are built with
 ``BW_ASAP7_MACROS`` defined and ``rtl/asap7_macros.f`` added, so every array
 over 4,096 bits becomes ``fakeram7`` or ``fakeregfile`` macros. The macros
 stay black boxes and are timed by their Liberty models from the ASAP7
