@@ -21,14 +21,21 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan. The second run, at 60% utilization with the macros placed by the macro placer, left
 # 11,323 tracks over capacity after global routing. The data macros now sit in two tiers of facing
-# pairs on the bottom edge (macros.tcl), the macro placer takes the tag and state macros, and no
-# pins go on the bottom edge under the data macros.
+# pairs on the bottom edge (macros.tcl), and no pins go on the bottom edge under them. The macro
+# placer takes the tag and state macros, within a fence 30 um off the left, top and right edges of
+# the core (1 to 620 um), and pins stand 4 tracks apart. In the third run the macro placer packed
+# the state macros 4.9 um apart against the top edge, where pins crowd, and the router left 179
+# violations there.
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.45
-export MACRO_PLACE_HALO = 4 4
+export MACRO_PLACE_HALO = 10 10
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macros.tcl
-export PLACE_PINS_ARGS = -exclude bottom:*
+export RTLMP_FENCE_LX = 30
+export RTLMP_FENCE_LY = 1
+export RTLMP_FENCE_UX = 590
+export RTLMP_FENCE_UY = 590
+export PLACE_PINS_ARGS = -exclude bottom:* -min_distance 4 -min_distance_in_tracks
 
 # Cells kept out, as on the platform, but for the hold buffers HB1xp67 to HB4xp67. Each of these
 # gives two to three times the delay of BUFx2, so hold repair needs fewer cells. The platform sets
@@ -37,11 +44,10 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_A
   N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
 
 # Repair the worst 5% of failing endpoints only, because the full repair of about 27,000 failing
-# endpoints gained 85 ps in its first pass. Incremental repair during routing is skipped, as it stops
-# the router after a clock that is missed by far. Hold is therefore repaired once, after the clock
-# tree, with 10 ps in hand for the wires of the router.
+# endpoints gained 85 ps in its first pass. Hold is repaired with 10 ps in hand after the clock tree
+# and again after global routing, where the third run, which skipped that repair, missed hold by
+# 74 ps as the tree grew with the wires.
 export TNS_END_PERCENT = 5
-export SKIP_INCREMENTAL_REPAIR = 1
 export SKIP_LAST_GASP = 1
 export HOLD_SLACK_MARGIN = 10
 
