@@ -8,9 +8,9 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # The neighbouring blocks are clocked by the same tree, so the port delays count from the virtual
 # clock clk_ports, whose source latency is the expected insertion delay of the tree, and clk takes
 # the same figure as ideal latency until the tree is built. The figure cannot follow the corner.
-# The second layout run measured 529 to 574 ps at the slow corner, and the cells of the fast
-# corner are about twice as fast, so 400 ps lies between the two. Hold at the slow corner then
-# pads the inputs, and hold at the fast corner the outputs.
+# The tree of the 256 KiB slice reaches its registers about 400 ps after the port at the fast
+# corner and 620 to 700 ps after it at the slow one. The fast corner's figure keeps hold there
+# exact, and hold at the slow corner pads the inputs by the difference.
 set tree_latency 400
 set_clock_latency $tree_latency [get_clocks clk]
 create_clock -name clk_ports -period $clock_period
