@@ -24,12 +24,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # pairs on the bottom edge (macros.tcl), and no pins go on the bottom edge under them. The macro
 # placer takes the tag and state macros, within a fence 30 um off the left, top and right edges of
 # the core (1 to 620 um), and pins stand 4 tracks apart. In the third run the macro placer packed
-# the state macros 4.9 um apart against the top edge, where pins crowd, and the router left 179
-# violations there.
+# the state macros against the top edge, where pins crowd, and the router left 179 violations
+# there. In the fourth run a 10 um halo kept the cells that far from the 210 pins of each state
+# macro, and the router left 1,631 violations at their pins, so the halo is 4 um again.
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.45
-export MACRO_PLACE_HALO = 10 10
+export MACRO_PLACE_HALO = 4 4
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macros.tcl
 export RTLMP_FENCE_LX = 30
 export RTLMP_FENCE_LY = 1
