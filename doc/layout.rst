@@ -61,16 +61,17 @@ macro LEF and Liberty files are listed in ``ADDITIONAL_LEFS`` and
      - two tiers of eight facing pairs, centred on the bottom edge of the
        core (``syn/layout/macros.tcl``)
    * - Other macros
-     - macro placer, 4 um halo on each side
+     - macro placer, 10 um halo on each side, within a fence 30 um off the
+       left, top and right edges of the core
    * - Pins
-     - left, top and right edges, none on the bottom edge
+     - left, top and right edges, 4 tracks apart, none on the bottom edge
    * - Cells kept out
      - as on the platform, but the hold buffers ``HB1xp67`` to ``HB4xp67``
        are allowed
    * - Timing repair
-     - worst 5% of failing endpoints (``TNS_END_PERCENT``), no repair
-       during routing (``SKIP_INCREMENTAL_REPAIR``), no last gasp
+     - worst 5% of failing endpoints (``TNS_END_PERCENT``), no last gasp
        (``SKIP_LAST_GASP``), hold repaired to 10 ps (``HOLD_SLACK_MARGIN``)
+       after the clock tree and again after global routing
    * - Final report hook
      - ``syn/layout/signoff.tcl``
 
@@ -124,14 +125,13 @@ against. After the tree, ``clk`` is propagated and the source latency of
 point.
 
 One SDC serves both corners, so the figure cannot follow the tree from one
-corner to the other. The tree of the second run reached its registers 529 to
-574 ps after the port at the slow corner, and the cells of the fast corner
-are about twice as fast. The 400 ps lie between the two. Hold at the slow
-corner then asks for delay on the input paths, and hold at the fast corner
-on the output paths, by the distance between 400 ps and the tree at that
-corner. The same distance makes input setup and output hold at the slow
-corner, and input hold and output setup at the fast corner, look better than
-they would be against a neighbour on the same tree.
+corner to the other. In the third run the tree reached its registers about
+400 ps after the port at the fast corner (``BC``) and 620 to 700 ps after it
+at the slow corner (``WC``). The 400 ps are the fast corner's figure, so hold
+there is timed as against a neighbour on the same tree. At the slow corner
+the input paths are given the difference as extra hold delay that a real
+neighbour would not need, and input setup and output hold look better by the
+same amount than they would be.
 
 An exception added later must have a comment above it with its reason, or
 the report fails.
@@ -161,6 +161,9 @@ following:
 
 Results
 -------
+
+First and second runs
+~~~~~~~~~~~~~~~~~~~~~
 
 The layout was run twice on the RTL of commit ``a6bb03f``, before the
 replay slot and admission changes to the tag pipeline were merged, with the netlist of
@@ -278,6 +281,132 @@ The worst endpoints are ``u_pipe.maint_cfg_q`` behind the input
 ``maint.cfg``, whose paths had 69.8 ps of delay after the repair. The input and output delays would have to be given against a
 clock that follows the tree, as the neighbouring blocks are clocked by the
 same tree. This was not tried.
+
+Third to fifth runs
+~~~~~~~~~~~~~~~~~~~
+
+The third to fifth runs used the RTL of commit ``db7846e``, which has the
+SECDED decoder directly behind the data macros, as the first two runs had.
+``make synth-slice_256k`` gave a worst slack of +291.3 ps at the slow corner
+without wires and 172,497 um\ :sup:`2` of cells and macros. The third run
+was ``make pnr`` with the data macros placed by ``syn/layout/macros.tcl``,
+45% utilization, density 0.45, a 4 um halo for the macro placer, pins 2
+tracks apart and no repair after global routing. The fourth run added the
+macro placer's fence, a 10 um halo, pins 4 tracks apart and the repair after
+global routing. The fifth run took the halo back to 4 um. The fourth and
+fifth runs were ``make pnr-flow`` and ``make pnr-report`` on the netlist of
+the third, and each flow took 35 to 40 minutes on 4 threads. The table
+names the commit of the settings of each run, and the figures come from
+the flow's stage reports and logs, at the slow corner unless a row says
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Third run
+     - Fourth run
+     - Fifth run
+   * - Make target, settings commit
+     - none
+     - ``make pnr``, ``688b8ed``
+     - ``make pnr-flow``, ``5645ca0``
+     - ``make pnr-flow``, ``e190ccf``
+   * - Core
+     - none
+     - 619.2 um square (383,364 um\ :sup:`2`)
+     - 619.2 um square
+     - not yet measured
+   * - Setup worst and total negative slack after detailed placement (ps)
+     - 0 or more, 0
+     - −337.6, −11,257
+     - −622.4, −86,434
+     - not yet measured
+   * - Clock tree latency and skew (clock tree report)
+     - none
+     - 623.1 to 655.0 ps, 31.9 ps, 3,449 buffers for 76,584 sinks
+     - 662.4 to 684.0 ps, 21.6 ps, 3,427 buffers
+     - not yet measured
+   * - Setup worst slack after the clock tree, before and after repair (ps)
+     - 0 or more
+     - −349.8, then +45.8 with total 0
+     - −638.8, then +0.6 with total 0
+     - not yet measured
+   * - Hold endpoints failing after the clock tree, both corners
+     - 0
+     - 72,662 before repair (worst −265.9 ps at ``u_pipe.maint_cfg_q[41]``),
+       0 after 86,667 hold buffers
+     - 72,612 before repair, 0 after 88,692 hold buffers
+     - not yet measured
+   * - Global routing
+     - no overflow
+     - 489,465 nets, 184 tracks over the adjusted capacity on 180 gcell
+       edges (47,145 before the extra iterations), 0 antenna violations
+     - 500,920 nets, 10 tracks over on 10 gcell edges (52,736 before the
+       extra iterations), 3 on 3 edges after the repair, 0 antenna
+       violations
+     - not yet measured
+   * - Setup worst slack and total after global routing (ps)
+     - 0 or more, 0
+     - +68.0, 0
+     - +136.1, 0 after the repair
+     - not yet measured
+   * - Hold worst slack after global routing (ps)
+     - 0 or more
+     - −74.2 (input ``rst_n`` to ``cfg_q[523]``)
+     - +10.0 (``BC``) after the repair, which found 769 failing endpoints
+       and added 9,521 hold buffers
+     - not yet measured
+   * - Router DRC violations after detailed routing
+     - 0
+     - 179 (72 metal spacing, 52 end-of-line spacing, 28 shorts, 21
+       end-of-line keep-out, 6 cut spacing)
+     - 1,631 (791 metal spacing, 344 end-of-line spacing, 256 end-of-line
+       keep-out, 152 corner spacing, 82 shorts, 6 cut spacing)
+     - not yet measured
+   * - Routed nets and sign-off slack from extracted wires, both corners
+     - every net, 0 or more
+     - not measured, extraction refused the layout (31 faults, RCX-0577)
+     - not measured, extraction refused the layout (83 faults, RCX-0577)
+     - not yet measured
+
+The data macro placement took the worst setup slack after detailed
+placement from −3,191.6 ps (second run) to −337.6 ps, on the same path from
+the row select register through the read multiplexer and the decoder to
+``u_pipe.u_back.data_err``. The repair after the clock tree then met setup
+by rebuilding logic cones and resizing, without the register stage that the
+first two runs had called for.
+
+Hold was met after the clock tree, but with slightly more hold buffers than
+in the second run, because 400 ps lies about 250 ps under the tree at the
+slow corner, so the repair padded the paths from the inputs by up to that
+much. Which endpoints took the buffers was not counted. The tree then grew with the wires of global routing (a register of
+``cfg_q`` was reached after 696.8 ps at the slow corner, and a register of
+the response queue after 412.6 ps at the fast corner), and without a repair
+after global routing the inputs missed hold by up to 74.2 ps.
+
+Global routing left two crowded spots at the top edge of the die, near
+x = 205 um and x = 505 um, where the pins of the request and ``issued``
+ports gather. The router cleared the first and left all 179 violations in
+the top right corner (x from 500 to 621 um, y from 550 to 621 um), 153 of
+them on M4. There the macro placer had packed the state macros 4.9 um
+apart and against the top edge, so their M4 pins shared the corner with the
+pins of the die. Extraction refused the shorts, so the sign-off hook did not
+run and ``make pnr-report`` failed on the missing ``6_signoff.rpt``.
+
+In the fourth run the macro placer kept the tag and state macros 30 um
+below the top edge, and global routing ended with 3 tracks over the adjusted
+capacity after its repair. Detailed placement ended 285 ps worse than in the
+third run, but setup was still met after the clock tree (+0.6 ps once hold
+was repaired) and after global routing (+136.1 ps). The repair after global
+routing found 769 endpoints that missed hold and fixed them with 9,521 more
+hold buffers. The router left 1,631 violations, all at four of the ten
+``fakeregfile_128x64`` macros (state rows and history counters) between
+x = 450 and 600 um. Of their sources, 384 name one of these macros and 1,151
+a supply net. Each of these macros has 210 signal pins on M4 along one
+33.6 um edge, and the 10 um halo kept the cells that far from them.
+Extraction again refused the shorts.
 
 Equivalence
 -----------
