@@ -54,16 +54,19 @@ lint-dv:
 
 # Unit, model and top-level tests in parallel; listed known issues are expected to fail.
 # Every simulation writes coverage data, so that the coverage report needs no second run.
+# A run of a clean commit records which tests passed, so that make mutants need not run them again.
 # The top-level builds start with the session, and the tests that need no top-level build run
 # while they compile.
 TESTS ?= dv
 COVERAGE_DATA := $(OUT)/coverage/data
+TEST_RECORD := $(OUT)/test/record.json
 test:
 	@rm -rf $(COVERAGE_DATA) && mkdir -p $(OUT)/test $(COVERAGE_DATA)
 	@printf 'tests: %s\nbuilds: %s\nmodules: %s\n' "$(TESTS)" "$${BW_TB_BUILDS:-all}" "$${BW_TB_MODULES:-all}" \
 	  > $(COVERAGE_DATA)/run.txt
-	BW_COVERAGE_DIR=$(CURDIR)/$(COVERAGE_DATA) PYTHONPATH=$(CURDIR)/dv$${PYTHONPATH:+:$$PYTHONPATH} \
-	  $(PYTHON) -m pytest -p known_issues -p build_first -p no:cacheprovider --rootdir=$(CURDIR) -n $(JOBS) -v \
+	BW_COVERAGE_DIR=$(CURDIR)/$(COVERAGE_DATA) BW_TEST_RECORD=$(CURDIR)/$(TEST_RECORD) \
+	  PYTHONPATH=$(CURDIR)/dv$${PYTHONPATH:+:$$PYTHONPATH} \
+	  $(PYTHON) -m pytest -p known_issues -p build_first -p result_record -p no:cacheprovider --rootdir=$(CURDIR) -n $(JOBS) -v \
 	  -rfEX --dist load --durations=25 --junitxml=$(OUT)/test/results.xml $(TESTS) || status=$$?; \
 	  echo "exit: $${status:-0}" >> $(COVERAGE_DATA)/run.txt; exit $${status:-0}
 
@@ -109,7 +112,7 @@ endif
 
 # Every row of the mutant table
 mutants:
-	$(PYTHON) dv/mutants/run.py --all --jobs $(MUTANT_JOBS)
+	$(PYTHON) dv/mutants/run.py --all --jobs $(MUTANT_JOBS) --reuse $(TEST_RECORD)
 
 # Design fixes undone in copies of the tree, each against the test that targets it
 undone-fixes:

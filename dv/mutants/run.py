@@ -12,6 +12,9 @@ from pathlib import Path
 
 import table
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+import result_record  # noqa: E402
+
 IGNORED = shutil.ignore_patterns("build", ".git", "__pycache__", ".pytest_cache", "sim_build")
 
 
@@ -41,10 +44,11 @@ def build_failed(output):
     return "SimBuildError" in output
 
 
-def run_test(copy, command, timeout, log, suffix=""):
+def run_test(copy, command, timeout, log, suffix="", extra_env=None):
     environment = dict(os.environ)
     environment["PYTHONPATH"] = f"{copy / 'dv'}{os.pathsep}{environment.get('PYTHONPATH', '')}"
     environment["BW_TB_RUN_SUFFIX"] = suffix
+    environment.update(extra_env or {})
     start = time.monotonic()
     try:
         result = subprocess.run(command, shell=True, cwd=copy, env=environment, timeout=timeout,
@@ -61,10 +65,24 @@ def run_test(copy, command, timeout, log, suffix=""):
     return "failed", time.monotonic() - start
 
 
-def baseline(copy, work, unit, timeout):
+def baseline(copy, work, unit, timeout, record):
+    # Skip the tests that passed in the recorded run of make test, and run the rest
+    extra_env = {}
+    reuse_log = work / f"baseline-{unit.name}.reuse"
+    reuse_log.unlink(missing_ok=True)
+    if record:
+        extra_env = {"PYTEST_PLUGINS": "result_record", result_record.REUSE_ENV: str(record),
+                     result_record.REUSE_LOG_ENV: str(reuse_log)}
+
     # Units can share a top-level test, so each keeps its own run folders
-    status, seconds = run_test(copy, unit.test, timeout, work / f"baseline-{unit.name}.log", f"-{unit.name}")
-    print(f"mutants: baseline {unit.name}: {status} ({seconds:.0f} s)", flush=True)
+    status, seconds = run_test(copy, unit.test, timeout, work / f"baseline-{unit.name}.log", f"-{unit.name}",
+                               extra_env)
+    note = ""
+    if record:
+        lines = set(reuse_log.read_text().splitlines()) if reuse_log.exists() else set()
+        reused = sum(line.startswith("reused ") for line in lines)
+        note = f", {reused} of {len(lines)} tests not run again because they passed in make test"
+    print(f"mutants: baseline {unit.name}: {status} ({seconds:.0f} s){note}", flush=True)
     return status == "passed"
 
 
@@ -128,6 +146,7 @@ def main():
     selection.add_argument("--ids", nargs="+", help="these rows")
     parser.add_argument("--timeout", type=float, default=1800, help="wall-clock limit of one test run, s")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 4))
+    parser.add_argument("--reuse", type=Path, help="results of make test whose passed tests need not run again")
     args = parser.parse_args()
 
     root = args.root.resolve()
@@ -151,18 +170,34 @@ def main():
     # Share one compiler cache between the copies, so that unchanged modules compile once
     os.environ.setdefault("CCACHE_DIR", str(root / "build" / "ccache"))
 
+    # Check that the recorded results belong to this tree
+    record = None
+    if args.reuse:
+        problem = result_record.check_record(root / args.reuse)
+        if problem:
+            print(f"mutants: every unmutated test runs, because the results of make test cannot be reused: "
+                  f"{problem}", flush=True)
+        else:
+            record = (root / args.reuse).resolve()
+            print(f"mutants: tests that passed in make test ({record}) are not run again", flush=True)
+
     # The unmutated tests must pass, or a failure says nothing about a mutant
     # Run them in one copy, so that units whose tests share a simulation build compile it once
     names = sorted({row.unit for row in rows if row.id not in proofs})
     copy = work / "baseline"
     copy_tree(root, copy)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        passed = dict(zip(names, pool.map(lambda name: baseline(copy, work, units[name], args.timeout), names)))
+        passed = dict(zip(names, pool.map(lambda name: baseline(copy, work, units[name], args.timeout, record),
+                                          names)))
     failed = [name for name in names if not passed[name]]
     for name in failed:
         print(f"mutants: the tests of {name} fail without a mutant, see {work}/baseline-{name}.log")
     if failed:
         return 1
+
+    # Start the waived survivors first. They run every test of their row, where a killed mutant
+    # stops at its first failure, so they are the longest rows and would otherwise form the tail.
+    rows = sorted(rows, key=lambda row: row.id not in waivers)
 
     # Run the mutants
     print(f"mutants: running {len(rows)} mutants, {args.jobs} at a time", flush=True)
