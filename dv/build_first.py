@@ -5,6 +5,8 @@ import sys
 import threading
 from pathlib import Path
 
+import jobserver
+
 # Slowest build first, from the coverage builds of a whole run of make test
 BUILD_ORDER = ["default", "max", "odd", "mid", "min"]
 
@@ -22,11 +24,12 @@ def _top_level_selected(config):
     return False
 
 
-def _build(build, failures):
+def _build(build, failures, slots):
     import llc_builds
 
     try:
-        llc_builds.ensure_built(build)
+        with slots.slot():
+            llc_builds.ensure_built(build)
     except Exception as error:
         # The workers build it again and report the error on their first test
         failures.append(f"{build.name}: {error}")
@@ -47,8 +50,12 @@ def pytest_sessionstart(session):
     names = selected.split(",") if selected else list(test_top.SUITES)
     names = sorted(names, key=lambda name: BUILD_ORDER.index(name) if name in BUILD_ORDER else 0)
     print(f"\nbuild_first: starting top-level builds {', '.join(names)}", flush=True)
+
+    # Under a job server each build waits for a slot of its own, because the first worker
+    # already runs on the slot that make gave to this session
+    slots = jobserver.Slots(own_slot=False)
     for name in names:
-        thread = threading.Thread(target=_build, args=(builds[name], config.build_failures), daemon=True)
+        thread = threading.Thread(target=_build, args=(builds[name], config.build_failures, slots), daemon=True)
         thread.start()
         config.build_threads.append(thread)
 

@@ -60,7 +60,12 @@ def _compile_cache():
 
 
 def _jobs():
-    return os.environ.get("BW_BUILD_JOBS", str(os.cpu_count() or 2))
+    """Make's job option: none under a parallel make, whose job server then limits the compile."""
+    if "BW_BUILD_JOBS" in os.environ:
+        return ["-j", os.environ["BW_BUILD_JOBS"]]
+    if "--jobserver-auth=" in os.environ.get("MAKEFLAGS", ""):
+        return []
+    return ["-j", str(os.cpu_count() or 2)]
 
 
 def _stamp(command, depends):
@@ -104,7 +109,7 @@ def build(sources, toplevel, build_dir, args=(), parameters=None, defines=None, 
     command.append(str(cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp"))
     command += [_relative(source) for source in sources]
     cache_flags, environment = _compile_cache()
-    make = ["make", "-j", _jobs(), "-C", str(build_dir), "-f", "Vtop.mk", "VM_TRACE=0"] + OPT_FLAGS
+    make = ["make", "-C", str(build_dir), "-f", "Vtop.mk", "VM_TRACE=0"] + OPT_FLAGS
 
     with open(build_dir / ".lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
@@ -121,7 +126,8 @@ def build(sources, toplevel, build_dir, args=(), parameters=None, defines=None, 
         start = time.monotonic()
         log_file = build_dir / "build.log"
         with open(log_file, "w") as log:
-            for step in (command, make + cache_flags):
+            # The job count stays out of the stamp, so that a build made under a parallel make is reused
+            for step in (command, make[:1] + _jobs() + make[1:] + cache_flags):
                 log.write(" ".join(step) + "\n")
                 log.flush()
                 result = subprocess.run(step, cwd=REPO, env=environment, stdout=log, stderr=subprocess.STDOUT)

@@ -13,7 +13,12 @@ from pathlib import Path
 import table
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+import jobserver  # noqa: E402
 import result_record  # noqa: E402
+
+# Under a parallel make every test run and proof takes a job slot, and the pytest runs in the
+# copies join the job server through the plugin
+SLOTS = jobserver.Slots()
 
 IGNORED = shutil.ignore_patterns("build", ".git", "__pycache__", ".pytest_cache", "sim_build")
 
@@ -48,15 +53,17 @@ def run_test(copy, command, timeout, log, suffix="", extra_env=None):
     environment = dict(os.environ)
     environment["PYTHONPATH"] = f"{copy / 'dv'}{os.pathsep}{environment.get('PYTHONPATH', '')}"
     environment["BW_TB_RUN_SUFFIX"] = suffix
+    environment["PYTEST_PLUGINS"] = "jobserver"
     environment.update(extra_env or {})
-    start = time.monotonic()
-    try:
-        result = subprocess.run(command, shell=True, cwd=copy, env=environment, timeout=timeout,
-                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        log.write_text(output if isinstance(output, str) else output.decode(errors="replace"))
-        return "timeout", time.monotonic() - start
+    with SLOTS.slot():
+        start = time.monotonic()
+        try:
+            result = subprocess.run(command, shell=True, cwd=copy, env=environment, timeout=timeout,
+                                    stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        except subprocess.TimeoutExpired as expired:
+            output = expired.stdout or ""
+            log.write_text(output if isinstance(output, str) else output.decode(errors="replace"))
+            return "timeout", time.monotonic() - start
     log.write_text(result.stdout)
     if result.returncode == 0:
         return "passed", time.monotonic() - start
@@ -71,7 +78,7 @@ def baseline(copy, work, unit, timeout, record):
     reuse_log = work / f"baseline-{unit.name}.reuse"
     reuse_log.unlink(missing_ok=True)
     if record:
-        extra_env = {"PYTEST_PLUGINS": "result_record", result_record.REUSE_ENV: str(record),
+        extra_env = {"PYTEST_PLUGINS": "jobserver,result_record", result_record.REUSE_ENV: str(record),
                      result_record.REUSE_LOG_ENV: str(reuse_log)}
 
     # Units can share a top-level test, so each keeps its own run folders
@@ -115,7 +122,7 @@ def prove_mutant(root, work, row, proof, timeout):
             return "proof not run", 0.0
         log = work / f"{row.id}-proof{index}.log"
         try:
-            with open(log, "w") as out:
+            with open(log, "w") as out, SLOTS.slot():
                 status = subprocess.run(command, cwd=root, stdout=out, stderr=subprocess.STDOUT,
                                         timeout=timeout).returncode
         except subprocess.TimeoutExpired:
