@@ -15,6 +15,7 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parents[1]
 sys.path[:0] = [str(REPO / "dv"), str(REPO / "dv" / "tests"), str(REPO / "dv" / "model")]
 
+import jobserver  # noqa: E402
 from test_top import SUITES  # noqa: E402
 from llc_builds import MODEL_DIR, SIM_SEED, TB_DIR, TESTS_DIR, TOPLEVEL, file_lists, list_tests, load_builds  # noqa: E402
 
@@ -136,9 +137,15 @@ def main():
 
     # Run the tests, and fail on a failed test, a failed assertion or a listed test that passes
     print(f"poppy: {len(jobs)} tests on {args.jobs} workers", flush=True)
+    slots = jobserver.Slots()
+
+    def run_in_slot(*job):
+        with slots.slot():
+            return run_one(*job)
+
     bad = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, *job, out, env, vpi, args.netlist) for job in jobs]
+        futures = [pool.submit(run_in_slot, *job, out, env, vpi, args.netlist) for job in jobs]
         for future in as_completed(futures):
             name, passed, message = future.result()
             if any(fnmatch.fnmatchcase(name, pattern) for pattern in known):
