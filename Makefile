@@ -6,7 +6,12 @@ SHELL := bash
 
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
-MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
+
+# Under a parallel make, sub-makes and test runners share its job server instead of starting
+# JOBS jobs of their own
+IN_JOBSERVER = $(findstring --jobserver-auth=,$(MAKEFLAGS))
+SUB_JOBS = $(if $(IN_JOBSERVER),,-j$(JOBS))
+MUTANT_JOBS ?= $(if $(IN_JOBSERVER),$(JOBS),$(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 ))))
 OUT := build
 
 TOP := bw_llc
@@ -20,14 +25,31 @@ MACRO_DEFINE := BW_ASAP7_MACROS
 include rtl/builds.mk
 include tools/tools.mk
 
-.PHONY: all lint test coverage coverage-report elab synth model formal mutants undone-fixes clean
+.PHONY: all ci ci-start lint test coverage coverage-report elab synth model formal mutants undone-fixes clean
 
 all: lint test elab
+
+# Every CI target in one parallel make, each with its start and end time. Lint and elaboration
+# run beside the tests. The coverage report, the mutant table, the proofs and the four-state run
+# start when the tests end, because the first two read their results, and the last two fill the
+# slots that the mutant table leaves free.
+CI_TARGETS := lint test coverage-report elab mutants formal four-state
+AFTER_TEST := coverage-report mutants formal four-state
+ci: $(addprefix ci-,$(CI_TARGETS))
+	@.ci/summary $(CI_TARGETS)
+
+ci-start:
+	@rm -rf $(OUT)/ci/targets && mkdir -p $(OUT)/ci/targets
+
+.PHONY: $(addprefix ci-,$(CI_TARGETS))
+$(addprefix ci-,$(AFTER_TEST)): ci-test
+$(addprefix ci-,$(CI_TARGETS)): ci-%: ci-start
+	+@.ci/timed $* $(MAKE) --no-print-directory $*
 
 # Lint every build, the macro-mapped default build and the testbench list
 LINT_TARGETS := $(addprefix lint-,$(BUILDS)) lint-asap7 lint-dv
 lint:
-	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(LINT_TARGETS)
+	$(MAKE) --no-print-directory -k $(SUB_JOBS) --output-sync=target $(LINT_TARGETS)
 
 .PHONY: $(LINT_TARGETS)
 $(addprefix lint-,$(BUILDS)): lint-%:
@@ -81,7 +103,7 @@ coverage-report:
 # Synthesis reads every build and refuses latches, loops, undriven and multiply driven nets
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS)) elab-asap7
 elab:
-	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(ELAB_TARGETS)
+	$(MAKE) --no-print-directory -k $(SUB_JOBS) --output-sync=target $(ELAB_TARGETS)
 
 # Synthesis of every unit and the flat top with the ASAP7 macros, outside CI
 include tools/synth.mk

@@ -27,7 +27,7 @@ FORMAL_FILE_tag_pipe_reach := bw_tag_pipe.sby reach
 formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) --output-sync=target formal-jobs && \
+	$(MAKE) --no-print-directory -k $(if $(IN_JOBSERVER),,-j$(FORMAL_JOBS)) --output-sync=target formal-jobs && \
 	echo "formal: every proof passed in $$(( $$(date +%s) - start )) s"
 
 formal-jobs: $(foreach j,$(FORMAL_JOBS_LIST),$(FORMAL_BUILD)/$(j).pass)
