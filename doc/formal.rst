@@ -21,7 +21,8 @@ Running the proofs
 You run every proof with ``make formal``, which is part of CI. The make
 fragment ``dv/formal/formal.mk`` writes an absolute file list of the RTL into
 ``build/formal``, runs each proof in its own folder there, four at a time
-(``FORMAL_JOBS``), and passes only when SymbiYosys reports ``PASS`` for every
+(``FORMAL_JOBS``) or, under a parallel make such as ``make ci``, as many as
+its job server allows, and passes only when SymbiYosys reports ``PASS`` for every
 job. A counterexample, an undecided result, a tool error and a time-out all
 fail the target. A bounded job passes when no assertion fails up to its
 depth, and a cover job when every cover statement is reached. Each job has a limit of 900 seconds inside SymbiYosys (300 for the

@@ -59,27 +59,45 @@ Locality-Aware Cost-Sensitive Cache Replacement Algorithm", Section IV.
 ## Running
 
 The CI entry point is `.ci/run`, which installs what it needs, checks that
-the tools it calls are installed (`make tools-check`) and then runs the test
-command:
+the tools it calls are installed (`make tools-check`) and then runs every
+check in one parallel make:
 
 ```
-make lint test coverage-report elab mutants formal four-state
+make -k -j$(nproc) --output-sync=target ci
 ```
 
-A run of `.ci/run` on a clean clone with an empty HOME took 47.3 minutes on
-8 otherwise idle cores, and passed. Of that, `make test` (526 tests) took 20.2
-minutes, and lint, the coverage report, elaboration, the mutant table, the
-proofs and the four-state run took the other 26 minutes together; the log gives
-no time for each of them. In the mutant table the unmutated tests of the slice
-took 6.2 minutes, and the two surviving slice rows 7.5 and 6.3 minutes. CI aims
-at half an hour, which this run misses by 17 minutes, as the known issues say.
+`make ci` runs `lint`, `test`, `coverage-report`, `elab`, `mutants`, `formal`
+and `four-state`. Lint and elaboration run beside the tests. The coverage
+report, the mutant table, the proofs and the four-state run start when the
+tests end, because the report and the mutant table read what the tests leave
+behind. Each target's output is printed in one piece when it ends, between a
+line with its start time and a line with its end time and result, and
+`make ci` ends with a table of the times and results of every target. It fails
+when a target failed or left no result.
+
+Under a parallel make, the sub-makes of lint, elaboration and the proofs, the
+test workers, the simulation compiles, the mutant rows and the four-state tests
+take their job slots from make's job server, so `-j` bounds the jobs of all
+targets together. Without `-j`, each target runs `JOBS` jobs of its own.
+
+The last full run of `.ci/run` was made before the targets ran side by side
+and before the mutant table reused the results of `make test`. On a clean
+clone with an empty HOME it took 47.3 minutes on 8 otherwise idle cores, and
+passed. Of that, `make test` (526 tests) took 20.2 minutes, and lint, the
+coverage report, elaboration, the mutant table, the proofs and the four-state
+run took the other 26 minutes together; the log gives no time for each of
+them. In the mutant table the unmutated tests of the slice took 6.2 minutes,
+and the two surviving slice rows 7.5 and 6.3 minutes. CI aims at half an hour,
+which this run misses by 17 minutes, as the known issues say.
 
 `make test` starts the five top-level builds when the session starts and runs
 the unit and model tests while they compile, then the top-level tests from
 the quickest build to the slowest. Every simulation model is built with
 coverage counters, and each run leaves its data in `build/coverage/data`, so
 the suite runs once. Compiles go through ccache when it is installed, with the
-cache in `build/ccache`.
+cache in `build/ccache`. When the tree is a commit without changes, the run
+also records which tests passed in `build/test/record.json`, together with the
+commit and the Python and Verilator versions.
 
 `make coverage-report` judges the data of the last `make test`
 (`build/coverage/report.txt`, with annotated sources in
@@ -95,12 +113,21 @@ elaboration (in `bw_asap7_pkg`, `bw_secded_pkg` and `bw_pkg`), which stay in
 the count.
 
 `make mutants` applies every row of `dv/mutants/mutants.tsv` to a copy of the
-tree and runs the row's test, `MUTANT_JOBS` rows at a time (half of `JOBS`).
+tree and runs the row's test, `MUTANT_JOBS` rows at a time (half of `JOBS`,
+or `JOBS` under a parallel make).
 The rows are deliberate test bugs, never switches in the design. Slice rows
 run the slice's unit tests and then the top-level tests of the min build that
 exercise the slice, including the tag-error, maintenance and hazard tests.
 Engine rows run the engine's unit tests and then the top-level maintenance
-tests. The unmutated tests of every unit run first in one shared copy. Survivors
+tests. The unmutated tests of every unit run first in one shared copy, except
+the tests that the record of `make test` shows passed. The record is used only
+when the tree is still its commit with no change and the Python and Verilator
+versions match, and every test that it does not show passed runs as before, so
+a missing, partial or stale record costs time but never passes a test. Note
+that `make test` runs the models with coverage counters and the copy without
+them, with the same tests and seeds. The waived rows start first, because a
+surviving row runs every test of its list where a killed one stops at its first
+failure. Survivors
 that were proved equal to the design are listed in `dv/mutants/equivalent.txt`,
 and their proofs are rerun in place of their tests. Survivors that no tool
 could decide are waived in `dv/mutants/waivers.txt`, at most two. A build
