@@ -54,6 +54,10 @@ def run_test(copy, command, timeout, log, suffix="", extra_env=None):
     environment["PYTHONPATH"] = f"{copy / 'dv'}{os.pathsep}{environment.get('PYTHONPATH', '')}"
     environment["BW_TB_RUN_SUFFIX"] = suffix
     environment["PYTEST_PLUGINS"] = "jobserver"
+
+    # Build the copy's models with the coverage counters of make test, whose compiles then fill
+    # the compiler cache for the copies. The data stays in the copy.
+    environment["BW_COVERAGE_DIR"] = str(copy / "build" / "coverage" / "data")
     environment.update(extra_env or {})
     with SLOTS.slot():
         start = time.monotonic()
