@@ -208,14 +208,14 @@ def main():
 
     # Start the waived survivors first. They run every test of their row, where a killed mutant
     # stops at its first failure, so they are the longest rows and would otherwise form the tail.
-    rows = sorted(rows, key=lambda row: row.id not in waivers)
+    order = sorted(rows, key=lambda row: row.id not in waivers)
 
     # Run the mutants
     print(f"mutants: running {len(rows)} mutants, {args.jobs} at a time", flush=True)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(prove_mutant, root, work, row, proofs[row.id], args.timeout) if row.id in proofs
-                   else pool.submit(run_mutant, root, work, row, args.timeout): row for row in rows}
+                   else pool.submit(run_mutant, root, work, row, args.timeout): row for row in order}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome, seconds = future.result()
