@@ -88,7 +88,8 @@ test:
 	  > $(COVERAGE_DATA)/run.txt
 	BW_COVERAGE_DIR=$(CURDIR)/$(COVERAGE_DATA) BW_TEST_RECORD=$(CURDIR)/$(TEST_RECORD) \
 	  PYTHONPATH=$(CURDIR)/dv$${PYTHONPATH:+:$$PYTHONPATH} \
-	  $(PYTHON) -m pytest -p known_issues -p build_first -p result_record -p no:cacheprovider --rootdir=$(CURDIR) -n $(JOBS) -v \
+	  $(PYTHON) -m pytest -p jobserver -p known_issues -p build_first -p result_record -p no:cacheprovider \
+	  --rootdir=$(CURDIR) -n $(JOBS) -v \
 	  -rfEX --dist load --durations=25 --junitxml=$(OUT)/test/results.xml $(TESTS) || status=$$?; \
 	  echo "exit: $${status:-0}" >> $(COVERAGE_DATA)/run.txt; exit $${status:-0}
 
