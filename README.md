@@ -123,9 +123,10 @@ tests. The unmutated tests of every unit run first in one shared copy, except
 the tests that the record of `make test` shows passed. The record is used only
 when the tree is still its commit with no change and the Python and Verilator
 versions match, and every test that it does not show passed runs as before, so
-a missing, partial or stale record costs time but never passes a test. Note
-that `make test` runs the models with coverage counters and the copy without
-them, with the same tests and seeds. The waived rows start first, because a
+a missing, partial or stale record costs time but never passes a test. The
+copies build their models with the same coverage counters as `make test`, so
+that their compiles hit the compiler cache that `make test` filled, and their
+data stays in the copy. The waived rows start first, because a
 surviving row runs every test of its list where a killed one stops at its first
 failure. Survivors
 that were proved equal to the design are listed in `dv/mutants/equivalent.txt`,
@@ -206,4 +207,6 @@ weaknesses found by reasoning or review.
 | No test is known to catch the bounds fault of the maintenance review | With the bounds fix undone in a copy (`make undone-fixes`), `top_maint.start_uses_the_bounds_it_checked` and `top_maint.bounds_written_around_the_start` still pass on min and odd, although the second writes the start line 2 to 5 cycles before and after the start. The hot-writer and miss-stream tests fail on a copy with the start way, the fence and the replay slots undone, which cannot tell the three fixes apart, and were not run against the default build's copy. |
 | The tests of a second replay were not run against that fault | `top_hazards.write_replayed_twice_keeps_its_place` and `top_hazards.fifth_read_replayed_twice_keeps_its_place` pass on the default, min and odd builds, but no copy of the design that puts a replayed op back at the tail of the replay queue was built, so it is not shown that they catch that fault. |
 | Two mutants are waived and one is proved only at the smallest size | `make mutants` runs all 40 rows. M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M027 is proved at all five MSHR counts. |
-| CI takes 47 minutes, not half an hour | A run of `.ci/run` on a clean clone took 47.3 minutes on 8 idle cores, of which `make test` took 20.2 minutes and the other six targets 26 minutes together. The whole mutant table, the proofs and the four-state run joined the CI line, no test was shortened, and the unmutated tests that `make mutants` runs first repeat tests that `make test` has already run. |
+| CI took 47 minutes, not half an hour, in its last full run | The last full run of `.ci/run` on a clean clone took 47.3 minutes on 8 idle cores, of which `make test` took 20.2 minutes and the other six targets 26 minutes together. That run made one target after another, and its mutant table ran again the unmutated tests that `make test` had just run. Since then the targets run side by side in `make ci`, the mutant table skips the tests that passed in `make test` at the same commit, starts its waived rows first and reuses the compiles of `make test`. No full run has been made since, so it is not known whether CI now meets half an hour. |
+| Reused test results rest on the commit and two tool versions | `make mutants` skips an unmutated test that passed in `make test` when the tree is the same commit without changes and the Python and Verilator versions are the same. Other packages and the C++ compiler are not compared, which holds in CI, where both targets run in one environment, but not for a record left by an older environment. |
+| The job server needs GNU Make 4.4 | The test runners find make's job server through its named pipe. With an older make, or one that passes the job server as open file descriptors, they do not see it and each target runs `JOBS` jobs, so `make -j ci` can run more jobs than `-j`. A runner that is killed while it holds a slot does not give it back, so the rest of that make run has one slot less. |
