@@ -360,7 +360,7 @@ class Scoreboard:
         refused, changes = self.registers.write(addr, data, strb)
         if not refused:
             self.model.ecc.flush(cycle + 1)
-            self.model.ecc.register_write(addr, data & byte_mask_bits(strb))
+            self.model.ecc.register_write(addr, data & byte_mask_bits(strb), cycle)
         if changes:
             self.model.schedule(cycle + 2, 1, self.model.set_config, changes)
         self.stats["reg_writes"] += 1
@@ -601,7 +601,7 @@ class Scoreboard:
         """
         if cycle is not None:
             self._catch_up(cycle)
-        return self.model.ecc.expected_log()
+        return self.model.ecc.expected_log(cycle)
 
     def expected_error_log_at(self, cycle):
         """Return the error log that an APB read with its access phase in ``cycle`` sees, under traffic.
@@ -1092,6 +1092,7 @@ class Scoreboard:
         self.model.slices[slice].live_write_backs -= 1
         if resp != RESP_OKAY:
             self.stats["mem_write_errors"] += 1
+        self.model.ecc.write_back_done(slice, entry, resp != RESP_OKAY)
 
     def _write_back_state(self, entry):
         return f"awid {entry.awid} aw cycle {entry.aw_cycle} written {entry.written} b cycle {entry.b_cycle}"

@@ -5,7 +5,24 @@ import random
 import pytest
 
 from model_defs import LINE_ALL, OUT_HIT, OUT_MISS, OUT_REPLAY, OUT_SELF_FILL
-from model_ecc import DATA_CODE, POISON_FLIP, SOURCE_DATA, SOURCE_TAG, CLEAN, CORRECTED, UNCORRECTABLE, Secded, tag_code
+from model_ecc import (
+    CLEAN,
+    CORRECTED,
+    DATA_CODE,
+    POISON_FLIP,
+    SOURCE_DATA,
+    SOURCE_TAG,
+    UNCORRECTABLE,
+    WB_FLAGS,
+    WB_OVERFLOW,
+    WB_POISON,
+    WB_RESP_ERR,
+    WB_VALID,
+    Secded,
+    WriteBackError,
+    WriteBackLog,
+    tag_code,
+)
 from model_testkit import commit, fill, install, one_slice_model, read, write
 
 SET = 5
@@ -263,3 +280,47 @@ def test_op_accepted_after_a_correction_was_found_is_not_behind_it():
     early.accept_cycle, late.accept_cycle = 9, 12
     assert model.ecc.replay_explained(0, early, 13)
     assert not model.ecc.replay_explained(0, late, 13)
+
+
+def test_write_back_log_takes_the_first_report_and_counts_the_rest():
+    log = WriteBackLog()
+    assert log.values() == {"wb_status": 0, "wb_status_mask": WB_VALID | WB_OVERFLOW, "wb_addr": None,
+                            "irq_write_back": 0}
+
+    # A poisoned write-back alone
+    log.add(WriteBackError(0, 0x40, True, False, evict_cycle=100, b_cycle=180))
+    assert log.values() == {"wb_status": WB_VALID | WB_POISON, "wb_status_mask": WB_FLAGS, "wb_addr": 0x40 * 64,
+                            "irq_write_back": 1}
+
+    # Error responses of two slices in one later cycle overflow
+    log.add(WriteBackError(2, 0x81, False, True, evict_cycle=200, b_cycle=260))
+    log.add(WriteBackError(1, 0x82, False, True, evict_cycle=210, b_cycle=260))
+    assert log.values()["wb_status"] == WB_VALID | WB_OVERFLOW | WB_POISON
+
+    # Cleared with nothing on its way, then the same cycle again: the lowest slice is captured
+    log.clear("since_valid", False)
+    log.clear("since_overflow", False)
+    log.add(WriteBackError(2, 0x81, False, True, evict_cycle=300, b_cycle=360))
+    log.add(WriteBackError(1, 0x82, False, True, evict_cycle=310, b_cycle=360))
+    assert log.values()["wb_status"] == WB_VALID | WB_OVERFLOW | WB_RESP_ERR
+    assert log.values()["wb_addr"] == 0x82 * 64
+
+
+def test_write_back_log_leaves_open_orders_unpredicted():
+    # A poisoned write-back whose window holds the B of another: either may be first
+    log = WriteBackLog()
+    log.add(WriteBackError(0, 0x40, True, False, evict_cycle=100, b_cycle=180))
+    log.add(WriteBackError(0, 0x41, False, True, evict_cycle=90, b_cycle=150))
+    assert (log.values()["wb_status"], log.values()["wb_addr"], log.values()["irq_write_back"]) == (None, None, 1)
+
+    # Poison and an error response on one write-back may be one report or two
+    log = WriteBackLog()
+    log.add(WriteBackError(0, 0x40, True, True, evict_cycle=100, b_cycle=180))
+    assert (log.values()["wb_status"], log.values()["wb_addr"], log.values()["irq_write_back"]) == (None, None, 1)
+
+    # A clear that may meet a report on its way
+    log = WriteBackLog()
+    log.clear("since_irq", True)
+    assert log.values()["irq_write_back"] is None
+    log.clear("since_irq", False)
+    assert log.values()["irq_write_back"] == 0

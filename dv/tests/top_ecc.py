@@ -9,7 +9,9 @@ from llc_env import LlcEnv
 from llc_errors import (
     IRQ_UNCORRECTABLE,
     IRQ_WRITE_BACK,
+    WB_OVERFLOW,
     WB_POISON,
+    WB_RESP_ERR,
     WB_VALID,
     WORD_BYTES,
     WORDS_PER_LINE,
@@ -21,11 +23,12 @@ from llc_errors import (
     read_words,
     word_write,
 )
-from model_ecc import DATA_CODE, POISON_FLIP, tag_code
+from model_ecc import DATA_CODE, POISON_FLIP, WB_REPORT_MARGIN, tag_code
 from top_errors import ErrorBench
 from top_maint import CLEAN_INVALIDATE, IRQ_MAINT, RANGE, Maint
 
 IRQ_TAG = 1 << 3
+WB_FLAGS = WB_VALID | WB_OVERFLOW | WB_POISON | WB_RESP_ERR
 LOG_VALID = 1 << 0
 LOG_OVERFLOW = 1 << 1
 
@@ -43,6 +46,7 @@ LOG_REGS = {
     "tag_first_synd": 0x16C,
     "tag_err_status": 0x170,
 }
+WB_ADDR_REGS = {"wb_err_addr_lo": 0x154, "wb_err_addr_hi": 0x158}
 COUNTS = ("err_corr_count", "err_uncorr_count", "tag_corr_count", "tag_uncorr_count")
 OCCUPANCY = 0x1018
 PART_STRIDE = 32
@@ -172,7 +176,7 @@ class EccBench(ErrorBench):
 
     async def log(self):
         values = {}
-        for name, addr in LOG_REGS.items():
+        for name, addr in list(LOG_REGS.items()) + list(WB_ADDR_REGS.items()):
             values[name] = await self.env.reg_read(addr)
         return values
 
@@ -198,7 +202,7 @@ class EccBench(ErrorBench):
             expect(values["tag_err_status"] & 0x3 == tag_status, f"{what}: TAG_ERR_STATUS", tag_status,
                    values["tag_err_status"])
         if env.scoreboard is not None:
-            self.compare_model(what, values)
+            values["model"] = self.compare_model(what, values)
         return values
 
     def compare_model(self, what, values):
@@ -214,6 +218,15 @@ class EccBench(ErrorBench):
         expect(values["irq_status"] & causes == model["irq_ecc"] & causes,
                f"{what}: IRQ_STATUS bits 1 and 3 against the reference model", f"{model['irq_ecc'] & causes:#x}",
                f"{values['irq_status'] & causes:#x}")
+
+        # Compare the write-back fields where the model can tell
+        address = values["wb_err_addr_lo"] | (values["wb_err_addr_hi"] & 0xFFFF) << 32
+        for name, seen in (("wb_status", values["err_status"] & model["wb_status_mask"]), ("wb_addr", address),
+                           ("irq_write_back", values["irq_status"] & IRQ_WRITE_BACK)):
+            if model[name] is not None:
+                expect(seen == model[name], f"{what}: {name.upper()} against the reference model",
+                       f"{model[name]:#x}", f"{seen:#x}")
+        return model
 
     async def clear(self):
         """Clear the counts, both captures and the interrupt causes."""
@@ -1204,4 +1217,75 @@ async def error_log_read_under_traffic(dut):
     expect(compared["err_corr_count"] + compared["err_uncorr_count"] and
            compared["tag_corr_count"] + compared["tag_uncorr_count"],
            "log reads under traffic", "data and tag counts compared", compared)
+    env.finish()
+
+
+@cocotb.test()
+async def write_back_log_follows_the_model(dut):
+    env, bench = await setup(dut, 331, watchdog=8000)
+    rng = bench.rng
+    sets = env.build.sets
+
+    async def poisoned(s):
+        line, way, _ = await bench.resident(s, dirty=True)
+        word = rng.randrange(WORDS_PER_LINE)
+        bench.ram.data(s, line % sets, way, word, double_bits(rng, 72))
+        bench.expected["err_uncorr_count"] += 1
+        bench.forget_writes(line, [word])
+        return line
+
+    async def refused(s):
+        line, _, _ = await bench.resident(s, dirty=True)
+        env.mems[s].write_error_lines.add(line)
+        return line
+
+    async def written_back(s, line, what, wanted_status, wanted_line):
+        await bench.evict(s, line)
+        await env.drain_memory()
+        env.mems[s].write_error_lines.discard(line)
+        await env.cycles(WB_REPORT_MARGIN)
+        values = await bench.check_log(f"slice {s}: {what}")
+        model = values["model"]
+        status = values["err_status"] & WB_FLAGS
+        address = values["wb_err_addr_lo"] | (values["wb_err_addr_hi"] & 0xFFFF) << 32
+        env.log.info("slice %d, %s: ERR_STATUS %#x, WB address %#x, IRQ_STATUS %#x; model %s", s, what,
+                     values["err_status"], address, values["irq_status"],
+                     {name: model[name] for name in ("wb_status", "wb_addr", "irq_write_back")})
+        expect(model["irq_write_back"] == 1, f"slice {s}, {what}: model IRQ_STATUS bit 0", "predicted set",
+               model["irq_write_back"])
+        if wanted_status is None:
+            # One report or two is not specified, so only the capture of the line is checked
+            expect(status & (WB_VALID | WB_POISON) == WB_VALID | WB_POISON and address == wanted_line * LINE_BYTES,
+                   f"slice {s}, {what}", f"WB_VALID, WB_POISON and address {wanted_line * LINE_BYTES:#x}",
+                   f"ERR_STATUS {values['err_status']:#x}, address {address:#x}")
+        else:
+            expect(model["wb_status"] == wanted_status and model["wb_addr"] == wanted_line * LINE_BYTES,
+                   f"slice {s}, {what}: model write-back log", f"{wanted_status:#x} at {wanted_line * LINE_BYTES:#x}",
+                   f"{model['wb_status']} at {model['wb_addr']}")
+            expect(status == wanted_status and address == wanted_line * LINE_BYTES, f"slice {s}, {what}",
+                   f"ERR_STATUS bits {wanted_status:#x}, address {wanted_line * LINE_BYTES:#x}",
+                   f"{status:#x}, {address:#x}")
+        await bench.clear()
+
+    for s in slices_to_test(env):
+        line = await poisoned(s)
+        await written_back(s, line, "poisoned write-back", WB_VALID | WB_POISON, line)
+
+        line = await refused(s)
+        await written_back(s, line, "write-back answered SLVERR", WB_VALID | WB_RESP_ERR, line)
+
+        # A poisoned write-back, then an error response well after its B
+        first = await poisoned(s)
+        await bench.evict(s, first)
+        await env.drain_memory()
+        await env.cycles(WB_REPORT_MARGIN)
+        line = await refused(s)
+        await written_back(s, line, "error response after a poisoned write-back",
+                           WB_VALID | WB_OVERFLOW | WB_POISON, first)
+
+        line = await poisoned(s)
+        env.mems[s].write_error_lines.add(line)
+        await written_back(s, line, "poisoned write-back answered SLVERR", None, line)
+        env.log.info("slice %d: write-back log and IRQ_STATUS bit 0 checked against the model", s)
+    await env.drain_memory()
     env.finish()
