@@ -1015,3 +1015,103 @@ async def done_after_a_failed_write_back(dut):
     await env.drain_memory()
     check_model_memory(env)
     await env.end()
+
+
+def bound_writes(first_line, last_line, names=("maint_end_lo", "maint_addr_lo", "maint_end_hi", "maint_addr_hi")):
+    """APB writes that set the named bound registers to a range, in the order given."""
+    first = first_line * LINE_BYTES
+    last = last_line * LINE_BYTES
+    values = {"maint_addr_lo": first & 0xFFFFFFFF, "maint_addr_hi": first >> 32,
+              "maint_end_lo": last & 0xFFFFFFFF, "maint_end_hi": last >> 32}
+    return [(REGS[name], values[name]) for name in names]
+
+
+async def bounds_case(env, maint, stim, rng, old, checked, before, after, lines):
+    """Dirty lines, write the old bounds, then the writes before, the start and the writes after, back to back.
+
+    The clean must write back exactly the dirty lines of the checked range. The cache is emptied afterwards
+    so that no fill of the next case evicts a dirty line.
+    """
+    first, last = checked
+    for index, line in enumerate(lines):
+        env.send(index % 4, stim.full_line_write(line, ident=index % 8))
+    await env.drain()
+    await env.drain_memory()
+    await maint.bounds(*old)
+
+    # Queue every transfer at once, so that they follow each other without a gap
+    leading = [maint.access(True, *write) for write in before]
+    start = maint.access(True, REGS["maint_cmd"], command(CLEAN, RANGE))
+    trailing = [maint.access(True, *write) for write in after]
+    for request in leading + [start] + trailing:
+        await env._apb_wait(request)
+    if start["pslverr"] or any(request["pslverr"] for request in leading + trailing):
+        raise TestbenchError(f"clean of lines {first:#x}..{last:#x}: start or bound write refused")
+    env.log.info("clean of lines %#x..%#x started in cycle %d, bound writes in cycles %s and %s", first, last,
+                 start["cycle"], [request["cycle"] for request in leading], [request["cycle"] for request in trailing])
+    await maint.wait_done(maint.walk_limit())
+    await env.drain_memory()
+
+    # Check that the dirty lines of the checked range reached memory and no others
+    for line in lines:
+        written = memory_bytes(env, line) == shadow_bytes(env, line)
+        if written != (first <= line <= last):
+            raise TestbenchError(f"clean of lines {first:#x}..{last:#x}, bounds written around the start "
+                                 f"(old {old[0]:#x}..{old[1]:#x}): line {line:#x} "
+                                 f"{'written' if written else 'not written'} to memory")
+
+    # Empty the cache
+    await maint.start(CLEAN_INVALIDATE, ALL)
+    await maint.wait_done(maint.walk_limit())
+    await env.drain_memory()
+
+
+@cocotb.test()
+async def bounds_written_while_busy(dut):
+    env, maint, stim = await setup(dut, watchdog=8000)
+    rng = random.Random(env.seed + 977)
+    walk_lines = env.build.sets * env.build.ways
+    base = 0x1A0000
+
+    # Narrow and move the range in the four transfers after the start, for a line walk and a set walk
+    for large in (False, True):
+        length = walk_lines + 16 if large else 16
+        for how in ("narrowed", "moved up"):
+            first, last = base, base + length - 1
+            new = (first + 4, first + 6) if how == "narrowed" else (first + length // 2, last + 24)
+            lines = pick_lines(rng, 10, first, last) + [first - 1, first - 2] + [last + offset
+                                                                                for offset in (1, 2, 9, 17, 24)]
+            env.log.info("%s walk, bounds %s after the start", "set" if large else "line", how)
+            await bounds_case(env, maint, stim, rng, (first, last), (first, last), [], bound_writes(*new), lines)
+            base += length + 64
+    check_model_memory(env)
+    await env.end()
+
+
+@cocotb.test()
+async def bounds_written_just_before_the_start(dut):
+    env, maint, stim = await setup(dut, watchdog=8000)
+    rng = random.Random(env.seed + 983)
+    base = 0x1C0000
+    high = 1 << 26
+
+    # Each bound register alone, written in the transfer just before the start
+    cases = [
+        ("end line lowered", (base, base + 15), (base, base + 3), ("maint_end_lo",)),
+        ("end line raised", (base, base + 15), (base, base + 23), ("maint_end_lo",)),
+        ("start line raised", (base, base + 15), (base + 8, base + 15), ("maint_addr_lo",)),
+        ("start line lowered", (base + 8, base + 15), (base, base + 15), ("maint_addr_lo",)),
+        ("end line moved to the next 4 GiB", (base, base + 15), (base, base + 15 + high), ("maint_end_hi",)),
+        ("start line moved to the next 4 GiB", (base, base + 15 + high), (base + high, base + 15 + high),
+         ("maint_addr_hi",)),
+    ]
+    for how, old, checked, names in cases:
+        first, last = checked
+        ends = sorted({old[0], old[1], first, last})
+        lines = {line + offset for line in ends for offset in (-2, -1, 0, 1, 2)}
+        lines |= set(pick_lines(rng, 6, old[0], min(old[1], old[0] + 64)))
+        env.log.info("%s: lines %#x..%#x, then %#x..%#x", how, old[0], old[1], first, last)
+        await bounds_case(env, maint, stim, rng, old, checked, bound_writes(first, last, names), [], sorted(lines))
+        base += 0x100
+    check_model_memory(env)
+    await env.end()
