@@ -41,7 +41,7 @@ class MaintOp:
     ``line`` is what line order compares, so a set op carries None there.
     """
 
-    __slots__ = ("key", "line", "first_cycle", "replays", "commits", "start_way", "fence")
+    __slots__ = ("key", "line", "first_cycle", "replays", "commits", "start_way", "fence", "tags")
 
     def __init__(self, key, line, cycle):
         self.key = key
@@ -51,6 +51,17 @@ class MaintOp:
         self.commits = 0
         self.start_way = 0
         self.fence = None
+        # The tag check reads the set through ``line``. A maintenance op has no acceptance cycle, so it
+        # counts as issued before any tag fix of its set.
+        self.tags = TagView(line if line is not None else key[1])
+
+
+class TagView:
+    __slots__ = ("line", "accept_cycle")
+
+    def __init__(self, line):
+        self.line = line
+        self.accept_cycle = None
 
 
 class MaintDecision:
@@ -332,15 +343,13 @@ class MaintModel:
 
         # Decide and compare
         slice_model = self.model.slices[slice_index]
-        if operation.line_ops:
-            decision = self.decide_line(operation, slice_model, op, cycle)
-        else:
-            decision = self.decide_set(operation, slice_model, where_key, op.start_way)
+        decision = self.decide(operation, slice_model, op, where_key, cycle)
         if record.outcome == OUT_REPLAY:
             op.replays += 1
             operation.replays += 1
             board.stats["maint_replays"] += 1
-            if not decision.replay and board.strict_replays:
+            if (not decision.replay and board.strict_replays
+                    and not self.model.ecc.replay_explained(slice_index, op.tags, cycle)):
                 board._error(cycle, "maintenance replay without a cause", where, decision.describe(), "replay")
             if op.line is not None:
                 slice_model.note_replay(op, cycle)
@@ -348,6 +357,9 @@ class MaintModel:
                 op.fence = ReplayEntry(op, cycle)
                 slice_model.set_fences[where_key] = op.fence
             return
+        # A tag error that an op let through behind an earlier fix may already be handled
+        while decision.replay and self.model.ecc.handled_unseen(slice_index, op.tags.line, decision.reason):
+            decision = self.decide(operation, slice_model, op, where_key, cycle)
         if decision.replay:
             board._error(cycle, "missing maintenance replay", where, decision.describe(), "maintenance")
             if not decision.reason.startswith("line order"):
@@ -377,6 +389,15 @@ class MaintModel:
         else:
             del operation.open[key]
             operation.closed.add(key)
+
+    def decide(self, operation, slice_model, op, where_key, cycle):
+        """Handle the lowest tag error of the set as a read does, then decide the op itself."""
+        reason = self.model.ecc.check_tags(slice_model, op.tags, cycle)
+        if reason:
+            return MaintDecision(True, reason)
+        if operation.line_ops:
+            return self.decide_line(operation, slice_model, op, cycle)
+        return self.decide_set(operation, slice_model, where_key, op.start_way)
 
     def decide_line(self, operation, slice_model, op, cycle, line_order=True):
         if line_order:

@@ -25,7 +25,7 @@ from llc_errors import (
 )
 from model_ecc import DATA_CODE, POISON_FLIP, WB_REPORT_MARGIN, tag_code
 from top_errors import ErrorBench
-from top_maint import CLEAN_INVALIDATE, IRQ_MAINT, RANGE, Maint
+from top_maint import ALL, CLEAN, CLEAN_INVALIDATE, IRQ_MAINT, RANGE, Maint
 
 IRQ_TAG = 1 << 3
 WB_FLAGS = WB_VALID | WB_OVERFLOW | WB_POISON | WB_RESP_ERR
@@ -1289,3 +1289,54 @@ async def write_back_log_follows_the_model(dut):
         env.log.info("slice %d: write-back log and IRQ_STATUS bit 0 checked against the model", s)
     await env.drain_memory()
     env.finish()
+
+
+@cocotb.test()
+async def tag_errors_met_by_maintenance_ops(dut):
+    env, bench = await setup(dut, 333, watchdog=8000)
+    maint = Maint(env)
+    rng = bench.rng
+    width = bench.ram.tag_code.width
+    assert not await env.reg_write(REGS["irq_enable"], IRQ_MAINT)
+    for s in slices_to_test(env):
+        for double in (False, True):
+            for scope, where in ((RANGE, "own way"), (RANGE, "other way"), (ALL, "own way"), (ALL, "other way")):
+                # A dirty line to clean, and a clean line beside it in the same set
+                set_index = bench.fresh_set()
+                line, way, _ = await bench.resident(s, set_index, dirty=True)
+                other, other_way, _ = await bench.resident(s, set_index, ident=2)
+                bad_line, bad_way = (line, way) if where == "own way" else (other, other_way)
+                bits = double_bits(rng, width) if double else single_bits(rng, width)
+                bench.ram.tag(s, set_index, bad_way, bits)
+                bench.expected["tag_uncorr_count" if double else "tag_corr_count"] += 1
+                dropped = double and bad_line == line
+                if dropped:
+                    bench.forget_writes(line)
+
+                # Clean the line alone or the whole cache
+                mark = len(maint.records)
+                await maint.start(CLEAN, scope, lines=(line, line) if scope == RANGE else None)
+                await maint.wait_done(maint.walk_limit())
+                await env.drain_memory()
+                what = (f"slice {s} set {set_index}: tag bits {bits} in the {where} met by a "
+                        f"{'line' if scope == RANGE else 'set'} op")
+                replays = [record for record in maint.records[mark:] if record["outcome_name"] == "replay"
+                           and record["line"] & (env.build.sets - 1) == set_index]
+                writes = bench.memory.of_line(s, line)
+                env.log.info("%s: %d replays of the op, write-backs %s", what, len(replays),
+                             [write.describe() for write in writes])
+                expect(len(replays) == 1, what, "one replay of the op of the set", len(replays))
+                expect(len(writes) == (0 if dropped else 1), what,
+                       "no write-back (the way was dropped)" if dropped else "one write-back of the dirty line",
+                       [write.describe() for write in writes])
+                await bench.check_log(what, tag_status=LOG_VALID if double else 0)
+                await bench.clear()
+
+                # Read both lines back, then empty the set for the next case
+                await bench.send_all([(1, read(line * LINE_BYTES, 1, 5, ident=3)),
+                                      (2, read(other * LINE_BYTES, 1, 5, ident=4))])
+                await maint.start(CLEAN_INVALIDATE, ALL)
+                await maint.wait_done(maint.walk_limit())
+                await env.drain_memory()
+    env.finish()
+
