@@ -329,6 +329,38 @@ class EccModel:
         if not words:
             del self.data_flips[(slice_index, set_index, way)]
 
+    def inject_state(self, slice_index, set_index, way_number, flip):
+        """Change the state fields of one way as the state-error table of the specification says.
+
+        ``flip`` holds the nine bits of the way, valid in bit 8 down to the partition in bits 3:0.
+        Changes whose outcome the table does not give raise InjectionError.
+        """
+        slice_model = self.model.slices[slice_index]
+        way = slice_model.set_ways(set_index)[way_number]
+        place = f"slice {slice_index} set {set_index} way {way_number}"
+        valid, dirty, pending = flip >> 8 & 1, flip >> 7 & 1, flip >> 6 & 1
+        if not way.valid and (valid or dirty):
+            raise InjectionError(f"{place}: valid or dirty set on an invalid way, whose stored line the model "
+                                 f"does not keep")
+        if pending and way.pending:
+            raise InjectionError(f"{place}: pending cleared during the way's own miss")
+        part = way.part ^ (flip & 0xF)
+        if part >= self.build.parts:
+            raise InjectionError(f"{place}: partition {part} is not implemented in this build")
+        way.cost ^= flip >> 4 & 0x3
+        way.part = part
+        way.pending = way.pending or bool(pending)
+        if dirty:
+            way.dirty = not way.dirty
+        if valid:
+            # The line is lost without a report, and its occupancy is not given back
+            slice_model.data.pop(way.line, None)
+            self.tag_flips.pop((slice_index, set_index, way_number), None)
+            way.valid = False
+            way.dirty = False
+            way.line = None
+        self.stats["state_changes"] = self.stats.get("state_changes", 0) + 1
+
     def stored_tag(self, line, flip=0):
         """Tag RAM row of a line as a fill writes it, with bits flipped."""
         return self.tag_code.code(line >> self.build.set_bits) ^ flip

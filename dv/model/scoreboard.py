@@ -580,9 +580,10 @@ class Scoreboard:
         """Record bits flipped in a RAM word by the testbench in ``cycle``.
 
         target: "tag" for the tag of ``way`` in ``set``, "data" for word
-        ``word`` (0 to 7) of the way's line. ``flip`` is the mask of code
-        bits flipped, as the error-injection section of the specification
-        numbers them.
+        ``word`` (0 to 7) of the way's line, "state" for the nine state
+        bits of the way. ``flip`` is the mask of bits flipped, as the
+        error-injection section of the specification numbers them (for
+        the state, bit 8 valid down to bits 3:0 partition).
         """
         self._enqueue(cycle, PRIORITY_ACCEPT, self._on_ram_error, slice, target, set, way, word, flip)
 
@@ -590,6 +591,8 @@ class Scoreboard:
         self.stats[f"ram_errors_{target}"] += 1
         if target == "tag":
             self.model.ecc.inject_tag(slice, set, way, flip)
+        elif target == "state":
+            self.model.ecc.inject_state(slice, set, way, flip)
         else:
             self.model.ecc.inject_data(slice, set, way, word, flip)
 

@@ -9,6 +9,7 @@ from model_ecc import (
     CLEAN,
     CORRECTED,
     DATA_CODE,
+    InjectionError,
     POISON_FLIP,
     SOURCE_DATA,
     SOURCE_TAG,
@@ -324,3 +325,30 @@ def test_write_back_log_leaves_open_orders_unpredicted():
     assert log.values()["irq_write_back"] is None
     log.clear("since_irq", False)
     assert log.values()["irq_write_back"] == 0
+
+
+def test_state_changes_follow_the_table_of_the_specification():
+    model = one_slice_model()
+    slice_model = model.slices[0]
+    lost, kept, marked = (line_of(model, tag) for tag in (0x41, 0x42, 0x43))
+    install(model, 0, SET, 0, lost, dirty=True)
+    install(model, 0, SET, 1, kept, dirty=True)
+    install(model, 0, SET, 2, marked)
+
+    # Valid cleared: the line misses and its occupancy stays
+    model.ecc.inject_state(0, SET, 0, 1 << 8)
+    assert commit(model, read(lost), 10, mshr_index=0).outcome == OUT_MISS
+    assert slice_model.occupancy[0] == 3
+
+    # Dirty cleared and set, pending set on a valid way that still hits, cost changed
+    model.ecc.inject_state(0, SET, 1, 1 << 7)
+    model.ecc.inject_state(0, SET, 2, 1 << 7 | 1 << 6 | 0x3 << 4)
+    ways = slice_model.set_ways(kept)
+    assert not ways[1].dirty and ways[2].dirty and ways[2].pending and ways[2].cost == 3
+    assert commit(model, read(marked), 20).outcome == OUT_HIT
+
+    # Changes the table does not cover are refused
+    with pytest.raises(InjectionError):
+        model.ecc.inject_state(0, SET, 5, 1 << 8)
+    with pytest.raises(InjectionError):
+        model.ecc.inject_state(0, SET, 1, 1)

@@ -115,6 +115,17 @@ class Injector:
         self.env.log.info("cycle %d: data bits %s of word %d flipped in slice %d set %d way %d", self.env.cycle,
                           bits, word, s, set_index, way)
 
+    def state_row(self, s, set_index):
+        return self._slice(s).u_pipe.u_state.u_ram.g_array.memory[set_index]
+
+    def state(self, s, set_index, way, flip):
+        """Flip state bits of one way: bit 8 valid, 7 dirty, 6 pending, 5:4 cost, 3:0 partition."""
+        self._flip(("state", s, set_index), self.state_row(s, set_index), flip << (9 * way))
+        if self.env.scoreboard is not None:
+            self.env.scoreboard.ram_error(self.env.cycle, s, "state", set_index, way, flip)
+        self.env.log.info("cycle %d: state bits %#05x of way %d flipped in slice %d set %d", self.env.cycle, flip, way,
+                          s, set_index)
+
     def stored_tag(self, s, set_index, way):
         return int(self.tag_row(s, set_index, way).value)
 
@@ -1340,3 +1351,86 @@ async def tag_errors_met_by_maintenance_ops(dut):
                 await env.drain_memory()
     env.finish()
 
+
+STATE_VALID = 1 << 8
+STATE_DIRTY = 1 << 7
+STATE_PENDING = 1 << 6
+STATE_COST = 0x3 << 4
+
+
+@cocotb.test()
+async def state_row_changes_follow_the_model(dut):
+    env, bench = await setup(dut, 335, watchdog=8000)
+    rng = bench.rng
+    sets = env.build.sets
+    all_ways = (1 << env.build.ways) - 1
+
+    async def miss_into(s, set_index, mask, ident=5):
+        """A read miss in the set with only the given ways in partition 0's mask; returns its record."""
+        expect(not await bench.regs.set_way_mask(0, mask), f"WAY_MASK[0] = {mask:#x}", "accepted", "PSLVERR")
+        other = bench.line(s, set_index)
+        await bench.send_all([(3, read(other * LINE_BYTES, 1, 5, ident=ident))])
+        expect(not await bench.regs.set_way_mask(0, all_ways), f"WAY_MASK[0] = {all_ways:#x}", "accepted", "PSLVERR")
+        return [record for record in bench.watch.records[other] if record["outcome_name"] == "miss"][0]
+
+    async def occupancy_checked(what):
+        seen = await bench.occupancy()
+        wanted = env.scoreboard.expected_counters()["occupancy"][0]
+        expect(seen == wanted, f"{what}: OCCUPANCY of partition 0 against the model", wanted, seen)
+        return seen
+
+    for s in slices_to_test(env):
+        # Valid cleared on a dirty line: a miss from memory, and the occupancy is not given back
+        line, way, _ = await bench.resident(s, dirty=True)
+        before = await occupancy_checked(f"slice {s} before the valid bit is cleared")
+        bench.ram.state(s, line % sets, way, STATE_VALID)
+        bench.forget_writes(line)
+        await bench.send_all([(1, read(line * LINE_BYTES, 1, 5, ident=2))])
+        await bench.idle()
+        expect(bench.outcomes(line, replays=False)[-1:] == ["miss"], f"slice {s}: read after valid cleared",
+               "a miss", bench.outcomes(line))
+        after = await occupancy_checked(f"slice {s} after valid cleared and a refill")
+        expect(after == before + 1, f"slice {s}: occupancy after valid cleared and a refill", before + 1, after)
+
+        # Dirty cleared: the eviction writes nothing back
+        line, way, _ = await bench.resident(s, dirty=True)
+        bench.ram.state(s, line % sets, way, STATE_DIRTY)
+        bench.forget_writes(line)
+        record = await miss_into(s, line % sets, 1 << way)
+        await env.drain_memory()
+        expect(record["way"] == way and not record["evict"] and not bench.memory.of_line(s, line),
+               f"slice {s}: eviction after dirty cleared", f"way {way} taken with no write-back",
+               f"way {record['way']} evict {record['evict']}, write-backs {len(bench.memory.of_line(s, line))}")
+
+        # Dirty set on a clean line: the eviction writes it back
+        line, way, _ = await bench.resident(s)
+        bench.ram.state(s, line % sets, way, STATE_DIRTY)
+        record = await miss_into(s, line % sets, 1 << way)
+        await env.drain_memory()
+        expect(record["way"] == way and record["evict"] and len(bench.memory.of_line(s, line)) == 1,
+               f"slice {s}: eviction after dirty set", f"way {way} written back once",
+               f"way {record['way']} evict {record['evict']}, write-backs {len(bench.memory.of_line(s, line))}")
+
+        # Cost changed in a full set: the victim choice follows the new cost
+        set_index = bench.fresh_set()
+        resident = [await bench.resident(s, set_index, ident=1 + way % 4) for way in range(env.build.ways)]
+        chosen = rng.randrange(env.build.ways)
+        bench.ram.state(s, set_index, resident[chosen][1], STATE_COST)
+        record = await miss_into(s, set_index, all_ways)
+        env.log.info("slice %d set %d: cost of way %d changed, the miss took way %d", s, set_index,
+                     resident[chosen][1], record["way"])
+
+        # Pending set on a valid line: it still hits, and no miss takes the way
+        line, way, _ = await bench.resident(s)
+        bench.ram.state(s, line % sets, way, STATE_PENDING)
+        await bench.send_all([(1, read(line * LINE_BYTES, 1, 5, ident=2))])
+        expect(bench.outcomes(line, replays=False)[-1:] == ["hit"], f"slice {s}: read after pending set", "a hit",
+               bench.outcomes(line))
+        for _ in range(env.build.ways):
+            record = await miss_into(s, line % sets, all_ways)
+            expect(record["way"] != way, f"slice {s}: miss beside a pending way {way}", "another way",
+                   f"way {record['way']}")
+        await occupancy_checked(f"slice {s} after the state changes")
+        env.log.info("slice %d: valid, dirty, cost and pending changes followed the model", s)
+    await env.drain_memory()
+    env.finish()
