@@ -302,6 +302,8 @@ class EccModel:
         self.tag_flips = {}
         self.data_flips = {}
         self.fixed_tags = {}
+        self.stuck_bits = {}
+        self.last_correction = {}
         self.commits = [0] * self.build.slices
         self.deferred = set()
         self.tag_report_late = False
@@ -320,6 +322,29 @@ class EccModel:
         self.tag_flips[key] = self.tag_flips.get(key, 0) ^ flip
         if not self.tag_flips[key]:
             del self.tag_flips[key]
+
+    def stick_tag_bit(self, slice_index, set_index, way, bit, value):
+        """Hold one code bit of a tag row at a value from now on, through every write of the row."""
+        self.stuck_bits[(slice_index, set_index, way)] = (bit, value)
+
+    def release_tag_bit(self, slice_index, set_index, way_number):
+        """Stop holding the bit. The row keeps the value it holds, so an error there stays until a fill."""
+        key = (slice_index, set_index, way_number)
+        way = self.model.slices[slice_index].set_ways(set_index)[way_number]
+        flip = self._stuck_flip(key, way)
+        del self.stuck_bits[key]
+        if flip:
+            self.inject_tag(slice_index, set_index, way_number, flip)
+
+    def _stuck_flip(self, key, way):
+        """Bits by which a held bit makes the stored tag of a valid way differ from its code."""
+        if key not in self.stuck_bits or not way.valid:
+            return 0
+        bit, value = self.stuck_bits[key]
+        return (self.stored_tag(way.line) >> bit & 1 ^ value) << bit
+
+    def _tag_flip(self, key, way):
+        return self.tag_flips.get(key, 0) ^ self._stuck_flip(key, way)
 
     def inject_data(self, slice_index, set_index, way, word, flip):
         words = self.data_flips.setdefault((slice_index, set_index, way), {})
@@ -422,24 +447,30 @@ class EccModel:
             # An op that may have read the tags before the last fix replays without handling the next error
             self.deferred.add(place)
             return TAG_BEHIND_FIX
+
+        # The first op of the set that reads the tags after a correction was written checks that it held
+        checked = None
+        if not behind and self.last_correction.get(slice_model.index, (None,))[0] == set_index:
+            checked = self.last_correction.pop(slice_model.index)[1]
         for number, way in enumerate(ways):
             key = (slice_model.index, set_index, number)
-            flip = self.tag_flips.get(key)
+            flip = self._tag_flip(key, way)
             if not flip or not way.valid or way.pending:
                 continue
             _, syndrome, status = self.tag_code.decode(self.stored_tag(way.line, flip))
             if status == CLEAN:
-                del self.tag_flips[key]
+                self.tag_flips.pop(key, None)
                 continue
-            uncorrectable = status == UNCORRECTABLE
+            uncorrectable = status == UNCORRECTABLE or number == checked
             self._report(EccEvent(cycle, slice_model.index, SOURCE_TAG, uncorrectable, set_index, number, 0, syndrome,
                                   way.dirty))
-            del self.tag_flips[key]
+            self.tag_flips.pop(key, None)
             if uncorrectable:
                 # Ops behind see the dropped way through the forwarded row, so none replays for it
                 self._drop(slice_model, way, key)
                 return f"uncorrectable tag in way {number}, way dropped"
             self.fixed_tags[place] = (self.commits[slice_model.index], request, cycle)
+            self.last_correction[slice_model.index] = (set_index, number)
             self.stats["tag_corrected"] += 1
             return f"corrected tag in way {number}"
         self.deferred.discard(place)
@@ -447,7 +478,7 @@ class EccModel:
 
     def _tag_in_error(self, slice_model, set_index):
         ways = slice_model.sets.get(set_index, ())
-        return any((slice_model.index, set_index, number) in self.tag_flips and way.valid and not way.pending
+        return any(self._tag_flip((slice_model.index, set_index, number), way) and way.valid and not way.pending
                    for number, way in enumerate(ways))
 
     def handled_unseen(self, slice_index, line, reason):

@@ -587,6 +587,18 @@ class Scoreboard:
         """
         self._enqueue(cycle, PRIORITY_ACCEPT, self._on_ram_error, slice, target, set, way, word, flip)
 
+    def stuck_tag_bit(self, cycle, slice, set, way, bit, value=None):
+        """Record that the testbench holds code bit ``bit`` of a tag row at ``value`` from ``cycle`` on,
+        writing it back after every write of the row, or lets it go again when ``value`` is None."""
+        self._enqueue(cycle, PRIORITY_ACCEPT, self._on_stuck_tag_bit, slice, set, way, bit, value)
+
+    def _on_stuck_tag_bit(self, cycle, slice, set, way, bit, value):
+        self.stats["stuck_tag_bits"] += value is not None
+        if value is None:
+            self.model.ecc.release_tag_bit(slice, set, way)
+        else:
+            self.model.ecc.stick_tag_bit(slice, set, way, bit, value)
+
     def _on_ram_error(self, cycle, slice, target, set, way, word, flip):
         self.stats[f"ram_errors_{target}"] += 1
         if target == "tag":

@@ -352,3 +352,25 @@ def test_state_changes_follow_the_table_of_the_specification():
         model.ecc.inject_state(0, SET, 5, 1 << 8)
     with pytest.raises(InjectionError):
         model.ecc.inject_state(0, SET, 1, 1)
+
+
+def test_a_held_tag_bit_costs_one_correction_and_one_drop_per_line():
+    model = one_slice_model()
+    line, _ = resident(model, way=3, tag=0x51)
+    other = line_of(model, 0x52)
+    code = model.ecc.stored_tag(line)
+    model.ecc.stick_tag_bit(0, SET, 3, 0, (code & 1) ^ 1)
+
+    # The first op corrects the tag, and the next one after the write finds it wrong again and drops the way
+    request = read(line)
+    assert "corrected tag in way 3" in commit(model, request, 10).reason
+    assert "uncorrectable tag in way 3" in commit(model, request, 20).reason
+    assert commit(model, request, 30, mshr_index=0).outcome == OUT_MISS
+    log = model.ecc.expected_log()
+    assert (log["tag_corr_count"], log["tag_uncorr_count"]) == (1, 1)
+    assert log["tag_first_synd"] == model.ecc.tag_code.columns[0]
+
+    # A read of another line, with the bit released while it holds the wrong value, meets nothing more
+    model.ecc.release_tag_bit(0, SET, 3)
+    assert commit(model, read(other), 40, mshr_index=1).outcome == OUT_MISS
+    assert model.ecc.expected_log()["tag_uncorr_count"] == 1

@@ -921,6 +921,49 @@ async def stuck_tag_bit_does_not_hold_its_set(dut):
 
 
 @cocotb.test()
+async def stuck_tag_bit_under_the_model(dut):
+    env, bench = await setup(dut, 337, watchdog=6000)
+    rng = bench.rng
+    width = bench.ram.tag_code.width
+    ways = env.build.ways
+    for s in slices_to_test(env):
+        set_index = bench.fresh_set()
+        line, way, _ = await bench.resident(s, set_index)
+        lines = [line] + [bench.line(s, set_index) for _ in range(ways + 4)]
+
+        # Hold one tag bit of the line's way at the wrong value, and tell the model
+        bit = rng.randrange(width)
+        value = (bench.ram.stored_tag(s, set_index, way) >> bit & 1) ^ 1
+        stuck = StuckTagBit(bench, s, set_index, way, bit, value)
+        env.scoreboard.stuck_tag_bit(env.cycle, s, set_index, way, bit, value)
+        env.log.info("slice %d set %d way %d: tag bit %d held at %d", s, set_index, way, bit, value)
+
+        # Read the first lines, then more lines of the set than it has ways, from every port
+        for round_index in range(3):
+            batch = [(rng.randrange(4), read(rng.choice(lines[:2] if round_index == 0 else lines) * LINE_BYTES, 1, 5,
+                                              ident=rng.randrange(8))) for _ in range(2 * ways)]
+            await bench.send_all(batch)
+            env.log.info("slice %d: round %d of reads done in cycle %d, bit written back %d times", s,
+                         round_index + 1, env.cycle, stuck.restores)
+        await bench.idle()
+        await stuck.release()
+        env.scoreboard.stuck_tag_bit(env.cycle, s, set_index, way, bit)
+
+        # Compare the log with the model, and each correction with one drop
+        await env.cycles(LOG_DELAY)
+        values = await bench.log()
+        bench.expected = {name: values[name] for name in COUNTS}
+        bench.compare_model(f"slice {s}: tag bit {bit} of way {way} held", values)
+        corrected, dropped = values["tag_corr_count"], values["tag_uncorr_count"]
+        env.log.info("slice %d: %d corrections and %d drops, model stats %s", s, corrected, dropped,
+                     env.scoreboard.model.ecc.stats)
+        expect(corrected >= 1 and dropped == corrected, f"tag counts with bit {bit} of way {way} held",
+               "one drop for each correction, at least one", f"{corrected} corrected, {dropped} dropped")
+        await bench.clear()
+    env.finish()
+
+
+@cocotb.test()
 async def random_traffic_with_ram_errors(dut):
     env, bench = await setup(dut, 313, watchdog=8000)
     env.progress_every = 4000
