@@ -1416,10 +1416,10 @@ async def state_row_changes_follow_the_model(dut):
         expect(not await bench.regs.set_way_mask(0, all_ways), f"WAY_MASK[0] = {all_ways:#x}", "accepted", "PSLVERR")
         return [record for record in bench.watch.records[other] if record["outcome_name"] == "miss"][0]
 
-    async def occupancy_checked(what):
-        seen = await bench.occupancy()
-        wanted = env.scoreboard.expected_counters()["occupancy"][0]
-        expect(seen == wanted, f"{what}: OCCUPANCY of partition 0 against the model", wanted, seen)
+    async def occupancy_checked(what, part=0):
+        seen = await bench.occupancy(part)
+        wanted = env.scoreboard.expected_counters()["occupancy"][part]
+        expect(seen == wanted, f"{what}: OCCUPANCY of partition {part} against the model", wanted, seen)
         return seen
 
     for s in slices_to_test(env):
@@ -1463,6 +1463,25 @@ async def state_row_changes_follow_the_model(dut):
         env.log.info("slice %d set %d: cost of way %d changed, the miss took way %d", s, set_index,
                      resident[chosen][1], record["way"])
 
+        # Partition changed from 0 to 1: the eviction takes the line from partition 1
+        if env.build.parts > 1:
+            set_index = bench.fresh_set()
+            assert not await bench.regs.set_part(1, 1)
+            kept = bench.line(s, set_index)
+            env.send(0, bench.stim.full_line_read(kept, ident=1, user=1))
+            await bench.watch.wait_fill(kept)
+            line, way, _ = await bench.resident(s, set_index)
+            before = [await occupancy_checked(f"slice {s} before the partition change", part) for part in (0, 1)]
+            bench.ram.state(s, set_index, way, 0x1)
+            record = await miss_into(s, set_index, 1 << way)
+            after = [await occupancy_checked(f"slice {s} after the partition change and an eviction", part)
+                     for part in (0, 1)]
+            expect(record["way"] == way and after == [before[0] + 1, before[1] - 1],
+                   f"slice {s}: eviction of a line whose partition changed from 0 to 1",
+                   f"way {way} taken, occupancy {before[0] + 1} and {before[1] - 1}",
+                   f"way {record['way']}, occupancy {after[0]} and {after[1]}")
+            assert not await bench.regs.set_part(1, 0)
+
         # Pending set on a valid line: it still hits, and no miss takes the way
         line, way, _ = await bench.resident(s)
         bench.ram.state(s, line % sets, way, STATE_PENDING)
@@ -1474,6 +1493,6 @@ async def state_row_changes_follow_the_model(dut):
             expect(record["way"] != way, f"slice {s}: miss beside a pending way {way}", "another way",
                    f"way {record['way']}")
         await occupancy_checked(f"slice {s} after the state changes")
-        env.log.info("slice %d: valid, dirty, cost and pending changes followed the model", s)
+        env.log.info("slice %d: valid, dirty, cost, partition and pending changes followed the model", s)
     await env.drain_memory()
     env.finish()
