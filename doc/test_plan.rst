@@ -189,7 +189,7 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
 
 Every test also checks, on every cycle, that a valid that met a low ready stays high with the same payload (slave R and B, memory AR, AW and W), that no slave port takes AR or AW during reset, and that the run makes progress: a test fails when no request, response or non-replay commit happens for its stated number of cycles while work is outstanding.
 
-Not covered at the ports yet: errors in the state RAM, which has no check bits, and tag errors met by maintenance ops. Maintenance has its own module, described below.
+Changed state bits and tag errors met by maintenance ops are tested in ``top_ecc``, and maintenance has its own module, both described below.
 
 Reference model and scoreboard
 ------------------------------
@@ -342,7 +342,7 @@ Not covered by these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 
-The tag and data error log is predicted by ``expected_error_log`` for reads made once the slices are idle, and by ``expected_error_log_at`` for reads made under traffic, with the register delays of the register guide. Under traffic the tag fields and the interrupt status are left open while an op behind a tag correction has left the next error of its set to a later op, because the model cannot tell whether that op read the tags before or after the correction was written. The write-back error log and interrupt bit 0 are not predicted, so the tests check them themselves. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Another op of a set whose tag was corrected may replay without another cause when it is one of the three ops that the slice commits next after the op that handled the error and was accepted before that op committed, because the specification lets those ops replay and the model does not know which of them read the tags before the corrected tag was written. The op that handled the correction may not replay again for it, and no op may replay behind a dropped way. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
+The tag and data error log is predicted by ``expected_error_log`` for reads made once the slices are idle, and by ``expected_error_log_at`` for reads made under traffic, with the register delays of the register guide. Under traffic the tag fields and the interrupt status are left open while an op behind a tag correction has left the next error of its set to a later op, because the model cannot tell whether that op read the tags before or after the correction was written. The write-back error log and interrupt bit 0 are predicted only for reads made while no write-back error can still be on its way, which the model takes as no poisoned write-back without its B and no failed or poisoned B in the last 32 cycles, because the specification gives no report cycle for a write-back error. The capture and its flags are left open while a poisoned write-back, which may be reported at any time from its eviction to its B, overlaps another error, and when one write-back carries poisoned words and also gets an error response, because the specification does not say whether that is one report or two. With the valid bit clear, the address and the two flags are not predicted either, because the specification does not say what they hold then. A held tag bit is followed with the rule of the specification that the next op of the set to read the tags after a correction was written drops the way when it finds the error again. Which op that is may differ between the model and the design within the three commits after the correction, and the model then takes the design's handling as it does for other tag errors. Changed state bits follow the table of the specification, and a change that the table does not cover (valid or dirty set on an invalid way, pending cleared, a partition that the build lacks) stops the test with an injection error. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Another op of a set whose tag was corrected may replay without another cause when it is one of the three ops that the slice commits next after the op that handled the error and was accepted before that op committed, because the specification lets those ops replay and the model does not know which of them read the tags before the corrected tag was written. The op that handled the correction may not replay again for it, and no op may replay behind a dropped way. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
 Error-path tests
 ----------------
 
@@ -385,7 +385,7 @@ RAM error tests
 
 The module ``top_ecc`` runs on the default, min and odd builds. It changes
 bits of the tag and data RAM rows that the interface specification names
-for error injection, while every slice is idle except for the stuck bit
+for error injection, while every slice is idle except for the stuck bits
 below, and tells the scoreboard which bits it changed. Every test checks the counts of the error
 log against its own expectation and every log register against the
 reference model, reads the RAM rows to check the stored codes, and runs the
@@ -451,9 +451,9 @@ scoreboard, which checks every commit record, read value and response code.
        more lines of its set than it has ways, from every port. Every read
        completes with memory's data, each correction is followed by one drop
        (``TAG_CORR_COUNT`` equals ``TAG_UNCORR_COUNT``), and the capture
-       holds the stuck way with the syndrome of the stuck bit. The bit is
-       written back in mid-traffic, which the reference model does not
-       follow, so this test runs without the scoreboard.
+       holds the stuck way with the syndrome of the stuck bit. This test
+       runs without the scoreboard, and
+       ``stuck_tag_bit_under_the_model`` repeats it with the scoreboard on.
    * - random_traffic_with_ram_errors
      - Twelve rounds of random reads and writes with memory read errors and
        backpressure. After each round the slices go idle and up to four
@@ -480,6 +480,34 @@ scoreboard, which checks every commit record, read value and response code.
        six times from random ports while the log registers are read one
        after another. Every read is compared with the model's log for its
        own cycle, and with the whole log once the slices are idle.
+   * - write_back_log_follows_the_model
+     - In the first and last slice, a write-back with a poisoned word, one
+       answered with SLVERR, a poisoned one followed by a failed one 32
+       cycles after its B, and one that is both. ``ERR_STATUS`` bits 11:8,
+       ``WB_ERR_ADDR`` and ``IRQ_STATUS`` bit 0 equal the model's, which must
+       predict the first three cases. For the fourth, only ``WB_VALID``,
+       ``WB_POISON``, the address and the interrupt bit are checked.
+   * - tag_errors_met_by_maintenance_ops
+     - In the first and last slice, one-bit and two-bit tag errors in a
+       dirty line to be cleaned and in a clean line of the same set, met by
+       a range clean of the line (line op) and by a clean of all (set op).
+       The op of the set replays once, a corrected dirty line is written
+       back and a dropped one is not, and the log equals the model's.
+   * - state_row_changes_follow_the_model
+     - In the first and last slice, ``valid`` cleared on a dirty line (a
+       miss from memory, and the occupancy is not given back), ``dirty``
+       cleared and set before an eviction (no write-back, one write-back),
+       the cost of one way of a full set changed before a miss, on builds
+       with more than one partition the partition of a line changed from 0
+       to 1 before its eviction (the eviction takes the occupancy of
+       partition 1), and ``pending`` set on a valid line (it still hits and
+       a miss per way of its set takes another way). The scoreboard checks
+       every outcome, and the occupancy is compared with the model's.
+   * - stuck_tag_bit_under_the_model
+     - The case of ``stuck_tag_bit_does_not_hold_its_set`` with three rounds
+       of reads and the scoreboard on. Every commit record, read value and
+       log register is checked against the model, and each correction is
+       followed by one drop.
 
 The module ``top_ecc_log`` runs on the default and min builds. It changes
 the same RAM rows with the scoreboard off and reads the error log.
@@ -883,6 +911,20 @@ operation can commit.
        SLVERR
      - done after that B, ``ERR_STATUS`` write-back bits and address,
        ``IRQ_STATUS`` bit 0 and ``irq`` once the bit is enabled
+   * - bounds_written_while_busy
+     - default, min, odd
+     - the four bound registers written in the four transfers right after
+       a range clean's ``MAINT_CMD`` write, the range narrowed or moved up,
+       for a line walk and for a set walk
+     - exactly the dirty lines of the range that the start checked reach
+       memory
+   * - bounds_written_just_before_the_start
+     - default, min, odd
+     - each bound register alone written in the transfer just before a
+       range clean's ``MAINT_CMD`` write: the end line lowered and raised,
+       the start line raised and lowered, and the end and start line moved
+       by the high registers into the next 4 GiB, which makes a set walk
+     - exactly the dirty lines of the range that the check saw reach memory
 
 The cycle budgets are the testbench's cycle watchdogs: no progress for the
 test's stated number of cycles while a request or a maintenance operation is
@@ -916,6 +958,14 @@ its errors and go on, so that the done budget decides.
      - ``bounds_written_around_the_start``
      - passes
      - passes
+   * - The engine takes the bounds that the refusal check read
+     - ``bounds_written_while_busy``
+     - passes
+     - passes
+   * - The engine takes the bounds that the refusal check read
+     - ``bounds_written_just_before_the_start``
+     - passes
+     - passes
    * - Start way, fence and replay slots
      - ``clean_of_all_under_a_hot_writer``
      - fails, set op with the wrong start way
@@ -933,9 +983,16 @@ its errors and go on, so that the done budget decides.
      - fails, done not within the budget
      - fails, done not within the budget
 
-No top-level test is known to catch the bounds fault. Both bounds tests pass
-with the fix undone, although the second writes the start line 2 to 5
-cycles before and after the start.
+No top-level test is known to catch the bounds fault. All four bounds
+tests pass with the fix undone, although between them they write every
+bound register in the transfer just before the start and in the four
+transfers after it. The check reads the bounds in the setup phase of the
+``MAINT_CMD`` write, and a bound write shows in the register from the cycle
+after its own access phase. For a bound write to land between the check and
+the start, its access phase would have to fall in the setup or access phase
+of the ``MAINT_CMD`` write, which one APB master cannot do. The fault may
+therefore not be visible at the ports at all. Catching it needs a checker
+inside the register block or a proof.
 
 The queue of tag corrections in stage D is undone the same way, with the RTL
 and the testbench top as they stood before it. On the odd build
