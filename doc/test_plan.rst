@@ -272,6 +272,12 @@ Model tests
      - A read under traffic sees a capture from the second cycle after the report and a count from the third, and the tag fields are left open while an op behind a correction has left the next error of its set
    * - ``test_model_ecc.py::test_two_slices*``, ``test_one_uncorrectable_word*``, ``test_register_writes*``
      - The capture takes the lowest slice and then the lowest word, overflow is set exactly when an error is counted and not captured, and writes clear the counts, captures and interrupt causes
+   * - ``test_model_ecc.py::test_write_back_log*``
+     - The write-back log captures a poisoned write-back alone, counts later errors as overflow, takes the lowest slice among error responses of one cycle, and leaves the capture open when a poisoned write-back overlaps another error or carries an error response too, and interrupt bit 0 open after a clear that may meet a report
+   * - ``test_model_ecc.py::test_state_changes*``
+     - Valid cleared keeps the occupancy and makes the line miss, dirty and pending set and cleared as written, a pending valid way still hits, and changes outside the table of the specification are refused
+   * - ``test_model_ecc.py::test_a_held_tag_bit*``
+     - A held tag bit is corrected once and then dropped by the next read of the set, and once let go while its way is invalid it leaves no error
    * - ``test_model_registers.py::*``
      - Reset values, the BUILD word, refused writes (PSLVERR), unmapped and unaligned offsets, byte strobes, the two-cycle effect delay, the partition lookup at acceptance, SLICE_STATUS two cycles after a limit write, and partition counters read after traffic has stopped
 
