@@ -1046,3 +1046,7 @@ the ops behind the first correction.
    * - ``test_write_back_of_a_line_with_a_bad_word_counts_it_and_poisons_it``
      - A clean-invalidate write-back reads the line, counts its corrected
        and uncorrectable words and sends the uncorrectable word poisoned
+   * - ``test_set_op_handles_a_tag_error_of_its_set_before_it_acts``
+     - A set op replays once for each bad tag of its set, drops a dirty way
+       with a two-bit error without writing it back, corrects a one-bit
+       error, and a further replay without a tag error is caught

@@ -248,3 +248,33 @@ def test_write_back_of_a_line_with_a_bad_word_counts_it_and_poisons_it():
     log = scoreboard.expected_error_log()
     assert (log["err_corr_count"], log["err_uncorr_count"]) == (1, 1)
     assert log["err_first_loc"] == 1 | 2 << 16 | 3 << 20
+
+
+def test_set_op_handles_a_tag_error_of_its_set_before_it_acts():
+    scoreboard = board()
+    model = scoreboard.model
+    dirty, clean = line_of(6, 1), line_of(6, 2)
+    install(model, 0, 6, 0, dirty, dirty=True, data=66)
+    install(model, 0, 6, 3, clean, data=77)
+    model.ecc.inject_tag(0, 6, 3, 1 << 4)
+    model.ecc.inject_tag(0, 6, 0, 1 << 1 | 1 << 9)
+    assert scoreboard.reg_write(START, REG_MAINT_CMD, command(OP_CLEAN, SCOPE_ALL)) is False
+
+    # The op of set 6 replays once per bad way: the dirty way is dropped, the clean one corrected
+    cycle = walk(scoreboard, START + 4, sets=range(6))
+    maint(scoreboard, cycle, set_key(6), outcome=OUT_REPLAY)
+    maint(scoreboard, cycle + 10, set_key(6), outcome=OUT_REPLAY)
+    maint(scoreboard, cycle + 20, set_key(6))
+    cycle = walk(scoreboard, cycle + 21, sets=range(7, SETS))
+    log = scoreboard.expected_error_log(cycle + 1)
+    assert (log["tag_corr_count"], log["tag_uncorr_count"]) == (1, 1)
+    assert not model.evictions[0]
+
+    # A further replay of a set op after the errors are handled has no cause
+    scoreboard = board()
+    install(scoreboard.model, 0, 6, 0, dirty, dirty=True, data=66)
+    assert scoreboard.reg_write(START, REG_MAINT_CMD, command(OP_CLEAN, SCOPE_ALL)) is False
+    cycle = walk(scoreboard, START + 4, sets=range(6))
+    with pytest.raises(ScoreboardError, match="maintenance replay without a cause"):
+        maint(scoreboard, cycle, set_key(6), outcome=OUT_REPLAY)
+        scoreboard.expected_error_log(cycle + 1)
