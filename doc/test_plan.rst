@@ -989,6 +989,11 @@ its errors and go on, so that the done budget decides.
      - fails, done not within the budget
      - fails, done not within the budget
 
+The same copy was also built as the default build (rows U10 and U11), where
+``clean_of_all_under_a_hot_writer`` fails with a set op with the wrong start
+way and ``clean_of_all_beside_a_stream_of_misses`` with a missing replay, so
+the default build's copy cannot tell the three fixes apart either.
+
 No top-level test is known to catch the bounds fault. All four bounds
 tests pass with the fix undone, although between them they write every
 bound register in the transfer just before the start and in the four
