@@ -141,6 +141,16 @@ port (index ``p``) or per slice (index ``s``).
      - ``rvalid rready rid[5:0] rdata[255:0] rresp[1:0] rlast``
      - ``rready`` is always high
 
+The memory may answer reads and writes in any order across IDs and may
+interleave the R beats of different IDs. The W beats of a memory port follow
+its AW order without interleaving, and a beat may be offered before its AW
+handshake. A read of a line is issued only after the B of every earlier
+write of that line has arrived (see `Write-back buffer`_). Every R and B must
+answer a request that the port issued since the last reset, with that
+request's ID. Any other response, such as a late answer to a request from
+before a reset, has no specified outcome, so the memory must be reset with
+the block.
+
 .. list-table:: APB4 port
    :header-rows: 1
 
@@ -819,17 +829,28 @@ in which ``psel``, ``penable`` and ``pready`` are all high.
 Reset and initialization
 ------------------------
 
+The block has one clock and one reset, and no part of it can be reset alone.
 Reset clears every control state. ``rst_n`` is sampled at the rising edge of
 ``clk``, and one edge that samples it low is enough to reset the block, also
 from an unknown state. The testbench holds it low for eight cycles. Every
-transaction in flight is abandoned, so the testbench resets its memory model
-with the block. After reset each slice
-writes every state row invalid and every history counter to 1. The slave ports
-accept nothing until every slice has finished (``INIT_STATUS``); this takes
-``max(NUM_SETS, HIST_ENTRIES / 32)`` cycles plus a few. The APB port is usable
-in the first cycle after reset, but a maintenance start is refused until
-``INIT_STATUS`` bit 0 is set, and a reset abandons a running maintenance
-operation.
+transaction in flight is abandoned, also on the memory ports (see
+`Ports`_).
+
+While ``rst_n`` is low, ``awready``, ``wready`` and ``arready`` of every slave
+port are low. From the first edge that samples ``rst_n`` low, every valid
+output of the slave and memory ports and ``irq`` are low, and ``bready`` and
+``rready`` of the memory ports stay high. ``pready`` is high in every cycle.
+An APB transfer whose setup phase is sampled in reset completes without
+PSLVERR, reads as zero and changes nothing.
+
+After reset each slice writes every state row invalid and every history
+counter to 1. Cycle 0 below is the cycle that starts at the first edge that
+samples ``rst_n`` high. The APB port accepts a transfer whose setup phase is in
+cycle 0. The slave ports accept nothing until every slice has finished
+(``INIT_STATUS``). An AR or AW held valid from cycle 0 is accepted in cycle
+``max(NUM_SETS, HIST_ENTRIES / 32) + 2``. A maintenance start is refused
+until ``INIT_STATUS`` bit 0 is set, and a reset abandons a running
+maintenance operation.
 
 Commit record
 -------------

@@ -45,7 +45,7 @@ Register map
      - RO
      - 0
      - Bit 0: every slice has finished its reset walk. Bits 8 + s: slice s
-       has finished.
+       has finished. Bits of slices at or above ``NUM_SLICES`` read as zero.
    * - 0x010
      - ``POLICY_MODE``
      - RW
@@ -56,7 +56,8 @@ Register map
      - RW
      - 128
      - Bits 15:0. Every accepted write loads the value into the stored
-       threshold of every slice, also when the value is unchanged.
+       threshold of every slice, also when the value is unchanged. A read
+       returns the last accepted value, not the live threshold.
    * - 0x018
      - ``THRESH_LIMITS``
      - RW
@@ -267,7 +268,8 @@ Interrupts
 The ``irq`` output is high while any bit of ``IRQ_STATUS`` and the same bit of
 ``IRQ_ENABLE`` are both set. A status bit is set in the second cycle after the
 event that a slice reports. When an event and a write that clears its bit meet
-in one cycle, the bit stays set.
+in one cycle, the bit stays set. A write to ``IRQ_STATUS`` or ``IRQ_ENABLE``
+changes ``irq`` in the first cycle after the access phase.
 
 .. list-table:: ``IRQ_STATUS`` and ``IRQ_ENABLE`` bits
    :header-rows: 1
@@ -283,8 +285,8 @@ in one cycle, the bit stays set.
    * - 3
      - An uncorrectable tag error was found
 
-Maintenance
-~~~~~~~~~~~
+Maintenance registers
+~~~~~~~~~~~~~~~~~~~~~
 
 The operations and scopes are described in the interface specification,
 section "Maintenance".
@@ -351,8 +353,19 @@ error and a data error reported together, by one slice or by two, each fill
 their own capture.
 
 The capture fields, valid bits and overflow bits change in the second cycle
-after the report, and the counts in the third. A write to a count that meets
-an increment in the same cycle leaves the increment in the count.
+after the report, and the counts in the third. Clearing a valid bit leaves
+the capture fields as they are until the next error of that kind is
+captured. When an overflow and a write that clears its bit meet in one
+cycle, the bit stays set.
+
+Any accepted write to a count clears the whole count, whatever ``pwdata`` and
+``pstrb`` hold. A write to a count that meets an increment in the same cycle
+leaves the increment in the count.
+
+A write-back is reported once, in the cycle after its B handshake, when it
+carried poisoned words, received an error response, or both.
+``WB_POISON`` and ``WB_RESP_ERR`` show which of the two the captured
+write-back had.
 
 .. list-table:: ``ERR_STATUS`` bits
    :header-rows: 1
@@ -414,7 +427,8 @@ as a miss, and replays are not counted. High-cost fills count fills classified h
 read misses from memory), by the partition of the miss. These three counters
 are 48 bits wide and wrap. Reading a low half latches the high half of the
 same counter, and a read of the high half returns the latched value, so you
-read the low half first. Occupancy is the number of valid lines allocated by
+read the low half first. Each counter has its own latch, which reads as
+zero until its low half has been read after reset. Occupancy is the number of valid lines allocated by
 the partition, summed over slices (32 bits). Blocks of partitions at or above
 ``NUM_PARTS`` read as zero.
 
