@@ -111,10 +111,11 @@ Plan review
      - medium
      - Raw tag compare with syndromes alongside and replay on a nonzero
        syndrome. Victim eligibility starts in C.
-     - ``make synth`` (timing guide): stage C now has about 600 ps of slack
-       and stage D about 200 ps from its own registers. Victim eligibility is
-       still formed in D, and the slice built alone misses by 133 ps on the
-       path from the way-mask input (known issue)
+     - ``make synth-slice`` (timing guide, section "Tag pipeline stages C
+       and D"). On the current RTL stage C has +564.4 ps, its victim sort
+       +567.1 ps and stage D +259.6 ps from its own registers. The victim
+       sort moved to stage C after the slice built alone had missed by
+       133 ps on the path from the way-mask input.
    * - Single-beat read hits saturate near 76% per port because one slice
        output register blocks the response crossbar.
      - medium

@@ -877,8 +877,9 @@ bound checkers left out of the simulation build.
    * - Clock
      - 450 MHz (2.22 ns) at the slow corner
      - about 1.7 32-bit adds of logic per stage after the macro output delay
-     - not measured, because no synthesis timing run of the full design has
-       been made
+     - met by the slice built alone with 255.0 ps to spare (``make
+       synth-slice``). The flat top was not synthesized on the current RTL
+       (timing guide, section "Known misses").
 
 Read-hit latency
 ~~~~~~~~~~~~~~~~

@@ -477,8 +477,16 @@ clock with 397.9 ps to spare in ``slice`` built alone. The flat top has not
 been built with the maintenance engine. A run of ``make synth-llc`` on the
 merged RTL was stopped after 26 minutes in word optimization, when it held
 13.9 GB and the shared machine had 1 GB left, so its slack is not known.
-``top_shell``, ``slice`` and ``regs`` have not been run again on the RTL with
-the engine merged, and ``slice`` not on the RTL of the second attempt either.
+``top_shell`` and ``regs`` have not been run again on the RTL with the engine
+merged.
+
+``make synth-slice`` on the current RTL, with the maintenance engine, the
+tag-error changes, the replay slot and the index guards, gave 370,335 cells
+(324 macros), 978,720 um², a worst slack of +255.0 ps from
+``u_writeback.u_copy_orders.read_ptr_q`` to ``u_cost.queue_q`` and an
+estimate of +366 ps. Stage C had +564.4 ps, its victim sort +567.1 ps, the
+raw tag compare +865.7 ps, the syndromes +829.9 ps and stage D +259.6 ps,
+the last into the write-back wait flags (``u_writeback.wait_q``).
 
 ``make synth-slice_256k`` was run again on the merged RTL, with the
 maintenance engine and the tag-error changes, for the layout. It gave
@@ -500,7 +508,9 @@ The following were not run, and their results are not known:
 
 * Hold timing. The synthesis timer reports setup only.
 * The fast corner, and any corner other than SS.
-* Equivalence of the netlists to the RTL, and simulation of the netlists.
+* Equivalence to the RTL and simulation of the unit netlists. The
+  equivalence check of the 256 KiB slice and the simulations of the ``min``
+  build's netlist are in the layout guide.
 * ``bw_req_xbar`` on its own. It has no clock and is timed only inside
   ``llc`` and ``top_shell``.
 * Builds other than the default and the 256 KiB slice.
