@@ -9,7 +9,7 @@ period as input and output delay on every port. RAM wrappers are built with
 over 4,096 bits becomes ``fakeram7`` or ``fakeregfile`` macros. The macros
 stay black boxes and are timed by their Liberty models from the ASAP7
 platform of OpenROAD-flow-scripts. The synthesis tool and its scripts are
-described in ``tools/README.rst``.
+described in the document "Tools", section "Synthesis".
 
 Running synthesis
 -----------------
@@ -494,7 +494,7 @@ maintenance engine and the tag-error changes, for the layout. It gave
 input ``rst_n`` to ``u_cost.u_period.limit_hi_end_q`` and an estimate of
 +423 ps. Stage C had +510.6 ps, its victim sort +516.5 ps and stage D
 +456.3 ps. The layout of that netlist misses the clock, as the layout guide
-(``doc/layout.rst``) describes. After the replay slot and admission changes
+describes. After the replay slot and admission changes
 to the tag pipeline and the replay queue were merged (commit ``856eb33``), a
 further run gave 363,340 cells, 172,311 um², a worst slack of +264.0 ps from
 ``cfg_q`` to ``u_cost.u_period.limit_lo_end_q`` and an estimate of +360 ps.
@@ -508,12 +508,11 @@ The following were not run, and their results are not known:
 
 * Hold timing. The synthesis timer reports setup only.
 * The fast corner, and any corner other than SS.
-* Equivalence to the RTL and simulation of the unit netlists. The
-  equivalence check of the 256 KiB slice and the simulations of the ``min``
-  build's netlist are in the layout guide.
+* Equivalence to the RTL and simulation of the netlists of the units above.
 * ``bw_req_xbar`` on its own. It has no clock and is timed only inside
   ``llc`` and ``top_shell``.
-* Builds other than the default and the 256 KiB slice.
+* Timing of builds other than the default and the 256 KiB slice.
 
-The layout of the 256 KiB slice, its equivalence check and the netlist
-simulations are described in the layout guide (``doc/layout.rst``).
+The layout of the 256 KiB slice and its equivalence check, and the
+simulations of the ``min`` build's netlist, are described in the layout
+guide.
