@@ -994,3 +994,13 @@ Known limitations
   not only at the fill that clears the last pending way, so it replays once
   for each fill of its set during its wait. A maintenance line op wakes at
   every fill of its slice, like a read.
+* A memory response that answers no outstanding request, such as a late R
+  of a request from before a reset, is written into the fill buffer of its
+  ID and its last beat queues a fill for an MSHR that may hold no miss. The
+  fill-ready and fetch-order queues rely on one event per MSHR and have no
+  overflow check outside the bound checkers. This was found by reading the
+  RTL and is not tested.
+* A range of line ops has one op in flight between the engine and the
+  slices, so a slice that does not take its op holds the range for every
+  slice. Line ops therefore run at most one per cycle for the whole block.
+  This was found by reading the RTL and is not measured.
