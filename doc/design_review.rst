@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each fault below was shown with a concrete case,
 and the plan was fixed before the RTL was written. A second reading of the
 plan, and the protocol models of the slice (see the protocol model guide),
-added further cases. The last column names the test or run that would fail on
-the original plan. ``tag_pipe::name`` is a test of the slice testbench in
+added further cases. The last column names the test or run that covers each
+case, or says that none does. ``tag_pipe::name`` is a test of the slice testbench in
 ``dv/unit/tag_pipe``, and ``top_module::name`` a top-level test module in
 ``dv/tests``, run by ``make test`` through ``dv/tests/test_top.py`` on the
 builds that its suite lists.
