@@ -846,8 +846,9 @@ Budgets
 Design figures are derived from the RTL. Measured figures come from ``make
 test``, which runs ``dv/tests/test_top.py`` with the tests of
 ``dv/tests/top_perf.py`` on the default build against a memory model with a
-read latency of 100 cycles. The measured figures below were taken with the
-bound checkers left out of the simulation build.
+read latency of 100 cycles. The measured figures below were taken on the
+current RTL with the bound checkers in the simulation build, as ``make test``
+builds it.
 
 .. list-table::
    :header-rows: 1
