@@ -359,7 +359,8 @@ captured. When an overflow and a write that clears its bit meet in one
 cycle, the bit stays set.
 
 Any accepted write to a count clears the whole count, whatever ``pwdata`` and
-``pstrb`` hold. A write to a count that meets an increment in the same cycle
+``pstrb`` hold. Writes to the counts and to ``ERR_STATUS`` and
+``TAG_ERR_STATUS`` act in the first cycle after the access phase. A write to a count that meets an increment in the same cycle
 leaves the increment in the count.
 
 A write-back is reported once, in the cycle after its B handshake, when it
