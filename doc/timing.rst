@@ -56,10 +56,10 @@ changing), and ``SYNTH_THREADS`` sets the thread count (4 by default).
      - ``bw_maint``
      - 8 slices, 16 ways, 2048 sets
 
-The flat ``llc`` needed about 11 GB of memory before the maintenance engine
-was merged. With the engine it passed 13.9 GB while still optimizing words,
-so you need more than 16 GB free and should not start it beside another run
-of that size.
+The flat ``llc`` needs about 19 GB of memory (18.9 GB at its peak on the RTL
+of commit ``db7846e``) and took 21 minutes on 4 threads, so you need a
+machine with at least 20 GB free and should not start it beside another
+large run.
 
 Each unit writes its netlist, cell and area reports, the worst paths and the
 log to ``build/synth/<unit>/``. Units listed in ``syn/stages.txt`` also get
@@ -91,10 +91,10 @@ The figures below were measured by ``make synth`` unit by unit. The column
 "Before" holds the worst slack of the run on a copy of the RTL taken on
 20 December 2026 at 12:09 UTC, before the changes described under "Changes
 for the clock". The other columns come from the runs after those changes:
-``slice``, ``slice_256k`` and ``regs`` alone on the RTL of this
-branch before the maintenance engine was merged, and ``llc`` on a copy taken
-at 16:38 UTC, also without the engine. That run took 65 minutes on a loaded
-machine. ``ingress`` and ``rsp_xbar`` were
+``slice``, ``slice_256k`` and ``regs`` alone on the RTL before the
+maintenance engine was merged, and ``llc`` on the RTL of commit ``db7846e``,
+which holds every unit, the maintenance engine and the tag-error changes
+(``make synth-llc``). ``ingress`` and ``rsp_xbar`` were
 not run again, because their RTL has not changed since the first run.
 ``top_shell`` was not run again. The ``maint`` row was measured by ``make
 synth-maint`` on the RTL of the maintenance engine, and the ``resp`` row by
@@ -114,13 +114,13 @@ linking. Area includes the macros.
      - Register to register (ps)
      - Before (ps)
    * - ``llc``
-     - 3,224,118
+     - 3,263,220
      - 2,624
-     - 7,875,222
-     - −17.4
-     - −23
-     - +275
-     - −17.4
+     - 7,880,366
+     - +59.4
+     - 0
+     - +313
+     - +69.5
      - −342.2
    * - ``top_shell``
      - 268,337
@@ -211,7 +211,7 @@ early answers were kept gave +348.1 ps, on the same kind of path into
 change does not touch the load of the R register, so the difference between
 the two runs comes from synthesis.
 
-The flat top was built twice. The first run, on the RTL with the first
+The flat top was built three times. The first run, on the RTL with the first
 change to the reorder linking, missed the clock by 199.3 ps, against 342.2 ps
 before, and its total negative slack fell from −67,501 ps to −8,511 ps. Its
 failing endpoints were of three kinds: the wait decision of the tail lookup
@@ -224,7 +224,14 @@ It misses the clock at three endpoints only, all in slice 4, on the route
 from the space of an output queue through the pipeline hold and the fill
 commit of stage D into the cost unit's lookup queue (``u_cost.queue_q``, up
 to −17.4 ps). The same route has +397.9 ps in ``slice`` built alone. The
-tail lookup of the read entries (to ``join_*``) now has +429.5 ps.
+tail lookup of the read entries (to ``join_*``) now has +429.5 ps. The
+third run, on the RTL of commit ``db7846e`` with the maintenance engine, the
+tag-error changes and the index guards, meets the clock. Its worst path runs
+from the input ``psel`` through the APB decode into the error log of the
+register block (``u_regs.u_errlog.uncorrectable_q``, +59.4 ps), and its worst
+path between registers from the write reorder select of port 0 into the B
+register (``g_port[0].u_resp.bid_q``, +69.5 ps). The route into the cost
+unit's lookup queue no longer appears among the worst endpoints.
 
 The ``top_shell`` count holds the four ingress and response units, both
 crossbars, the register block and the top glue, but not the slices. Paths
@@ -273,11 +280,10 @@ Worst paths
      - End
      - Logic on the path
    * - ``llc``
-     - −17.4
-     - ``g_slice[4].u_slice.g_out[3].u_out_q.u_fifo.count_q``
-     - ``g_slice[4].u_slice.u_cost.queue_q``
-     - 42 cells: output queue space, pipeline hold, the fill commit of stage
-       D and the write into the cost unit's lookup queue
+     - +59.4
+     - input ``psel``
+     - ``u_regs.u_errlog.uncorrectable_q``
+     - 24 cells of APB decode and the error log update
    * - ``slice``
      - +298.1
      - ``u_writeback.u_copy_orders.read_ptr_q``
@@ -326,6 +332,7 @@ a ``u_pipe.d_*`` register.
      - ``slice_256k`` (ps)
      - ``llc``, slice 0, before (ps)
      - ``llc``, slice 0 (ps)
+     - ``llc``, slice 0, third run (ps)
    * - C, all paths
      - +600.6
      - +479.0
@@ -333,6 +340,7 @@ a ``u_pipe.d_*`` register.
      - +515.4
      - +582.6
      - +131.4
+     - +571.5
    * - C, victim sort
      - not timed
      - +479.0
@@ -340,11 +348,13 @@ a ``u_pipe.d_*`` register.
      - +515.4
      - not timed
      - +131.4
+     - +684.6
    * - C, raw tag compare
      - +1,254.8
      - +876.6
      - +415.1
      - +831.4
+     - not timed
      - not timed
      - not timed
    * - C, syndromes
@@ -354,6 +364,7 @@ a ``u_pipe.d_*`` register.
      - +800.7
      - not timed
      - not timed
+     - not timed
    * - D, from its registers
      - +193.0
      - +397.9
@@ -361,6 +372,7 @@ a ``u_pipe.d_*`` register.
      - +400.8
      - +201.7
      - +231.9
+     - +427.7
 
 In the slice builds the victim sort is now the worst path of stage C. It runs
 from the op in M (the set match and the result of that op) through the row
@@ -396,25 +408,32 @@ registered carry. The stages are timed in ``regs`` and in the flat top.
 
    * - Stage
      - ``regs`` (ps)
-     - ``llc`` (ps)
+     - ``llc``, second run (ps)
+     - ``llc``, third run (ps)
    * - Event sum per partition (``evt_q`` to ``increment_q``)
      - +1,380.3
      - +1,351.4
+     - +1,366.0
    * - Occupancy change (``evt_q`` to ``occupancy_delta_q``)
      - +763.0
+     - not timed
      - not timed
    * - Low 32 bits (``increment_q`` to ``count_lo_q``)
      - +587.7
      - +456.9
+     - +486.9
    * - High 16 bits (``carry_q`` to ``count_hi_q``)
      - +1,355.3
+     - not timed
      - not timed
    * - Occupancy total (``occupancy_delta_q`` to ``occupancy_q``)
      - +498.6
      - +277.1
+     - +200.4
    * - Read latch of the high half (to ``latch_q``)
      - +626.8
      - +414.7
+     - +674.2
 
 Every counter stage meets the clock.
 
@@ -466,19 +485,15 @@ above, which was measured before the maintenance engine was merged. The RTL
 with both the guards and the maintenance replay slot has not been
 synthesized.
 
-Known misses
+Further runs
 ------------
 
-After two attempts in the RTL the flat top still misses the clock by 17.4 ps
-(total −23 ps, three endpoints), on the route from an output queue of slice 4
-through the pipeline hold and the fill commit of stage D into the cost unit's
-lookup queue. The route was not among those changed here, and it meets the
-clock with 397.9 ps to spare in ``slice`` built alone. The flat top has not
-been built with the maintenance engine. A run of ``make synth-llc`` on the
-merged RTL was stopped after 26 minutes in word optimization, when it held
-13.9 GB and the shared machine had 1 GB left, so its slack is not known.
-``top_shell``, ``slice`` and ``regs`` have not been run again on the RTL with
-the engine merged, and ``slice`` not on the RTL of the second attempt either.
+The flat top met the clock on its third run, on the RTL of commit
+``db7846e``. The first two runs missed it by 199.3 ps and 17.4 ps, as
+described under Results. ``top_shell``, ``slice`` and ``regs`` have not been
+run again on the RTL with the maintenance engine merged, and ``slice`` not on
+the RTL of the second attempt either. ``make synth-slice`` on the current
+RTL gave +255.0 ps.
 
 ``make synth-slice_256k`` was run again on the merged RTL, with the
 maintenance engine and the tag-error changes, for the layout. It gave

@@ -141,7 +141,7 @@ in `doc/timing.rst` and `doc/layout.rst`.
 | Line coverage of `rtl/`, whole suite | at least 90% | 96.7% (505 of 522 points) | `make test coverage-report` |
 | Branch coverage of `rtl/`, whole suite | at least 90% | 96.2% (652 of 678 points) | `make test coverage-report` |
 | Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 6 of 6 | `make test coverage-report` |
-| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2,222 ps) | not known for the flat top on the current RTL, which was not synthesized again. On the RTL before the maintenance engine and the tag-error changes the flat top missed by 17 ps. Every unit alone met it on its last run, the slice by 255 ps on the current RTL. | `make synth`, `make synth-slice` |
+| Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | met, worst slack +59.4 ps (RTL of commit `db7846e`) | `make synth-llc` |
 | Clock, 256 KiB slice layout, setup at the slow corner | 450 MHz (2,222 ps) | not met, worst slack -976.2 ps after the clock tree and repair and -916.9 ps after global routing, best of two runs | `make pnr` |
 | Hold, 256 KiB slice layout | no negative slack at either corner | not met, 45,592 endpoints after global routing, worst -544.8 ps after the clock tree (inputs) | `make pnr` |
 | Routed 256 KiB slice | every net routed, no DRC violation | not met, 1,316 router DRC violations | `make pnr` |
@@ -161,10 +161,8 @@ weaknesses found by reasoning or review.
 
 | Issue | Reason |
 |---|---|
-| 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 17.4 ps at three endpoints of slice 4, on the route from an output queue through the pipeline hold and the fill commit of stage D into the cost unit's lookup queue. That route has 398 ps to spare in the slice built alone. Every unit built alone meets the clock, the slice by 298 ps, the maintenance engine by 354 ps. The flat top has not been synthesized with the maintenance engine and the tag-error changes, and the slice not with both the victim sort and the maintenance ops, see `doc/timing.rst`. `make synth-slice` on the RTL with the maintenance replay slot and the drop of a way whose tag correction does not hold gave +259.1 ps for the slice, with the worst path in the cost unit's period logic. The other units and the flat top were not synthesized again. `make synth-slice` on the current RTL, with the index guards, the correction queue and the reorder fix, gave +255.0 ps. |
 | The 256 KiB slice layout misses setup and hold | After two runs the best setup slack at the slow corner is -976.2 ps after the clock tree and its repair, on the read of the 32 data macros through the multiplexer and SECDED decoder into the fill buffer, which met the clock by 327 ps in synthesis. 46,997 endpoints still miss hold after 85,394 hold buffers, by up to 544.8 ps, because the 20 ps minimum input delay is given against the port while the clock tree adds about 550 ps. The second run reached detailed routing, which left 1,316 DRC violations (97 of them shorts), and extraction refused the layout, so no sign-off slack from extracted wires is known. See the layout guide. |
 | The slice is not proved equal to its RTL | `make equiv` needs two eqcheck jobs. The synthesized 256 KiB slice against its RTL ended undecided after 1,500 s, and two longer runs were stopped for lack of memory on the shared machine, one at 7.9 GB. The routed-against-synthesized job proved the routed netlist of the second run equal to the synthesized one. |
-| The flat top was not synthesized again | `make synth-llc` on the RTL with the maintenance engine and the tag-error changes was stopped after 26 minutes at 13.9 GB, when the shared machine had 1 GB left, so its slack is not known. |
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See `doc/formal.rst`. |
 | Reads past the end of arrays whose size is not a power of two | Every index into an array whose size is not a power of two is now compared with that size, and `make elab` reports none left in any build and fails when one appears. Before the guards it found 16 such reads in the default build and 26 in `mid`, of which it printed 21, because the elaboration log shows at most 20 messages of one kind. No reachable state indexes past the end, but this rests on reasoning, not on a proof. The check of writes past the end relies on a list of forms that the simulator runs otherwise, which the elaboration tool does not claim to be complete, and the testbench checkers are not checked. |
