@@ -878,9 +878,9 @@ builds it.
    * - Clock
      - 450 MHz (2.22 ns) at the slow corner
      - about 1.7 32-bit adds of logic per stage after the macro output delay
-     - met by the slice built alone with 255.0 ps to spare (``make
-       synth-slice``). The flat top was not synthesized on the current RTL
-       (timing guide, section "Known misses").
+     - met by the flat top with 59.4 ps to spare (``make synth-llc``) and
+       by the slice built alone with 255.0 ps (``make synth-slice``), both
+       on the current RTL. The layout misses it (layout guide).
 
 Read-hit latency
 ~~~~~~~~~~~~~~~~
