@@ -45,16 +45,17 @@ COUNT_DELAY = 3
 LOG_READ_LAG = 8
 TAG_FIELDS = ("tag_corr_count", "tag_uncorr_count", "tag_first_loc", "tag_first_synd", "tag_err_status")
 
-# Write-back error log: the status bits, the interrupt bit and the cycles after a memory B in which
-# the report may still be on its way. The slice's report cycle of a write-back error is not specified.
+# Write-back error log
 WB_VALID = 1 << 8
 WB_OVERFLOW = 1 << 9
 WB_POISON = 1 << 10
 WB_RESP_ERR = 1 << 11
 IRQ_WRITE_BACK = 1 << 0
 WB_FLAGS = WB_VALID | WB_OVERFLOW | WB_POISON | WB_RESP_ERR
-WB_REPORT_MARGIN = 32
 WB_FIELDS = ("wb_status", "wb_addr", "irq_write_back")
+
+# Cycles over which a test reads the log registers one after another before it asks the model
+WB_READ_SPAN = 32
 
 # Decoder results
 CLEAN = 0
@@ -203,92 +204,77 @@ class ErrorLog:
 
 @dataclass
 class WriteBackError:
-    """A write-back that carried poisoned words or received an error response.
+    """A write-back that carried poisoned words, received an error response, or both.
 
-    A poisoned write-back may be reported at any time from its eviction to its B, an error response
-    only at its B. Whether a write-back with both is one report or two is not specified.
+    It is reported once, in the cycle after its B.
     """
 
     slice: int
     line: int
     poison: bool
     resp_error: bool
-    evict_cycle: int
     b_cycle: int
 
     @property
-    def earliest(self):
-        return self.evict_cycle if self.poison else self.b_cycle
-
-    @property
-    def reports(self):
-        """Fewest and most reports the write-back may make."""
-        return (1, 2) if self.poison and self.resp_error else (1, 1)
+    def report_cycle(self):
+        return self.b_cycle + 1
 
 
 class WriteBackLog:
-    """First write-back error, overflow and interrupt bit 0, predicted once the reports have settled."""
+    """Capture, overflow and interrupt bit 0 of write-back errors."""
 
     def __init__(self):
-        self.since_valid = []
-        self.since_overflow = []
-        self.since_irq = []
+        self.pending = []
+        self.valid = False
+        self.overflow = False
+        self.irq = False
+        self.captured = None
         self.unsure = set()
 
     def add(self, error):
-        self.since_valid.append(error)
-        self.since_overflow.append(error)
-        self.since_irq.append(error)
+        self.pending.append(error)
 
-    def clear(self, which, reports_open):
-        """Empty one list; a clear that may meet a report on its way leaves that field unpredicted."""
-        setattr(self, which, [])
-        if reports_open:
+    def settle(self, cycle=None):
+        """Log the reports made up to ``cycle``, one cycle at a time, the lowest slice first."""
+        due = sorted((error for error in self.pending if cycle is None or error.report_cycle <= cycle),
+                     key=lambda error: (error.report_cycle, error.slice))
+        self.pending = [error for error in self.pending if error not in due]
+        for error in due:
+            if self.valid:
+                self.overflow = True
+            else:
+                # The capture fields stay after a clear of the valid bit, until the next capture
+                self.captured = error
+                self.valid = True
+            self.irq = True
+
+    def recent(self, cycle, span):
+        """True when a report falls within ``span`` cycles of ``cycle`` on either side."""
+        return any(abs(error.report_cycle - cycle) <= span for error in self.pending)
+
+    def clear(self, which, cycle, near):
+        """Clear ``valid``, ``overflow`` or ``irq`` as a write acting in ``cycle`` does.
+
+        A report in the same cycle is logged after the clear. When a report lies so near the clear
+        that the model cannot order them, the field is left unpredicted until it is cleared again.
+        """
+        self.settle(None if cycle is None else cycle - 1)
+        setattr(self, which, False)
+        if near:
             self.unsure.add(which)
         else:
             self.unsure.discard(which)
 
-    def first(self):
-        """The captured write-back, or None when the report order is not known."""
-        errors = self.since_valid
-        if not errors:
-            return None
-        latest = min(error.b_cycle for error in errors)
-        candidates = [error for error in errors if error.earliest <= latest]
-        if len(candidates) == 1:
-            return candidates[0]
-        if all(not error.poison and error.b_cycle == latest for error in candidates):
-            # Error responses in one cycle: the lowest slice is captured
-            return min(candidates, key=lambda error: error.slice)
-        return None
-
     def values(self):
-        """WB status bits under ``wb_status_mask``, byte address and interrupt bit 0; None where the model
-        cannot tell."""
-        values = {"wb_status": None, "wb_status_mask": WB_FLAGS, "wb_addr": None,
-                  "irq_write_back": None if "since_irq" in self.unsure else int(bool(self.since_irq))}
-        if self.unsure & {"since_valid", "since_overflow"}:
+        """WB status bits, byte address and interrupt bit 0; None where the model cannot tell."""
+        values = {"wb_status": None, "wb_addr": None,
+                  "irq_write_back": None if "irq" in self.unsure else int(self.irq)}
+        if self.unsure & {"valid", "overflow"}:
             return values
-        first = self.first()
-        if self.since_valid and first is None:
-            return values
-
-        # Count the reports that found the capture taken
-        captured = int(first is not None and first in self.since_overflow)
-        fewest = sum(error.reports[0] for error in self.since_overflow) - captured
-        most = sum(error.reports[1] for error in self.since_overflow) - captured
-        if fewest < 1 <= most:
-            return values
-        status = WB_OVERFLOW if fewest >= 1 else 0
-        if first is None:
-            # With no capture, the address and the two flags of an earlier one may stay
-            values.update(wb_status=status, wb_status_mask=WB_VALID | WB_OVERFLOW)
-            return values
-        if first.poison and first.resp_error:
-            # Whether the capture also shows the response depends on one report or two
-            return values
-        status |= WB_VALID | (WB_POISON if first.poison else WB_RESP_ERR)
-        values.update(wb_status=status, wb_addr=first.line * LINE_BYTES)
+        status = (WB_VALID if self.valid else 0) | (WB_OVERFLOW if self.overflow else 0)
+        if self.captured is not None:
+            status |= (WB_POISON if self.captured.poison else 0) | (WB_RESP_ERR if self.captured.resp_error else 0)
+        values.update(wb_status=status, wb_addr=self.captured.line * LINE_BYTES if self.captured else 0)
         return values
 
 
@@ -562,29 +548,25 @@ class EccModel:
         """Enter a write-back whose B has arrived, if it carried poisoned words or got an error response."""
         if entry.poison or resp_error:
             self.write_back_log.add(WriteBackError(slice_index, entry.line, bool(entry.poison), resp_error,
-                                                   entry.evict_cycle, entry.b_cycle))
-
-    def write_back_reports_open(self, cycle):
-        """True while a write-back error may still be reported: a poisoned entry without its B, or a
-        B with an error in the last WB_REPORT_MARGIN cycles."""
-        for slice_model in self.model.slices:
-            for entries in slice_model.write_backs.values():
-                if any(entry.poison and entry.b_cycle is None for entry in entries):
-                    return True
-        log = self.write_back_log
-        return any(error.b_cycle + WB_REPORT_MARGIN >= cycle
-                   for error in log.since_valid + log.since_overflow + log.since_irq)
+                                                   entry.b_cycle))
 
     def register_write(self, addr, value, cycle=None):
-        """Clear what an accepted write to the error log or interrupt status clears."""
-        open_reports = cycle is None or self.write_back_reports_open(cycle)
+        """Clear what an accepted write to the error log or interrupt status clears.
+
+        ``cycle`` is the access phase. The write acts in the next cycle, and a status bit set by a
+        report shows in the second cycle after it, so a report within two cycles of the write cannot
+        be ordered against it.
+        """
+        act = None if cycle is None else cycle + 1
+        near = act is None or self.write_back_log.recent(act, CAPTURE_DELAY)
+        clears = []
         if addr == REG_ERR_STATUS:
-            if value & WB_VALID:
-                self.write_back_log.clear("since_valid", open_reports)
-            if value & WB_OVERFLOW:
-                self.write_back_log.clear("since_overflow", open_reports)
+            clears += ["valid"] if value & WB_VALID else []
+            clears += ["overflow"] if value & WB_OVERFLOW else []
         if addr == REG_IRQ_STATUS and value & IRQ_WRITE_BACK:
-            self.write_back_log.clear("since_irq", open_reports)
+            clears.append("irq")
+        for which in clears:
+            self.write_back_log.clear(which, act, near)
         if addr in (REG_ERR_STATUS, REG_TAG_ERR_STATUS):
             log = self.logs[SOURCE_DATA if addr == REG_ERR_STATUS else SOURCE_TAG]
             if value & LOG_VALID:
@@ -605,16 +587,18 @@ class EccModel:
     def expected_log(self, cycle=None):
         """Register values of the log once every report so far has arrived.
 
-        The write-back fields are None while a write-back error may still be on its way at ``cycle``,
-        and always when no cycle is given.
+        The write-back fields are None when a write-back error was reported within WB_READ_SPAN cycles
+        of ``cycle``, because the log registers are read one after another before the model is asked.
         """
         self.flush()
         self.tag_report_late = False
         values = self._values(self.logs, self.irq_status)
-        if cycle is None or self.write_back_reports_open(cycle):
-            values.update(dict.fromkeys(WB_FIELDS), wb_status_mask=WB_FLAGS)
+        log = self.write_back_log
+        if cycle is not None and log.recent(cycle, WB_READ_SPAN):
+            values.update(dict.fromkeys(WB_FIELDS))
         else:
-            values.update(self.write_back_log.values())
+            log.settle(None if cycle is None else cycle - CAPTURE_DELAY)
+            values.update(log.values())
         return values
 
     def expected_log_at(self, setup):
@@ -638,7 +622,7 @@ class EccModel:
         if self.deferred or self.tag_report_late:
             for name in TAG_FIELDS + ("irq_ecc",):
                 values[name] = None
-        values.update(dict.fromkeys(WB_FIELDS), wb_status_mask=WB_FLAGS)
+        values.update(dict.fromkeys(WB_FIELDS))
         return values
 
     @staticmethod

@@ -14,7 +14,6 @@ from model_ecc import (
     SOURCE_DATA,
     SOURCE_TAG,
     UNCORRECTABLE,
-    WB_FLAGS,
     WB_OVERFLOW,
     WB_POISON,
     WB_RESP_ERR,
@@ -285,45 +284,43 @@ def test_op_accepted_after_a_correction_was_found_is_not_behind_it():
 
 def test_write_back_log_takes_the_first_report_and_counts_the_rest():
     log = WriteBackLog()
-    assert log.values() == {"wb_status": 0, "wb_status_mask": WB_VALID | WB_OVERFLOW, "wb_addr": None,
-                            "irq_write_back": 0}
+    assert log.values() == {"wb_status": 0, "wb_addr": 0, "irq_write_back": 0}
 
     # A poisoned write-back alone
-    log.add(WriteBackError(0, 0x40, True, False, evict_cycle=100, b_cycle=180))
-    assert log.values() == {"wb_status": WB_VALID | WB_POISON, "wb_status_mask": WB_FLAGS, "wb_addr": 0x40 * 64,
-                            "irq_write_back": 1}
+    log.add(WriteBackError(0, 0x40, True, False, b_cycle=180))
+    log.settle()
+    assert log.values() == {"wb_status": WB_VALID | WB_POISON, "wb_addr": 0x40 * 64, "irq_write_back": 1}
 
     # Error responses of two slices in one later cycle overflow
-    log.add(WriteBackError(2, 0x81, False, True, evict_cycle=200, b_cycle=260))
-    log.add(WriteBackError(1, 0x82, False, True, evict_cycle=210, b_cycle=260))
+    log.add(WriteBackError(2, 0x81, False, True, b_cycle=260))
+    log.add(WriteBackError(1, 0x82, False, True, b_cycle=260))
+    log.settle()
     assert log.values()["wb_status"] == WB_VALID | WB_OVERFLOW | WB_POISON
 
-    # Cleared with nothing on its way, then the same cycle again: the lowest slice is captured
-    log.clear("since_valid", False)
-    log.clear("since_overflow", False)
-    log.add(WriteBackError(2, 0x81, False, True, evict_cycle=300, b_cycle=360))
-    log.add(WriteBackError(1, 0x82, False, True, evict_cycle=310, b_cycle=360))
-    assert log.values()["wb_status"] == WB_VALID | WB_OVERFLOW | WB_RESP_ERR
+    # Cleared with nothing near, the capture stays until the next one, which takes the lowest slice
+    log.clear("valid", 300, False)
+    log.clear("overflow", 300, False)
+    assert log.values() == {"wb_status": WB_POISON, "wb_addr": 0x40 * 64, "irq_write_back": 1}
+    log.add(WriteBackError(2, 0x81, False, True, b_cycle=360))
+    log.add(WriteBackError(1, 0x82, True, True, b_cycle=360))
+    log.settle()
+    assert log.values()["wb_status"] == WB_VALID | WB_OVERFLOW | WB_POISON | WB_RESP_ERR
     assert log.values()["wb_addr"] == 0x82 * 64
 
 
-def test_write_back_log_leaves_open_orders_unpredicted():
-    # A poisoned write-back whose window holds the B of another: either may be first
+def test_write_back_log_orders_a_report_after_a_clear_of_its_cycle():
+    # A report in the cycle in which the clear acts is captured after it
     log = WriteBackLog()
-    log.add(WriteBackError(0, 0x40, True, False, evict_cycle=100, b_cycle=180))
-    log.add(WriteBackError(0, 0x41, False, True, evict_cycle=90, b_cycle=150))
-    assert (log.values()["wb_status"], log.values()["wb_addr"], log.values()["irq_write_back"]) == (None, None, 1)
+    log.add(WriteBackError(0, 0x40, False, True, b_cycle=99))
+    log.add(WriteBackError(0, 0x41, False, True, b_cycle=150))
+    log.clear("valid", 151, False)
+    log.settle()
+    assert log.values()["wb_addr"] == 0x41 * 64
 
-    # Poison and an error response on one write-back may be one report or two
-    log = WriteBackLog()
-    log.add(WriteBackError(0, 0x40, True, True, evict_cycle=100, b_cycle=180))
-    assert (log.values()["wb_status"], log.values()["wb_addr"], log.values()["irq_write_back"]) == (None, None, 1)
-
-    # A clear that may meet a report on its way
-    log = WriteBackLog()
-    log.clear("since_irq", True)
+    # A clear that the model cannot order against a report leaves the field open
+    log.clear("irq", 160, True)
     assert log.values()["irq_write_back"] is None
-    log.clear("since_irq", False)
+    log.clear("irq", 400, False)
     assert log.values()["irq_write_back"] == 0
 
 

@@ -23,7 +23,7 @@ from llc_errors import (
     read_words,
     word_write,
 )
-from model_ecc import DATA_CODE, POISON_FLIP, WB_REPORT_MARGIN, tag_code
+from model_ecc import DATA_CODE, POISON_FLIP, WB_READ_SPAN, tag_code
 from top_errors import ErrorBench
 from top_maint import ALL, CLEAN, CLEAN_INVALIDATE, IRQ_MAINT, RANGE, Maint
 
@@ -232,7 +232,7 @@ class EccBench(ErrorBench):
 
         # Compare the write-back fields where the model can tell
         address = values["wb_err_addr_lo"] | (values["wb_err_addr_hi"] & 0xFFFF) << 32
-        for name, seen in (("wb_status", values["err_status"] & model["wb_status_mask"]), ("wb_addr", address),
+        for name, seen in (("wb_status", values["err_status"] & WB_FLAGS), ("wb_addr", address),
                            ("irq_write_back", values["irq_status"] & IRQ_WRITE_BACK)):
             if model[name] is not None:
                 expect(seen == model[name], f"{what}: {name.upper()} against the reference model",
@@ -1297,7 +1297,7 @@ async def write_back_log_follows_the_model(dut):
         await bench.evict(s, line)
         await env.drain_memory()
         env.mems[s].write_error_lines.discard(line)
-        await env.cycles(WB_REPORT_MARGIN)
+        await env.cycles(WB_READ_SPAN)
         values = await bench.check_log(f"slice {s}: {what}")
         model = values["model"]
         status = values["err_status"] & WB_FLAGS
@@ -1307,18 +1307,12 @@ async def write_back_log_follows_the_model(dut):
                      {name: model[name] for name in ("wb_status", "wb_addr", "irq_write_back")})
         expect(model["irq_write_back"] == 1, f"slice {s}, {what}: model IRQ_STATUS bit 0", "predicted set",
                model["irq_write_back"])
-        if wanted_status is None:
-            # One report or two is not specified, so only the capture of the line is checked
-            expect(status & (WB_VALID | WB_POISON) == WB_VALID | WB_POISON and address == wanted_line * LINE_BYTES,
-                   f"slice {s}, {what}", f"WB_VALID, WB_POISON and address {wanted_line * LINE_BYTES:#x}",
-                   f"ERR_STATUS {values['err_status']:#x}, address {address:#x}")
-        else:
-            expect(model["wb_status"] == wanted_status and model["wb_addr"] == wanted_line * LINE_BYTES,
-                   f"slice {s}, {what}: model write-back log", f"{wanted_status:#x} at {wanted_line * LINE_BYTES:#x}",
-                   f"{model['wb_status']} at {model['wb_addr']}")
-            expect(status == wanted_status and address == wanted_line * LINE_BYTES, f"slice {s}, {what}",
-                   f"ERR_STATUS bits {wanted_status:#x}, address {wanted_line * LINE_BYTES:#x}",
-                   f"{status:#x}, {address:#x}")
+        expect(model["wb_status"] == wanted_status and model["wb_addr"] == wanted_line * LINE_BYTES,
+               f"slice {s}, {what}: model write-back log", f"{wanted_status:#x} at {wanted_line * LINE_BYTES:#x}",
+               f"{model['wb_status']} at {model['wb_addr']}")
+        expect(status == wanted_status and address == wanted_line * LINE_BYTES, f"slice {s}, {what}",
+               f"ERR_STATUS bits {wanted_status:#x}, address {wanted_line * LINE_BYTES:#x}",
+               f"{status:#x}, {address:#x}")
         await bench.clear()
 
     for s in slices_to_test(env):
@@ -1332,14 +1326,14 @@ async def write_back_log_follows_the_model(dut):
         first = await poisoned(s)
         await bench.evict(s, first)
         await env.drain_memory()
-        await env.cycles(WB_REPORT_MARGIN)
+        await env.cycles(WB_READ_SPAN)
         line = await refused(s)
         await written_back(s, line, "error response after a poisoned write-back",
                            WB_VALID | WB_OVERFLOW | WB_POISON, first)
 
         line = await poisoned(s)
         env.mems[s].write_error_lines.add(line)
-        await written_back(s, line, "poisoned write-back answered SLVERR", None, line)
+        await written_back(s, line, "poisoned write-back answered SLVERR", WB_VALID | WB_POISON | WB_RESP_ERR, line)
         env.log.info("slice %d: write-back log and IRQ_STATUS bit 0 checked against the model", s)
     await env.drain_memory()
     env.finish()
