@@ -273,7 +273,7 @@ Model tests
    * - ``test_model_ecc.py::test_two_slices*``, ``test_one_uncorrectable_word*``, ``test_register_writes*``
      - The capture takes the lowest slice and then the lowest word, overflow is set exactly when an error is counted and not captured, and writes clear the counts, captures and interrupt causes
    * - ``test_model_ecc.py::test_write_back_log*``
-     - The write-back log captures a poisoned write-back alone, counts later errors as overflow, takes the lowest slice among error responses of one cycle, and leaves the capture open when a poisoned write-back overlaps another error or carries an error response too, and interrupt bit 0 open after a clear that may meet a report
+     - The write-back log captures a poisoned write-back alone, counts later errors as overflow, keeps the capture after a clear of the valid bit, takes the lowest slice among reports of one cycle with both flags, captures a report of the cycle in which a clear acts, and leaves interrupt bit 0 open after a clear that meets a report
    * - ``test_model_ecc.py::test_state_changes*``
      - Valid cleared keeps the occupancy and makes the line miss, dirty and pending set and cleared as written, a pending valid way still hits, and changes outside the table of the specification are refused
    * - ``test_model_ecc.py::test_a_held_tag_bit*``
@@ -348,7 +348,7 @@ Not covered by these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 
-The tag and data error log is predicted by ``expected_error_log`` for reads made once the slices are idle, and by ``expected_error_log_at`` for reads made under traffic, with the register delays of the register guide. Under traffic the tag fields and the interrupt status are left open while an op behind a tag correction has left the next error of its set to a later op, because the model cannot tell whether that op read the tags before or after the correction was written. The write-back error log and interrupt bit 0 are predicted only for reads made while no write-back error can still be on its way, which the model takes as no poisoned write-back without its B and no failed or poisoned B in the last 32 cycles, because the specification gives no report cycle for a write-back error. The capture and its flags are left open while a poisoned write-back, which may be reported at any time from its eviction to its B, overlaps another error, and when one write-back carries poisoned words and also gets an error response, because the specification does not say whether that is one report or two. With the valid bit clear, the address and the two flags are not predicted either, because the specification does not say what they hold then. A held tag bit is followed with the rule of the specification that the next op of the set to read the tags after a correction was written drops the way when it finds the error again. Which op that is may differ between the model and the design within the three commits after the correction, and the model then takes the design's handling as it does for other tag errors. Changed state bits follow the table of the specification, and a change that the table does not cover (valid or dirty set on an invalid way, pending cleared, a partition that the build lacks) stops the test with an injection error. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Another op of a set whose tag was corrected may replay without another cause when it is one of the three ops that the slice commits next after the op that handled the error and was accepted before that op committed, because the specification lets those ops replay and the model does not know which of them read the tags before the corrected tag was written. The op that handled the correction may not replay again for it, and no op may replay behind a dropped way. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
+The tag and data error log is predicted by ``expected_error_log`` for reads made once the slices are idle, and by ``expected_error_log_at`` for reads made under traffic, with the register delays of the register guide. Under traffic the tag fields and the interrupt status are left open while an op behind a tag correction has left the next error of its set to a later op, because the model cannot tell whether that op read the tags before or after the correction was written. The write-back error log and interrupt bit 0 are predicted from the report in the cycle after each B that carried poisoned words or an error response, with the capture rules of the register guide. A clear that meets a report within two cycles leaves its field open until the next clear, and the write-back fields are not compared when a report falls within 32 cycles of the model's cycle, because a test reads the log registers one after another before it asks the model. A held tag bit is followed with the rule of the specification that the next op of the set to read the tags after a correction was written drops the way when it finds the error again. Which op that is may differ between the model and the design within the three commits after the correction, and the model then takes the design's handling as it does for other tag errors. Changed state bits follow the table of the specification, and a change that the table does not cover (valid or dirty set on an invalid way, pending cleared, a partition that the build lacks) stops the test with an injection error. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Another op of a set whose tag was corrected may replay without another cause when it is one of the three ops that the slice commits next after the op that handled the error and was accepted before that op committed, because the specification lets those ops replay and the model does not know which of them read the tags before the corrected tag was written. The op that handled the correction may not replay again for it, and no op may replay behind a dropped way. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
 Error-path tests
 ----------------
 
@@ -490,9 +490,8 @@ scoreboard, which checks every commit record, read value and response code.
      - In the first and last slice, a write-back with a poisoned word, one
        answered with SLVERR, a poisoned one followed by a failed one 32
        cycles after its B, and one that is both. ``ERR_STATUS`` bits 11:8,
-       ``WB_ERR_ADDR`` and ``IRQ_STATUS`` bit 0 equal the model's, which must
-       predict the first three cases. For the fourth, only ``WB_VALID``,
-       ``WB_POISON``, the address and the interrupt bit are checked.
+       ``WB_ERR_ADDR`` and ``IRQ_STATUS`` bit 0 equal the test's own
+       expectation and the model's, which must predict every case.
    * - tag_errors_met_by_maintenance_ops
      - In the first and last slice, one-bit and two-bit tag errors in a
        dirty line to be cleaned and in a clean line of the same set, met by

@@ -173,7 +173,7 @@ weaknesses found by reasoning or review.
 | Port requests have seven replay slots while maintenance waits | Found by reasoning, not measured: while a maintenance op waits to enter, a port request leaves the last free replay slot to it, so port traffic can hold seven of the eight slots during maintenance. |
 | The state row has no check bits | A changed state bit is used as it is and never counted or logged. The outcomes are listed in the specification, section "Memory errors and ECC". `top_ecc.state_row_changes_follow_the_model` changes valid, dirty, pending, cost and, on builds with more than one partition, partition bits of resident lines and checks those outcomes against the reference model. A valid or dirty bit set on an invalid way is not modelled or tested. |
 | Corrected data words are not scrubbed | A word with a corrected error keeps it in the array, so it is counted on every read and a second upset in the same word makes it uncorrectable. Fill buffers and write-back entries carry no check bits. |
-| The reference model leaves some outcomes open | The specification gives no cycle in which a slice reports a write-back error, so the model predicts the write-back log and IRQ_STATUS bit 0 only while no such report can still be on its way, taken as no poisoned write-back without its B and no failed or poisoned B in the last 32 cycles. That allowance is the testbench's, not the specification's. The model leaves the capture open when a poisoned write-back, which may be reported at any time from its eviction to its B, overlaps another write-back error, and when one write-back carries poisoned words and also gets an error response, because the specification does not say whether that is one report or two. It does not predict `WB_ERR_ADDR`, `WB_POISON` and `WB_RESP_ERR` while `WB_VALID` is clear, which the specification does not define. It lets each of the three ops committed after a tag correction replay for it, because it cannot tell which of them read the tags before the write. For the same reason it may place the drop of a held tag bit, or the log entry of a second error of the set, a few commits away from the design, and then takes the design's handling, so reads of the log under traffic leave the tag fields and the interrupt status unchecked until the slices are idle again. Under traffic the log is predicted only while no write to the log is in progress, and the write-back fields are not predicted under traffic. |
+| The reference model leaves some outcomes open | It does not model a valid or dirty bit set on an invalid way, whose stored line it does not keep. It lets each of the three ops committed after a tag correction replay for it, because it cannot tell which of them read the tags before the write. For the same reason it may place the drop of a held tag bit, or the log entry of a second error of the set, a few commits away from the design, and then takes the design's handling, so reads of the log under traffic leave the tag fields and the interrupt status unchecked until the slices are idle again. Under traffic the log is predicted only while no write to the log is in progress, and the write-back fields are not predicted under traffic or within 32 cycles of a write-back error report. |
 | No test is known to catch the bounds fault of the maintenance review | With the bounds fix undone in a copy (`make undone-fixes`), `top_maint.start_uses_the_bounds_it_checked`, `top_maint.bounds_written_around_the_start`, `top_maint.bounds_written_while_busy` and `top_maint.bounds_written_just_before_the_start` all pass on min and odd, although between them they write every bound register in the transfer just before the start and in the four transfers after it. By the register timing of the specification a bound write can land between the refusal check and the start only if its access phase falls in the setup or access phase of the `MAINT_CMD` write, which one APB master cannot do, so the fault may not be visible at the ports at all. Catching it needs a checker inside the register block or a proof. The hot-writer and miss-stream tests fail on a copy with the start way, the fence and the replay slots undone, on the min, odd and default builds, which cannot tell the three fixes apart. |
 | The tests of a second replay were not run against that fault | `top_hazards.write_replayed_twice_keeps_its_place` and `top_hazards.fifth_read_replayed_twice_keeps_its_place` pass on the default, min and odd builds, but no copy of the design that puts a replayed op back at the tail of the replay queue was built, so it is not shown that they catch that fault. No commit of the replay queue can be undone to get that fault, so the copy needs a change to the replay queue's RTL. |
 | Two mutants are waived and one is proved only at the smallest size | `make mutants` runs all 40 rows. M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M027 is proved at all five MSHR counts. |
