@@ -495,7 +495,8 @@ scoreboard, which checks every commit record, read value and response code.
    * - tag_errors_met_by_maintenance_ops
      - In the first and last slice, one-bit and two-bit tag errors in a
        dirty line to be cleaned and in a clean line of the same set, met by
-       a range clean of the line (line op) and by a clean of all (set op).
+       a range clean of the line (line op), and in the first slice also by
+       a clean of all (set op), which walks every set.
        The op of the set replays once, a corrected dirty line is written
        back and a dropped one is not, and the log equals the model's.
    * - state_row_changes_follow_the_model

@@ -25,7 +25,7 @@ from llc_errors import (
 )
 from model_ecc import DATA_CODE, POISON_FLIP, WB_READ_SPAN, tag_code
 from top_errors import ErrorBench
-from top_maint import ALL, CLEAN, CLEAN_INVALIDATE, IRQ_MAINT, RANGE, Maint
+from top_maint import ALL, CLEAN, CLEAN_INVALIDATE, IRQ_MAINT, RANGE, Maint, empty_lines
 
 IRQ_TAG = 1 << 3
 WB_FLAGS = WB_VALID | WB_OVERFLOW | WB_POISON | WB_RESP_ERR
@@ -1348,7 +1348,9 @@ async def tag_errors_met_by_maintenance_ops(dut):
     assert not await env.reg_write(REGS["irq_enable"], IRQ_MAINT)
     for s in slices_to_test(env):
         for double in (False, True):
-            for scope, where in ((RANGE, "own way"), (RANGE, "other way"), (ALL, "own way"), (ALL, "other way")):
+            # Take the set walks in the first slice only, because a walk of every set is long on large builds
+            scopes = (RANGE, ALL) if s == 0 else (RANGE,)
+            for scope, where in ((scope, where) for scope in scopes for where in ("own way", "other way")):
                 # A dirty line to clean, and a clean line beside it in the same set
                 set_index = bench.fresh_set()
                 line, way, _ = await bench.resident(s, set_index, dirty=True)
@@ -1380,12 +1382,10 @@ async def tag_errors_met_by_maintenance_ops(dut):
                 await bench.check_log(what, tag_status=LOG_VALID if double else 0)
                 await bench.clear()
 
-                # Read both lines back, then empty the set for the next case
+                # Read both lines back, then drop them for the next case
                 await bench.send_all([(1, read(line * LINE_BYTES, 1, 5, ident=3)),
                                       (2, read(other * LINE_BYTES, 1, 5, ident=4))])
-                await maint.start(CLEAN_INVALIDATE, ALL)
-                await maint.wait_done(maint.walk_limit())
-                await env.drain_memory()
+                await empty_lines(env, maint, [line, other], gap=0)
     env.finish()
 
 

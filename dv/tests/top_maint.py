@@ -1029,7 +1029,7 @@ def bound_writes(first_line, last_line, names=("maint_end_lo", "maint_addr_lo", 
 async def bounds_case(env, maint, stim, rng, old, checked, before, after, lines):
     """Dirty lines, write the old bounds, then the writes before, the start and the writes after, back to back.
 
-    The clean must write back exactly the dirty lines of the checked range. The cache is emptied afterwards
+    The clean must write back exactly the dirty lines of the checked range. The lines are dropped afterwards
     so that no fill of the next case evicts a dirty line.
     """
     first, last = checked
@@ -1060,9 +1060,20 @@ async def bounds_case(env, maint, stim, rng, old, checked, before, after, lines)
                                  f"(old {old[0]:#x}..{old[1]:#x}): line {line:#x} "
                                  f"{'written' if written else 'not written'} to memory")
 
-    # Empty the cache
-    await maint.start(CLEAN_INVALIDATE, ALL)
-    await maint.wait_done(maint.walk_limit())
+    await empty_lines(env, maint, lines)
+
+
+async def empty_lines(env, maint, lines, gap=64):
+    """Clean-invalidate the lines, one short range per cluster, which costs far less than a set walk."""
+    clusters = []
+    for line in sorted(lines):
+        if clusters and line - clusters[-1][1] <= gap:
+            clusters[-1][1] = line
+        else:
+            clusters.append([line, line])
+    for first, last in clusters:
+        await maint.start(CLEAN_INVALIDATE, RANGE, lines=(first, last))
+        await maint.wait_done(maint.walk_limit())
     await env.drain_memory()
 
 
