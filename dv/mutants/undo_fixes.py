@@ -55,6 +55,11 @@ def make_copy(work, how):
             raise SystemExit(f"commit {commit} changes nothing under rtl/")
         subprocess.run(["patch", "-R", "-p1", "--forward", "--no-backup-if-mismatch"], cwd=copy, input=change,
                        check=True, text=True, stdout=subprocess.DEVNULL)
+    elif kind == "patch":
+        # A fix that no single commit holds is undone by a patch kept beside the table
+        change = (TABLE.parent / "undone" / commit).read_text()
+        subprocess.run(["patch", "-p1", "--forward", "--no-backup-if-mismatch"], cwd=copy, input=change,
+                       check=True, text=True, stdout=subprocess.DEVNULL)
     elif kind == "rtl-at":
         for path in TESTBENCH_PATHS:
             target = copy / path
