@@ -27,6 +27,13 @@ module bw_resp_chk
     input logic cur_load
 );
 
+  // Judge the reset only from the second edge, because the first one may come at time 0 from random state
+  logic edge_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    edge_seen <= 1'b1;
+  end
+
   // Read and write response channels
   a_r_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid);
@@ -39,7 +46,7 @@ module bw_resp_chk
   a_b_stable :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> $stable({bid, bresp}));
   a_r_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !rvalid && !bvalid);
+  assert property (@(posedge clk) edge_seen && !rst_n |=> !rvalid && !bvalid);
 
   // Answers arrive for this port only
   a_rsp_port :

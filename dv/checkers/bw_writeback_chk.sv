@@ -56,11 +56,13 @@ module bw_writeback_chk #(
 
   // Stay silent until the first reset, because simulation may start from random state
   logic reset_seen = 1'b0;
+  logic edge_seen = 1'b0;
   logic checks_off;
 
   assign checks_off = !rst_n || !reset_seen;
 
   always_ff @(posedge clk) begin
+    edge_seen <= 1'b1;
     if (!rst_n) begin
       reset_seen <= 1'b1;
     end
@@ -119,8 +121,10 @@ module bw_writeback_chk #(
   end
 
   // Outputs out of reset
+  // The reset edge must itself follow an edge, because the simulator may take an edge at time 0 from
+  // random state, and the outputs after that edge are not yet defined.
   a_reset_quiet :
-  assert property (@(posedge clk) reset_seen && $past(!rst_n) |-> !awvalid && !wvalid && !arvalid);
+  assert property (@(posedge clk) reset_seen && $past(edge_seen && !rst_n) |-> !awvalid && !wvalid && !arvalid);
 
   a_ready_tied :
   assert property (@(posedge clk) disable iff (checks_off) rready && bready);

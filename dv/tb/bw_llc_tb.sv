@@ -368,6 +368,14 @@ module bw_llc_tb
     m_axi_arvalid & m_axi_arready
   };
 
+  // Hold the block in reset until an edge has sampled rst_n low
+  // The simulator starts clk and rst_n at random values and may take an edge at time 0, before cocotb
+  // drives them, so the bound checkers would judge state that no reset has touched yet.
+  logic reset_seen = 1'b0;
+  logic block_rst_n;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  assign block_rst_n = rst_n && reset_seen;
+
 `ifdef BW_TB_NETLIST
   // A synthesized netlist has no commit records and no parameters, so run with the scoreboard off
   assign tb_commit_valid = '0;
@@ -391,7 +399,7 @@ module bw_llc_tb
   ) u_llc (
 `endif
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(block_rst_n),
       .s_axi_awvalid(s_axi_awvalid),
       .s_axi_awready(s_axi_awready),
       .s_axi_awid(s_axi_awid),
