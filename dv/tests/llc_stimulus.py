@@ -1,7 +1,14 @@
 """Random and directed stimulus for the slave ports."""
 
+import os
+
 from llc_agents import Txn, make_write
 from llc_defs import BURST_FIXED, BURST_INCR, BURST_WRAP, LINE_BYTES, burst_supported
+
+
+def scaled(count):
+    """A transaction or round count multiplied by BW_TB_SCALE, at least one."""
+    return max(1, int(count * float(os.environ.get("BW_TB_SCALE", "1"))))
 
 
 def supported_shapes():

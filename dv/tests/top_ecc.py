@@ -21,6 +21,7 @@ from llc_errors import (
     read_words,
     word_write,
 )
+from llc_stimulus import scaled
 from model_ecc import DATA_CODE, POISON_FLIP, tag_code
 from top_errors import ErrorBench
 from top_maint import CLEAN_INVALIDATE, IRQ_MAINT, RANGE, Maint
@@ -940,7 +941,7 @@ async def random_traffic_with_ram_errors(dut):
         return found
 
     injected = {"tag single": 0, "tag double": 0, "data single": 0, "data double": 0}
-    rounds, per_round = 12, 80
+    rounds, per_round = scaled(12), 80
     for round_index in range(rounds):
         for _ in range(per_round):
             txn = bench.stim.burst(rng.choice(pool), rng.random() < 0.45, ident=rng.randrange(8),
@@ -1148,7 +1149,7 @@ async def error_log_read_under_traffic(dut):
     masks = {"irq_status": IRQ_UNCORRECTABLE | IRQ_TAG, "err_status": 0x3, "tag_err_status": 0x3}
     compared = dict.fromkeys(LOG_REGS, 0)
     open_reads = 0
-    for round_index in range(8):
+    for round_index in range(scaled(8)):
         # Put one error in a resident line of each slice, each in a set of its own, while the slices are idle
         lines = []
         for s in range(env.slices):

@@ -31,7 +31,7 @@ from llc_errors import (
     read_words,
     word_write,
 )
-from llc_stimulus import Stimulus
+from llc_stimulus import Stimulus, scaled
 
 SET_INDEX = 5
 
@@ -607,7 +607,7 @@ async def random_traffic_with_memory_errors(dut):
 
     # Send random reads and writes
     # Any read may be answered SLVERR, and the scoreboard decides which must be.
-    total = 800
+    total = scaled(800)
     for index in range(total):
         txn = stim.burst(rng.choice(pool), rng.random() < 0.45, ident=rng.randrange(8), user=rng.randrange(32),
                          density=rng.choice([1.0, 0.5, 0.1]))

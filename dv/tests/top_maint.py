@@ -8,7 +8,7 @@ from llc_agents import TestbenchError, make_write, ready_pattern
 from llc_defs import BURST_INCR, LINE_BYTES, REGS, RESP_SLVERR, home_slice
 from llc_env import LlcEnv, WatchdogError
 from llc_errors import IRQ_WRITE_BACK, WB_RESP_ERR, WB_VALID, word_write
-from llc_stimulus import Stimulus
+from llc_stimulus import Stimulus, scaled
 
 CLEAN = 1
 INVALIDATE = 2
@@ -386,7 +386,8 @@ async def traffic_case(dut, seed=None):
     await env.cycles(200)
 
     # Both operations start while traffic flows and run with more of it
-    for op, scope in ((CLEAN_INVALIDATE, ALL), (CLEAN, PARTITION), (CLEAN_INVALIDATE, ALL)):
+    sequence = ((CLEAN_INVALIDATE, ALL), (CLEAN, PARTITION), (CLEAN_INVALIDATE, ALL))
+    for op, scope in (sequence[index % 3] for index in range(scaled(3))):
         random_traffic(env, stim, rng, pool, 300, users)
         await env.cycles(rng.randrange(20, 120))
         await maint.start(op, scope, part)

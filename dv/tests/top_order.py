@@ -7,7 +7,7 @@ import cocotb
 from llc_agents import Txn, held_low
 from llc_defs import BURST_INCR, LINE_BYTES
 from llc_env import LlcEnv
-from llc_stimulus import Stimulus
+from llc_stimulus import Stimulus, scaled
 
 
 @cocotb.test()
@@ -24,7 +24,7 @@ async def same_id_over_slices_keeps_order(dut):
 
     # One ID per port, lines spread over every slice, hits and misses mixed
     lines = [line for s in range(env.slices) for line in env.lines_in_slice(s, 6, start=0x500000 + s)]
-    for round_index in range(3):
+    for round_index in range(scaled(3)):
         rng.shuffle(lines)
         for index, line in enumerate(lines):
             port = index % 4

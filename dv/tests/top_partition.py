@@ -4,9 +4,10 @@ import random
 
 import cocotb
 
-from llc_agents import TestbenchError
-from llc_env import LlcEnv, Registers
-from llc_stimulus import Stimulus
+from llc_agents import TestbenchError, ready_pattern
+from llc_env import PART_MAP_PER_REG, LlcEnv, Registers
+from llc_stimulus import Stimulus, scaled
+from top_maint import Maint
 
 
 class VictimCheck:
@@ -64,7 +65,7 @@ async def victims_stay_inside_masks(dut):
     # Misses from every partition into a few sets
     pool = [env.addr_for(s, set_index, tag + 1) // 64 for s in range(env.slices) for set_index in (1, 2)
             for tag in range(ways + 2)]
-    for index in range(600):
+    for index in range(scaled(600)):
         env.send(index % 4, stim.burst(rng.choice(pool), rng.random() < 0.3, ident=rng.randrange(8),
                                        user=rng.randrange(64)))
         if index % 100 == 99:
@@ -113,6 +114,82 @@ async def shrunk_mask_keeps_lines_resident(dut):
         env.send(3, stim.full_line_read(env.addr_for(0, 5 % env.build.sets, 100 + tag) // 64, ident=4, user=0))
     await env.drain()
     assert check.allocations == 4, f"{check.allocations} allocations seen, expected 4"
+    await env.end()
+
+
+
+@cocotb.test()
+async def masks_change_under_random_traffic(dut):
+    env = LlcEnv(dut)
+    env.watchdog_cycles = 6000
+    env.progress_every = 4000
+    await env.start()
+    regs = Registers(env)
+    maint = Maint(env)
+    rng = random.Random(env.seed + 57)
+    stim = Stimulus(env, rng)
+    ways = env.build.ways
+    parts = env.build.parts
+    every_way = (1 << ways) - 1
+
+    # Memory with random latency and stalls, random R and B ready
+    for mem in env.mems:
+        mem.read_latency = 20
+        mem.read_jitter = 60
+        mem.interleave = True
+        mem.ar_ready_prob = 0.7
+        mem.aw_ready_prob = 0.6
+        mem.w_ready_prob = 0.7
+    for port in env.ports:
+        port.rready_fn = ready_pattern(port.rng, 0.8)
+        port.bready_fn = ready_pattern(port.rng, 0.7)
+        port.ar_gap = 0.3
+        port.aw_gap = 0.3
+
+    def random_mask():
+        choice = rng.random()
+        if choice < 0.25:
+            return 1 << rng.randrange(ways)
+        if choice < 0.4:
+            return every_way
+        return rng.randrange(1, every_way + 1)
+
+    def random_map():
+        value = 0
+        for nibble in range(PART_MAP_PER_REG):
+            value |= rng.randrange(parts) << (4 * nibble)
+        return value
+
+    # Three sets per slice with more lines than ways
+    pool = [env.addr_for(s, set_index % env.build.sets, 0x80 + tag) // 64 for s in range(env.slices)
+            for set_index in (4, 9, 30) for tag in range(ways + 3)]
+    total = scaled(800)
+    sent = 0
+    changes = 0
+    while sent < total:
+        for _ in range(min(rng.randrange(20, 80), total - sent)):
+            env.send(rng.randrange(4), stim.burst(rng.choice(pool), rng.random() < 0.45, ident=rng.randrange(8),
+                                                  user=rng.randrange(64), density=rng.choice([1.0, 0.5])))
+            sent += 1
+
+        # Rewrite masks and the requester map while the requests are in flight
+        # The scoreboard sees each write in the cycle it completes, because traffic goes on behind it.
+        await env.cycles(rng.randrange(5, 60))
+        for _ in range(rng.randrange(1, 4)):
+            if rng.random() < 0.7:
+                address, value = regs.regs["way_mask_base"] + 4 * rng.randrange(parts), random_mask()
+            else:
+                address, value = regs.regs["part_map_base"] + 4 * rng.randrange(8), random_map()
+            assert not await maint.write(address, value)
+            changes += 1
+        if rng.random() < 0.3:
+            await env.drain()
+        env.log.info("%d of %d requests sent, %d mask or map writes", sent, total, changes)
+    await env.drain()
+
+    # Open every mask again so that the end checks see a usable cache
+    for part in range(parts):
+        assert not await regs.set_way_mask(part, every_way)
     await env.end()
 
 

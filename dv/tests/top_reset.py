@@ -8,7 +8,7 @@ from cocotb.triggers import RisingEdge
 from llc_agents import TestbenchError, ready_pattern
 from llc_defs import NUM_PORTS
 from llc_env import LlcEnv
-from llc_stimulus import Stimulus
+from llc_stimulus import Stimulus, scaled
 
 
 async def check_no_accept_in_reset(env, cycles):
@@ -36,12 +36,12 @@ async def reset_in_mid_traffic(dut):
     for port in env.ports:
         port.rready_fn = ready_pattern(port.rng, 0.7)
 
-    for round_index in range(3):
+    for round_index in range(scaled(3)):
         # Traffic, then reset while it is in flight
         pool = [0x800000 + index * 5 for index in range(48)]
         for index in range(160):
             env.send(index % 4, stim.burst(rng.choice(pool), rng.random() < 0.5, ident=rng.randrange(8)))
-        await env.cycles(150 + 40 * round_index)
+        await env.cycles(150 + 40 * (round_index % 3))
         in_flight = len(env.outstanding) + sum(len(p.ar_queue) + len(p.aw_queue) for p in env.ports)
         env.log.info("round %d: reset with %d requests in flight", round_index, in_flight)
         env.in_reset = True
