@@ -20,7 +20,7 @@ MACRO_DEFINE := BW_ASAP7_MACROS
 include rtl/builds.mk
 include tools/tools.mk
 
-.PHONY: all lint test coverage coverage-report elab synth model formal mutants undone-fixes clean
+.PHONY: all lint test coverage coverage-report elab synth model formal mutants undone-fixes soak clean
 
 all: lint test elab
 
@@ -114,6 +114,17 @@ mutants:
 # Design fixes undone in copies of the tree, each against the test that targets it
 undone-fixes:
 	$(PYTHON) dv/mutants/undo_fixes.py
+
+# Random top-level tests over many seeds and longer runs, outside CI
+SOAK_SEEDS ?= 1-20
+SOAK_SCALE ?= 4
+SOAK_BUILDS ?= min,odd,mid,max,default
+SOAK_TESTS ?=
+SOAK_TIMEOUT ?= 1800
+SOAK_HOURS ?= 0
+soak:
+	$(PYTHON) dv/soak.py --seeds $(SOAK_SEEDS) --scale $(SOAK_SCALE) --builds $(SOAK_BUILDS) \
+	  $(if $(SOAK_TESTS),--tests $(SOAK_TESTS)) --jobs $(JOBS) --timeout $(SOAK_TIMEOUT) --hours $(SOAK_HOURS)
 
 clean:
 	rm -rf $(OUT)
