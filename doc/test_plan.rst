@@ -89,6 +89,10 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - default, min, odd, mid
      - ways split between partitions, requesters spread, misses into few sets
      - every allocation in the commit record lies inside the mask
+   * - top_partition.masks_change_under_random_traffic
+     - default, min, odd, mid
+     - random reads and writes from all 64 requesters into three sets per slice, more lines than ways, random memory latency and backpressure, with way masks and the requester map rewritten while requests are in flight
+     - data, and every victim and outcome against the reference model, watchdog 6,000 cycles
    * - top_partition.shrunk_mask_keeps_lines_resident
      - default, min, odd, mid
      - fill a set, shrink the mask to way 0

@@ -189,7 +189,7 @@ async def masks_change_under_random_traffic(dut):
 
     # Open every mask again so that the end checks see a usable cache
     for part in range(parts):
-        assert not await regs.set_way_mask(part, every_way)
+        assert not await maint.write(regs.regs["way_mask_base"] + 4 * part, every_way)
     await env.end()
 
 
