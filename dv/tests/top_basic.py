@@ -47,7 +47,11 @@ async def smoke_every_port_and_slice(dut):
 
 @cocotb.test()
 async def random_mix_with_backpressure(dut):
-    env = LlcEnv(dut)
+    await random_mix(dut, scaled(1200))
+
+
+async def random_mix(dut, total, seed=None):
+    env = LlcEnv(dut, seed=seed)
     env.watchdog_cycles = 4000
     env.progress_every = 2000
     await env.start()
@@ -76,7 +80,6 @@ async def random_mix_with_backpressure(dut):
         for set_index in sets:
             for tag in range(env.build.ways + 3):
                 pool.append(env.addr_for(s, set_index, tag + 1) // 64)
-    total = scaled(1200)
     for index in range(total):
         port = rng.randrange(4)
         write = rng.random() < 0.45
