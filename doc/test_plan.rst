@@ -169,6 +169,14 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - default, min, odd
      - in the first and last slice, four reads that take every target of a 900-cycle miss, a fifth read, a word write to the line after the fifth read's first replay, then three rounds of fills in other sets
      - the fifth read replays again behind the write and commits first, the four targets and the fifth read return memory's bytes for the written word, a later read returns the written word
+   * - top_hazards.write_after_fifth_read_hits_behind_its_fill
+     - default, min, odd
+     - in slice 0, a miss in set 1, then 1 to 3 cycles later four reads that take every target of a 150-cycle miss in set 2 and a fifth read that replays, and a one-byte write to that line sent 150 to 163 cycles after the miss, each pair of delays on new lines
+     - every outcome against the scoreboard, in particular no replay of the write two or more cycles after the fifth read hit
+   * - top_soak.random_mix_seed_2_write_after_fifth_read
+     - min
+     - the random mix of ``top_basic`` with seed 2, cut at 2,176 requests
+     - as ``top_basic.random_mix_with_backpressure``
    * - top_hazards.drained_write_backs_take_a_full_burst
      - default, min, odd
      - in the first and last slice, a one-way mask over 16 sets that each hold a dirty line, bursts of 16 full-line write misses while memory refuses writes: the first use of the write-back entries, a burst after every entry has had its B and the pipeline stood idle for 200 cycles, and a burst to the lines that those drained entries named, then a burst of 17

@@ -271,3 +271,54 @@ async def drained_write_backs_take_a_full_burst(dut):
 
     assert not await regs.set_way_mask(0, (1 << build.ways) - 1)
     await env.end()
+
+
+@cocotb.test()
+async def write_after_fifth_read_hits_behind_its_fill(dut):
+    env = LlcEnv(dut)
+    env.watchdog_cycles = 4000
+    await env.start()
+    rng = random.Random(env.seed + 201)
+    stim = Stimulus(env, rng)
+    for mem in env.mems:
+        mem.read_latency = 150
+
+    fills = {}
+
+    def note_fill(record):
+        if record["kind_name"] == "fill":
+            fills[record["line"]] = record["cycle"]
+
+    env.commit_hooks.append(note_fill)
+    tags = iter(range(0x40, 0x1000))
+
+    def new_line(set_index):
+        return env.addr_for(0, set_index % env.build.sets, next(tags)) // LINE_BYTES
+
+    async def case(gap, offset):
+        """A miss of another set, gap cycles later four read targets and a fifth read of one line, and a
+        partial write of that line offset cycles after its miss."""
+        other = new_line(1)
+        line = new_line(2)
+        env.send(3, stim.full_line_read(other, ident=7))
+        await env.cycles(gap)
+        start = env.cycle
+        reads = [env.send(port, stim.full_line_read(line, ident=port + 1)) for port in range(3)]
+        await env.cycles(3)
+        reads += [env.send(port, stim.full_line_read(line, ident=port + 4)) for port in range(2)]
+        await env.cycles(offset - 3)
+        addr = line * LINE_BYTES + 8 * rng.randrange(8) + 3
+        write = env.send(3, make_write(addr & ~31, {addr: rng.randrange(256)}, 0, 5, BURST_INCR, id=6))
+        await env.drain()
+        await env.cycles(20)
+        env.log.info("gap %d, write %d cycles after the miss: other fill %d, fill %d, fifth read %s, write %s", gap,
+                     offset, fills.get(other, start) - start, fills.get(line, start) - start,
+                     [(record["cycle"] - start, record["outcome_name"]) for record in reads[-1].commits],
+                     [(record["cycle"] - start, record["outcome_name"]) for record in write.commits])
+
+    # Wake the fifth read with another fill just before its own, and sweep the write around its hit
+    # On the min build the write is decided two cycles after that hit at gap 1 and offset 157.
+    for gap in range(1, 4):
+        for offset in range(150, 164):
+            await case(gap, offset)
+    await env.end()
