@@ -119,6 +119,9 @@ targets each fix on the min and odd builds. These copies are deliberate test
 bugs and never part of the product. A row counts as caught only when its test
 fails on the copy, and a build error or a wall-clock time-out does not count.
 
+`make soak` runs the random top-level tests over many seeds and with longer
+traffic, outside CI, as the test plan's section "Soak run" describes.
+
 `make model` runs the protocol models of the slice. Synthesis, layout,
 equivalence and netlist simulation targets are described in `tools/README.rst`,
 the synthesis results in the timing guide and the layout in the layout guide.
