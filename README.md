@@ -169,6 +169,7 @@ weaknesses found by reasoning or review.
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See `doc/formal.rst`. |
 | Reads past the end of arrays whose size is not a power of two | Every index into an array whose size is not a power of two is now compared with that size, and `make elab` reports none left in any build and fails when one appears. Before the guards it found 16 such reads in the default build and 26 in `mid`, of which it printed 21, because the elaboration log shows at most 20 messages of one kind. No reachable state indexes past the end, but this rests on reasoning, not on a proof. The check of writes past the end relies on a list of forms that the simulator runs otherwise, which the elaboration tool does not claim to be complete, and the testbench checkers are not checked. |
+| A partial write replays with no cause after a fifth read of its line hits | Found by `make soak` (seed 2 of the random mix on the min build) and reduced to `top_hazards.write_after_fifth_read_hits_behind_its_fill`, which fails on the default, min and odd builds. When a fill of another set wakes a replaying fifth read just before its own line's fill, the read hits two cycles after that fill. A partial write of the line decided two cycles after the hit then replays, although the specification gives no cause, and self-fills four cycles later. Data and responses stay right, so the cost is latency. The cause in the RTL is not known. |
 | Waiting maintenance ops wake more often than needed | A set walk that waits for pending ways replays at every fill of its set, and a line op that waits for its line's miss at every fill of its slice, like a read. |
 | A stuck tag bit drops each line that meets it | A correction that reads wrong again at the next op of its set drops the way as uncorrectable, so a stuck bit costs one correction and one drop per line that lands in its way, and a dirty line there is lost with a logged drop. |
 | The stuck-tag check follows the last correction written | Found by reasoning, not tested: when the correction queue writes several tags back to back, only the last one written is checked at the next op of its set. A stuck bit in an earlier one is corrected once more, and is dropped after that second correction. |
