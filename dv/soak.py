@@ -213,11 +213,21 @@ def main():
     records = []
     lock = threading.Lock()
     deadline = started + args.hours * 3600 if args.hours else None
+
+    # Stop starting runs on an interrupt, let the running ones finish and still print the summary
+    stop = threading.Event()
+
+    def interrupted(number, frame):
+        print("soak: interrupted, waiting for the runs in progress", flush=True)
+        stop.set()
+
+    signal.signal(signal.SIGINT, interrupted)
+    signal.signal(signal.SIGTERM, interrupted)
     results_file = out / "results.jsonl"
     results_file.write_text("")
 
     def task(entry):
-        if deadline is not None and time.monotonic() > deadline:
+        if stop.is_set() or (deadline is not None and time.monotonic() > deadline):
             return None
         record = run_one(*entry, args.scale, args.timeout, out)
         with lock:
@@ -235,7 +245,7 @@ def main():
     text, failures = summary(records, time.monotonic() - started, out)
     print(text, end="", flush=True)
     if skipped:
-        print(f"soak: {skipped} runs not started before the time limit", flush=True)
+        print(f"soak: {skipped} runs not started before the time limit or the interrupt", flush=True)
     return 1 if failures else 0
 
 
