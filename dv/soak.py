@@ -71,13 +71,16 @@ def plan(builds, tests, seeds):
 
 
 def first_error(log_file):
-    """The first line of the log that says why the run failed."""
+    """The first line of the log that says why the run failed, the most telling kind first."""
     if not log_file.exists():
         return "no simulator log"
-    pattern = re.compile(r"(Error|error:|FAIL|Assertion|assert|%Fatal|%Error|Watchdog|Traceback)")
-    for line in log_file.read_text(errors="replace").splitlines():
-        if pattern.search(line) and "PASS" not in line:
-            return line.strip()[:300]
+    lines = log_file.read_text(errors="replace").splitlines()
+    for pattern in (r"scoreboard mismatch|%Error|%Fatal|Assertion failed",
+                    r"\w+(Error|Exception): ",
+                    r"Watchdog|Traceback|\bFAIL\b(?!=)"):
+        for line in lines:
+            if re.search(pattern, line):
+                return " ".join(line.split())[:300]
     return "no error line in the simulator log"
 
 
