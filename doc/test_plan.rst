@@ -738,6 +738,240 @@ no miss. Checkers of the slave ports sample the reset in each antecedent,
 because a simulator that evaluates ``disable iff`` on current values would
 not disable the attempt that starts at the edge that releases reset.
 
+Soak run
+--------
+
+``make soak`` runs the random top-level tests with many seeds and with longer
+traffic than ``make test``. It is not part of CI. Each run is one test on one
+build with one seed N, which seeds both the test's own stimulus
+(``BW_TB_SEED``) and the simulator's random initial state, while CI uses seed
+1 for both. Every run has the scoreboard and every bound checker on. A run
+fails on a failed test, a crash of the simulator or of Python, a run that
+takes longer than the wall-clock limit, and a missing results file, and the
+target then exits 1. Runs are started seed by seed, so that a soak stopped
+by ``SOAK_HOURS`` or by an interrupt has run every build and test of each
+seed before the last one it reached. An interrupt lets the runs in progress
+finish and still prints the summary.
+``build/soak/summary.txt`` gives the runs, failures and transactions per build
+and test, and ``build/soak/results.jsonl`` one line per run.
+
+.. list-table:: Arguments of ``make soak``
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``SOAK_SEEDS``
+     - ``1-20``
+     - a count (``50``), a range (``100-199``) or a list (``3,17,40``)
+   * - ``SOAK_SCALE``
+     - 4
+     - factor on the transaction or round count of each random test
+       (``BW_TB_SCALE``)
+   * - ``SOAK_BUILDS``
+     - every build
+     - builds to run, each test only on the builds whose suite holds it
+   * - ``SOAK_TESTS``
+     - every test below
+     - tests to run, as ``module.test``
+   * - ``SOAK_TIMEOUT``
+     - 1800
+     - wall-clock seconds that one run may take
+   * - ``SOAK_HOURS``
+     - 0 (no limit)
+     - hours after which no new run is started
+   * - ``JOBS``
+     - all cores
+     - runs at a time
+
+The tests below are run. The random mix, partition, maintenance and error
+tests confine their addresses to two or three sets per slice with more lines
+than ways, so that lines are evicted and requests meet pending ways and
+replays. In ``make test`` the scaled counts are those of the table.
+
+.. list-table:: Tests of the soak run
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - Traffic
+     - Scaled count
+   * - top_basic.smoke_every_port_and_slice
+     - all
+     - one line per port and slice, from random initial state
+     - none
+   * - top_basic.random_mix_with_backpressure
+     - all
+     - random shapes, memory latency and stalls, R and B backpressure
+     - 1,200 requests
+   * - top_reset.reset_in_mid_traffic
+     - all
+     - reset with up to 160 requests in flight
+     - 3 rounds
+   * - top_order.same_id_over_slices_keeps_order
+     - all
+     - one ID per port over every slice, memory latency up to 160 cycles
+     - 3 rounds
+   * - top_partition.victims_stay_inside_masks
+     - default, min, odd, mid
+     - misses from every partition
+     - 600 requests
+   * - top_partition.masks_change_under_random_traffic
+     - default, min, odd, mid
+     - way masks and requester map rewritten under traffic, backpressure
+     - 800 requests
+   * - top_maint.operations_under_random_traffic
+     - default, min, odd
+     - clean and clean-invalidate of the whole cache and of a partition
+       under traffic, backpressure
+     - 3 operations with 500 requests each
+   * - top_errors.random_traffic_with_memory_errors
+     - all
+     - read and write-back errors at the memory ports, backpressure
+     - 800 requests
+   * - top_ecc.random_traffic_with_ram_errors
+     - default, min, odd
+     - single and double errors in tag and data rows between rounds of
+       traffic, read errors at the memory ports
+     - 12 rounds
+   * - top_ecc.error_log_read_under_traffic
+     - default, min, odd
+     - error log registers read while the erroneous lines are read
+     - 8 rounds
+   * - top_hazards (all three tests)
+     - default, min, odd
+     - directed replay and write-back cases, random data
+     - none
+
+Results
+~~~~~~~
+
+The soak run below was run with ``make soak JOBS=3 SOAK_SEEDS=1-500
+SOAK_SCALE=3 SOAK_HOURS=1.3 SOAK_TIMEOUT=1200`` on a shared machine whose
+load stayed between 40 and 60, so it reached only the first seeds. A shorter
+run of the same tests on the min, odd and mid builds (seeds 2001 and 2002)
+ran beside it while the other builds compiled.
+
+.. list-table:: Soak run at scale 3 (``make soak``)
+   :header-rows: 1
+
+   * - Build
+     - Runs
+     - Seeds
+     - Failed runs
+     - Transactions
+     - Simulation time (min, summed over runs)
+   * - min
+     - 130
+     - 1 to 10
+     - 1
+     - 183,806
+     - 26.2
+   * - odd
+     - 123
+     - 1 to 10
+     - 0
+     - 184,731
+     - 30.4
+   * - mid
+     - 63
+     - 1 to 9
+     - 0
+     - 101,586
+     - 17.2
+   * - max
+     - 45
+     - 1 to 9
+     - 0
+     - 65,495
+     - 28.6
+   * - default
+     - 117
+     - 1 to 9
+     - 0
+     - 186,401
+     - 76.8
+   * - all
+     - 478
+     - 1 to 10
+     - 1
+     - 722,019
+     - 179.2
+
+The run took 78.3 minutes of wall time, of which the five builds took about
+18 minutes to compile. Seed 10 was reached on min and odd only. The longest
+run took 109 seconds, so no run came near the limit of 1,200 seconds, and no
+run crashed or left no result. The shorter run beside it took 9.0 minutes for
+42 runs (seeds 2001 and 2002 on min, seed 2001 on odd and mid) with 68,132
+transactions and no failure. The only failed run is the second fault below.
+
+Two faults were found. Neither changes data or a response, and neither
+hangs.
+
+.. list-table:: Faults found by the soak run
+   :header-rows: 1
+
+   * - Case
+     - Where
+     - Expected
+     - Seen
+     - Now
+   * - With a simulator seed other than 1, a bound checker fails at time 0
+       or in the first cycle on 7 of 16 seeds of
+       ``top_basic.smoke_every_port_and_slice`` on the min build
+     - testbench
+     - no checker judges state that no reset has touched
+     - ``a_no_starving``, ``a_req_tag``, ``a_r_quiet_in_reset`` and
+       ``a_reset_quiet`` fail at 0 or 1 ns, because the simulator starts
+       ``clk`` and ``rst_n`` at random values and may take an edge at time
+       0 before cocotb drives them
+     - fixed in the testbench. The wrapper holds the block in reset until
+       an edge has sampled ``rst_n`` low, and the two reset-quiet checks
+       wait for a second edge. Then 40 seeds of
+       ``smoke_every_port_and_slice`` passed on min. That the time-0 edge
+       is not a real one rests on reasoning, because the outputs were low
+       after the first edge that cocotb drives in every run of the soak
+   * - Seed 2 of ``top_basic.random_mix_with_backpressure`` on the min
+       build, scale 3. A read misses line 0x60001, three reads merge and a
+       fifth replays. A fill of another line wakes the fifth read, its own
+       fill commits in cycle 8552 and the read hits in 8554. A write of 19
+       single bytes into the line, accepted in 8488, is first decided in
+       8556
+     - design
+     - the write self-fills in 8556, because the read committed two cycles
+       before and no other replay cause holds
+     - the write replays in 8556 and self-fills in 8560, and the
+       scoreboard stops with "replay without a cause". Without the other
+       fill the directed test sees the read hit five cycles after its fill
+       and a write decided two cycles after that hit self-fill, as the
+       specification says
+     - open, listed in ``dv/known_issues.txt`` as
+       ``top_soak.random_mix_seed_2_write_after_fifth_read`` (min) and as
+       the directed ``top_hazards.write_after_fifth_read_hits_behind_its_fill``,
+       which fails on the default, min and odd builds
+
+Not covered
+~~~~~~~~~~~
+
+The soak run leaves these out:
+
+* The maintenance, RAM error and hazard tests on the mid and max builds, and
+  the partition tests on max, because their suites leave those builds out.
+* Tag and data RAM errors injected while traffic is in flight. The RAM error
+  tests inject between rounds while every slice is idle, and the stuck tag
+  bit test, which runs without the scoreboard, is not in the soak list.
+* Reset during a maintenance operation or with RAM errors pending. Only
+  ``top_reset`` resets in mid-traffic.
+* Memory errors together with maintenance or RAM errors in one test.
+* Unsupported and exclusive bursts, the cost and threshold tests, the error
+  log counting tests and the cocotbext-axi masters.
+* The four-state simulator, which runs only the fixed seeds of ``make
+  four-state``.
+
+The transaction counts of the summary come from the line that each test
+logs at its end, so ``top_reset`` counts only its last round and the tests
+that do not reach ``env.end()`` count none.
+
 Top-level maintenance tests
 ---------------------------
 
