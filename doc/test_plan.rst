@@ -201,7 +201,7 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
 
 Every test also checks, on every cycle, that a valid that met a low ready stays high with the same payload (slave R and B, memory AR, AW and W), that no slave port takes AR or AW during reset, and that the run makes progress: a test fails when no request, response or non-replay commit happens for its stated number of cycles while work is outstanding.
 
-Not covered at the ports yet: errors in the state RAM, which has no check bits, and tag errors met by maintenance ops. Maintenance has its own module, described below.
+Changed state bits and tag errors met by maintenance ops are tested in ``top_ecc``, and maintenance has its own module, both described below.
 
 Reference model and scoreboard
 ------------------------------
@@ -284,6 +284,12 @@ Model tests
      - A read under traffic sees a capture from the second cycle after the report and a count from the third, and the tag fields are left open while an op behind a correction has left the next error of its set
    * - ``test_model_ecc.py::test_two_slices*``, ``test_one_uncorrectable_word*``, ``test_register_writes*``
      - The capture takes the lowest slice and then the lowest word, overflow is set exactly when an error is counted and not captured, and writes clear the counts, captures and interrupt causes
+   * - ``test_model_ecc.py::test_write_back_log*``
+     - The write-back log captures a poisoned write-back alone, counts later errors as overflow, keeps the capture after a clear of the valid bit, takes the lowest slice among reports of one cycle with both flags, captures a report of the cycle in which a clear acts, and leaves interrupt bit 0 open after a clear that meets a report
+   * - ``test_model_ecc.py::test_state_changes*``
+     - Valid cleared keeps the occupancy and makes the line miss, dirty and pending set and cleared as written, a pending valid way still hits, and changes outside the table of the specification are refused
+   * - ``test_model_ecc.py::test_a_held_tag_bit*``
+     - A held tag bit is corrected once and then dropped by the next read of the set, and once let go while its way is invalid it leaves no error
    * - ``test_model_registers.py::*``
      - Reset values, the BUILD word, refused writes (PSLVERR), unmapped and unaligned offsets, byte strobes, the two-cycle effect delay, the partition lookup at acceptance, SLICE_STATUS two cycles after a limit write, and partition counters read after traffic has stopped
 
@@ -354,7 +360,7 @@ Not covered by these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 
-The tag and data error log is predicted by ``expected_error_log`` for reads made once the slices are idle, and by ``expected_error_log_at`` for reads made under traffic, with the register delays of the register guide. Under traffic the tag fields and the interrupt status are left open while an op behind a tag correction has left the next error of its set to a later op, because the model cannot tell whether that op read the tags before or after the correction was written. The write-back error log and interrupt bit 0 are not predicted, so the tests check them themselves. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Another op of a set whose tag was corrected may replay without another cause when it is one of the three ops that the slice commits next after the op that handled the error and was accepted before that op committed, because the specification lets those ops replay and the model does not know which of them read the tags before the corrected tag was written. The op that handled the correction may not replay again for it, and no op may replay behind a dropped way. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
+The tag and data error log is predicted by ``expected_error_log`` for reads made once the slices are idle, and by ``expected_error_log_at`` for reads made under traffic, with the register delays of the register guide. Under traffic the tag fields and the interrupt status are left open while an op behind a tag correction has left the next error of its set to a later op, because the model cannot tell whether that op read the tags before or after the correction was written. The write-back error log and interrupt bit 0 are predicted from the report in the cycle after each B that carried poisoned words or an error response, with the capture rules of the register guide. A clear that meets a report within two cycles leaves its field open until the next clear, and the write-back fields are not compared when a report falls within 32 cycles of the model's cycle, because a test reads the log registers one after another before it asks the model. A held tag bit is followed with the rule of the specification that the next op of the set to read the tags after a correction was written drops the way when it finds the error again. Which op that is may differ between the model and the design within the three commits after the correction, and the model then takes the design's handling as it does for other tag errors. Changed state bits follow the table of the specification, and a change that the table does not cover (valid or dirty set on an invalid way, pending cleared, a partition that the build lacks) stops the test with an injection error. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Another op of a set whose tag was corrected may replay without another cause when it is one of the three ops that the slice commits next after the op that handled the error and was accepted before that op committed, because the specification lets those ops replay and the model does not know which of them read the tags before the corrected tag was written. The op that handled the correction may not replay again for it, and no op may replay behind a dropped way. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
 Error-path tests
 ----------------
 
@@ -397,7 +403,7 @@ RAM error tests
 
 The module ``top_ecc`` runs on the default, min and odd builds. It changes
 bits of the tag and data RAM rows that the interface specification names
-for error injection, while every slice is idle except for the stuck bit
+for error injection, while every slice is idle except for the stuck bits
 below, and tells the scoreboard which bits it changed. Every test checks the counts of the error
 log against its own expectation and every log register against the
 reference model, reads the RAM rows to check the stored codes, and runs the
@@ -463,9 +469,9 @@ scoreboard, which checks every commit record, read value and response code.
        more lines of its set than it has ways, from every port. Every read
        completes with memory's data, each correction is followed by one drop
        (``TAG_CORR_COUNT`` equals ``TAG_UNCORR_COUNT``), and the capture
-       holds the stuck way with the syndrome of the stuck bit. The bit is
-       written back in mid-traffic, which the reference model does not
-       follow, so this test runs without the scoreboard.
+       holds the stuck way with the syndrome of the stuck bit. This test
+       runs without the scoreboard, and
+       ``stuck_tag_bit_under_the_model`` repeats it with the scoreboard on.
    * - random_traffic_with_ram_errors
      - Twelve rounds of random reads and writes with memory read errors and
        backpressure. After each round the slices go idle and up to four
@@ -492,6 +498,34 @@ scoreboard, which checks every commit record, read value and response code.
        six times from random ports while the log registers are read one
        after another. Every read is compared with the model's log for its
        own cycle, and with the whole log once the slices are idle.
+   * - write_back_log_follows_the_model
+     - In the first and last slice, a write-back with a poisoned word, one
+       answered with SLVERR, a poisoned one followed by a failed one 32
+       cycles after its B, and one that is both. ``ERR_STATUS`` bits 11:8,
+       ``WB_ERR_ADDR`` and ``IRQ_STATUS`` bit 0 equal the test's own
+       expectation and the model's, which must predict every case.
+   * - tag_errors_met_by_maintenance_ops
+     - In the first and last slice, one-bit and two-bit tag errors in a
+       dirty line to be cleaned and in a clean line of the same set, met by
+       a range clean of the line (line op), and in the first slice also by
+       a clean of all (set op), which walks every set.
+       The op of the set replays once, a corrected dirty line is written
+       back and a dropped one is not, and the log equals the model's.
+   * - state_row_changes_follow_the_model
+     - In the first and last slice, ``valid`` cleared on a dirty line (a
+       miss from memory, and the occupancy is not given back), ``dirty``
+       cleared and set before an eviction (no write-back, one write-back),
+       the cost of one way of a full set changed before a miss, on builds
+       with more than one partition the partition of a line changed from 0
+       to 1 before its eviction (the eviction takes the occupancy of
+       partition 1), and ``pending`` set on a valid line (it still hits and
+       a miss per way of its set takes another way). The scoreboard checks
+       every outcome, and the occupancy is compared with the model's.
+   * - stuck_tag_bit_under_the_model
+     - The case of ``stuck_tag_bit_does_not_hold_its_set`` with three rounds
+       of reads and the scoreboard on. Every commit record, read value and
+       log register is checked against the model, and each correction is
+       followed by one drop.
 
 The module ``top_ecc_log`` runs on the default and min builds. It changes
 the same RAM rows with the scoreboard off and reads the error log.
@@ -1129,6 +1163,20 @@ operation can commit.
        SLVERR
      - done after that B, ``ERR_STATUS`` write-back bits and address,
        ``IRQ_STATUS`` bit 0 and ``irq`` once the bit is enabled
+   * - bounds_written_while_busy
+     - default, min, odd
+     - the four bound registers written in the four transfers right after
+       a range clean's ``MAINT_CMD`` write, the range narrowed or moved up,
+       for a line walk and for a set walk
+     - exactly the dirty lines of the range that the start checked reach
+       memory
+   * - bounds_written_just_before_the_start
+     - default, min, odd
+     - each bound register alone written in the transfer just before a
+       range clean's ``MAINT_CMD`` write: the end line lowered and raised,
+       the start line raised and lowered, and the end and start line moved
+       by the high registers into the next 4 GiB, which makes a set walk
+     - exactly the dirty lines of the range that the check saw reach memory
 
 The cycle budgets are the testbench's cycle watchdogs: no progress for the
 test's stated number of cycles while a request or a maintenance operation is
@@ -1162,6 +1210,14 @@ its errors and go on, so that the done budget decides.
      - ``bounds_written_around_the_start``
      - passes
      - passes
+   * - The engine takes the bounds that the refusal check read
+     - ``bounds_written_while_busy``
+     - passes
+     - passes
+   * - The engine takes the bounds that the refusal check read
+     - ``bounds_written_just_before_the_start``
+     - passes
+     - passes
    * - Start way, fence and replay slots
      - ``clean_of_all_under_a_hot_writer``
      - fails, set op with the wrong start way
@@ -1179,9 +1235,21 @@ its errors and go on, so that the done budget decides.
      - fails, done not within the budget
      - fails, done not within the budget
 
-No top-level test is known to catch the bounds fault. Both bounds tests pass
-with the fix undone, although the second writes the start line 2 to 5
-cycles before and after the start.
+The same copy was also built as the default build (rows U10 and U11), where
+``clean_of_all_under_a_hot_writer`` fails with a set op with the wrong start
+way and ``clean_of_all_beside_a_stream_of_misses`` with a missing replay, so
+the default build's copy cannot tell the three fixes apart either.
+
+No top-level test is known to catch the bounds fault. All four bounds
+tests pass with the fix undone, although between them they write every
+bound register in the transfer just before the start and in the four
+transfers after it. The check reads the bounds in the setup phase of the
+``MAINT_CMD`` write, and a bound write shows in the register from the cycle
+after its own access phase. For a bound write to land between the check and
+the start, its access phase would have to fall in the setup or access phase
+of the ``MAINT_CMD`` write, which one APB master cannot do. The fault may
+therefore not be visible at the ports at all. Catching it needs a checker
+inside the register block or a proof.
 
 The queue of tag corrections in stage D is undone the same way, with the RTL
 and the testbench top as they stood before it. On the odd build
@@ -1229,3 +1297,7 @@ the ops behind the first correction.
    * - ``test_write_back_of_a_line_with_a_bad_word_counts_it_and_poisons_it``
      - A clean-invalidate write-back reads the line, counts its corrected
        and uncorrectable words and sends the uncorrectable word poisoned
+   * - ``test_set_op_handles_a_tag_error_of_its_set_before_it_acts``
+     - A set op replays once for each bad tag of its set, drops a dirty way
+       with a two-bit error without writing it back, corrects a one-bit
+       error, and a further replay without a tag error is caught

@@ -6,7 +6,7 @@ import copy
 from dataclasses import dataclass
 from functools import lru_cache
 
-from model_defs import LINE_ADDR_BITS, WORDS
+from model_defs import LINE_ADDR_BITS, LINE_BYTES, WORDS
 from model_registers import (
     REG_ERR_CORR_COUNT,
     REG_ERR_STATUS,
@@ -44,6 +44,18 @@ COUNT_DELAY = 3
 # The scoreboard logs a report only this many cycles after it, so that reads under traffic can look back
 LOG_READ_LAG = 8
 TAG_FIELDS = ("tag_corr_count", "tag_uncorr_count", "tag_first_loc", "tag_first_synd", "tag_err_status")
+
+# Write-back error log
+WB_VALID = 1 << 8
+WB_OVERFLOW = 1 << 9
+WB_POISON = 1 << 10
+WB_RESP_ERR = 1 << 11
+IRQ_WRITE_BACK = 1 << 0
+WB_FLAGS = WB_VALID | WB_OVERFLOW | WB_POISON | WB_RESP_ERR
+WB_FIELDS = ("wb_status", "wb_addr", "irq_write_back")
+
+# Cycles over which a test reads the log registers one after another before it asks the model
+WB_READ_SPAN = 32
 
 # Decoder results
 CLEAN = 0
@@ -190,6 +202,82 @@ class ErrorLog:
         return (LOG_VALID if self.first is not None else 0) | (LOG_OVERFLOW if self.overflow else 0)
 
 
+@dataclass
+class WriteBackError:
+    """A write-back that carried poisoned words, received an error response, or both.
+
+    It is reported once, in the cycle after its B.
+    """
+
+    slice: int
+    line: int
+    poison: bool
+    resp_error: bool
+    b_cycle: int
+
+    @property
+    def report_cycle(self):
+        return self.b_cycle + 1
+
+
+class WriteBackLog:
+    """Capture, overflow and interrupt bit 0 of write-back errors."""
+
+    def __init__(self):
+        self.pending = []
+        self.valid = False
+        self.overflow = False
+        self.irq = False
+        self.captured = None
+        self.unsure = set()
+
+    def add(self, error):
+        self.pending.append(error)
+
+    def settle(self, cycle=None):
+        """Log the reports made up to ``cycle``, one cycle at a time, the lowest slice first."""
+        due = sorted((error for error in self.pending if cycle is None or error.report_cycle <= cycle),
+                     key=lambda error: (error.report_cycle, error.slice))
+        self.pending = [error for error in self.pending if error not in due]
+        for error in due:
+            if self.valid:
+                self.overflow = True
+            else:
+                # The capture fields stay after a clear of the valid bit, until the next capture
+                self.captured = error
+                self.valid = True
+            self.irq = True
+
+    def recent(self, cycle, span):
+        """True when a report falls within ``span`` cycles of ``cycle`` on either side."""
+        return any(abs(error.report_cycle - cycle) <= span for error in self.pending)
+
+    def clear(self, which, cycle, near):
+        """Clear ``valid``, ``overflow`` or ``irq`` as a write acting in ``cycle`` does.
+
+        A report in the same cycle is logged after the clear. When a report lies so near the clear
+        that the model cannot order them, the field is left unpredicted until it is cleared again.
+        """
+        self.settle(None if cycle is None else cycle - 1)
+        setattr(self, which, False)
+        if near:
+            self.unsure.add(which)
+        else:
+            self.unsure.discard(which)
+
+    def values(self):
+        """WB status bits, byte address and interrupt bit 0; None where the model cannot tell."""
+        values = {"wb_status": None, "wb_addr": None,
+                  "irq_write_back": None if "irq" in self.unsure else int(self.irq)}
+        if self.unsure & {"valid", "overflow"}:
+            return values
+        status = (WB_VALID if self.valid else 0) | (WB_OVERFLOW if self.overflow else 0)
+        if self.captured is not None:
+            status |= (WB_POISON if self.captured.poison else 0) | (WB_RESP_ERR if self.captured.resp_error else 0)
+        values.update(wb_status=status, wb_addr=self.captured.line * LINE_BYTES if self.captured else 0)
+        return values
+
+
 class EccModel:
     """Injected RAM errors of every slice and the errors the design must report for them."""
 
@@ -200,12 +288,15 @@ class EccModel:
         self.tag_flips = {}
         self.data_flips = {}
         self.fixed_tags = {}
+        self.stuck_bits = {}
+        self.last_correction = {}
         self.commits = [0] * self.build.slices
         self.deferred = set()
         self.tag_report_late = False
         self.pending = []
         self.logs = {SOURCE_TAG: ErrorLog(SOURCE_TAG), SOURCE_DATA: ErrorLog(SOURCE_DATA)}
         self.irq_status = 0
+        self.write_back_log = WriteBackLog()
         self.events = []
         self.stats = {"tag_corrected": 0, "tag_dropped": 0, "data_corrected": 0, "data_uncorrectable": 0,
                       "tag_window_replays": 0}
@@ -218,6 +309,29 @@ class EccModel:
         if not self.tag_flips[key]:
             del self.tag_flips[key]
 
+    def stick_tag_bit(self, slice_index, set_index, way, bit, value):
+        """Hold one code bit of a tag row at a value from now on, through every write of the row."""
+        self.stuck_bits[(slice_index, set_index, way)] = (bit, value)
+
+    def release_tag_bit(self, slice_index, set_index, way_number):
+        """Stop holding the bit. The row keeps the value it holds, so an error there stays until a fill."""
+        key = (slice_index, set_index, way_number)
+        way = self.model.slices[slice_index].set_ways(set_index)[way_number]
+        flip = self._stuck_flip(key, way)
+        del self.stuck_bits[key]
+        if flip:
+            self.inject_tag(slice_index, set_index, way_number, flip)
+
+    def _stuck_flip(self, key, way):
+        """Bits by which a held bit makes the stored tag of a valid way differ from its code."""
+        if key not in self.stuck_bits or not way.valid:
+            return 0
+        bit, value = self.stuck_bits[key]
+        return (self.stored_tag(way.line) >> bit & 1 ^ value) << bit
+
+    def _tag_flip(self, key, way):
+        return self.tag_flips.get(key, 0) ^ self._stuck_flip(key, way)
+
     def inject_data(self, slice_index, set_index, way, word, flip):
         words = self.data_flips.setdefault((slice_index, set_index, way), {})
         words[word] = words.get(word, 0) ^ flip
@@ -225,6 +339,38 @@ class EccModel:
             del words[word]
         if not words:
             del self.data_flips[(slice_index, set_index, way)]
+
+    def inject_state(self, slice_index, set_index, way_number, flip):
+        """Change the state fields of one way as the state-error table of the specification says.
+
+        ``flip`` holds the nine bits of the way, valid in bit 8 down to the partition in bits 3:0.
+        Changes whose outcome the table does not give raise InjectionError.
+        """
+        slice_model = self.model.slices[slice_index]
+        way = slice_model.set_ways(set_index)[way_number]
+        place = f"slice {slice_index} set {set_index} way {way_number}"
+        valid, dirty, pending = flip >> 8 & 1, flip >> 7 & 1, flip >> 6 & 1
+        if not way.valid and (valid or dirty):
+            raise InjectionError(f"{place}: valid or dirty set on an invalid way, whose stored line the model "
+                                 f"does not keep")
+        if pending and way.pending:
+            raise InjectionError(f"{place}: pending cleared during the way's own miss")
+        part = way.part ^ (flip & 0xF)
+        if part >= self.build.parts:
+            raise InjectionError(f"{place}: partition {part} is not implemented in this build")
+        way.cost ^= flip >> 4 & 0x3
+        way.part = part
+        way.pending = way.pending or bool(pending)
+        if dirty:
+            way.dirty = not way.dirty
+        if valid:
+            # The line is lost without a report, and its occupancy is not given back
+            slice_model.data.pop(way.line, None)
+            self.tag_flips.pop((slice_index, set_index, way_number), None)
+            way.valid = False
+            way.dirty = False
+            way.line = None
+        self.stats["state_changes"] = self.stats.get("state_changes", 0) + 1
 
     def stored_tag(self, line, flip=0):
         """Tag RAM row of a line as a fill writes it, with bits flipped."""
@@ -287,24 +433,30 @@ class EccModel:
             # An op that may have read the tags before the last fix replays without handling the next error
             self.deferred.add(place)
             return TAG_BEHIND_FIX
+
+        # The first op of the set that reads the tags after a correction was written checks that it held
+        checked = None
+        if not behind and self.last_correction.get(slice_model.index, (None,))[0] == set_index:
+            checked = self.last_correction.pop(slice_model.index)[1]
         for number, way in enumerate(ways):
             key = (slice_model.index, set_index, number)
-            flip = self.tag_flips.get(key)
+            flip = self._tag_flip(key, way)
             if not flip or not way.valid or way.pending:
                 continue
             _, syndrome, status = self.tag_code.decode(self.stored_tag(way.line, flip))
             if status == CLEAN:
-                del self.tag_flips[key]
+                self.tag_flips.pop(key, None)
                 continue
-            uncorrectable = status == UNCORRECTABLE
+            uncorrectable = status == UNCORRECTABLE or number == checked
             self._report(EccEvent(cycle, slice_model.index, SOURCE_TAG, uncorrectable, set_index, number, 0, syndrome,
                                   way.dirty))
-            del self.tag_flips[key]
+            self.tag_flips.pop(key, None)
             if uncorrectable:
                 # Ops behind see the dropped way through the forwarded row, so none replays for it
                 self._drop(slice_model, way, key)
                 return f"uncorrectable tag in way {number}, way dropped"
             self.fixed_tags[place] = (self.commits[slice_model.index], request, cycle)
+            self.last_correction[slice_model.index] = (set_index, number)
             self.stats["tag_corrected"] += 1
             return f"corrected tag in way {number}"
         self.deferred.discard(place)
@@ -312,7 +464,7 @@ class EccModel:
 
     def _tag_in_error(self, slice_model, set_index):
         ways = slice_model.sets.get(set_index, ())
-        return any((slice_model.index, set_index, number) in self.tag_flips and way.valid and not way.pending
+        return any(self._tag_flip((slice_model.index, set_index, number), way) and way.valid and not way.pending
                    for number, way in enumerate(ways))
 
     def handled_unseen(self, slice_index, line, reason):
@@ -392,8 +544,29 @@ class EccModel:
 
     # Registers
 
-    def register_write(self, addr, value):
-        """Clear what an accepted write to the error log or interrupt status clears."""
+    def write_back_done(self, slice_index, entry, resp_error):
+        """Enter a write-back whose B has arrived, if it carried poisoned words or got an error response."""
+        if entry.poison or resp_error:
+            self.write_back_log.add(WriteBackError(slice_index, entry.line, bool(entry.poison), resp_error,
+                                                   entry.b_cycle))
+
+    def register_write(self, addr, value, cycle=None):
+        """Clear what an accepted write to the error log or interrupt status clears.
+
+        ``cycle`` is the access phase. The write acts in the next cycle, and a status bit set by a
+        report shows in the second cycle after it, so a report within two cycles of the write cannot
+        be ordered against it.
+        """
+        act = None if cycle is None else cycle + 1
+        near = act is None or self.write_back_log.recent(act, CAPTURE_DELAY)
+        clears = []
+        if addr == REG_ERR_STATUS:
+            clears += ["valid"] if value & WB_VALID else []
+            clears += ["overflow"] if value & WB_OVERFLOW else []
+        if addr == REG_IRQ_STATUS and value & IRQ_WRITE_BACK:
+            clears.append("irq")
+        for which in clears:
+            self.write_back_log.clear(which, act, near)
         if addr in (REG_ERR_STATUS, REG_TAG_ERR_STATUS):
             log = self.logs[SOURCE_DATA if addr == REG_ERR_STATUS else SOURCE_TAG]
             if value & LOG_VALID:
@@ -411,11 +584,22 @@ class EccModel:
         elif addr == REG_IRQ_STATUS:
             self.irq_status &= ~value
 
-    def expected_log(self):
-        """Register values of the log once every report so far has arrived."""
+    def expected_log(self, cycle=None):
+        """Register values of the log once every report so far has arrived.
+
+        The write-back fields are None when a write-back error was reported within WB_READ_SPAN cycles
+        of ``cycle``, because the log registers are read one after another before the model is asked.
+        """
         self.flush()
         self.tag_report_late = False
-        return self._values(self.logs, self.irq_status)
+        values = self._values(self.logs, self.irq_status)
+        log = self.write_back_log
+        if cycle is not None and log.recent(cycle, WB_READ_SPAN):
+            values.update(dict.fromkeys(WB_FIELDS))
+        else:
+            log.settle(None if cycle is None else cycle - CAPTURE_DELAY)
+            values.update(log.values())
+        return values
 
     def expected_log_at(self, setup):
         """Register values that a read with its setup phase in cycle ``setup`` returns, while ops still run.
@@ -438,6 +622,7 @@ class EccModel:
         if self.deferred or self.tag_report_late:
             for name in TAG_FIELDS + ("irq_ecc",):
                 values[name] = None
+        values.update(dict.fromkeys(WB_FIELDS))
         return values
 
     @staticmethod
