@@ -992,8 +992,10 @@ The soak run leaves these out:
 * The maintenance, RAM error and hazard tests on the mid and max builds, and
   the partition tests on max, because their suites leave those builds out.
 * Tag and data RAM errors injected while traffic is in flight. The RAM error
-  tests inject between rounds while every slice is idle, and the stuck tag
-  bit test, which runs without the scoreboard, is not in the soak list.
+  tests of the soak list inject between rounds while every slice is idle.
+  The stuck tag bit, write-back log, state row and maintenance tag error
+  tests of ``top_ecc`` and the new bounds tests of ``top_maint`` came in
+  after the soak run and are not in its list.
 * Reset during a maintenance operation or with RAM errors pending. Only
   ``top_reset`` resets in mid-traffic.
 * Memory errors together with maintenance or RAM errors in one test.
