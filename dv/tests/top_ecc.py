@@ -9,7 +9,9 @@ from llc_env import LlcEnv
 from llc_errors import (
     IRQ_UNCORRECTABLE,
     IRQ_WRITE_BACK,
+    WB_OVERFLOW,
     WB_POISON,
+    WB_RESP_ERR,
     WB_VALID,
     WORD_BYTES,
     WORDS_PER_LINE,
@@ -21,11 +23,13 @@ from llc_errors import (
     read_words,
     word_write,
 )
-from model_ecc import DATA_CODE, POISON_FLIP, tag_code
+from llc_stimulus import scaled
+from model_ecc import DATA_CODE, POISON_FLIP, WB_READ_SPAN, tag_code
 from top_errors import ErrorBench
-from top_maint import CLEAN_INVALIDATE, IRQ_MAINT, RANGE, Maint
+from top_maint import ALL, CLEAN, CLEAN_INVALIDATE, IRQ_MAINT, RANGE, Maint, empty_lines
 
 IRQ_TAG = 1 << 3
+WB_FLAGS = WB_VALID | WB_OVERFLOW | WB_POISON | WB_RESP_ERR
 LOG_VALID = 1 << 0
 LOG_OVERFLOW = 1 << 1
 
@@ -43,6 +47,7 @@ LOG_REGS = {
     "tag_first_synd": 0x16C,
     "tag_err_status": 0x170,
 }
+WB_ADDR_REGS = {"wb_err_addr_lo": 0x154, "wb_err_addr_hi": 0x158}
 COUNTS = ("err_corr_count", "err_uncorr_count", "tag_corr_count", "tag_uncorr_count")
 OCCUPANCY = 0x1018
 PART_STRIDE = 32
@@ -111,6 +116,17 @@ class Injector:
         self.env.log.info("cycle %d: data bits %s of word %d flipped in slice %d set %d way %d", self.env.cycle,
                           bits, word, s, set_index, way)
 
+    def state_row(self, s, set_index):
+        return self._slice(s).u_pipe.u_state.u_ram.g_array.memory[set_index]
+
+    def state(self, s, set_index, way, flip):
+        """Flip state bits of one way: bit 8 valid, 7 dirty, 6 pending, 5:4 cost, 3:0 partition."""
+        self._flip(("state", s, set_index), self.state_row(s, set_index), flip << (9 * way))
+        if self.env.scoreboard is not None:
+            self.env.scoreboard.ram_error(self.env.cycle, s, "state", set_index, way, flip)
+        self.env.log.info("cycle %d: state bits %#05x of way %d flipped in slice %d set %d", self.env.cycle, flip, way,
+                          s, set_index)
+
     def stored_tag(self, s, set_index, way):
         return int(self.tag_row(s, set_index, way).value)
 
@@ -172,7 +188,7 @@ class EccBench(ErrorBench):
 
     async def log(self):
         values = {}
-        for name, addr in LOG_REGS.items():
+        for name, addr in list(LOG_REGS.items()) + list(WB_ADDR_REGS.items()):
             values[name] = await self.env.reg_read(addr)
         return values
 
@@ -198,7 +214,7 @@ class EccBench(ErrorBench):
             expect(values["tag_err_status"] & 0x3 == tag_status, f"{what}: TAG_ERR_STATUS", tag_status,
                    values["tag_err_status"])
         if env.scoreboard is not None:
-            self.compare_model(what, values)
+            values["model"] = self.compare_model(what, values)
         return values
 
     def compare_model(self, what, values):
@@ -214,6 +230,15 @@ class EccBench(ErrorBench):
         expect(values["irq_status"] & causes == model["irq_ecc"] & causes,
                f"{what}: IRQ_STATUS bits 1 and 3 against the reference model", f"{model['irq_ecc'] & causes:#x}",
                f"{values['irq_status'] & causes:#x}")
+
+        # Compare the write-back fields where the model can tell
+        address = values["wb_err_addr_lo"] | (values["wb_err_addr_hi"] & 0xFFFF) << 32
+        for name, seen in (("wb_status", values["err_status"] & WB_FLAGS), ("wb_addr", address),
+                           ("irq_write_back", values["irq_status"] & IRQ_WRITE_BACK)):
+            if model[name] is not None:
+                expect(seen == model[name], f"{what}: {name.upper()} against the reference model",
+                       f"{model[name]:#x}", f"{seen:#x}")
+        return model
 
     async def clear(self):
         """Clear the counts, both captures and the interrupt causes."""
@@ -897,6 +922,49 @@ async def stuck_tag_bit_does_not_hold_its_set(dut):
 
 
 @cocotb.test()
+async def stuck_tag_bit_under_the_model(dut):
+    env, bench = await setup(dut, 337, watchdog=6000)
+    rng = bench.rng
+    width = bench.ram.tag_code.width
+    ways = env.build.ways
+    for s in slices_to_test(env):
+        set_index = bench.fresh_set()
+        line, way, _ = await bench.resident(s, set_index)
+        lines = [line] + [bench.line(s, set_index) for _ in range(ways + 4)]
+
+        # Hold one tag bit of the line's way at the wrong value, and tell the model
+        bit = rng.randrange(width)
+        value = (bench.ram.stored_tag(s, set_index, way) >> bit & 1) ^ 1
+        stuck = StuckTagBit(bench, s, set_index, way, bit, value)
+        env.scoreboard.stuck_tag_bit(env.cycle, s, set_index, way, bit, value)
+        env.log.info("slice %d set %d way %d: tag bit %d held at %d", s, set_index, way, bit, value)
+
+        # Read the first lines, then more lines of the set than it has ways, from every port
+        for round_index in range(3):
+            batch = [(rng.randrange(4), read(rng.choice(lines[:2] if round_index == 0 else lines) * LINE_BYTES, 1, 5,
+                                              ident=rng.randrange(8))) for _ in range(2 * ways)]
+            await bench.send_all(batch)
+            env.log.info("slice %d: round %d of reads done in cycle %d, bit written back %d times", s,
+                         round_index + 1, env.cycle, stuck.restores)
+        await bench.idle()
+        await stuck.release()
+        env.scoreboard.stuck_tag_bit(env.cycle, s, set_index, way, bit)
+
+        # Compare the log with the model, and each correction with one drop
+        await env.cycles(LOG_DELAY)
+        values = await bench.log()
+        bench.expected = {name: values[name] for name in COUNTS}
+        bench.compare_model(f"slice {s}: tag bit {bit} of way {way} held", values)
+        corrected, dropped = values["tag_corr_count"], values["tag_uncorr_count"]
+        env.log.info("slice %d: %d corrections and %d drops, model stats %s", s, corrected, dropped,
+                     env.scoreboard.model.ecc.stats)
+        expect(corrected >= 1 and dropped == corrected, f"tag counts with bit {bit} of way {way} held",
+               "one drop for each correction, at least one", f"{corrected} corrected, {dropped} dropped")
+        await bench.clear()
+    env.finish()
+
+
+@cocotb.test()
 async def random_traffic_with_ram_errors(dut):
     env, bench = await setup(dut, 313, watchdog=8000)
     env.progress_every = 4000
@@ -940,7 +1008,7 @@ async def random_traffic_with_ram_errors(dut):
         return found
 
     injected = {"tag single": 0, "tag double": 0, "data single": 0, "data double": 0}
-    rounds, per_round = 12, 80
+    rounds, per_round = scaled(12), 80
     for round_index in range(rounds):
         for _ in range(per_round):
             txn = bench.stim.burst(rng.choice(pool), rng.random() < 0.45, ident=rng.randrange(8),
@@ -1148,7 +1216,7 @@ async def error_log_read_under_traffic(dut):
     masks = {"irq_status": IRQ_UNCORRECTABLE | IRQ_TAG, "err_status": 0x3, "tag_err_status": 0x3}
     compared = dict.fromkeys(LOG_REGS, 0)
     open_reads = 0
-    for round_index in range(8):
+    for round_index in range(scaled(8)):
         # Put one error in a resident line of each slice, each in a set of its own, while the slices are idle
         lines = []
         for s in range(env.slices):
@@ -1204,4 +1272,222 @@ async def error_log_read_under_traffic(dut):
     expect(compared["err_corr_count"] + compared["err_uncorr_count"] and
            compared["tag_corr_count"] + compared["tag_uncorr_count"],
            "log reads under traffic", "data and tag counts compared", compared)
+    env.finish()
+
+
+@cocotb.test()
+async def write_back_log_follows_the_model(dut):
+    env, bench = await setup(dut, 331, watchdog=8000)
+    rng = bench.rng
+    sets = env.build.sets
+
+    async def poisoned(s):
+        line, way, _ = await bench.resident(s, dirty=True)
+        word = rng.randrange(WORDS_PER_LINE)
+        bench.ram.data(s, line % sets, way, word, double_bits(rng, 72))
+        bench.expected["err_uncorr_count"] += 1
+        bench.forget_writes(line, [word])
+        return line
+
+    async def refused(s):
+        line, _, _ = await bench.resident(s, dirty=True)
+        env.mems[s].write_error_lines.add(line)
+        return line
+
+    async def written_back(s, line, what, wanted_status, wanted_line):
+        await bench.evict(s, line)
+        await env.drain_memory()
+        env.mems[s].write_error_lines.discard(line)
+        await env.cycles(WB_READ_SPAN)
+        values = await bench.check_log(f"slice {s}: {what}")
+        model = values["model"]
+        status = values["err_status"] & WB_FLAGS
+        address = values["wb_err_addr_lo"] | (values["wb_err_addr_hi"] & 0xFFFF) << 32
+        env.log.info("slice %d, %s: ERR_STATUS %#x, WB address %#x, IRQ_STATUS %#x; model %s", s, what,
+                     values["err_status"], address, values["irq_status"],
+                     {name: model[name] for name in ("wb_status", "wb_addr", "irq_write_back")})
+        expect(model["irq_write_back"] == 1, f"slice {s}, {what}: model IRQ_STATUS bit 0", "predicted set",
+               model["irq_write_back"])
+        expect(model["wb_status"] == wanted_status and model["wb_addr"] == wanted_line * LINE_BYTES,
+               f"slice {s}, {what}: model write-back log", f"{wanted_status:#x} at {wanted_line * LINE_BYTES:#x}",
+               f"{model['wb_status']} at {model['wb_addr']}")
+        expect(status == wanted_status and address == wanted_line * LINE_BYTES, f"slice {s}, {what}",
+               f"ERR_STATUS bits {wanted_status:#x}, address {wanted_line * LINE_BYTES:#x}",
+               f"{status:#x}, {address:#x}")
+        await bench.clear()
+
+    for s in slices_to_test(env):
+        line = await poisoned(s)
+        await written_back(s, line, "poisoned write-back", WB_VALID | WB_POISON, line)
+
+        line = await refused(s)
+        await written_back(s, line, "write-back answered SLVERR", WB_VALID | WB_RESP_ERR, line)
+
+        # A poisoned write-back, then an error response well after its B
+        first = await poisoned(s)
+        await bench.evict(s, first)
+        await env.drain_memory()
+        await env.cycles(WB_READ_SPAN)
+        line = await refused(s)
+        await written_back(s, line, "error response after a poisoned write-back",
+                           WB_VALID | WB_OVERFLOW | WB_POISON, first)
+
+        line = await poisoned(s)
+        env.mems[s].write_error_lines.add(line)
+        await written_back(s, line, "poisoned write-back answered SLVERR", WB_VALID | WB_POISON | WB_RESP_ERR, line)
+        env.log.info("slice %d: write-back log and IRQ_STATUS bit 0 checked against the model", s)
+    await env.drain_memory()
+    env.finish()
+
+
+@cocotb.test()
+async def tag_errors_met_by_maintenance_ops(dut):
+    env, bench = await setup(dut, 333, watchdog=8000)
+    maint = Maint(env)
+    rng = bench.rng
+    width = bench.ram.tag_code.width
+    assert not await env.reg_write(REGS["irq_enable"], IRQ_MAINT)
+    for s in slices_to_test(env):
+        for double in (False, True):
+            # Take the set walks in the first slice only, because a walk of every set is long on large builds
+            scopes = (RANGE, ALL) if s == 0 else (RANGE,)
+            for scope, where in ((scope, where) for scope in scopes for where in ("own way", "other way")):
+                # A dirty line to clean, and a clean line beside it in the same set
+                set_index = bench.fresh_set()
+                line, way, _ = await bench.resident(s, set_index, dirty=True)
+                other, other_way, _ = await bench.resident(s, set_index, ident=2)
+                bad_line, bad_way = (line, way) if where == "own way" else (other, other_way)
+                bits = double_bits(rng, width) if double else single_bits(rng, width)
+                bench.ram.tag(s, set_index, bad_way, bits)
+                bench.expected["tag_uncorr_count" if double else "tag_corr_count"] += 1
+                dropped = double and bad_line == line
+                if dropped:
+                    bench.forget_writes(line)
+
+                # Clean the line alone or the whole cache
+                mark = len(maint.records)
+                await maint.start(CLEAN, scope, lines=(line, line) if scope == RANGE else None)
+                await maint.wait_done(maint.walk_limit())
+                await env.drain_memory()
+                what = (f"slice {s} set {set_index}: tag bits {bits} in the {where} met by a "
+                        f"{'line' if scope == RANGE else 'set'} op")
+                replays = [record for record in maint.records[mark:] if record["outcome_name"] == "replay"
+                           and record["line"] & (env.build.sets - 1) == set_index]
+                writes = bench.memory.of_line(s, line)
+                env.log.info("%s: %d replays of the op, write-backs %s", what, len(replays),
+                             [write.describe() for write in writes])
+                expect(len(replays) == 1, what, "one replay of the op of the set", len(replays))
+                expect(len(writes) == (0 if dropped else 1), what,
+                       "no write-back (the way was dropped)" if dropped else "one write-back of the dirty line",
+                       [write.describe() for write in writes])
+                await bench.check_log(what, tag_status=LOG_VALID if double else 0)
+                await bench.clear()
+
+                # Read both lines back, then drop them for the next case
+                await bench.send_all([(1, read(line * LINE_BYTES, 1, 5, ident=3)),
+                                      (2, read(other * LINE_BYTES, 1, 5, ident=4))])
+                await empty_lines(env, maint, [line, other], gap=0)
+    env.finish()
+
+
+STATE_VALID = 1 << 8
+STATE_DIRTY = 1 << 7
+STATE_PENDING = 1 << 6
+STATE_COST = 0x3 << 4
+
+
+@cocotb.test()
+async def state_row_changes_follow_the_model(dut):
+    env, bench = await setup(dut, 335, watchdog=8000)
+    rng = bench.rng
+    sets = env.build.sets
+    all_ways = (1 << env.build.ways) - 1
+
+    async def miss_into(s, set_index, mask, ident=5):
+        """A read miss in the set with only the given ways in partition 0's mask; returns its record."""
+        expect(not await bench.regs.set_way_mask(0, mask), f"WAY_MASK[0] = {mask:#x}", "accepted", "PSLVERR")
+        other = bench.line(s, set_index)
+        await bench.send_all([(3, read(other * LINE_BYTES, 1, 5, ident=ident))])
+        expect(not await bench.regs.set_way_mask(0, all_ways), f"WAY_MASK[0] = {all_ways:#x}", "accepted", "PSLVERR")
+        return [record for record in bench.watch.records[other] if record["outcome_name"] == "miss"][0]
+
+    async def occupancy_checked(what, part=0):
+        seen = await bench.occupancy(part)
+        wanted = env.scoreboard.expected_counters()["occupancy"][part]
+        expect(seen == wanted, f"{what}: OCCUPANCY of partition {part} against the model", wanted, seen)
+        return seen
+
+    for s in slices_to_test(env):
+        # Valid cleared on a dirty line: a miss from memory, and the occupancy is not given back
+        line, way, _ = await bench.resident(s, dirty=True)
+        before = await occupancy_checked(f"slice {s} before the valid bit is cleared")
+        bench.ram.state(s, line % sets, way, STATE_VALID)
+        bench.forget_writes(line)
+        await bench.send_all([(1, read(line * LINE_BYTES, 1, 5, ident=2))])
+        await bench.idle()
+        expect(bench.outcomes(line, replays=False)[-1:] == ["miss"], f"slice {s}: read after valid cleared",
+               "a miss", bench.outcomes(line))
+        after = await occupancy_checked(f"slice {s} after valid cleared and a refill")
+        expect(after == before + 1, f"slice {s}: occupancy after valid cleared and a refill", before + 1, after)
+
+        # Dirty cleared: the eviction writes nothing back
+        line, way, _ = await bench.resident(s, dirty=True)
+        bench.ram.state(s, line % sets, way, STATE_DIRTY)
+        bench.forget_writes(line)
+        record = await miss_into(s, line % sets, 1 << way)
+        await env.drain_memory()
+        expect(record["way"] == way and not record["evict"] and not bench.memory.of_line(s, line),
+               f"slice {s}: eviction after dirty cleared", f"way {way} taken with no write-back",
+               f"way {record['way']} evict {record['evict']}, write-backs {len(bench.memory.of_line(s, line))}")
+
+        # Dirty set on a clean line: the eviction writes it back
+        line, way, _ = await bench.resident(s)
+        bench.ram.state(s, line % sets, way, STATE_DIRTY)
+        record = await miss_into(s, line % sets, 1 << way)
+        await env.drain_memory()
+        expect(record["way"] == way and record["evict"] and len(bench.memory.of_line(s, line)) == 1,
+               f"slice {s}: eviction after dirty set", f"way {way} written back once",
+               f"way {record['way']} evict {record['evict']}, write-backs {len(bench.memory.of_line(s, line))}")
+
+        # Cost changed in a full set: the victim choice follows the new cost
+        set_index = bench.fresh_set()
+        resident = [await bench.resident(s, set_index, ident=1 + way % 4) for way in range(env.build.ways)]
+        chosen = rng.randrange(env.build.ways)
+        bench.ram.state(s, set_index, resident[chosen][1], STATE_COST)
+        record = await miss_into(s, set_index, all_ways)
+        env.log.info("slice %d set %d: cost of way %d changed, the miss took way %d", s, set_index,
+                     resident[chosen][1], record["way"])
+
+        # Partition changed from 0 to 1: the eviction takes the line from partition 1
+        if env.build.parts > 1:
+            set_index = bench.fresh_set()
+            assert not await bench.regs.set_part(1, 1)
+            kept = bench.line(s, set_index)
+            env.send(0, bench.stim.full_line_read(kept, ident=1, user=1))
+            await bench.watch.wait_fill(kept)
+            line, way, _ = await bench.resident(s, set_index)
+            before = [await occupancy_checked(f"slice {s} before the partition change", part) for part in (0, 1)]
+            bench.ram.state(s, set_index, way, 0x1)
+            record = await miss_into(s, set_index, 1 << way)
+            after = [await occupancy_checked(f"slice {s} after the partition change and an eviction", part)
+                     for part in (0, 1)]
+            expect(record["way"] == way and after == [before[0] + 1, before[1] - 1],
+                   f"slice {s}: eviction of a line whose partition changed from 0 to 1",
+                   f"way {way} taken, occupancy {before[0] + 1} and {before[1] - 1}",
+                   f"way {record['way']}, occupancy {after[0]} and {after[1]}")
+            assert not await bench.regs.set_part(1, 0)
+
+        # Pending set on a valid line: it still hits, and no miss takes the way
+        line, way, _ = await bench.resident(s)
+        bench.ram.state(s, line % sets, way, STATE_PENDING)
+        await bench.send_all([(1, read(line * LINE_BYTES, 1, 5, ident=2))])
+        expect(bench.outcomes(line, replays=False)[-1:] == ["hit"], f"slice {s}: read after pending set", "a hit",
+               bench.outcomes(line))
+        for _ in range(env.build.ways):
+            record = await miss_into(s, line % sets, all_ways)
+            expect(record["way"] != way, f"slice {s}: miss beside a pending way {way}", "another way",
+                   f"way {record['way']}")
+        await occupancy_checked(f"slice {s} after the state changes")
+        env.log.info("slice %d: valid, dirty, cost, partition and pending changes followed the model", s)
+    await env.drain_memory()
     env.finish()
