@@ -7,9 +7,9 @@ clock ``clk`` of 2222 ps (450 MHz), 50 ps of uncertainty, and 30% of the
 period as input and output delay on every port. The port delays count from
 the virtual clock ``clk_ports``, which has the expected insertion delay of
 the clock tree (400 ps) as source latency, and ``clk`` has the same 400 ps as
-ideal latency. Paths between registers are therefore timed as before. The
-reason is given in *Layout and netlist checks*, section Constraints. RAM wrappers are built with
-``BW_ASAP7_MACROS`` defined and ``rtl/asap7_macros.f`` added, so every array
+ideal latency, so paths between registers are timed as before. The reason
+is given in the document "Layout and netlist checks", section
+"Constraints". RAM wrappers are built with ``BW_ASAP7_MACROS`` defined and ``rtl/asap7_macros.f`` added, so every array
 over 4,096 bits becomes ``fakeram7`` or ``fakeregfile`` macros. The macros
 stay black boxes and are timed by their Liberty models from the ASAP7
 platform of OpenROAD-flow-scripts. The synthesis tool and its scripts are
