@@ -282,10 +282,10 @@ The worst endpoints are ``u_pipe.maint_cfg_q`` behind the input
 clock that follows the tree, as the neighbouring blocks are clocked by the
 same tree. This was not tried.
 
-Third to fifth runs
+Third to sixth runs
 ~~~~~~~~~~~~~~~~~~~
 
-The third to fifth runs used the RTL of commit ``db7846e``, which has the
+The third to sixth runs used the RTL of commit ``db7846e``, which has the
 SECDED decoder directly behind the data macros, as the first two runs had.
 ``make synth-slice_256k`` gave a worst slack of +291.3 ps at the slow corner
 without wires and 172,497 um\ :sup:`2` of cells and macros. The third run
@@ -293,12 +293,13 @@ was ``make pnr`` with the data macros placed by ``syn/layout/macros.tcl``,
 45% utilization, density 0.45, a 4 um halo for the macro placer, pins 2
 tracks apart and no repair after global routing. The fourth run added the
 macro placer's fence, a 10 um halo, pins 4 tracks apart and the repair after
-global routing. The fifth run took the halo back to 4 um. The fourth and
-fifth runs were ``make pnr-flow`` and ``make pnr-report`` on the netlist of
-the third, and each flow took 35 to 40 minutes on 4 threads. The table
-names the commit of the settings of each run, and the figures come from
-the flow's stage reports and logs, at the slow corner unless a row says
-otherwise.
+global routing. The fifth run took the halo back to 4 um. The sixth run
+placed the ten ``fakeregfile_128x64`` macros (state rows and history
+counters) by hand as well, in a stack at the right edge. The fourth to sixth
+runs were ``make pnr-flow`` and ``make pnr-report`` on the netlist of the
+third, and each flow took 20 to 40 minutes on 4 threads. The table names the
+commit of the settings of each run, and the figures come from the flow's
+stage reports and logs, at the slow corner unless a row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -308,36 +309,43 @@ otherwise.
      - Third run
      - Fourth run
      - Fifth run
+     - Sixth run
    * - Make target, settings commit
      - none
      - ``make pnr``, ``688b8ed``
      - ``make pnr-flow``, ``5645ca0``
      - ``make pnr-flow``, ``e190ccf``
+     - ``make pnr-flow``, ``00f6bac``
    * - Core
      - none
      - 619.2 um square (383,364 um\ :sup:`2`)
+     - 619.2 um square
      - 619.2 um square
      - not yet measured
    * - Setup worst and total negative slack after detailed placement (ps)
      - 0 or more, 0
      - −337.6, −11,257
      - −622.4, −86,434
+     - −183.8, −18,195
      - not yet measured
    * - Clock tree latency and skew (clock tree report)
      - none
      - 623.1 to 655.0 ps, 31.9 ps, 3,449 buffers for 76,584 sinks
      - 662.4 to 684.0 ps, 21.6 ps, 3,427 buffers
+     - 772.0 to 793.6 ps, 21.6 ps, 2,795 buffers
      - not yet measured
    * - Setup worst slack after the clock tree, before and after repair (ps)
      - 0 or more
      - −349.8, then +45.8 with total 0
      - −638.8, then +0.6 with total 0
+     - −230.3, then −8.0 (two outputs), +0.0 once hold was repaired
      - not yet measured
    * - Hold endpoints failing after the clock tree, both corners
      - 0
      - 72,662 before repair (worst −265.9 ps at ``u_pipe.maint_cfg_q[41]``),
        0 after 86,667 hold buffers
      - 72,612 before repair, 0 after 88,692 hold buffers
+     - 72,271 before repair, 0 after 91,200 hold buffers (worst +3.4 ps)
      - not yet measured
    * - Global routing
      - no overflow
@@ -346,17 +354,22 @@ otherwise.
      - 500,920 nets, 10 tracks over on 10 gcell edges (52,736 before the
        extra iterations), 3 on 3 edges after the repair, 0 antenna
        violations
+     - 499,613 nets, 91 tracks over on 90 gcell edges (34,865 before the
+       extra iterations), 76 on 76 edges after the repair
      - not yet measured
    * - Setup worst slack and total after global routing (ps)
      - 0 or more, 0
      - +68.0, 0
      - +136.1, 0 after the repair
+     - +149.9, 0 after the repair
      - not yet measured
    * - Hold worst slack after global routing (ps)
      - 0 or more
      - −74.2 (input ``rst_n`` to ``cfg_q[523]``)
      - +10.0 (``BC``) after the repair, which found 769 failing endpoints
        and added 9,521 hold buffers
+     - +10.0 (``BC``) after the repair, which found 6,444 failing endpoints
+       and added 13,519 hold buffers
      - not yet measured
    * - Router DRC violations after detailed routing
      - 0
@@ -364,11 +377,15 @@ otherwise.
        end-of-line keep-out, 6 cut spacing)
      - 1,631 (791 metal spacing, 344 end-of-line spacing, 256 end-of-line
        keep-out, 152 corner spacing, 82 shorts, 6 cut spacing)
+     - 1,544 (671 metal spacing, 262 end-of-line keep-out, 261 shorts, 156
+       end-of-line spacing, 115 cut spacing, 78 corner spacing, 1 cut
+       short)
      - not yet measured
    * - Routed nets and sign-off slack from extracted wires, both corners
      - every net, 0 or more
      - not measured, extraction refused the layout (31 faults, RCX-0577)
      - not measured, extraction refused the layout (83 faults, RCX-0577)
+     - not measured, extraction refused the layout (225 faults, RCX-0577)
      - not yet measured
 
 The data macro placement took the worst setup slack after detailed
@@ -405,8 +422,16 @@ hold buffers. The router left 1,631 violations, all at four of the ten
 ``fakeregfile_128x64`` macros (state rows and history counters) between
 x = 450 and 600 um. Of their sources, 384 name one of these macros and 1,151
 a supply net. Each of these macros has 210 signal pins on M4 along one
-33.6 um edge, and the 10 um halo kept the cells that far from them.
-Extraction again refused the shorts.
+33.6 um edge, 0.144 um (three tracks) apart, and the 10 um halo kept the
+cells that far from them. Extraction again refused the shorts.
+
+The fifth run met setup and hold after global routing as well, and its
+router left 1,544 violations, again all at the ``fakeregfile_128x64``
+macros, which the macro placer had set 4.9 um apart with the pins of one
+facing the back of the next. In all three runs the data and tag macros
+routed clean, so the sixth run stacks the state and history macros 4 um
+apart at the right edge of the core, beside the data macros, with every pin
+edge facing about 50 um of open rows.
 
 Equivalence
 -----------
