@@ -328,32 +328,32 @@ stage reports and logs, at the slow corner unless a row says otherwise.
      - 619.2 um square (383,364 um\ :sup:`2`)
      - 619.2 um square
      - 619.2 um square
-     - not yet measured
+     - 619.2 um square
    * - Setup worst and total negative slack after detailed placement (ps)
      - 0 or more, 0
      - −337.6, −11,257
      - −622.4, −86,434
      - −183.8, −18,195
-     - not yet measured
+     - −1,207.5, −995,422
    * - Clock tree latency and skew (clock tree report)
      - none
      - 623.1 to 655.0 ps, 31.9 ps, 3,449 buffers for 76,584 sinks
      - 662.4 to 684.0 ps, 21.6 ps, 3,427 buffers
      - 772.0 to 793.6 ps, 21.6 ps, 2,795 buffers
-     - not yet measured
+     - 627.3 to 644.4 ps, 17.0 ps, 3,436 buffers
    * - Setup worst slack after the clock tree, before and after repair (ps)
      - 0 or more
      - −349.8, then +45.8 with total 0
      - −638.8, then +0.6 with total 0
      - −230.3, then −8.0 (two outputs), +0.0 once hold was repaired
-     - not yet measured
+     - −989.8, then −176.8 (37 endpoints), −126.0 once hold was repaired
    * - Hold endpoints failing after the clock tree, both corners
      - 0
      - 72,662 before repair (worst −265.9 ps at ``u_pipe.maint_cfg_q[41]``),
        0 after 86,667 hold buffers
      - 72,612 before repair, 0 after 88,692 hold buffers
      - 72,271 before repair, 0 after 91,200 hold buffers (worst +3.4 ps)
-     - not yet measured
+     - 72,825 before repair, 0 after 86,236 hold buffers
    * - Global routing
      - no overflow
      - 489,465 nets, 184 tracks over the adjusted capacity on 180 gcell
@@ -363,13 +363,14 @@ stage reports and logs, at the slow corner unless a row says otherwise.
        violations
      - 499,613 nets, 91 tracks over on 90 gcell edges (34,865 before the
        extra iterations), 76 on 76 edges after the repair
-     - not yet measured
+     - 497,774 nets, 2 tracks over on 2 gcell edges (50,757 before the extra
+       iterations), 2 on 2 edges after the repair, 0 antenna violations
    * - Setup worst slack and total after global routing (ps)
      - 0 or more, 0
      - +68.0, 0
      - +136.1, 0 after the repair
      - +149.9, 0 after the repair
-     - not yet measured
+     - +125.5, 0 after the repair
    * - Hold worst slack after global routing (ps)
      - 0 or more
      - −74.2 (input ``rst_n`` to ``cfg_q[523]``)
@@ -377,7 +378,8 @@ stage reports and logs, at the slow corner unless a row says otherwise.
        and added 9,521 hold buffers
      - +10.0 (``BC``) after the repair, which found 6,444 failing endpoints
        and added 13,519 hold buffers
-     - not yet measured
+     - +10.0 (``BC``) after the repair, which found 760 failing endpoints
+       and added 8,178 hold buffers
    * - Router DRC violations after detailed routing
      - 0
      - 179 (72 metal spacing, 52 end-of-line spacing, 28 shorts, 21
@@ -387,13 +389,14 @@ stage reports and logs, at the slow corner unless a row says otherwise.
      - 1,544 (671 metal spacing, 262 end-of-line keep-out, 261 shorts, 156
        end-of-line spacing, 115 cut spacing, 78 corner spacing, 1 cut
        short)
-     - not yet measured
+     - 1,897 (748 metal spacing, 552 end-of-line spacing, 353 shorts, 231
+       end-of-line keep-out, 13 cut spacing)
    * - Routed nets and sign-off slack from extracted wires, both corners
      - every net, 0 or more
      - not measured, extraction refused the layout (31 faults, RCX-0577)
      - not measured, extraction refused the layout (83 faults, RCX-0577)
      - not measured, extraction refused the layout (225 faults, RCX-0577)
-     - not yet measured
+     - not measured, extraction refused the layout (321 faults, RCX-0577)
 
 The data macro placement took the worst setup slack after detailed
 placement from −3,191.6 ps (second run) to −337.6 ps, on the same path from
@@ -439,6 +442,27 @@ facing the back of the next. In all three runs the data and tag macros
 routed clean, so the sixth run stacks the state and history macros 4 um
 apart at the right edge of the core, beside the data macros, with every pin
 edge facing about 50 um of open rows.
+
+The sixth run moved the violations with the macros. The router left 1,897,
+all at the stack (x from 600 to 621 um, y from 0 to 400 um), 1,847 of them
+on M4, and 754 of their sources name a supply net. Open rows in front of the
+pins therefore did not help, and the cause lies at the pins and the power
+connections of ``fakeregfile_128x64`` itself, which was not studied further.
+The stack also lengthened the paths of the state rows, so setup after
+detailed placement fell to −1,207.5 ps, and only the repair after global
+routing met it again.
+
+Across the four runs the data macro pairs and the tag macros routed without
+a violation that names them, global routing came down to 2 tracks over the
+adjusted capacity, and setup and hold were met after global routing from the
+fourth run on. No run reached the sign-off hook, because the router never
+cleared the ``fakeregfile_128x64`` macros and extraction refuses a layout
+with shorts. The hold repair did not become smaller than in the second run
+(86,236 to 91,200 buffers after the clock tree, 8,178 to 13,519 more after
+global routing). The 400 ps of the port clock are the fast corner's
+insertion delay, and the slow corner's tree reached its registers 623 to
+794 ps after the port in these runs, so every path from an input was padded
+by about the difference at the slow corner.
 
 Equivalence
 -----------
@@ -529,7 +553,11 @@ The following were not run, and their results are not known:
   build.
 * Simulation of the routed netlist, and of the synthesized 256 KiB slice.
 * Any other top-level test on a netlist.
-* The final report hook on a real layout. The second run stopped before it,
-  so the hook was not run, and ``syn/layout/report.py`` was checked only on
-  hand-written reports (where it failed on a negative slack and on a line it
-  could not parse) and on the missing report of that run.
+* The final report hook on a real layout. Every run from the second to the
+  sixth stopped at extraction, so the hook was not run on this design, and
+  ``syn/layout/report.py`` failed on the missing report of each. The hook
+  and the report were run on a small test block outside the project, where
+  they passed with every port delay given and failed when the minimum output
+  delay was taken out. Before that, the report had been checked on
+  hand-written reports, where it failed on a negative slack and on a line it
+  could not parse.
