@@ -60,15 +60,11 @@ macro LEF and Liberty files are listed in ``ADDITIONAL_LEFS`` and
    * - Data macros
      - two tiers of eight facing pairs, centred on the bottom edge of the
        core (``syn/layout/macros.tcl``)
-   * - State and history macros
-     - a stack at the right edge of the core, 4 um apart, pins facing left
-       (``syn/layout/macros.tcl``)
-   * - Tag macros
+   * - Other macros
      - macro placer, 4 um halo on each side, within a fence 30 um off the
        left, top and right edges of the core
    * - Pins
-     - 4 tracks apart, none on the bottom edge and none on the right edge
-       beside the stack (0 to 390 um)
+     - left, top and right edges, 4 tracks apart, none on the bottom edge
    * - Cells kept out
      - as on the platform, but the hold buffers ``HB1xp67`` to ``HB4xp67``
        are allowed
@@ -85,10 +81,9 @@ multiplexer of those 39 bits is placed. The channel leaves rows of 14 um
 between the 2 um row halos, wide enough for well taps. Pairs stand back to
 back 4 um apart, and the two tiers are 4 um apart. Groups 0 to 3 form the
 bottom tier and groups 4 to 7 the top one. The script stops the flow if it
-does not find exactly 32 data macros. The ten ``fakeregfile_128x64`` macros
-stand above one another at the right edge, each with its edge of 210 pins
-facing the rows between the stack and the data macros, and the script stops
-the flow if those rows are narrower than 20 um.
+does not find exactly 32 data macros. These settings are those of the fifth
+run. The stack of state and history macros that the sixth run tried is
+described under Results.
 
 The macro Liberty files of the platform have a single corner, so the macros
 are timed with the same tables at both corners. For the fast-corner Liberty

@@ -27,8 +27,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # the state macros against the top edge, where pins crowd, and the router left 179 violations
 # there. In the fourth run a 10 um halo kept the cells that far from the 210 pins of each state
 # macro, and the router left 1,631 violations at their pins, so the halo is 4 um again. The fifth
-# run still left 1,544 there, so macros.tcl now stacks the state and history macros at the right
-# edge, and no pins go on that edge beside the stack.
+# run left 1,544 there, and a sixth that stacked these macros at the right edge left 1,897 and lost
+# 1 ns of setup after placement, so the macro placer keeps them.
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.45
@@ -38,7 +38,7 @@ export RTLMP_FENCE_LX = 30
 export RTLMP_FENCE_LY = 1
 export RTLMP_FENCE_UX = 590
 export RTLMP_FENCE_UY = 590
-export PLACE_PINS_ARGS = -exclude bottom:* -exclude right:0-390 -min_distance 4 -min_distance_in_tracks
+export PLACE_PINS_ARGS = -exclude bottom:* -min_distance 4 -min_distance_in_tracks
 
 # Cells kept out, as on the platform, but for the hold buffers HB1xp67 to HB4xp67. Each of these
 # gives two to three times the delay of BUFx2, so hold repair needs fewer cells. The platform sets

@@ -55,33 +55,3 @@ dict for {key inst} $data_macros {
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation
   $inst setPlacementStatus FIRM
 }
-
-# Stack the state and history macros at the right edge beside the data macros
-# Each fakeregfile_128x64 has 210 pins 0.144 um apart on one M4 edge, and the router left hundreds
-# of violations where the macro placer set them near other macros. Here every pin edge faces the
-# open rows between the data macros and the stack.
-set regfile_width 8.36
-set regfile_height 33.6
-set regfile_gap 4.0
-set regfiles {}
-foreach inst [$block getInsts] {
-  if {[[$inst getMaster] getName] eq "fakeregfile_128x64"} {
-    lappend regfiles $inst
-  }
-}
-set regfiles [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $regfiles]
-set stack_x [expr {[$core xMax] / $unit - $regfile_width - 1.0}]
-set open_width [expr {$stack_x - ($left + $block_width)}]
-if {$open_width < 20.0} {
-  error "macros.tcl: only [format %.1f $open_width] um between the data macros and the state macros"
-}
-set stack_top [expr {$bottom + [llength $regfiles] * ($regfile_height + $regfile_gap)}]
-puts "macros.tcl: [llength $regfiles] state and history macros at x [format %.1f $stack_x] from\
-  y [format %.1f $bottom] to [format %.1f $stack_top], pins facing [format %.1f $open_width] um of rows"
-set index 0
-foreach inst $regfiles {
-  set y [expr {$bottom + $index * ($regfile_height + $regfile_gap)}]
-  place_macro -macro_name [$inst getName] -location [list $stack_x $y] -orientation R0
-  $inst setPlacementStatus FIRM
-  incr index
-}
