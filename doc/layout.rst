@@ -403,10 +403,11 @@ first two runs had called for.
 Hold was met after the clock tree, but with slightly more hold buffers than
 in the second run, because 400 ps lies about 250 ps under the tree at the
 slow corner, so the repair padded the paths from the inputs by up to that
-much. Which endpoints took the buffers was not counted. The tree then grew with the wires of global routing (a register of
-``cfg_q`` was reached after 696.8 ps at the slow corner, and a register of
-the response queue after 412.6 ps at the fast corner), and without a repair
-after global routing the inputs missed hold by up to 74.2 ps.
+much. Which endpoints took the buffers was not counted. The tree then grew
+with the wires of global routing (a register of ``cfg_q`` was reached after
+696.8 ps at the slow corner, and a register of the response queue after
+412.6 ps at the fast corner), and without a repair after global routing the
+inputs missed hold by up to 74.2 ps.
 
 Global routing left two crowded spots at the top edge of the die, near
 x = 205 um and x = 505 um, where the pins of the request and ``issued``
@@ -433,16 +434,17 @@ cells that far from them. Extraction again refused the shorts.
 The fifth run met setup and hold after global routing as well, and its
 router left 1,544 violations, again all at the ``fakeregfile_128x64``
 macros, which the macro placer had set 4.9 um apart with the pins of one
-facing the back of the next. In all three runs the data and tag macros
-routed clean, so the sixth run stacks the state and history macros 4 um
+facing the back of the next. In the third to fifth runs no violation named
+a data or tag macro, so the sixth run stacks the state and history macros 4 um
 apart at the right edge of the core, beside the data macros, with every pin
 edge facing about 50 um of open rows.
 
 The sixth run moved the violations with the macros. The router left 1,897,
 all at the stack (x from 600 to 621 um, y from 0 to 400 um), 1,847 of them
 on M4, and 754 of their sources name a supply net. Open rows in front of the
-pins therefore did not help, and the cause lies at the pins and the power
-connections of ``fakeregfile_128x64`` itself, which was not studied further.
+pins therefore did not help, and the cause is more likely at the pins and
+the power connections of ``fakeregfile_128x64`` itself. This was not studied
+further.
 The stack also lengthened the paths of the state rows, so setup after
 detailed placement fell to −1,207.5 ps, and only the repair after global
 routing met it again.
