@@ -27,6 +27,13 @@ SYNTH_TOP_slice := bw_slice
 SYNTH_PARAMS_slice := $(BUILD_default)
 SYNTH_TOP_slice_256k := bw_slice
 SYNTH_PARAMS_slice_256k := -GNUM_SETS=256 -GNUM_WAYS=16 -GNUM_MSHRS=48
+
+# Units of the layout slice kept whole for the equivalence check. The tag pipeline back end is left
+# in bw_tag_pipe, because the reference cannot box a module that an interface port of its parent
+# enters.
+SYNTH_KEEP_slice_256k := bw_tag_pipe bw_tag_pipe_tags bw_tag_pipe_state bw_tag_pipe_decide \
+  bw_mshr bw_replay_q bw_data_array bw_fill_buf bw_writeback bw_out_q bw_repl bw_cost \
+  bw_ram_1rw_asap7 bw_ram_1r1w_asap7
 SYNTH_TOP_ingress := bw_ingress
 SYNTH_PARAMS_ingress :=
 SYNTH_TOP_resp := bw_resp
@@ -64,7 +71,7 @@ $(addprefix synth-,$(SYNTH_UNITS) $(SYNTH_EXTRA_UNITS)): synth-%:
 	@echo "synth $*: $(SYNTH_TOP_$*) $(SYNTH_PARAMS_$*) $(addprefix black box ,$(SYNTH_BLACKBOX_$*)), log in $(SYNTH_OUT)/$*/synth.log"
 	$(SYNTH_GATESYN) tools/synth.tcl -top $(SYNTH_TOP_$*) -out $(SYNTH_OUT)/$* $(SYNTH_FLAGS) \
 	  $(patsubst -G%,-param %,$(SYNTH_PARAMS_$*)) $(addprefix -blackbox ,$(SYNTH_BLACKBOX_$*)) \
-	  > $(SYNTH_OUT)/$*/synth.log 2>&1 \
+	  $(addprefix -keep ,$(SYNTH_KEEP_$*)) > $(SYNTH_OUT)/$*/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_OUT)/$*/synth.log; exit 1; }
 	@echo "synth $*: done, $$(cat $(SYNTH_OUT)/$*/wns.rpt)"
 	@if grep -q '^$* ' $(SYNTH_STAGES); then \

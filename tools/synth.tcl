@@ -11,9 +11,10 @@ set defines {}
 set params {}
 set dont_use {}
 set blackboxes {}
+set keeps {}
 set threads 4
 set multi {-lib libs -macro_lib macro_libs -list lists -define defines -param params -dont_use dont_use
-  -blackbox blackboxes}
+  -blackbox blackboxes -keep keeps}
 set single {-top top -out out_dir -sdc sdc -threads threads}
 for {set i 0} {$i < [llength $argv]} {incr i 2} {
   set key [lindex $argv $i]
@@ -83,6 +84,12 @@ foreach param $params {
 foreach module $blackboxes {
   lappend read_options -blackbox $module
 }
+
+# Keep the listed units whole, with the ports of the RTL and no logic across them, so that each can
+# be proved against its RTL alone
+if {[llength $keeps] > 0} {
+  set_keep_hierarchy -in_place $keeps
+}
 read_rtl {*}$read_options {*}$sources
 link_design $top
 read_sdc $sdc
@@ -92,10 +99,17 @@ read_sdc $sdc
 # because timing the netlist at the constraints came out up to 300 ps behind the layout estimate.
 set_layout_estimate -figures {pin_trees 4 aim 0.8}
 
-# Map, keeping the stage files that guide the equivalence check
+# Map, keeping the stage files that can guide an equivalence check of the flat netlist
 puts "synth: mapping $top"
 synthesize -stages $out_dir/stages
-write_netlist $out_dir/netlist.v
+
+# Write the kept units for the equivalence check and the same cells flat for the layout
+if {[llength $keeps] > 0} {
+  write_netlist $out_dir/units.v
+  write_netlist -flat -paths $out_dir/netlist.v
+} else {
+  write_netlist $out_dir/netlist.v
+}
 
 # Report at the constrained period even where the tool freed it
 puts "synth: writing reports to $out_dir"
