@@ -31,8 +31,15 @@ netlist-top:
 	$(PYTHON) tools/netlist_top.py --netlist $(NETLIST_FILE) --build $(NETLIST_BUILD) \
 	  --test $(NETLIST_TEST) --flow-home $(FLOW_HOME) --out $(NETLIST_OUT)/top
 
-# Prove the routed netlist of the layout equal to the RTL of the 256 KiB slice
+# Prove the routed netlist of the layout equal to the RTL of the 256 KiB slice, unit by unit. Each
+# job gets its own wall and memory budget, and one that runs out of either fails.
+EQUIV_WALL ?= 900
+EQUIV_MEMORY ?= 5
+EQUIV_JOBS ?= 1
+PNR_RESULTS := $(PNR_WORK)/results/asap7/bw_slice_256k/base
+
 equiv:
-	$(PYTHON) tools/layout_equiv.py --netlist $(PNR_WORK)/results/asap7/bw_slice_256k/base/6_final.v \
-	  --synth-netlist $(PNR_NETLIST) --stages $(SYNTH_OUT)/$(PNR_UNIT)/stages --top bw_slice $(patsubst -G%,--param %,$(SYNTH_PARAMS_$(PNR_UNIT))) \
-	  --flow-home $(FLOW_HOME) --out $(OUT)/equiv
+	$(PYTHON) tools/layout_equiv.py --netlist $(PNR_RESULTS)/6_final.v --layout-input $(PNR_RESULTS)/1_2_yosys.v \
+	  --synth-netlist $(PNR_NETLIST) --units $(SYNTH_OUT)/$(PNR_UNIT)/units.v --top bw_slice \
+	  $(patsubst -G%,--param %,$(SYNTH_PARAMS_$(PNR_UNIT))) --flow-home $(FLOW_HOME) \
+	  --wall $(EQUIV_WALL) --memory $(EQUIV_MEMORY) --jobs $(EQUIV_JOBS) --out $(OUT)/equiv
