@@ -242,34 +242,271 @@ same tree. This was not tried.
 Equivalence
 -----------
 
-``make equiv`` proves the routed netlist of the last layout run
-(``6_final.v``) equal to the RTL of the 256 KiB slice. It writes a reference
-of the RTL with the macros kept as black boxes, compares the two with the
-macros at their pins, and passes only on a proof. The stage files of the
-synthesis run guide the search. Registers start free, so the claim holds
-from any power-up state, with no reset assumed.
+The synthesized 256 KiB slice is proved equal to its RTL unit by unit.
+Synthesis keeps the units below as modules of their own, with the ports of
+their RTL and no logic moved across them, and writes the netlist twice from
+the same cells: with the units kept (``units.v``) and flat (``netlist.v``).
+The layout reads the flat netlist.
 
-The reference holds x where the RTL reads past the end of an array of 48
-entries (the MSHR file read ports, the fill buffer and its queue, the
-write-back requester table and the FIFOs of 48 entries). Synthesis may give
-any value there, so the check lets any value of the netlist pass where the
-reference is x. The proof says nothing about those reads.
+.. list-table::
+   :header-rows: 1
 
-The ``synthesis`` job, the netlist of ``make synth-slice_256k`` against the
-RTL, was run by hand with the same job file and did not decide. With a
-budget of 1,500 s it ended with exit 2 (budget exhausted), after eqcheck had
-left the stage files out for passing their share of time and memory. A
-second run with 3,000 s was stopped after 720 s, when it held 7.9 GB and the
-shared machine was close to running out of memory. A third run with a
-memory budget of 10 GB was stopped after 240 s for the same reason. The
-slice is therefore not proved equal to its RTL, and ``make equiv`` fails.
+   * - Unit
+     - Instances in the slice
+     - Boxes inside it
+   * - ``bw_tag_pipe``
+     - ``u_pipe``
+     - tags, state, decision stage, MSHR file, replay queue
+   * - ``bw_tag_pipe_tags``, ``bw_tag_pipe_state``, ``bw_tag_pipe_decide``
+     - ``u_pipe.u_tags``, ``u_pipe.u_state``, ``u_pipe.u_decide``
+     - their RAM wrappers
+   * - ``bw_mshr``, ``bw_replay_q``
+     - ``u_pipe.u_mshr``, ``u_pipe.u_replay_q``
+     - none
+   * - ``bw_data_array``, ``bw_cost``
+     - ``u_data``, ``u_cost``
+     - their RAM wrappers
+   * - ``bw_fill_buf``, ``bw_writeback``, ``bw_repl``
+     - ``u_fill_buf``, ``u_writeback``, ``u_repl``
+     - none
+   * - ``bw_out_q``
+     - ``g_out[0..3].u_out_q``
+     - none
+   * - ``bw_ram_1rw_asap7``, ``bw_ram_1r1w_asap7``
+     - the RAM wrappers of the tags, state rows, data and history
+     - the macros
 
-The ``layout`` job was run by hand (``--job layout``) on the routed netlist
-of the second run (``6_final.v``, written before extraction) and, earlier,
-on the netlist of its placed design. eqcheck proved both equal to the
-synthesized netlist in under a minute, register by register, with the 74
-macros compared at their pins. The routed netlist holds the cells that the
-repairs resized and added, among them 85,394 hold buffers.
+The tag pipeline back end (``bw_tag_pipe_back``) stays inside
+``bw_tag_pipe``. Its data array, fill buffer and write-back interfaces are
+ports of ``bw_tag_pipe`` too, and the reference of the RTL cannot keep a
+module as a box where an interface port of the top passes into it.
+Synthesis builds every place of a unit where it stands, so one RTL module
+can become several netlist modules (``bw_out_q``, ``bw_out_q$1``), and each
+of them is proved.
+
+Keeping the units costs some area and slack. On the RTL of commit
+``db7846e``, at the slow corner without wires:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Area (um²)
+     - Worst slack (ps)
+   * - Units kept (``make synth-slice_256k``)
+     - 377,956
+     - 174,169.2
+     - +281.8
+   * - Flat, the same target with ``SYNTH_KEEP_slice_256k=``
+     - 364,120
+     - 172,427.1
+     - +318.6
+
+``make equiv`` runs these jobs in the equivalence checker and passes only
+when every job ends with a proof:
+
+* One job for each netlist module of ``units.v``. It compares the module
+  with a reference of its RTL module, written with the parameters that the
+  parent's reference gives that instance. The units below it are boxes in
+  both designs, and so are the macros. The job named ``slice`` proves the
+  composition, the top of the slice with its seven units as boxes.
+* ``flat`` proves ``netlist.v`` equal to ``units.v``, register by register.
+* ``layout`` proves the routed netlist (``6_final.v``) equal to
+  ``netlist.v``, register by register. It runs only when the netlist that
+  the flow copied into its results (``1_2_yosys.v``) is byte for byte the
+  ``netlist.v`` of synthesis. Otherwise it is reported as not run, and the
+  target fails.
+
+Each job has a budget of 900 s and 5 GB (``EQUIV_WALL`` and
+``EQUIV_MEMORY``), and a job that uses up either budget fails. The jobs run
+one at a time unless ``EQUIV_JOBS`` is set.
+
+The proofs rest on these assumptions:
+
+* Registers start free. Every power-up state of the netlist acts as some
+  power-up state of the RTL, and no reset is assumed.
+* Macros and units below a job are compared at their pins. The claim for a
+  unit holds for any value that its boxes return, and the job of each box
+  proves that box. The macros themselves are not checked.
+* Where the reference of a unit holds x, any value of the netlist passes.
+  This applies to the jobs ``slice``, ``out_*``, ``fill_buf``,
+  ``writeback``, ``pipe_mshr`` and ``pipe_replay_q``. Their references hold
+  x for reads past the end of the arrays of 48 entries (the MSHR file read
+  ports, the fill buffer and its queue and the write-back requester table)
+  and for choices that the reference writes with an x default, among them
+  the count update of the FIFOs. The proof says nothing about those values.
+* The claim holds for the parameters of the 256 KiB slice only.
+* The slice has one clock, so no clock crossing is checked.
+
+``make equiv`` was run on the RTL of commit ``db7846e`` with a memory
+budget of 3 GB (``EQUIV_MEMORY=3``), while another large run held the
+machine's memory. Every unit job and the ``flat`` job ended with a proof,
+in 222 s in total. The ``layout`` job did not run, because no layout of this
+netlist exists yet. The target therefore fails until ``make pnr`` has run on
+this synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Reference
+     - Netlist
+     - Result
+     - Time (s)
+     - Peak memory (GB)
+   * - ``slice``
+     - ``bw_slice``
+     - ``bw_slice``
+     - proved
+     - 8
+     - 0.2
+   * - ``out_0_out_q``
+     - ``bw_out_q``
+     - ``bw_out_q``
+     - proved
+     - 3
+     - 0.1
+   * - ``out_1_out_q``
+     - ``bw_out_q``
+     - ``bw_out_q$1``
+     - proved
+     - 4
+     - 0.1
+   * - ``out_2_out_q``
+     - ``bw_out_q``
+     - ``bw_out_q$2``
+     - proved
+     - 4
+     - 0.1
+   * - ``out_3_out_q``
+     - ``bw_out_q``
+     - ``bw_out_q$3``
+     - proved
+     - 3
+     - 0.1
+   * - ``cost``
+     - ``bw_cost``
+     - ``bw_cost``
+     - proved
+     - 2
+     - 0.2
+   * - ``data``
+     - ``bw_data_array``
+     - ``bw_data_array``
+     - proved
+     - 2
+     - 0.2
+   * - ``fill_buf``
+     - ``bw_fill_buf``
+     - ``bw_fill_buf``
+     - proved
+     - 57
+     - 1.1
+   * - ``pipe``
+     - ``bw_tag_pipe``
+     - ``bw_tag_pipe``
+     - proved
+     - 12
+     - 0.4
+   * - ``repl``
+     - ``bw_repl``
+     - ``bw_repl``
+     - proved
+     - 1
+     - 0.1
+   * - ``writeback``
+     - ``bw_writeback``
+     - ``bw_writeback``
+     - proved
+     - 20
+     - 0.5
+   * - ``cost_history``
+     - ``bw_ram_1r1w_asap7``
+     - ``bw_ram_1r1w_asap7__44803376``
+     - proved
+     - 1
+     - 0.1
+   * - ``data_ram``
+     - ``bw_ram_1rw_asap7``
+     - ``bw_ram_1rw_asap7__b3540f8f``
+     - proved
+     - 1
+     - 0.1
+   * - ``pipe_decide``
+     - ``bw_tag_pipe_decide``
+     - ``bw_tag_pipe_decide``
+     - proved
+     - 2
+     - 0.1
+   * - ``pipe_mshr``
+     - ``bw_mshr``
+     - ``bw_mshr``
+     - proved
+     - 27
+     - 0.6
+   * - ``pipe_replay_q``
+     - ``bw_replay_q``
+     - ``bw_replay_q``
+     - proved
+     - 42
+     - 0.5
+   * - ``pipe_state``
+     - ``bw_tag_pipe_state``
+     - ``bw_tag_pipe_state``
+     - proved
+     - 1
+     - 0.1
+   * - ``pipe_tags``
+     - ``bw_tag_pipe_tags``
+     - ``bw_tag_pipe_tags``
+     - proved
+     - 1
+     - 0.1
+   * - ``pipe_state_ram``
+     - ``bw_ram_1r1w_asap7``
+     - ``bw_ram_1r1w_asap7__07516aaf``
+     - proved
+     - 1
+     - 0.1
+   * - ``pipe_tags_way_0_ram``
+     - ``bw_ram_1rw_asap7``
+     - ``bw_ram_1rw_asap7__1ada65b5``
+     - proved
+     - 1
+     - 0.1
+   * - ``pipe_tags_way_10_ram``
+     - ``bw_ram_1rw_asap7``
+     - ``bw_ram_1rw_asap7__1ada65b5$1``
+     - proved
+     - 1
+     - 0.1
+   * - ``flat``
+     - units netlist
+     - flat netlist
+     - proved
+     - 20
+     - 1.3
+   * - ``layout``
+     - flat netlist
+     - routed netlist
+     - not run, no layout of this netlist
+     - 
+     - 
+
+Three changed copies of job inputs were run by hand to see that a job can
+fail, and each ended with a difference: one exclusive-OR gate of the data
+array job changed to exclusive-NOR, one inverter of the ``slice`` job changed
+to a buffer, and two bits swapped on the ``valid`` pins of the ``u_repl``
+box in the ``slice`` job.
+
+Before the units were kept, the flat synthesized slice was compared with its
+RTL in one job. It ended undecided after 1,500 s, and two longer runs were
+stopped when they held 7.9 GB and more. The routed netlist of the second
+layout run, and before it the netlist of its placed design, were proved
+equal to the flat synthesized netlist in under a minute each, register by
+register, with the 74 macros compared at their pins. That routed netlist
+belongs to the earlier flat synthesis and is not part of the proof above.
 
 Netlist simulation
 ------------------

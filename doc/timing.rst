@@ -39,7 +39,8 @@ changing), and ``SYNTH_THREADS`` sets the thread count (4 by default).
      - default build (2048 sets, 16 ways, 48 MSHRs)
    * - ``slice_256k``
      - ``bw_slice``
-     - 256 sets, 16 ways, 48 MSHRs (the slice that the layout uses)
+     - 256 sets, 16 ways, 48 MSHRs (the slice that the layout uses), with
+       its units kept for the equivalence check
    * - ``ingress``
      - ``bw_ingress``
      - port 0
@@ -500,7 +501,8 @@ The following were not run, and their results are not known:
 
 * Hold timing. The synthesis timer reports setup only.
 * The fast corner, and any corner other than SS.
-* Equivalence of the netlists to the RTL, and simulation of the netlists.
+* Equivalence of the netlists to the RTL, except for the 256 KiB slice, and
+  simulation of the netlists.
 * ``bw_req_xbar`` on its own. It has no clock and is timed only inside
   ``llc`` and ``top_shell``.
 * Builds other than the default and the 256 KiB slice.
