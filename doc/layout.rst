@@ -319,7 +319,9 @@ when every job ends with a proof:
   target fails.
 
 Each job has a budget of 900 s and 5 GB (``EQUIV_WALL`` and
-``EQUIV_MEMORY``), and a job that uses up either budget fails. The jobs run
+``EQUIV_MEMORY``), and a job that uses up either budget ends undecided and
+fails. Two runs by hand with a budget of 1 GB on the ``flat`` job and of
+10 s on the ``fill_buf`` job ended that way. The jobs run
 one at a time unless ``EQUIV_JOBS`` is set.
 
 The proofs rest on these assumptions:
