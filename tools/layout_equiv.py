@@ -28,9 +28,6 @@ MACROS = ["fakeram7_2048x39", "fakeram7_256x256", "fakeram7_256x32", "fakeram7_2
 SOURCES = ["-F", str(ROOT / "rtl" / "bw_llc.f"), "-F", str(ROOT / "rtl" / "asap7_macros.f"),
            "-F", str(ROOT / "rtl" / "asap7_models.f")]
 
-# Findings of the reference that leave values open, so that an x of the reference may be any value
-OPEN_FINDINGS = {"x", "undriven", "full_case", "parallel_case"}
-
 MODULE = re.compile(r"^module (\S+)\(.*?^endmodule\n", re.M | re.S)
 INSTANCE = re.compile(r"^  (\S+) (\\\S+ |\S+) \($", re.M)
 BOX_NOTE = re.compile(r"^// (\S+): (\S+) #\((.*)\)$", re.M)
@@ -124,10 +121,13 @@ def plan(out, units_text, top, params):
             golden_inputs.append(f"golden/{name}.boxes.v")
             candidate_inputs.append(f"golden/{name}.boxes.v")
         (out / "candidate" / f"{name}.v").write_text(text)
-        keys = {"mode": "replace", "coarse_cells": "true",
-                "golden_x": "dont_care" if kinds & OPEN_FINDINGS else "free"}
-        job = Job(name, f"{module} against {variant}, {len(boxes)} units kept as boxes", golden_inputs,
-                  candidate_inputs, module, variant, keys)
+
+        # The netlist must agree whatever value an x of the reference takes, so no x is let off
+        keys = {"mode": "replace", "coarse_cells": "true", "golden_x": "free"}
+        open_values = sorted(kinds & {"x", "undriven", "z"})
+        findings = f", reference holds {', '.join(open_values)}" if open_values else ""
+        job = Job(name, f"{module} against {variant}, {len(boxes)} kinds of unit kept as boxes{findings}",
+                  golden_inputs, candidate_inputs, module, variant, keys)
 
         # Units without a clock are logic alone
         job.clocked = re.search(r"^  input clk;$", text, re.M) is not None
@@ -257,8 +257,7 @@ def main():
         result = "proved" if job.status == 0 else "FAILED" if job.status != "-" else "not run"
         memory = f"{job.memory:5.1f} GB" if job.memory is not None else "   - GB"
         verdict = job.verdict.split(":")[0] if job.status == 0 else job.verdict[:100]
-        open_x = "x any" if job.keys.get("golden_x") == "dont_care" else "     "
-        say(f"  {job.name:<22} {result:<8} {job.seconds:6.0f} s {memory}  {open_x}  {verdict}")
+        say(f"  {job.name:<22} {result:<8} {job.seconds:6.0f} s {memory}  {verdict}")
     failed = [job.name for job in selected if job.status != 0]
     if failed:
         sys.exit(f"equiv: FAILED, only exit 0 is a proof: {', '.join(failed)}; logs in {out / 'logs'}")
