@@ -310,7 +310,7 @@ when every job ends with a proof:
   with a reference of its RTL module, written with the parameters that the
   parent's reference gives that instance. The units below it are boxes in
   both designs, and so are the macros. The job named ``slice`` proves the
-  composition, the top of the slice with its seven units as boxes.
+  composition, the top of the slice with its ten unit instances as boxes.
 * ``flat`` proves ``netlist.v`` equal to ``units.v``, register by register.
 * ``layout`` proves the routed netlist (``6_final.v``) equal to
   ``netlist.v``, register by register. It runs only when the netlist that
@@ -331,22 +331,22 @@ The proofs rest on these assumptions:
 * Macros and units below a job are compared at their pins. The claim for a
   unit holds for any value that its boxes return, and the job of each box
   proves that box. The macros themselves are not checked.
-* Where the reference of a unit holds x, any value of the netlist passes.
-  This applies to the jobs ``slice``, ``out_*``, ``fill_buf``,
-  ``writeback``, ``pipe_mshr`` and ``pipe_replay_q``. Their references hold
-  x for reads past the end of the arrays of 48 entries (the MSHR file read
-  ports, the fill buffer and its queue and the write-back requester table)
-  and for choices that the reference writes with an x default, among them
-  the count update of the FIFOs. The proof says nothing about those values.
+* The references of the jobs ``slice``, ``out_*``, ``fill_buf``,
+  ``writeback``, ``pipe_mshr`` and ``pipe_replay_q`` hold x, for reads past
+  the end of the arrays of 48 entries (the MSHR file read ports, the fill
+  buffer and its queue and the write-back requester table) and for choices
+  that the reference writes with an x default, among them the count update
+  of the FIFOs. No x is let off: each job must hold whatever value such an x
+  takes, so no such x shows at the outputs of its unit.
 * The claim holds for the parameters of the 256 KiB slice only.
 * The slice has one clock, so no clock crossing is checked.
 
-``make equiv`` was run on the RTL of commit ``db7846e`` with a memory
-budget of 3 GB (``EQUIV_MEMORY=3``), while another large run held the
-machine's memory. Every unit job and the ``flat`` job ended with a proof,
-in 222 s in total. The ``layout`` job did not run, because no layout of this
-netlist exists yet. The target therefore fails until ``make pnr`` has run on
-this synthesis.
+``make equiv`` was run with its default budgets on the RTL of commit
+``db7846e``, on a shared machine with a load of about 40. Every unit job and
+the ``flat`` job ended with a proof, and the target took 411 s in all. No
+job passed 1.3 GB. The ``layout`` job did not run, because no layout of this
+netlist exists yet, so the target fails until ``make pnr`` has run on this
+synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -361,14 +361,14 @@ this synthesis.
      - ``bw_slice``
      - ``bw_slice``
      - proved
-     - 8
+     - 13
      - 0.2
    * - ``out_0_out_q``
      - ``bw_out_q``
      - ``bw_out_q``
      - proved
-     - 3
-     - 0.1
+     - 4
+     - 0.2
    * - ``out_1_out_q``
      - ``bw_out_q``
      - ``bw_out_q$1``
@@ -385,55 +385,55 @@ this synthesis.
      - ``bw_out_q``
      - ``bw_out_q$3``
      - proved
-     - 3
+     - 4
      - 0.1
    * - ``cost``
      - ``bw_cost``
      - ``bw_cost``
      - proved
-     - 2
+     - 4
      - 0.2
    * - ``data``
      - ``bw_data_array``
      - ``bw_data_array``
      - proved
-     - 2
-     - 0.2
+     - 3
+     - 0.1
    * - ``fill_buf``
      - ``bw_fill_buf``
      - ``bw_fill_buf``
      - proved
-     - 57
+     - 84
      - 1.1
    * - ``pipe``
      - ``bw_tag_pipe``
      - ``bw_tag_pipe``
      - proved
-     - 12
+     - 14
      - 0.4
    * - ``repl``
      - ``bw_repl``
      - ``bw_repl``
      - proved
-     - 1
+     - 2
      - 0.1
    * - ``writeback``
      - ``bw_writeback``
      - ``bw_writeback``
      - proved
-     - 20
+     - 35
      - 0.5
    * - ``cost_history``
      - ``bw_ram_1r1w_asap7``
      - ``bw_ram_1r1w_asap7__44803376``
      - proved
-     - 1
+     - 2
      - 0.1
    * - ``data_ram``
      - ``bw_ram_1rw_asap7``
      - ``bw_ram_1rw_asap7__b3540f8f``
      - proved
-     - 1
+     - 2
      - 0.1
    * - ``pipe_decide``
      - ``bw_tag_pipe_decide``
@@ -445,56 +445,56 @@ this synthesis.
      - ``bw_mshr``
      - ``bw_mshr``
      - proved
-     - 27
-     - 0.6
+     - 77
+     - 0.5
    * - ``pipe_replay_q``
      - ``bw_replay_q``
      - ``bw_replay_q``
      - proved
-     - 42
+     - 81
      - 0.5
    * - ``pipe_state``
      - ``bw_tag_pipe_state``
      - ``bw_tag_pipe_state``
      - proved
-     - 1
-     - 0.1
+     - 2
+     - 0.2
    * - ``pipe_tags``
      - ``bw_tag_pipe_tags``
      - ``bw_tag_pipe_tags``
      - proved
-     - 1
+     - 4
      - 0.1
    * - ``pipe_state_ram``
      - ``bw_ram_1r1w_asap7``
      - ``bw_ram_1r1w_asap7__07516aaf``
      - proved
-     - 1
+     - 2
      - 0.1
    * - ``pipe_tags_way_0_ram``
      - ``bw_ram_1rw_asap7``
      - ``bw_ram_1rw_asap7__1ada65b5``
      - proved
-     - 1
+     - 2
      - 0.1
    * - ``pipe_tags_way_10_ram``
      - ``bw_ram_1rw_asap7``
      - ``bw_ram_1rw_asap7__1ada65b5$1``
      - proved
-     - 1
+     - 2
      - 0.1
    * - ``flat``
      - units netlist
      - flat netlist
      - proved
-     - 20
+     - 52
      - 1.3
    * - ``layout``
      - flat netlist
      - routed netlist
      - not run, no layout of this netlist
-     - 
-     - 
+     -
+     -
 
 Three changed copies of job inputs were run by hand to see that a job can
 fail, and each ended with a difference: one exclusive-OR gate of the data
