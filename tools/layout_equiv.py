@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Prove the routed slice equal to its RTL with gatesyn's references and eqcheck, unit by unit.
-
-Synthesis keeps the units of the slice as modules of their own (units.v) and writes the same cells
-flat (netlist.v) for the layout. The jobs prove each unit netlist equal to the reference of its RTL,
-with the units below it and the macros kept as boxes, then the flat netlist equal to the units
-netlist and the routed netlist equal to the flat one.
-"""
+"""Equivalence of the routed 256 KiB slice and its RTL, unit by unit."""
 
 import argparse
 import filecmp
@@ -44,7 +38,7 @@ def base_name(variant):
 
 
 def job_name(parent, instance):
-    """Short job name from the instance path, as pipe_tags_way_10_ram for u_pipe, g_way[10].u_ram.g_macro.u_asap7."""
+    """Job name from the instance path: pipe_tags_way_10_ram for g_way[10].u_ram.g_macro.u_asap7 in pipe_tags."""
     words = [re.sub(r"^[ug]_", "", part) for part in instance.strip().lstrip("\\").split(".")]
     words = [word for word in words if word not in ("macro", "asap7")]
     return re.sub(r"[\W_]+", "_", "_".join(([parent] if parent else []) + words)).strip("_")
@@ -109,7 +103,7 @@ def plan(out, units_text, top, params):
             seen[cell] = (child_module, child_values)
             queue.append((cell, child_module, child_values, job_name(name if variant != top else "", instance)))
 
-        # Boxes of kept units; the macros are declared by their Liberty files instead
+        # Box the kept units, but not the macros, which their Liberty files declare
         notes = (out / "golden" / f"{name}.v.boxes")
         boxes = [box for box in MODULE.findall(notes.read_text()) if box not in MACROS] if notes.exists() else []
         golden_inputs = [f"golden/{name}.v"]
