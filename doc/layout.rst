@@ -566,6 +566,8 @@ The following were not run, and their results are not known:
 * A layout of the default slice (2,048 sets), of the full top or of any other
   build.
 * Simulation of the routed netlist, and of the synthesized 256 KiB slice.
+* The ``layout`` job of ``make equiv`` on a layout of the netlist with the
+  units kept, because no such layout has been run.
 * Any other top-level test on a netlist.
 * The final report hook on a real layout. The second run stopped before it,
   so the hook was not run, and ``syn/layout/report.py`` was checked only on
