@@ -6,7 +6,12 @@ SHELL := bash
 
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
-MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
+
+# Under a parallel make, sub-makes and test runners share its job server instead of starting
+# JOBS jobs of their own
+IN_JOBSERVER = $(findstring --jobserver-auth=,$(MAKEFLAGS))
+SUB_JOBS = $(if $(IN_JOBSERVER),,-j$(JOBS))
+MUTANT_JOBS ?= $(if $(IN_JOBSERVER),$(JOBS),$(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 ))))
 OUT := build
 
 TOP := bw_llc
@@ -20,14 +25,31 @@ MACRO_DEFINE := BW_ASAP7_MACROS
 include rtl/builds.mk
 include tools/tools.mk
 
-.PHONY: all lint test coverage coverage-report elab synth model formal mutants undone-fixes clean
+.PHONY: all ci ci-start lint test coverage coverage-report elab synth model formal mutants undone-fixes clean
 
 all: lint test elab
+
+# Every CI target in one parallel make, each with its start and end time. Lint and elaboration
+# run beside the tests. The coverage report, the mutant table, the proofs and the four-state run
+# start when the tests end, because the first two read their results, and the last two fill the
+# slots that the mutant table leaves free.
+CI_TARGETS := lint test coverage-report elab mutants formal four-state
+AFTER_TEST := coverage-report mutants formal four-state
+ci: $(addprefix ci-,$(CI_TARGETS))
+	@.ci/summary $(CI_TARGETS)
+
+ci-start:
+	@rm -rf $(OUT)/ci/targets && mkdir -p $(OUT)/ci/targets
+
+.PHONY: $(addprefix ci-,$(CI_TARGETS))
+$(addprefix ci-,$(AFTER_TEST)): ci-test
+$(addprefix ci-,$(CI_TARGETS)): ci-%: ci-start
+	+@.ci/timed $* $(MAKE) --no-print-directory $*
 
 # Lint every build, the macro-mapped default build and the testbench list
 LINT_TARGETS := $(addprefix lint-,$(BUILDS)) lint-asap7 lint-dv
 lint:
-	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(LINT_TARGETS)
+	$(MAKE) --no-print-directory -k $(SUB_JOBS) --output-sync=target $(LINT_TARGETS)
 
 .PHONY: $(LINT_TARGETS)
 $(addprefix lint-,$(BUILDS)): lint-%:
@@ -54,16 +76,20 @@ lint-dv:
 
 # Unit, model and top-level tests in parallel; listed known issues are expected to fail.
 # Every simulation writes coverage data, so that the coverage report needs no second run.
+# A run of a clean commit records which tests passed, so that make mutants need not run them again.
 # The top-level builds start with the session, and the tests that need no top-level build run
 # while they compile.
 TESTS ?= dv
 COVERAGE_DATA := $(OUT)/coverage/data
+TEST_RECORD := $(OUT)/test/record.json
 test:
 	@rm -rf $(COVERAGE_DATA) && mkdir -p $(OUT)/test $(COVERAGE_DATA)
 	@printf 'tests: %s\nbuilds: %s\nmodules: %s\n' "$(TESTS)" "$${BW_TB_BUILDS:-all}" "$${BW_TB_MODULES:-all}" \
 	  > $(COVERAGE_DATA)/run.txt
-	BW_COVERAGE_DIR=$(CURDIR)/$(COVERAGE_DATA) PYTHONPATH=$(CURDIR)/dv$${PYTHONPATH:+:$$PYTHONPATH} \
-	  $(PYTHON) -m pytest -p known_issues -p build_first -p no:cacheprovider --rootdir=$(CURDIR) -n $(JOBS) -v \
+	BW_COVERAGE_DIR=$(CURDIR)/$(COVERAGE_DATA) BW_TEST_RECORD=$(CURDIR)/$(TEST_RECORD) \
+	  PYTHONPATH=$(CURDIR)/dv$${PYTHONPATH:+:$$PYTHONPATH} \
+	  $(PYTHON) -m pytest -p jobserver -p known_issues -p build_first -p result_record -p no:cacheprovider \
+	  --rootdir=$(CURDIR) -n $(JOBS) -v \
 	  -rfEX --dist load --durations=25 --junitxml=$(OUT)/test/results.xml $(TESTS) || status=$$?; \
 	  echo "exit: $${status:-0}" >> $(COVERAGE_DATA)/run.txt; exit $${status:-0}
 
@@ -78,7 +104,7 @@ coverage-report:
 # Synthesis reads every build and refuses latches, loops, undriven and multiply driven nets
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS)) elab-asap7
 elab:
-	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(ELAB_TARGETS)
+	$(MAKE) --no-print-directory -k $(SUB_JOBS) --output-sync=target $(ELAB_TARGETS)
 
 # Synthesis of every unit and the flat top with the ASAP7 macros, outside CI
 include tools/synth.mk
@@ -109,7 +135,7 @@ endif
 
 # Every row of the mutant table
 mutants:
-	$(PYTHON) dv/mutants/run.py --all --jobs $(MUTANT_JOBS)
+	$(PYTHON) dv/mutants/run.py --all --jobs $(MUTANT_JOBS) --reuse $(TEST_RECORD)
 
 # Design fixes undone in copies of the tree, each against the test that targets it
 undone-fixes:

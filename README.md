@@ -59,27 +59,45 @@ Locality-Aware Cost-Sensitive Cache Replacement Algorithm", Section IV.
 ## Running
 
 The CI entry point is `.ci/run`, which installs what it needs, checks that
-the tools it calls are installed (`make tools-check`) and then runs the test
-command:
+the tools it calls are installed (`make tools-check`) and then runs every
+check in one parallel make:
 
 ```
-make lint test coverage-report elab mutants formal four-state
+make -k -j$(nproc) --output-sync=target ci
 ```
 
-A run of `.ci/run` on a clean clone with an empty HOME took 47.3 minutes on
-8 otherwise idle cores, and passed. Of that, `make test` (526 tests) took 20.2
-minutes, and lint, the coverage report, elaboration, the mutant table, the
-proofs and the four-state run took the other 26 minutes together; the log gives
-no time for each of them. In the mutant table the unmutated tests of the slice
-took 6.2 minutes, and the two surviving slice rows 7.5 and 6.3 minutes. CI aims
-at half an hour, which this run misses by 17 minutes, as the known issues say.
+`make ci` runs `lint`, `test`, `coverage-report`, `elab`, `mutants`, `formal`
+and `four-state`. Lint and elaboration run beside the tests. The coverage
+report, the mutant table, the proofs and the four-state run start when the
+tests end, because the report and the mutant table read what the tests leave
+behind. Each target's output is printed in one piece when it ends, between a
+line with its start time and a line with its end time and result, and
+`make ci` ends with a table of the times and results of every target. It fails
+when a target failed or left no result.
+
+Under a parallel make, the sub-makes of lint, elaboration and the proofs, the
+test workers, the simulation compiles, the mutant rows and the four-state tests
+take their job slots from make's job server, so `-j` bounds the jobs of all
+targets together. Without `-j`, each target runs `JOBS` jobs of its own.
+
+The last full run of `.ci/run` was made before the targets ran side by side
+and before the mutant table reused the results of `make test`. On a clean
+clone with an empty HOME it took 47.3 minutes on 8 otherwise idle cores, and
+passed. Of that, `make test` (526 tests) took 20.2 minutes, and lint, the
+coverage report, elaboration, the mutant table, the proofs and the four-state
+run took the other 26 minutes together; the log gives no time for each of
+them. In the mutant table the unmutated tests of the slice took 6.2 minutes,
+and the two surviving slice rows 7.5 and 6.3 minutes. CI aims at half an hour,
+which this run misses by 17 minutes, as the known issues say.
 
 `make test` starts the five top-level builds when the session starts and runs
 the unit and model tests while they compile, then the top-level tests from
 the quickest build to the slowest. Every simulation model is built with
 coverage counters, and each run leaves its data in `build/coverage/data`, so
 the suite runs once. Compiles go through ccache when it is installed, with the
-cache in `build/ccache`.
+cache in `build/ccache`. When the tree is a commit without changes, the run
+also records which tests passed in `build/test/record.json`, together with the
+commit and the Python and Verilator versions.
 
 `make coverage-report` judges the data of the last `make test`
 (`build/coverage/report.txt`, with annotated sources in
@@ -95,12 +113,22 @@ elaboration (in `bw_asap7_pkg`, `bw_secded_pkg` and `bw_pkg`), which stay in
 the count.
 
 `make mutants` applies every row of `dv/mutants/mutants.tsv` to a copy of the
-tree and runs the row's test, `MUTANT_JOBS` rows at a time (half of `JOBS`).
+tree and runs the row's test, `MUTANT_JOBS` rows at a time (half of `JOBS`,
+or `JOBS` under a parallel make).
 The rows are deliberate test bugs, never switches in the design. Slice rows
 run the slice's unit tests and then the top-level tests of the min build that
 exercise the slice, including the tag-error, maintenance and hazard tests.
 Engine rows run the engine's unit tests and then the top-level maintenance
-tests. The unmutated tests of every unit run first in one shared copy. Survivors
+tests. The unmutated tests of every unit run first in one shared copy, except
+the tests that the record of `make test` shows passed. The record is used only
+when the tree is still its commit with no change and the Python and Verilator
+versions match, and every test that it does not show passed runs as before, so
+a missing, partial or stale record costs time but never passes a test. The
+copies build their models with the same coverage counters as `make test`, so
+that their compiles hit the compiler cache that `make test` filled, and their
+data stays in the copy. The waived rows start first, because a
+surviving row runs every test of its list where a killed one stops at its first
+failure. Survivors
 that were proved equal to the design are listed in `dv/mutants/equivalent.txt`,
 and their proofs are rerun in place of their tests. Survivors that no tool
 could decide are waived in `dv/mutants/waivers.txt`, at most two. A build
@@ -171,10 +199,13 @@ weaknesses found by reasoning or review.
 | The stuck-tag check follows the last correction written | Found by reasoning, not tested: when the correction queue writes several tags back to back, only the last one written is checked at the next op of its set. A stuck bit in an earlier one is corrected once more, and is dropped after that second correction. |
 | A second upset just after a correction drops the way | Found by reasoning, not tested: an independent upset in a way whose tag was just corrected, arriving in the few cycles before the next op of its set reads the tags, is taken for a correction that did not hold, so the way is dropped as uncorrectable instead of being corrected again. |
 | Port requests have seven replay slots while maintenance waits | Found by reasoning, not measured: while a maintenance op waits to enter, a port request leaves the last free replay slot to it, so port traffic can hold seven of the eight slots during maintenance. |
-| The state row has no check bits | A changed state bit is used as it is and never counted or logged, and no test injects one. The outcomes are listed in the specification, section "Memory errors and ECC". |
+| The state row has no check bits | A changed state bit is used as it is and never counted or logged. The outcomes are listed in the specification, section "Memory errors and ECC". `top_ecc.state_row_changes_follow_the_model` changes valid, dirty, pending, cost and, on builds with more than one partition, partition bits of resident lines and checks those outcomes against the reference model. A valid or dirty bit set on an invalid way is not modelled or tested. |
 | Corrected data words are not scrubbed | A word with a corrected error keeps it in the array, so it is counted on every read and a second upset in the same word makes it uncorrectable. Fill buffers and write-back entries carry no check bits. |
-| The reference model leaves out some outcomes | It does not predict the write-back error log, IRQ bit 0 or a changed state bit, and tag errors met by maintenance ops are not modelled. It does not follow a tag bit held stuck in mid-traffic, so `top_ecc.stuck_tag_bit_does_not_hold_its_set` runs without the scoreboard. It lets each of the three ops committed after a tag correction replay for it, because it cannot tell which of them read the tags before the write. For the same reason, when such an op meets a second error of the set, the model may log that error a few cycles late, so reads of the log under traffic leave the tag fields and the interrupt status unchecked until the slices are idle again. Under traffic the log is predicted only while no write to the log is in progress. |
-| No test is known to catch the bounds fault of the maintenance review | With the bounds fix undone in a copy (`make undone-fixes`), `top_maint.start_uses_the_bounds_it_checked` and `top_maint.bounds_written_around_the_start` still pass on min and odd, although the second writes the start line 2 to 5 cycles before and after the start. The hot-writer and miss-stream tests fail on a copy with the start way, the fence and the replay slots undone, which cannot tell the three fixes apart, and were not run against the default build's copy. |
-| The tests of a second replay were not run against that fault | `top_hazards.write_replayed_twice_keeps_its_place` and `top_hazards.fifth_read_replayed_twice_keeps_its_place` pass on the default, min and odd builds, but no copy of the design that puts a replayed op back at the tail of the replay queue was built, so it is not shown that they catch that fault. |
+| The reference model leaves some outcomes open | It does not model a valid or dirty bit set on an invalid way, whose stored line it does not keep. It lets each of the three ops committed after a tag correction replay for it, because it cannot tell which of them read the tags before the write. For the same reason it may place the drop of a held tag bit, or the log entry of a second error of the set, a few commits away from the design, and then takes the design's handling, so reads of the log under traffic leave the tag fields and the interrupt status unchecked until the slices are idle again. Under traffic the log is predicted only while no write to the log is in progress, and the write-back fields are not predicted under traffic or within 32 cycles of a write-back error report. |
+| No test is known to catch the bounds fault of the maintenance review | With the bounds fix undone in a copy (`make undone-fixes`), `top_maint.start_uses_the_bounds_it_checked`, `top_maint.bounds_written_around_the_start`, `top_maint.bounds_written_while_busy` and `top_maint.bounds_written_just_before_the_start` all pass on min and odd, although between them they write every bound register in the transfer just before the start and in the four transfers after it. By the register timing of the specification a bound write can land between the refusal check and the start only if its access phase falls in the setup or access phase of the `MAINT_CMD` write, which one APB master cannot do, so the fault may not be visible at the ports at all. Catching it needs a checker inside the register block or a proof. The hot-writer and miss-stream tests fail on a copy with the start way, the fence and the replay slots undone, on the min, odd and default builds, which cannot tell the three fixes apart. |
+| One test of a second replay does not catch its fault | Rows U12 and U13 of `make undone-fixes` apply a patch (a deliberate test bug, in a copy) that puts an op that replays again behind every waiting op of the replay queue. `top_hazards.fifth_read_replayed_twice_keeps_its_place` catches it on the min, odd and default builds (missing replay). `top_hazards.write_replayed_twice_keeps_its_place` passes on all three, because in that test the younger write also replays after each replay of the older one, so it goes behind it again and the two still commit in order. No test was found that catches the fault with a write. |
 | Two mutants are waived and one is proved only at the smallest size | `make mutants` runs all 40 rows. M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M027 is proved at all five MSHR counts. |
-| CI takes 47 minutes, not half an hour | A run of `.ci/run` on a clean clone took 47.3 minutes on 8 idle cores, of which `make test` took 20.2 minutes and the other six targets 26 minutes together. The whole mutant table, the proofs and the four-state run joined the CI line, no test was shortened, and the unmutated tests that `make mutants` runs first repeat tests that `make test` has already run. |
+| CI took 47 minutes, not half an hour, in its last full run | The last full run of `.ci/run` on a clean clone took 47.3 minutes on 8 idle cores, of which `make test` took 20.2 minutes and the other six targets 26 minutes together. That run made one target after another, and its mutant table ran again the unmutated tests that `make test` had just run. Since then the targets run side by side in `make ci`, the mutant table skips the tests that passed in `make test` at the same commit, starts its waived rows first and reuses the compiles of `make test`. No full run has been made since, so it is not known whether CI now meets half an hour. |
+| Reused test results rest on the commit and two tool versions | `make mutants` skips an unmutated test that passed in `make test` when the tree is the same commit without changes and the Python and Verilator versions are the same. Other packages and the C++ compiler are not compared, which holds in CI, where both targets run in one environment, but not for a record left by an older environment. |
+| The job server needs GNU Make 4.4 | The test runners find make's job server through its named pipe. With an older make, or one that passes the job server as open file descriptors, they do not see it and each target runs `JOBS` jobs, so `make -j ci` can run more jobs than `-j`. A runner that is killed while it holds a slot does not give it back, so the rest of that make run has one slot less. |
+| A mutant row's time-out stops only its shell | Found by reading `dv/mutants/run.py`, not tested: a row that passes its wall-clock limit counts as a time-out, but only the shell that runs its test command is stopped, so the test run under it goes on until it ends and keeps its job slot until then. Under `make ci` the limit also counts the time that the row's extra workers and compiles wait for job slots. |
