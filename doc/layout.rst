@@ -348,6 +348,12 @@ job passed 1.3 GB. The ``layout`` job did not run, because no layout of this
 netlist exists yet, so the target fails until ``make pnr`` has run on this
 synthesis.
 
+The target was also run, with ``EQUIV_JOBS=2``, on the RTL of commit
+``af5b391``, in which stage E registers the raw data codewords and stage O
+corrects them, before that change was merged. Synthesis met the clock with
++236.7 ps, and all 20 unit jobs and the ``flat`` job ended with a proof. The
+longest job (``pipe_replay_q``) took 179 s, and no job passed 1.3 GB.
+
 .. list-table::
    :header-rows: 1
 
