@@ -726,6 +726,25 @@ no miss. Checkers of the slave ports sample the reset in each antecedent,
 because a simulator that evaluates ``disable iff`` on current values would
 not disable the attempt that starts at the edge that releases reset.
 
+Register header
+---------------
+
+``dv/sw/test_regs_header.py`` reads ``sw/bw_llc_regs.h``, the register map and
+field tables of the register guide and the ``REG_`` offsets of the RTL package,
+which the top-level register tests use. Each register of the guide must have
+the same offset in the header and in the package, and each numeric reset value
+must match a ``_RESET`` macro of the header. ``BUILD`` and ``WAY_MASK`` are
+skipped in the reset check, because their reset depends on the build. Every
+field of the guide's tables must match a mask or bit macro of the header, and
+so must the fields that the register map gives in its descriptions, which the
+test lists together with the words of the guide that place them. A change of
+those words fails the test, so that the list is updated with the guide.
+
+``make lint`` also compiles the header with ``cc -std=c99 -Wall -Wextra
+-pedantic -Werror -fsyntax-only``, from a file that expands each of its macros
+once, so that an error in a macro body fails as well as one in the header's
+own lines.
+
 Top-level maintenance tests
 ---------------------------
 

@@ -98,6 +98,7 @@
 #define BW_LLC_SLICE_STATUS_THRESH_MASK     0x0000FFFFu
 #define BW_LLC_SLICE_STATUS_CS_ON           0x00010000u
 #define BW_LLC_SLICE_STATUS_INIT_DONE       0x00020000u
+#define BW_LLC_SLICE_STATUS_RESET           0x00000000u
 
 /* Maintenance */
 #define BW_LLC_MAINT_CMD                    0x0100u
@@ -122,6 +123,10 @@
 #define BW_LLC_MAINT_LO_MASK                0xFFFFFFC0u
 #define BW_LLC_MAINT_HI_MASK                0x0000FFFFu
 #define BW_LLC_MAINT_ADDR_RESET             0x00000000u
+#define BW_LLC_MAINT_ADDR_LO_RESET          0x00000000u
+#define BW_LLC_MAINT_ADDR_HI_RESET          0x00000000u
+#define BW_LLC_MAINT_END_LO_RESET           0x00000000u
+#define BW_LLC_MAINT_END_HI_RESET           0x00000000u
 
 #define BW_LLC_MAINT_STATUS                 0x0114u
 #define BW_LLC_MAINT_STATUS_BUSY            0x00000001u
@@ -131,6 +136,8 @@
 /* Error log */
 #define BW_LLC_ERR_CORR_COUNT               0x0140u
 #define BW_LLC_ERR_UNCORR_COUNT             0x0144u
+#define BW_LLC_ERR_CORR_COUNT_RESET         0x00000000u
+#define BW_LLC_ERR_UNCORR_COUNT_RESET       0x00000000u
 
 #define BW_LLC_ERR_FIRST_LOC                0x0148u
 #define BW_LLC_ERR_FIRST_LOC_SET_SHIFT      0u
@@ -141,9 +148,11 @@
 #define BW_LLC_ERR_FIRST_LOC_WORD_MASK      0x00700000u
 #define BW_LLC_ERR_FIRST_LOC_SLICE_SHIFT    24u
 #define BW_LLC_ERR_FIRST_LOC_SLICE_MASK     0x07000000u
+#define BW_LLC_ERR_FIRST_LOC_RESET          0x00000000u
 
 #define BW_LLC_ERR_FIRST_SYND               0x014Cu
 #define BW_LLC_ERR_FIRST_SYND_MASK          0x000000FFu
+#define BW_LLC_ERR_FIRST_SYND_RESET         0x00000000u
 
 #define BW_LLC_ERR_STATUS                   0x0150u
 #define BW_LLC_ERR_STATUS_UNCORR_VALID      0x00000001u
@@ -152,14 +161,20 @@
 #define BW_LLC_ERR_STATUS_WB_OVERFLOW       0x00000200u
 #define BW_LLC_ERR_STATUS_WB_POISON         0x00000400u
 #define BW_LLC_ERR_STATUS_WB_RESP_ERR       0x00000800u
+#define BW_LLC_ERR_STATUS_RESET             0x00000000u
 
 #define BW_LLC_WB_ERR_ADDR_LO               0x0154u
 #define BW_LLC_WB_ERR_ADDR_HI               0x0158u
+#define BW_LLC_WB_ERR_ADDR_LO_MASK          0xFFFFFFC0u
 #define BW_LLC_WB_ERR_ADDR_HI_MASK          0x0000FFFFu
+#define BW_LLC_WB_ERR_ADDR_LO_RESET         0x00000000u
+#define BW_LLC_WB_ERR_ADDR_HI_RESET         0x00000000u
 
 /* Tag error log */
 #define BW_LLC_TAG_CORR_COUNT               0x0160u
 #define BW_LLC_TAG_UNCORR_COUNT             0x0164u
+#define BW_LLC_TAG_CORR_COUNT_RESET         0x00000000u
+#define BW_LLC_TAG_UNCORR_COUNT_RESET       0x00000000u
 
 #define BW_LLC_TAG_FIRST_LOC                0x0168u
 #define BW_LLC_TAG_FIRST_LOC_SET_SHIFT      0u
@@ -169,13 +184,16 @@
 #define BW_LLC_TAG_FIRST_LOC_SLICE_SHIFT    24u
 #define BW_LLC_TAG_FIRST_LOC_SLICE_MASK     0x07000000u
 #define BW_LLC_TAG_FIRST_LOC_DIRTY          0x10000000u
+#define BW_LLC_TAG_FIRST_LOC_RESET          0x00000000u
 
 #define BW_LLC_TAG_FIRST_SYND               0x016Cu
 #define BW_LLC_TAG_FIRST_SYND_MASK          0x000000FFu
+#define BW_LLC_TAG_FIRST_SYND_RESET         0x00000000u
 
 #define BW_LLC_TAG_ERR_STATUS               0x0170u
 #define BW_LLC_TAG_ERR_STATUS_VALID         0x00000001u
 #define BW_LLC_TAG_ERR_STATUS_OVERFLOW      0x00000002u
+#define BW_LLC_TAG_ERR_STATUS_RESET         0x00000000u
 
 /* Per-partition counters; read LO before HI */
 #define BW_LLC_PART_CNT_BASE                0x1000u
@@ -189,5 +207,6 @@
 #define BW_LLC_PART_CNT_HCF_HI              0x14u
 #define BW_LLC_PART_CNT_OCCUPANCY           0x18u
 #define BW_LLC_PART_CNT_HI_MASK             0x0000FFFFu
+#define BW_LLC_PART_CNT_RESET               0x00000000u
 
 #endif /* BW_LLC_REGS_H */
