@@ -25,7 +25,7 @@ include tools/tools.mk
 all: lint test elab
 
 # Lint every build, the macro-mapped default build and the testbench list
-LINT_TARGETS := $(addprefix lint-,$(BUILDS)) lint-asap7 lint-dv
+LINT_TARGETS := $(addprefix lint-,$(BUILDS)) lint-asap7 lint-dv lint-header
 lint:
 	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(LINT_TARGETS)
 
@@ -51,6 +51,21 @@ lint-dv:
 	  --top-module $(TOP) $(BUILD_default)
 	@echo "lint default with checkers: slang"
 	slang -q -Werror -F $(RTL_LIST) -F $(DV_LIST) --top $(TOP) $(BUILD_default)
+
+# Compile the register header with every macro expanded once, so that an error in a macro body
+# fails too
+HEADER := sw/bw_llc_regs.h
+HEADER_CC ?= cc
+HEADER_CFLAGS := -std=c99 -Wall -Wextra -pedantic -Werror -fsyntax-only
+lint-header:
+	@test -f $(HEADER) || { echo "lint header: $(HEADER) is missing" >&2; exit 1; }
+	@mkdir -p $(OUT)/lint
+	@{ echo '#include "$(abspath $(HEADER))"'; echo 'unsigned long bw_llc_header_use[] = {'; \
+	  sed -n -e 's/^#define \(BW_[A-Z0-9_]*\)([a-z]*)[[:space:]].*/  \1(1u),/p' \
+	    -e 's/^#define \(BW_[A-Z0-9_]*\)[[:space:]].*/  \1,/p' $(HEADER); \
+	  echo '};'; } > $(OUT)/lint/header_use.c
+	@echo "lint header: $(HEADER_CC) $(HEADER_CFLAGS), $$(grep -c '^  BW_' $(OUT)/lint/header_use.c) macros"
+	$(HEADER_CC) $(HEADER_CFLAGS) $(OUT)/lint/header_use.c
 
 # Unit, model and top-level tests in parallel; listed known issues are expected to fail.
 # Every simulation writes coverage data, so that the coverage report needs no second run.
