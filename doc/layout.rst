@@ -274,11 +274,12 @@ repairs resized and added, among them 85,394 hold buffers.
 Netlist simulation
 ------------------
 
-The netlist checks below were run on the RTL of commit ``a6bb03f``.
 ``make netlist`` synthesizes the ``min`` build of the full top (1 slice, 8
 ways, 16 sets, 16 MSHRs, 1 partition) with the macros, as the unit
 ``llc_min``, and runs two checks on its netlist in the four-state simulator
-with the platform's cell models and without specify blocks:
+with the platform's cell models and without specify blocks. You can run the
+two checks alone on an existing netlist with ``make netlist-reset`` and
+``make netlist-top``.
 
 * ``make netlist-reset`` starts every register and macro at x, holds
   ``rst_n`` low for 8 cycles with every input at a known value, and then
@@ -290,31 +291,45 @@ with the platform's cell models and without specify blocks:
   commit records are tied to zero and the scoreboard is off. The flat memory
   check of every read stays on.
 
+The checks below were run on the RTL and testbench of commit ``db7846e``,
+which includes the four-state changes to the testbench's commit sampling.
+Those changes read the commit record only when a commit is valid, which never
+happens on the netlist. The times are wall-clock times on the shared machine,
+with the other runs of the team beside them.
+
 .. list-table::
    :header-rows: 1
 
-   * - Check
+   * - Step
      - Result
+     - Time
      - Make target
+   * - Synthesis of ``llc_min``
+     - 506,655 cells, 114,204 of them registers, worst slack +59.3 ps
+     - 3 minutes on 2 threads, 2.4 GB
+     - ``make synth-llc_min SYNTH_THREADS=2``
    * - Control outputs known after reset from x
      - passed, every control output known in all 400 cycles
+     - 5 s, 0.7 GB
      - ``make netlist-reset``
    * - ``top_basic.smoke_every_port_and_slice``
-     - passed in 790 s (4 writes, 5 reads, 1 memory read)
+     - passed (4 writes, 5 reads, 1 memory read, 739 ns of simulated time)
+     - 181 s, of which the test took 146 s, 6.5 GB at the peak while it compiled
      - ``make netlist-top``
 
-The top-level test passed before the four-state changes to the
-testbench's commit sampling were merged. Those changes read the commit
-record only when a commit is valid, which never happens here. A run on the
-merged testbench matched the first one up to the read checks at 373 ns and
-was then stopped to free memory for the layout.
+The same test took 790 s in the earlier run on the RTL of commit
+``a6bb03f``, whose machine load was not recorded. The top-level check needs
+more than 6 GB while it compiles, so do not start it beside a large synthesis
+run.
 
 Two runs of the reset check by hand, not part of the target, showed that it
 can fail: with ``RESET_CYCLES=0`` every handshake output was x, and with 1
-cycle of reset the check passed. The memory-side ID and address outputs
-(``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_arid``, ``m_axi_araddr``) were x
-in every checked cycle while their valid was low, and the slave-side IDs,
-responses and ``prdata`` were known at the end.
+cycle of reset the check passed. Those runs were made on the netlist of commit
+``a6bb03f`` and were not repeated. On the current netlist, as before, the
+memory-side ID and address outputs (``m_axi_awid``, ``m_axi_awaddr``,
+``m_axi_arid``, ``m_axi_araddr``) were x in every checked cycle while their
+valid was low, and the slave-side IDs, responses and ``prdata`` were known at
+the end.
 
 Not run
 -------
