@@ -322,10 +322,12 @@ The same test took 790 s in the earlier run on the RTL of commit
 more than 6 GB while it compiles, so do not start it beside a large synthesis
 run.
 
-Two runs of the reset check by hand, not part of the target, showed that it
-can fail: with ``RESET_CYCLES=0`` every handshake output was x, and with 1
-cycle of reset the check passed. Those runs were made on the netlist of commit
-``a6bb03f`` and were not repeated. On the current netlist, as before, the
+Two runs of the reset check by hand on the same netlist, not part of the
+target, showed that it can fail. With ``RESET_CYCLES=0`` the check failed
+with an unknown control output in all 400 cycles (every handshake output but
+``m_axi_bready``, ``m_axi_rready`` and ``pready``), and with 1 cycle of reset
+it passed. The same was
+seen on the netlist of commit ``a6bb03f``. In the passing runs the
 memory-side ID and address outputs (``m_axi_awid``, ``m_axi_awaddr``,
 ``m_axi_arid``, ``m_axi_araddr``) were x in every checked cycle while their
 valid was low, and the slave-side IDs, responses and ``prdata`` were known at
