@@ -333,6 +333,20 @@ memory-side ID and address outputs (``m_axi_awid``, ``m_axi_awaddr``,
 valid was low, and the slave-side IDs, responses and ``prdata`` were known at
 the end.
 
+The top-level check was also run by hand on a netlist synthesized from a copy
+of the RTL with the bug below, to show that it fails on a data fault. The bug
+is a deliberate test bug, applied to the copy under ``build/`` only and never
+to the design.
+
+.. list-table:: Deliberate test bug for the netlist top-level check
+   :header-rows: 1
+
+   * - Change in the copy
+     - Result
+   * - Bit 0 of every R beat inverted in the response unit (``bw_resp``)
+     - caught: the first read check failed (byte ``0x10c0000`` read
+       ``0x08``, expected ``0x09``) and the check exited 1
+
 Not run
 -------
 
