@@ -141,7 +141,7 @@ in `doc/timing.rst` and `doc/layout.rst`.
 | Line coverage of `rtl/`, whole suite | at least 90% | 96.7% (505 of 522 points) | `make test coverage-report` |
 | Branch coverage of `rtl/`, whole suite | at least 90% | 96.2% (652 of 678 points) | `make test coverage-report` |
 | Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 6 of 6 | `make test coverage-report` |
-| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2,222 ps) | not known for the flat top on the current RTL, which was not synthesized again. On the RTL before the maintenance engine and the tag-error changes the flat top missed by 17 ps. Every unit alone met it on its last run, the slice by 255 ps on the current RTL. | `make synth`, `make synth-slice` |
+| Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | met, worst slack +59.4 ps (RTL of commit `db7846e`) | `make synth-llc` |
 | Clock, 256 KiB slice layout, setup at the slow corner | 450 MHz (2,222 ps) | not met, worst slack -976.2 ps after the clock tree and repair and -916.9 ps after global routing, best of two runs | `make pnr` |
 | Hold, 256 KiB slice layout | no negative slack at either corner | not met, 45,592 endpoints after global routing, worst -544.8 ps after the clock tree (inputs) | `make pnr` |
 | Routed 256 KiB slice | every net routed, no DRC violation | not met, 1,316 router DRC violations | `make pnr` |
@@ -161,10 +161,8 @@ weaknesses found by reasoning or review.
 
 | Issue | Reason |
 |---|---|
-| 450 MHz is not met in the flat top | After two attempts in the RTL the flat default build misses by 17.4 ps at three endpoints of slice 4, on the route from an output queue through the pipeline hold and the fill commit of stage D into the cost unit's lookup queue. That route has 398 ps to spare in the slice built alone. Every unit built alone meets the clock, the slice by 298 ps, the maintenance engine by 354 ps. The flat top has not been synthesized with the maintenance engine and the tag-error changes, and the slice not with both the victim sort and the maintenance ops, see `doc/timing.rst`. `make synth-slice` on the RTL with the maintenance replay slot and the drop of a way whose tag correction does not hold gave +259.1 ps for the slice, with the worst path in the cost unit's period logic. The other units and the flat top were not synthesized again. `make synth-slice` on the current RTL, with the index guards, the correction queue and the reorder fix, gave +255.0 ps. |
 | The 256 KiB slice layout misses setup and hold | After two runs the best setup slack at the slow corner is -976.2 ps after the clock tree and its repair, on the read of the 32 data macros through the multiplexer and SECDED decoder into the fill buffer, which met the clock by 327 ps in synthesis. 46,997 endpoints still miss hold after 85,394 hold buffers, by up to 544.8 ps, because the 20 ps minimum input delay is given against the port while the clock tree adds about 550 ps. The second run reached detailed routing, which left 1,316 DRC violations (97 of them shorts), and extraction refused the layout, so no sign-off slack from extracted wires is known. See the layout guide. |
 | The slice is not proved equal to its RTL | `make equiv` needs two eqcheck jobs. The synthesized 256 KiB slice against its RTL ended undecided after 1,500 s, and two longer runs were stopped for lack of memory on the shared machine, one at 7.9 GB. The routed-against-synthesized job proved the routed netlist of the second run equal to the synthesized one. |
-| The flat top was not synthesized again | `make synth-llc` on the RTL with the maintenance engine and the tag-error changes was stopped after 26 minutes at 13.9 GB, when the shared machine had 1 GB left, so its slack is not known. |
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See `doc/formal.rst`. |
 | Reads past the end of arrays whose size is not a power of two | Every index into an array whose size is not a power of two is now compared with that size, and `make elab` reports none left in any build and fails when one appears. Before the guards it found 16 such reads in the default build and 26 in `mid`, of which it printed 21, because the elaboration log shows at most 20 messages of one kind. No reachable state indexes past the end, but this rests on reasoning, not on a proof. The check of writes past the end relies on a list of forms that the simulator runs otherwise, which the elaboration tool does not claim to be complete, and the testbench checkers are not checked. |
@@ -173,10 +171,10 @@ weaknesses found by reasoning or review.
 | The stuck-tag check follows the last correction written | Found by reasoning, not tested: when the correction queue writes several tags back to back, only the last one written is checked at the next op of its set. A stuck bit in an earlier one is corrected once more, and is dropped after that second correction. |
 | A second upset just after a correction drops the way | Found by reasoning, not tested: an independent upset in a way whose tag was just corrected, arriving in the few cycles before the next op of its set reads the tags, is taken for a correction that did not hold, so the way is dropped as uncorrectable instead of being corrected again. |
 | Port requests have seven replay slots while maintenance waits | Found by reasoning, not measured: while a maintenance op waits to enter, a port request leaves the last free replay slot to it, so port traffic can hold seven of the eight slots during maintenance. |
-| The state row has no check bits | A changed state bit is used as it is and never counted or logged, and no test injects one. The outcomes are listed in the specification, section "Memory errors and ECC". |
+| The state row has no check bits | A changed state bit is used as it is and never counted or logged. The outcomes are listed in the specification, section "Memory errors and ECC". `top_ecc.state_row_changes_follow_the_model` changes valid, dirty, pending, cost and, on builds with more than one partition, partition bits of resident lines and checks those outcomes against the reference model. A valid or dirty bit set on an invalid way is not modelled or tested. |
 | Corrected data words are not scrubbed | A word with a corrected error keeps it in the array, so it is counted on every read and a second upset in the same word makes it uncorrectable. Fill buffers and write-back entries carry no check bits. |
-| The reference model leaves out some outcomes | It does not predict the write-back error log, IRQ bit 0 or a changed state bit, and tag errors met by maintenance ops are not modelled. It does not follow a tag bit held stuck in mid-traffic, so `top_ecc.stuck_tag_bit_does_not_hold_its_set` runs without the scoreboard. It lets each of the three ops committed after a tag correction replay for it, because it cannot tell which of them read the tags before the write. For the same reason, when such an op meets a second error of the set, the model may log that error a few cycles late, so reads of the log under traffic leave the tag fields and the interrupt status unchecked until the slices are idle again. Under traffic the log is predicted only while no write to the log is in progress. |
-| No test is known to catch the bounds fault of the maintenance review | With the bounds fix undone in a copy (`make undone-fixes`), `top_maint.start_uses_the_bounds_it_checked` and `top_maint.bounds_written_around_the_start` still pass on min and odd, although the second writes the start line 2 to 5 cycles before and after the start. The hot-writer and miss-stream tests fail on a copy with the start way, the fence and the replay slots undone, which cannot tell the three fixes apart, and were not run against the default build's copy. |
-| The tests of a second replay were not run against that fault | `top_hazards.write_replayed_twice_keeps_its_place` and `top_hazards.fifth_read_replayed_twice_keeps_its_place` pass on the default, min and odd builds, but no copy of the design that puts a replayed op back at the tail of the replay queue was built, so it is not shown that they catch that fault. |
+| The reference model leaves some outcomes open | It does not model a valid or dirty bit set on an invalid way, whose stored line it does not keep. It lets each of the three ops committed after a tag correction replay for it, because it cannot tell which of them read the tags before the write. For the same reason it may place the drop of a held tag bit, or the log entry of a second error of the set, a few commits away from the design, and then takes the design's handling, so reads of the log under traffic leave the tag fields and the interrupt status unchecked until the slices are idle again. Under traffic the log is predicted only while no write to the log is in progress, and the write-back fields are not predicted under traffic or within 32 cycles of a write-back error report. |
+| No test is known to catch the bounds fault of the maintenance review | With the bounds fix undone in a copy (`make undone-fixes`), `top_maint.start_uses_the_bounds_it_checked`, `top_maint.bounds_written_around_the_start`, `top_maint.bounds_written_while_busy` and `top_maint.bounds_written_just_before_the_start` all pass on min and odd, although between them they write every bound register in the transfer just before the start and in the four transfers after it. By the register timing of the specification a bound write can land between the refusal check and the start only if its access phase falls in the setup or access phase of the `MAINT_CMD` write, which one APB master cannot do, so the fault may not be visible at the ports at all. Catching it needs a checker inside the register block or a proof. The hot-writer and miss-stream tests fail on a copy with the start way, the fence and the replay slots undone, on the min, odd and default builds, which cannot tell the three fixes apart. |
+| The tests of a second replay were not run against that fault | `top_hazards.write_replayed_twice_keeps_its_place` and `top_hazards.fifth_read_replayed_twice_keeps_its_place` pass on the default, min and odd builds, but no copy of the design that puts a replayed op back at the tail of the replay queue was built, so it is not shown that they catch that fault. No commit of the replay queue can be undone to get that fault, so the copy needs a change to the replay queue's RTL. |
 | Two mutants are waived and one is proved only at the smallest size | `make mutants` runs all 40 rows. M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M027 is proved at all five MSHR counts. |
 | CI takes 47 minutes, not half an hour | A run of `.ci/run` on a clean clone took 47.3 minutes on 8 idle cores, of which `make test` took 20.2 minutes and the other six targets 26 minutes together. The whole mutant table, the proofs and the four-state run joined the CI line, no test was shortened, and the unmutated tests that `make mutants` runs first repeat tests that `make test` has already run. |
