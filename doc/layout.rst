@@ -317,6 +317,10 @@ with the other runs of the team beside them.
      - 181 s, of which the test took 146 s, 6.5 GB at the peak while it compiled
      - ``make netlist-top``
 
+Both checks were run again on the same netlist with the tests and reference
+model of commit ``c985528``, whose RTL and testbench are those of ``db7846e``,
+and passed. The two checks then took 195 s together.
+
 The same test took 790 s in the earlier run on the RTL of commit
 ``a6bb03f``, whose machine load was not recorded. The top-level check needs
 more than 6 GB while it compiles, so do not start it beside a large synthesis
@@ -326,9 +330,8 @@ Two runs of the reset check by hand on the same netlist, not part of the
 target, showed that it can fail. With ``RESET_CYCLES=0`` the check failed
 with an unknown control output in all 400 cycles (every handshake output but
 ``m_axi_bready``, ``m_axi_rready`` and ``pready``), and with 1 cycle of reset
-it passed. The same was
-seen on the netlist of commit ``a6bb03f``. In the passing runs the
-memory-side ID and address outputs (``m_axi_awid``, ``m_axi_awaddr``,
+it passed. The same was seen on the netlist of commit ``a6bb03f``. In the
+passing runs the memory-side ID and address outputs (``m_axi_awid``, ``m_axi_awaddr``,
 ``m_axi_arid``, ``m_axi_araddr``) were x in every checked cycle while their
 valid was low, and the slave-side IDs, responses and ``prdata`` were known at
 the end.
