@@ -317,9 +317,10 @@ with the other runs of the team beside them.
      - 181 s, of which the test took 146 s, 6.5 GB at the peak while it compiled
      - ``make netlist-top``
 
-Both checks were run again on the same netlist with the tests, reference
-model and scripts of commit ``5f82d2a``, whose RTL and testbench are those of
-``db7846e``, and passed. The two checks then took 179 s together.
+Both checks were run again on the same netlist with the testbench, tests and
+scripts of commit ``5e9b0f6``, whose RTL is that of ``db7846e``, and passed.
+The two checks then took 133 s together. That testbench holds the block in
+reset until a clock edge has sampled ``rst_n`` low.
 
 The same test took 790 s in the earlier run on the RTL of commit
 ``a6bb03f``, whose machine load was not recorded. The top-level check needs

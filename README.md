@@ -177,8 +177,8 @@ in `doc/timing.rst` and `doc/layout.rst`.
 | Hold, 256 KiB slice layout | no negative slack at either corner | not met, 45,592 endpoints after global routing, worst -544.8 ps after the clock tree (inputs) | `make pnr` |
 | Routed 256 KiB slice | every net routed, no DRC violation | not met, 1,316 router DRC violations | `make pnr` |
 | Routed netlist equal to the RTL | proved | not proved. Routed equals synthesized, synthesized against RTL undecided | `make equiv` |
-| Control outputs known after reset from x, min build netlist | every cycle | passed on the RTL of commit `db7846e`, rerun on `5f82d2a` | `make netlist-reset` |
-| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed on the RTL of commit `db7846e`, 181 s, rerun on `5f82d2a` | `make netlist-top` |
+| Control outputs known after reset from x, min build netlist | every cycle | passed on the RTL of commit `db7846e`, rerun on `5e9b0f6` | `make netlist-reset` |
+| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed on the RTL of commit `db7846e`, 181 s, rerun on `5e9b0f6` | `make netlist-top` |
 
 The layout of one slice reduced to 256 KiB (256 sets), its equivalence check
 and the netlist simulations are described in the layout guide
