@@ -1,6 +1,7 @@
 // Basswood LLC bound checkers, paths relative to this file (-F)
 checkers/bw_cost_chk.sv
 checkers/bw_data_array_chk.sv
+checkers/bw_data_read_chk.sv
 checkers/bw_fifo_chk.sv
 checkers/bw_fill_buf_chk.sv
 checkers/bw_ingress_chk.sv

@@ -10,10 +10,7 @@ module bw_data_array_chk #(
     input logic write,
     input logic [15:0] set,
     input logic [bw_pkg::WAY_W-1:0] way,
-    input bw_pkg::word_mask_t word_en,
-    input bw_pkg::word_mask_t corrected,
-    input bw_pkg::word_mask_t uncorrectable,
-    input logic [bw_pkg::WORDS-1:0][bw_pkg::WORD_CHECK_W-1:0] syndrome
+    input bw_pkg::word_mask_t word_en
 );
 
   import bw_pkg::*;
@@ -27,17 +24,6 @@ module bw_data_array_chk #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reset_seen <= 1'b1;
-    end
-  end
-
-  logic read_seen_q;
-
-  // Note the first read, before which the outputs are undefined
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_seen_q <= 1'b0;
-    end else if (req && !write) begin
-      read_seen_q <= 1'b1;
     end
   end
 
@@ -59,21 +45,6 @@ module bw_data_array_chk #(
   a_write_words :
   assert property (@(posedge clk) disable iff (checks_off) req && write |-> word_en != '0);
 
-  // Decode results
-  a_error_exclusive :
-  assert property (@(posedge clk) disable iff (checks_off)
-      read_seen_q |-> (corrected & uncorrectable) == '0);
-
-  for (genvar word = 0; word < WORDS; word++) begin : g_word
-    a_clean_word :
-    assert property (@(posedge clk) disable iff (checks_off)
-        read_seen_q && syndrome[word] == '0 |-> !corrected[word] && !uncorrectable[word]);
-
-    a_flagged_word :
-    assert property (@(posedge clk) disable iff (checks_off)
-        read_seen_q && syndrome[word] != '0 |-> corrected[word] || uncorrectable[word]);
-  end
-
 endmodule
 
 bind bw_data_array bw_data_array_chk #(
@@ -86,8 +57,5 @@ bind bw_data_array bw_data_array_chk #(
     .write        (data.write),
     .set          (data.set),
     .way          (data.way),
-    .word_en      (data.word_en),
-    .corrected    (data.corrected),
-    .uncorrectable(data.uncorrectable),
-    .syndrome     (data.syndrome)
+    .word_en      (data.word_en)
 );

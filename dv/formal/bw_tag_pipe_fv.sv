@@ -24,10 +24,7 @@ module bw_tag_pipe_fv
     input logic fill_valid,
     input fill_t fill_fields,
     input logic [$clog2(NUM_MSHRS)-1:0] fill_entry,
-    input line_data_t data_rdata,
-    input word_mask_t data_corrected,
-    input word_mask_t data_uncorrectable,
-    input logic [WORDS-1:0][WORD_CHECK_W-1:0] data_syndrome,
+    input logic [WORDS-1:0][WORD_CODE_W-1:0] data_rcode,
     input line_data_t fb_rd_data,
     input byte_mask_t fb_rd_merged,
     input word_mask_t fb_rd_poison,
@@ -97,10 +94,7 @@ module bw_tag_pipe_fv
   // Drive the data path side
   assign fill.valid = fill_valid;
   assign fill.fill = fill_data;
-  assign data.rdata = data_rdata;
-  assign data.corrected = data_corrected;
-  assign data.uncorrectable = data_uncorrectable;
-  assign data.syndrome = data_syndrome;
+  assign data.rcode = data_rcode;
   assign fb.rd_data = fb_rd_data;
   assign fb.rd_merged = fb_rd_merged;
   assign fb.rd_poison = fb_rd_poison;

@@ -12,11 +12,8 @@ interface bw_data_if;
   line_data_t wdata;
   word_mask_t wpoison;
 
-  // Stage E result of the read issued in the previous stage M, held until the next read
-  line_data_t rdata;
-  word_mask_t corrected;
-  word_mask_t uncorrectable;
-  logic [WORDS-1:0][WORD_CHECK_W-1:0] syndrome;
+  // Stage E codewords of the read issued in the previous stage M, held until the next read
+  logic [WORDS-1:0][WORD_CODE_W-1:0] rcode;
 
   modport pipe(
       output req,
@@ -26,10 +23,7 @@ interface bw_data_if;
       output word_en,
       output wdata,
       output wpoison,
-      input rdata,
-      input corrected,
-      input uncorrectable,
-      input syndrome
+      input rcode
   );
   modport array(
       input req,
@@ -39,9 +33,6 @@ interface bw_data_if;
       input word_en,
       input wdata,
       input wpoison,
-      output rdata,
-      output corrected,
-      output uncorrectable,
-      output syndrome
+      output rcode
   );
 endinterface

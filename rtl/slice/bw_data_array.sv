@@ -72,18 +72,8 @@ module bw_data_array #(
       .rdata(read_row)
   );
 
-  // Decode and correct the held read
-  for (genvar word = 0; word < WORDS; word++) begin : g_decode
-    bw_secded_dec #(
-        .DATA_W(WORD_W)
-    ) u_dec (
-        .data(read_row[word*WORD_CODE_W+:WORD_W]),
-        .check(read_row[word*WORD_CODE_W+WORD_W+:WORD_CHECK_W]),
-        .data_out(data.rdata[word*WORD_W+:WORD_W]),
-        .syndrome(data.syndrome[word]),
-        .single(data.corrected[word]),
-        .double(data.uncorrectable[word])
-    );
-  end
+  // Hand the held read over undecoded. Stage O corrects it, because after layout the read
+  // multiplexer of the macros takes the whole cycle.
+  assign data.rcode = read_row;
 
 endmodule

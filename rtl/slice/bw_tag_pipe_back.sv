@@ -61,6 +61,13 @@ module bw_tag_pipe_back
   word_mask_t e_fill_poison;
   op_t o_op;
   result_t o_res;
+  logic [WORDS-1:0][WORD_CODE_W-1:0] o_code;
+  line_data_t o_fill_data;
+  word_mask_t o_fill_poison;
+  line_data_t o_read_data;
+  word_mask_t o_corrected;
+  word_mask_t o_uncorrectable;
+  logic [WORDS-1:0][WORD_CHECK_W-1:0] o_syndrome;
   line_data_t o_data;
   word_mask_t o_poison;
   logic [MAX_TARGETS-1:0] o_sent_q;
@@ -133,7 +140,7 @@ module bw_tag_pipe_back
   assign fb.merge_data = m_op.req.data;
   assign fb.merge_complete = m_res.merge_complete;
 
-  // Stage E, data correction, self-fill line
+  // Stage E, fill buffer copy
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -155,39 +162,7 @@ module bw_tag_pipe_back
   end
   assign e_state_we = e_res.state_we;
 
-  assign fb.line_wr = e_valid && advance && e_res.outcome == OUT_SELF_FILL;
-  assign fb.line_idx = e_res.mshr;
-  assign fb.line_data = data.rdata;
-  assign fb.line_poison = data.uncorrectable;
-
-  // Report every word of a line read, logging the lowest uncorrectable word
-  logic [WORD_IDX_W-1:0] error_word;
-  always_comb begin
-    error_word = '0;
-    for (int w = WORDS - 1; w >= 0; w--) begin
-      if (data.uncorrectable[w]) begin
-        error_word = WORD_IDX_W'(w);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      data_err <= '0;
-    end else begin
-      data_err <= '0;
-      if (e_valid && advance && e_res.data_read) begin
-        data_err.corrected <= data.corrected;
-        data_err.uncorrectable <= data.uncorrectable;
-        data_err.set <= 16'(e_set);
-        data_err.way <= e_res.way;
-        data_err.word <= error_word;
-        data_err.syndrome <= data.syndrome[error_word];
-      end
-    end
-  end
-
-  // Stage O, responses and victim data
+  // Stage O, data correction, self-fill line, responses and victim data
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -202,11 +177,62 @@ module bw_tag_pipe_back
       o_op <= e_op;
       o_res <= e_res;
       o_row <= e_row;
-      o_data <= e_op.kind == OP_FILL ? e_fill_data : data.rdata;
-      o_poison <= e_op.kind == OP_FILL ? e_fill_poison : data.uncorrectable;
+      o_code <= data.rcode;
+      o_fill_data <= e_fill_data;
+      o_fill_poison <= e_fill_poison;
     end
   end
   assign o_state_we = o_res.state_we;
+
+  // Decode and correct the read
+  for (genvar word = 0; word < WORDS; word++) begin : g_decode
+    bw_secded_dec #(
+        .DATA_W(WORD_W)
+    ) u_dec (
+        .data(o_code[word][WORD_W-1:0]),
+        .check(o_code[word][WORD_CODE_W-1:WORD_W]),
+        .data_out(o_read_data[word*WORD_W+:WORD_W]),
+        .syndrome(o_syndrome[word]),
+        .single(o_corrected[word]),
+        .double(o_uncorrectable[word])
+    );
+  end
+
+  assign o_data = o_op.kind == OP_FILL ? o_fill_data : o_read_data;
+  assign o_poison = o_op.kind == OP_FILL ? o_fill_poison : o_uncorrectable;
+
+  // Write the corrected line of a self-fill outside the merged bytes
+  assign fb.line_wr = o_valid && advance && o_res.outcome == OUT_SELF_FILL;
+  assign fb.line_idx = o_res.mshr;
+  assign fb.line_data = o_read_data;
+  assign fb.line_poison = o_uncorrectable;
+
+  // Report every word of a line read, logging the lowest uncorrectable word
+  logic [WORD_IDX_W-1:0] error_word;
+  always_comb begin
+    error_word = '0;
+    for (int w = WORDS - 1; w >= 0; w--) begin
+      if (o_uncorrectable[w]) begin
+        error_word = WORD_IDX_W'(w);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_err <= '0;
+    end else begin
+      data_err <= '0;
+      if (o_valid && advance && o_res.data_read) begin
+        data_err.corrected <= o_corrected;
+        data_err.uncorrectable <= o_uncorrectable;
+        data_err.set <= 16'(o_op.line[SET_W-1:0]);
+        data_err.way <= o_res.way;
+        data_err.word <= error_word;
+        data_err.syndrome <= o_syndrome[error_word];
+      end
+    end
+  end
 
   // Send answers, one per port per cycle
   logic [MAX_TARGETS-1:0] unsent;
@@ -265,10 +291,9 @@ module bw_tag_pipe_back
 
   // Fields that stage O does not need
   logic unused_o;
-  assign unused_o = ^{o_op.line, o_op.fill, o_op.rq_idx, o_op.replay, o_op.set_walk, o_res.src,
-                      o_res.mshr, o_res.mshr_alloc, o_res.evict, o_res.fill_cost, o_res.data_read,
-                      o_res.data_write, o_res.fb_merge, o_res.merge_complete, o_res.outcome,
-                      o_res.way};
+  assign unused_o = ^{o_op.line[LINE_ADDR_W-1:SET_W], o_op.fill, o_op.rq_idx, o_op.replay,
+                      o_op.set_walk, o_res.src, o_res.mshr_alloc, o_res.evict, o_res.fill_cost,
+                      o_res.data_write, o_res.fb_merge, o_res.merge_complete};
 
   // Victim data to the write-back buffer
   assign wb.data_valid = o_valid && advance && o_res.evict_dirty;

@@ -35,6 +35,7 @@ def sources():
     checkers = ROOT / "dv" / "checkers"
     files += [checkers / f"{name}.sv" for name in [
         "bw_mshr_chk", "bw_replay_q_chk", "bw_tag_pipe_chk", "bw_fifo_chk", "bw_data_array_chk",
+        "bw_data_read_chk",
         "bw_fill_buf_chk", "bw_repl_chk", "bw_writeback_chk", "bw_cost_chk", "bw_tag_pipe_cover",
         "bw_cost_cover"]]
     files.append(HERE / "tb_slice.sv")

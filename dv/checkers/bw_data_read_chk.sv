@@ -1,0 +1,49 @@
+// Read correction checker
+
+module bw_data_read_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic read,
+    input bw_pkg::word_mask_t corrected,
+    input bw_pkg::word_mask_t uncorrectable,
+    input logic [bw_pkg::WORDS-1:0][bw_pkg::WORD_CHECK_W-1:0] syndrome
+);
+
+  import bw_pkg::*;
+
+  // Stay silent until the first reset, because simulation may start from random state
+  logic reset_seen = 1'b0;
+  logic checks_off;
+
+  assign checks_off = !rst_n || !reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  // Decode results of an op that read the array
+  a_error_exclusive :
+  assert property (@(posedge clk) disable iff (checks_off) read |-> (corrected & uncorrectable) == '0);
+
+  for (genvar word = 0; word < WORDS; word++) begin : g_word
+    a_clean_word :
+    assert property (@(posedge clk) disable iff (checks_off)
+        read && syndrome[word] == '0 |-> !corrected[word] && !uncorrectable[word]);
+
+    a_flagged_word :
+    assert property (@(posedge clk) disable iff (checks_off)
+        read && syndrome[word] != '0 |-> corrected[word] || uncorrectable[word]);
+  end
+
+endmodule
+
+bind bw_tag_pipe_back bw_data_read_chk u_bw_data_read_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .read         (o_valid && o_res.data_read),
+    .corrected    (o_corrected),
+    .uncorrectable(o_uncorrectable),
+    .syndrome     (o_syndrome)
+);
