@@ -536,6 +536,10 @@ copy on the way to memory.
    * - self_fill_pending, self_fill_keeps_row
      - Design review: the pending self-fill way and the self-fill that keeps
        cost and partition
+   * - merge_around_self_fill
+     - Partial writes merged into a self-filled line in the cycle before, in
+       and after its line write in stage O, and the line that the fill op
+       writes back
    * - line_ops, set_ops
      - Maintenance: each operation by line, and by set with every filter, on
        dirty, clean and absent lines, then a read-back. The LFSR steps only at

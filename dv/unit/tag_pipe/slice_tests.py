@@ -308,6 +308,47 @@ async def self_fill_pending(dut):
 
 
 @cocotb.test()
+async def merge_around_self_fill(dut):
+    """Partial writes merged into a self-filled line in the cycles around the self-fill's stage O."""
+    env = SliceEnv(dut, latency=20)
+    await env.start()
+    rng = random.Random(23)
+    first_mask = 0x0000_0000_0000_000F
+    merge_masks = [0x0000_0000_0000_0FF0, 0x0000_0000_00FF_FF00, 0xFF00_0000_0000_0003]
+    lines = []
+    seen = set()
+
+    # Sweep one merge over the cycles after the self-fill, then send three merges right behind it
+    rounds = [[gap] for gap in range(6)] + [[0, 0, 0]] * 4
+    for index, gaps in enumerate(rounds):
+        line = line_in_set(env, index % env.num_sets, 2 + index // env.num_sets)
+        lines.append(line)
+        env.read(0, line)
+        await env.wait_idle()
+        env.write(0, line, random_data(rng), mask=first_mask)
+        for port, gap in enumerate(gaps, start=1):
+            await env.cycles(gap)
+            env.write(port, line, random_data(rng), mask=merge_masks[port - 1])
+        env.read(0, line)
+        await env.wait_idle()
+
+        # A merge writes the fill buffer in M, one cycle after its commit, and the self-fill
+        # writes its line in O, three cycles after its commit
+        writes = commits_for(env, line, (OP_WRITE,))
+        self_fill = [c for c in writes if c["outcome"] == OUT_SELF_FILL]
+        assert len(self_fill) == 1, f"round {index}: {outcome_names(writes)}"
+        merges = [c for c in writes if c["outcome"] == OUT_MERGE]
+        offsets = [c["cycle"] + 1 - (self_fill[0]["cycle"] + 3) for c in merges]
+        seen.update(offsets)
+        dut._log.info("round %d: merges at %s cycles from the self-fill's line write", index, offsets)
+
+    await read_back(env, lines)
+    dut._log.info("merge offsets seen: %s", sorted(seen))
+    assert {-1, 0, 1} <= seen, f"merges did not land in every cycle around the line write: {sorted(seen)}"
+    env.check()
+
+
+@cocotb.test()
 async def self_fill_keeps_row(dut):
     """A self-fill keeps the cost and partition that the state row holds."""
     env = SliceEnv(dut, latency=20)

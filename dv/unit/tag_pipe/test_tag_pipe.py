@@ -73,7 +73,8 @@ def run(name, testcase, extra_env=None, module="slice_tests"):
 SMALL_TESTS = [
     "main_path", "random_traffic", "random_hot_lines", "same_line_back_to_back", "merge_before_fill",
     "four_targets_then_write", "fifth_target_wakeup", "cost_saturated", "self_fill_pending",
-    "self_fill_keeps_row", "streaming_misses", "read_hit_rate", "line_order_wait", "reset_mid_traffic",
+    "self_fill_keeps_row", "merge_around_self_fill", "streaming_misses", "read_hit_rate", "line_order_wait",
+    "reset_mid_traffic",
 ]
 
 ERROR_TESTS = [
