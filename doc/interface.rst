@@ -470,7 +470,7 @@ has an error, one per word: a corrected word in ``ERR_CORR_COUNT`` and an
 uncorrectable word in ``ERR_UNCORR_COUNT``. A poisoned word reads as
 uncorrectable, so it is counted on every read too. An uncorrectable word is
 also logged (``ERR_FIRST_LOC``) and sets ``IRQ_STATUS`` bit 1. A slice
-reports the words of one read in the third cycle after the read's commit.
+reports the words of one read in the fourth cycle after the read's commit.
 
 Tag errors
 ^^^^^^^^^^

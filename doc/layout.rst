@@ -228,7 +228,10 @@ each 20.3 by 166.6 um, so the multiplexer spans several hundred microns and
 most of the delay is in buffered wire. The same path met the clock by 327 ps
 in synthesis, which has no wires. A register stage between the macro
 outputs and the decoder, or a macro placement that keeps the data macros
-together, is the likely remedy. Neither was tried.
+together, is the likely remedy. The RTL now registers the raw codewords in
+stage E and decodes them in stage O (microarchitecture guide, section "Slice
+pipeline"). The layout has not been run again on that RTL, so the results
+above are those of the RTL before the change.
 
 The large hold misses are at inputs, and paths between registers miss hold
 by at most 42.8 ps at the fast corner. The clock reaches the registers 529

@@ -184,13 +184,15 @@ taken there. The stages are A, T, C, D, M, E and O.
        fill buffer. A fill reads its fill buffer here.
      - state RAM write, data RAM read or write
    * - E
-     - Decodes and corrects the data words. A self-fill writes the corrected
-       line into its fill buffer (only bytes that no write merged) and marks
-       uncorrectable words as poisoned. Reports data errors.
+     - Registers the raw codewords of the line read in M, undecoded, and the
+       fill buffer copy of a fill.
      -
    * - O
-     - Pushes answers into the output queue of each destination port. Sends
-       the data of a dirty victim to its write-back entry.
+     - Decodes and corrects the data words. A self-fill writes the corrected
+       line into its fill buffer (only bytes that no write merged) and marks
+       uncorrectable words as poisoned. Reports data errors. Pushes answers
+       into the output queue of each destination port. Sends the data of a
+       dirty victim to its write-back entry.
      -
 
 The outcomes are those of the interface specification, section "Cache
@@ -203,13 +205,13 @@ behaviour". The RAM work of each outcome is as follows.
    * - Outcome
      - Data path
    * - Read hit
-     - Line read in M, corrected in E, answered in O.
+     - Line read in M, registered in E, corrected and answered in O.
    * - Write hit of whole 64-bit words
      - Enabled words written in M with fresh check bits, B answer in O.
    * - Write hit with a partial word (self-fill)
-     - MSHR allocated for the line, way marked pending, line read in M into
-       the fill buffer in E, write bytes merged in M, B answer in O. The fill
-       op writes back only the words that merges touched.
+     - MSHR allocated for the line, way marked pending, line read in M and
+       written into the fill buffer in O, write bytes merged in M, B answer in
+       O. The fill op writes back only the words that merges touched.
    * - Merge into a live MSHR
      - A read is added as a target. A write merges its bytes into the fill
        buffer in M and is answered in O.
@@ -220,8 +222,8 @@ behaviour". The RAM work of each outcome is as follows.
        buffer and needs no fetch. A write miss is answered in O.
    * - Fill
      - Tag written in T, state written in M, data written in M from the fill
-       buffer, read targets answered in O from the fill-buffer copy held in
-       E.
+       buffer, read targets answered in O from the fill-buffer copy
+       registered in E.
 
 Fills
 ~~~~~
@@ -444,6 +446,63 @@ leaves D, because the fill op carries the targets on to O. A younger op of
 the line then hits, so a line cannot have two live MSHRs. The MSHR index is
 the memory read's ``arid`` and the fill buffer index.
 
+Self-fill line write
+~~~~~~~~~~~~~~~~~~~~
+
+A self-fill that commits in D in cycle c reads its line in M (c + 1), holds
+the raw codewords in E (c + 2) and writes the corrected line into its fill
+buffer in O (c + 3). The line write also raises the fill event, so the fill op
+of the MSHR enters stage A in c + 3 at the earliest and reads the buffer in M
+in c + 7 at the earliest.
+
+Every write that finds the MSHR live merges into the fill buffer in M,
+beginning with the self-fill's own bytes and, through the recheck in D, the
+op directly behind it. The table gives the result of a merge in each cycle
+around the line write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Merge in M
+     - Op
+     - Result
+   * - c + 1
+     - the self-fill itself
+     - The merge mask is set before the line write, which skips those bytes.
+   * - c + 2
+     - the op directly behind
+     - The merge mask is set before the line write, which skips those bytes.
+   * - c + 3
+     - the second op behind
+     - The merge wins the byte, and the line write skips the bytes merged in
+       that cycle.
+   * - c + 4 and later
+     - the third op behind and later ops
+     - The merge overwrites the line's bytes and sets the mask.
+
+In every case the merged bytes hold the newest merge and the other bytes hold
+the corrected line. The line's poison is added to the entry in every case. A
+word whose bytes were all merged reads as good at the fill op's read, whether
+its merges came before or after the line write.
+
+No other writer or reader meets the entry in these cycles. A self-fill sends
+no fetch, so no memory beat or write-back copy targets the entry, and the
+entry cannot be allocated again before its fill op has left D. The fill op's
+read in M is the only read of the entry, and its earliest cycle is four
+cycles after the line write. Ops ahead of the fill op merge in M before the
+fill op reaches M, and ops behind it find the MSHR freed and hit the line
+after the fill op has written it. In the data array, nothing writes the line
+between the self-fill's read and its line write, because writes ahead of the
+self-fill wrote in M before it, and writes behind it merge into the fill buffer.
+
+The data error report is registered in O and is seen in the fourth cycle after
+the read's commit (interface specification, section "Data errors"). Every
+report follows its commit by the same number of cycles, so reports keep the
+order of their reads. The test ``tag_pipe::merge_around_self_fill`` merges
+into a self-filled line in the cycle before, in and after the line write, and
+reads the line back after its fill.
+
 Write-back entry lifetime
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -501,7 +560,9 @@ RAM enables, MSHR and replay-queue updates, fill-buffer merges, write-back
 allocation, the fetch order, the classification and the LFSR step are all
 qualified with ``advance``, so no stage repeats a RAM access or a state change
 while held. The RAM wrappers keep their read data until the next read, so E
-and O find their data intact afterwards. Memory beats keep arriving during a
+still registers the right codewords when the hold ends, and the self-fill line
+write and the data error report of the op in O happen once, in the cycle it
+leaves. Memory beats keep arriving during a
 hold, and their fill events wait in the fill-ready queue.
 
 Tag errors
@@ -543,7 +604,7 @@ on its next pass. Each tag error therefore gives one report on ``tag_err``
 and one tag write, and a set with errors in several ways takes one pass per
 way.
 
-Data errors are reported on ``data_err``, one bit per word, from stage E of
+Data errors are reported on ``data_err``, one bit per word, from stage O of
 every op that read the data array (a read hit, a self-fill, a dirty victim
 and a line that maintenance writes back). The two reports go to the register block on separate ports, so a
 tag error and a data error in the same cycle are both counted.
@@ -903,9 +964,9 @@ Read-hit latency
    * - 5
      - M, data RAM read
    * - 6
-     - E, correction
+     - E, raw codewords registered
    * - 7
-     - O, answer pushed into the output queue
+     - O, correction, answer pushed into the output queue
    * - 8
      - Answer at the head of the output queue, loaded into the response
        crossbar register
@@ -963,6 +1024,10 @@ The following choices keep stages within the clock:
 
 * Stage C compares tags raw and replays on a nonzero syndrome, so the
   correction is off the compare path.
+* The data array returns raw codewords, and stage E registers them before any
+  logic. The read multiplexer of the data macros spans several hundred
+  microns in the layout and takes the cycle of E alone, and stage O decodes
+  and corrects.
 * The replacement pick works on cost levels and needs no subtraction.
 * Memory R beats are registered in ``bw_writeback`` before the fill buffer,
   so no path runs from a memory port into stage A. This costs one cycle in the

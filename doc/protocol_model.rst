@@ -159,7 +159,9 @@ memory beat and a merge in the same cycle are modelled with the merge winning.
 The MSHR stops matching when its fill op leaves D, and the fill op reads the
 fill buffer in M. A self-fill marks its way pending in D. A fill op may enter
 A in the cycle its last beat arrives, or in the cycle after the self-fill's
-line is read in M.
+line is read in M. The RTL writes that line and raises the fill event in stage
+O, one cycle later than the model, and merged bytes win over the line in
+either order, so the model lets the fill op in earlier than the RTL does.
 
 A line-order replay is ready when no op to its line is ahead of it in the
 queue or between A and D. Other replays wake when a fill op leaves D. A
