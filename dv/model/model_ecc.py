@@ -33,7 +33,7 @@ SOURCE_TAG = "tag"
 SOURCE_DATA = "data"
 
 # Report cycle after the commit, and the interrupt status bit of an uncorrectable error
-REPORT_DELAY = {SOURCE_TAG: 1, SOURCE_DATA: 3}
+REPORT_DELAY = {SOURCE_TAG: 1, SOURCE_DATA: 4}
 IRQ_BIT = {SOURCE_TAG: 1 << 3, SOURCE_DATA: 1 << 1}
 
 # Cycles from a report to the registers that a read's setup phase sees: captures, status bits and the

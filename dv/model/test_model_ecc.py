@@ -233,11 +233,11 @@ def test_log_under_traffic_follows_the_register_delays():
     line, _ = resident(model)
     model.ecc.inject_data(0, SET, 2, 5, 1 << 3 | 1 << 60)
     commit(model, read(line), 10)
-    # Reported in cycle 13: the capture shows from setup 15 and the count from setup 16
-    assert model.ecc.expected_log_at(14)["err_status"] == 0
-    at_capture = model.ecc.expected_log_at(15)
+    # Reported in cycle 14: the capture shows from setup 16 and the count from setup 17
+    assert model.ecc.expected_log_at(15)["err_status"] == 0
+    at_capture = model.ecc.expected_log_at(16)
     assert (at_capture["err_status"], at_capture["err_uncorr_count"], at_capture["irq_ecc"]) == (1, 0, 1 << 1)
-    assert model.ecc.expected_log_at(16)["err_uncorr_count"] == 1
+    assert model.ecc.expected_log_at(17)["err_uncorr_count"] == 1
     assert model.ecc.expected_log()["err_uncorr_count"] == 1
 
 
