@@ -466,6 +466,75 @@ above, which was measured before the maintenance engine was merged. The RTL
 with both the guards and the maintenance replay slot has not been
 synthesized.
 
+Data array read
+~~~~~~~~~~~~~~~
+
+The layout of the 256 KiB slice missed the clock on the data array read, from
+the row select of the data RAM wrapper through the read multiplexer of the 32
+data macros and the SECDED decoders into the fill buffer and the data error
+flags (layout guide, section "Results"). Stage E now registers the raw
+codewords (``u_pipe.u_back.o_code``), and stage O decodes them. ``make
+synth-slice_256k`` was run on the RTL just before this change and on the RTL
+with it. Both runs used the stage list of ``syn/stages.txt``, in which
+``data_read``, ``data_correct`` and ``data_write`` were added, with the two
+stages that need ``o_code`` replaced in the run before by the paths into
+``u_fill_buf.poison_q`` and ``u_pipe.u_back.data_err``. The paths from the row
+select and into the two worst endpoints were timed on both netlists by the
+same stage timing, given a list of these paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - With the codeword register
+   * - Cells (registers)
+     - 364,120 (79,086)
+     - 365,110 (79,676)
+   * - Area (um²)
+     - 172,427
+     - 172,617
+   * - Worst slack (ps)
+     - +318.6, input ``maint.valid`` to ``u_pipe.t_op``
+     - +145.3, ``cfg_q`` to ``u_cost.u_period.band_lo_end_q``
+   * - Estimate (ps)
+     - +383
+     - +338
+   * - From ``u_data.u_ram.g_macro.u_asap7.g_rows.read_row_q`` (ps)
+     - +686.9, to ``u_fill_buf.data_q``
+     - +1,594.4, to ``u_pipe.u_back.o_code``
+   * - Any start to ``u_fill_buf.poison_q`` (ps)
+     - +618.9
+     - not timed
+   * - Any start to ``u_pipe.u_back.data_err`` (ps)
+     - +708.1, from the row select
+     - not timed
+   * - Stage ``data_read``, any start to ``o_code`` (ps)
+     - no such register
+     - +891.5, from the output queue count through the hold
+   * - Stage ``data_correct``, from ``o_code`` (ps)
+     - no such register
+     - +466.0, to the storage of an output queue
+   * - Stage ``data_write``, from ``u_fill_buf.data_q`` (ps)
+     - +957.5, to the write data pins of a data macro
+     - +926.1, to the write data pins of a data macro
+   * - Any start to ``u_cost.u_period.band_lo_end_q`` (ps)
+     - +489.2, from the input ``rst_n``
+     - +145.3
+   * - Any start to ``u_pipe.t_op`` (ps)
+     - +318.6
+     - +360.5
+
+The path from the row select gained 907.5 ps, because it now ends at the
+codeword register. The correction in stage O and the write data of stage M
+(fill buffer read, SECDED encoder and the macro write pins) keep more than
+460 ps. The worst path of the run with the change lies in the cost unit's
+period logic, whose RTL is unchanged, and the same endpoint had +489.2 ps in
+the run before. Earlier runs of this unit gave +264.0 ps and +327.0 ps on
+paths into other period registers of the cost unit (below). The difference is therefore put down to
+the spread between runs of the synthesis. The layout has not been run on the
+RTL with the codeword register, so the effect of the wires is not known.
+
 Known misses
 ------------
 
