@@ -123,6 +123,18 @@ time. The longest job, the reach of the tag pipeline bound, used 174 seconds
 of processor time, so the target should take about three minutes on four free
 cores, which has not been measured.
 
+Once stage O took over the data correction, whose decoders now lie inside the
+tag pipeline harness, ``make formal`` was run again with two jobs at a time,
+while the load average of the shared machine stood between 30 and 58. The
+first run passed ten jobs, and ``tag_pipe`` and ``tag_pipe_reach`` reached the
+900-second limit, the reach with every cover statement but the reuse of a
+freed MSHR. The two jobs were then run again. ``tag_pipe`` passed in 878 s of
+wall time (126 s of processor time). ``tag_pipe_reach`` reached the limit once
+more, and passed on a third run, alone, in 646 s (193 s of processor time). The
+processor times are within a third of those in the table, so the limit was
+reached because of the load on the machine. The whole target has not passed in
+one run on this RTL.
+
 Properties and assumptions
 --------------------------
 
@@ -272,7 +284,8 @@ it starts an operation from idle, after the last report of the one before
 (``bw_maint_chk``: ``a_cfg_stable``, ``a_valid_busy`` and ``a_done_idle``).
 The data path is free: fill-ready events come at any time after a miss for any
 live MSHR without a fill op in flight, the fill buffer, data array, write-back
-buffer and cost learning return any values, and the output queues may refuse
+buffer and cost learning return any values (the data array any codewords, which
+the decoders of stage O in the harness correct), and the output queues may refuse
 answers at any cycle, which holds the pipeline. The way masks of the next
 cycle (``next_way_mask``) may change every cycle. Tags may hold any value from
 power-up, so tag errors and their corrections are part of the search.
