@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each fault below was shown with a concrete case,
 and the plan was fixed before the RTL was written. A second reading of the
 plan, and the protocol models of the slice (see the protocol model guide),
-added further cases. The last column names the test or run that would fail on
-the original plan. ``tag_pipe::name`` is a test of the slice testbench in
+added further cases. The last column names the test or run that covers each
+case, or says that none does. ``tag_pipe::name`` is a test of the slice testbench in
 ``dv/unit/tag_pipe``, and ``top_module::name`` a top-level test module in
 ``dv/tests``, run by ``make test`` through ``dv/tests/test_top.py`` on the
 builds that its suite lists.
@@ -111,10 +111,11 @@ Plan review
      - medium
      - Raw tag compare with syndromes alongside and replay on a nonzero
        syndrome. Victim eligibility starts in C.
-     - ``make synth`` (timing guide): stage C now has about 600 ps of slack
-       and stage D about 200 ps from its own registers. Victim eligibility is
-       still formed in D, and the slice built alone misses by 133 ps on the
-       path from the way-mask input (known issue)
+     - ``make synth-slice`` (timing guide, section "Tag pipeline stages C
+       and D"). On the current RTL stage C has +564.4 ps, its victim sort
+       +567.1 ps and stage D +259.6 ps from its own registers. The victim
+       sort moved to stage C after the slice built alone had missed by
+       133 ps on the path from the way-mask input.
    * - Single-beat read hits saturate near 76% per port because one slice
        output register blocks the response crossbar.
      - medium

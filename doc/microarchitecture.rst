@@ -907,8 +907,9 @@ Budgets
 Design figures are derived from the RTL. Measured figures come from ``make
 test``, which runs ``dv/tests/test_top.py`` with the tests of
 ``dv/tests/top_perf.py`` on the default build against a memory model with a
-read latency of 100 cycles. The measured figures below were taken with the
-bound checkers left out of the simulation build.
+read latency of 100 cycles. The measured figures below were taken on the
+current RTL with the bound checkers in the simulation build, as ``make test``
+builds it.
 
 .. list-table::
    :header-rows: 1
@@ -938,8 +939,11 @@ bound checkers left out of the simulation build.
    * - Clock
      - 450 MHz (2.22 ns) at the slow corner
      - about 1.7 32-bit adds of logic per stage after the macro output delay
-     - not measured, because no synthesis timing run of the full design has
-       been made
+     - met by the flat top with 59.4 ps to spare (``make synth-llc``) and
+       by the slice built alone with 255.0 ps (``make synth-slice``), both
+       on the RTL before stage E registered the data codewords, and by the
+       256 KiB slice with 145.3 ps on the RTL with that register (``make
+       synth-slice_256k``). The layout misses it (layout guide).
 
 Read-hit latency
 ~~~~~~~~~~~~~~~~
@@ -1058,3 +1062,13 @@ Known limitations
   not only at the fill that clears the last pending way, so it replays once
   for each fill of its set during its wait. A maintenance line op wakes at
   every fill of its slice, like a read.
+* A memory response that answers no outstanding request, such as a late R
+  of a request from before a reset, is written into the fill buffer of its
+  ID and its last beat queues a fill for an MSHR that may hold no miss. The
+  fill-ready and fetch-order queues rely on one event per MSHR and have no
+  overflow check outside the bound checkers. This was found by reading the
+  RTL and is not tested.
+* A range of line ops has one op in flight between the engine and the
+  slices, so a slice that does not take its op holds the range for every
+  slice. Line ops therefore run at most one per cycle for the whole block.
+  This was found by reading the RTL and is not measured.

@@ -89,6 +89,10 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - default, min, odd, mid
      - ways split between partitions, requesters spread, misses into few sets
      - every allocation in the commit record lies inside the mask
+   * - top_partition.masks_change_under_random_traffic
+     - default, min, odd, mid
+     - random reads and writes from all 64 requesters into three sets per slice, more lines than ways, random memory latency and backpressure, with way masks and the requester map rewritten while requests are in flight
+     - data, and every victim and outcome against the reference model, watchdog 6,000 cycles
    * - top_partition.shrunk_mask_keeps_lines_resident
      - default, min, odd, mid
      - fill a set, shrink the mask to way 0
@@ -165,6 +169,14 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - default, min, odd
      - in the first and last slice, four reads that take every target of a 900-cycle miss, a fifth read, a word write to the line after the fifth read's first replay, then three rounds of fills in other sets
      - the fifth read replays again behind the write and commits first, the four targets and the fifth read return memory's bytes for the written word, a later read returns the written word
+   * - top_hazards.write_after_fifth_read_hits_behind_its_fill
+     - default, min, odd
+     - in slice 0, a miss in set 1, then 1 to 3 cycles later four reads that take every target of a 150-cycle miss in set 2 and a fifth read that replays, and a one-byte write to that line sent 150 to 163 cycles after the miss, each pair of delays on new lines
+     - every outcome against the scoreboard, in particular no replay of the write two or more cycles after the fifth read hit
+   * - top_soak.random_mix_seed_2_write_after_fifth_read
+     - min
+     - the random mix of ``top_basic`` with seed 2, cut at 2,176 requests
+     - as ``top_basic.random_mix_with_backpressure``
    * - top_hazards.drained_write_backs_take_a_full_burst
      - default, min, odd
      - in the first and last slice, a one-way mask over 16 sets that each hold a dirty line, bursts of 16 full-line write misses while memory refuses writes: the first use of the write-back entries, a burst after every entry has had its B and the pipeline stood idle for 200 cycles, and a burst to the lines that those drained entries named, then a burst of 17
@@ -189,7 +201,7 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
 
 Every test also checks, on every cycle, that a valid that met a low ready stays high with the same payload (slave R and B, memory AR, AW and W), that no slave port takes AR or AW during reset, and that the run makes progress: a test fails when no request, response or non-replay commit happens for its stated number of cycles while work is outstanding.
 
-Not covered at the ports yet: errors in the state RAM, which has no check bits, and tag errors met by maintenance ops. Maintenance has its own module, described below.
+Changed state bits and tag errors met by maintenance ops are tested in ``top_ecc``, and maintenance has its own module, both described below.
 
 Reference model and scoreboard
 ------------------------------
@@ -272,6 +284,12 @@ Model tests
      - A read under traffic sees a capture from the second cycle after the report and a count from the third, and the tag fields are left open while an op behind a correction has left the next error of its set
    * - ``test_model_ecc.py::test_two_slices*``, ``test_one_uncorrectable_word*``, ``test_register_writes*``
      - The capture takes the lowest slice and then the lowest word, overflow is set exactly when an error is counted and not captured, and writes clear the counts, captures and interrupt causes
+   * - ``test_model_ecc.py::test_write_back_log*``
+     - The write-back log captures a poisoned write-back alone, counts later errors as overflow, keeps the capture after a clear of the valid bit, takes the lowest slice among reports of one cycle with both flags, captures a report of the cycle in which a clear acts, and leaves interrupt bit 0 open after a clear that meets a report
+   * - ``test_model_ecc.py::test_state_changes*``
+     - Valid cleared keeps the occupancy and makes the line miss, dirty and pending set and cleared as written, a pending valid way still hits, and changes outside the table of the specification are refused
+   * - ``test_model_ecc.py::test_a_held_tag_bit*``
+     - A held tag bit is corrected once and then dropped by the next read of the set, and once let go while its way is invalid it leaves no error
    * - ``test_model_registers.py::*``
      - Reset values, the BUILD word, refused writes (PSLVERR), unmapped and unaligned offsets, byte strobes, the two-cycle effect delay, the partition lookup at acceptance, SLICE_STATUS two cycles after a limit write, and partition counters read after traffic has stopped
 
@@ -342,7 +360,7 @@ Not covered by these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 
-The tag and data error log is predicted by ``expected_error_log`` for reads made once the slices are idle, and by ``expected_error_log_at`` for reads made under traffic, with the register delays of the register guide. Under traffic the tag fields and the interrupt status are left open while an op behind a tag correction has left the next error of its set to a later op, because the model cannot tell whether that op read the tags before or after the correction was written. The write-back error log and interrupt bit 0 are not predicted, so the tests check them themselves. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Another op of a set whose tag was corrected may replay without another cause when it is one of the three ops that the slice commits next after the op that handled the error and was accepted before that op committed, because the specification lets those ops replay and the model does not know which of them read the tags before the corrected tag was written. The op that handled the correction may not replay again for it, and no op may replay behind a dropped way. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
+The tag and data error log is predicted by ``expected_error_log`` for reads made once the slices are idle, and by ``expected_error_log_at`` for reads made under traffic, with the register delays of the register guide. Under traffic the tag fields and the interrupt status are left open while an op behind a tag correction has left the next error of its set to a later op, because the model cannot tell whether that op read the tags before or after the correction was written. The write-back error log and interrupt bit 0 are predicted from the report in the cycle after each B that carried poisoned words or an error response, with the capture rules of the register guide. A clear that meets a report within two cycles leaves its field open until the next clear, and the write-back fields are not compared when a report falls within 32 cycles of the model's cycle, because a test reads the log registers one after another before it asks the model. A held tag bit is followed with the rule of the specification that the next op of the set to read the tags after a correction was written drops the way when it finds the error again. Which op that is may differ between the model and the design within the three commits after the correction, and the model then takes the design's handling as it does for other tag errors. Changed state bits follow the table of the specification, and a change that the table does not cover (valid or dirty set on an invalid way, pending cleared, a partition that the build lacks) stops the test with an injection error. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Another op of a set whose tag was corrected may replay without another cause when it is one of the three ops that the slice commits next after the op that handled the error and was accepted before that op committed, because the specification lets those ops replay and the model does not know which of them read the tags before the corrected tag was written. The op that handled the correction may not replay again for it, and no op may replay behind a dropped way. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
 Error-path tests
 ----------------
 
@@ -385,7 +403,7 @@ RAM error tests
 
 The module ``top_ecc`` runs on the default, min and odd builds. It changes
 bits of the tag and data RAM rows that the interface specification names
-for error injection, while every slice is idle except for the stuck bit
+for error injection, while every slice is idle except for the stuck bits
 below, and tells the scoreboard which bits it changed. Every test checks the counts of the error
 log against its own expectation and every log register against the
 reference model, reads the RAM rows to check the stored codes, and runs the
@@ -451,9 +469,9 @@ scoreboard, which checks every commit record, read value and response code.
        more lines of its set than it has ways, from every port. Every read
        completes with memory's data, each correction is followed by one drop
        (``TAG_CORR_COUNT`` equals ``TAG_UNCORR_COUNT``), and the capture
-       holds the stuck way with the syndrome of the stuck bit. The bit is
-       written back in mid-traffic, which the reference model does not
-       follow, so this test runs without the scoreboard.
+       holds the stuck way with the syndrome of the stuck bit. This test
+       runs without the scoreboard, and
+       ``stuck_tag_bit_under_the_model`` repeats it with the scoreboard on.
    * - random_traffic_with_ram_errors
      - Twelve rounds of random reads and writes with memory read errors and
        backpressure. After each round the slices go idle and up to four
@@ -480,6 +498,34 @@ scoreboard, which checks every commit record, read value and response code.
        six times from random ports while the log registers are read one
        after another. Every read is compared with the model's log for its
        own cycle, and with the whole log once the slices are idle.
+   * - write_back_log_follows_the_model
+     - In the first and last slice, a write-back with a poisoned word, one
+       answered with SLVERR, a poisoned one followed by a failed one 32
+       cycles after its B, and one that is both. ``ERR_STATUS`` bits 11:8,
+       ``WB_ERR_ADDR`` and ``IRQ_STATUS`` bit 0 equal the test's own
+       expectation and the model's, which must predict every case.
+   * - tag_errors_met_by_maintenance_ops
+     - In the first and last slice, one-bit and two-bit tag errors in a
+       dirty line to be cleaned and in a clean line of the same set, met by
+       a range clean of the line (line op), and in the first slice also by
+       a clean of all (set op), which walks every set.
+       The op of the set replays once, a corrected dirty line is written
+       back and a dropped one is not, and the log equals the model's.
+   * - state_row_changes_follow_the_model
+     - In the first and last slice, ``valid`` cleared on a dirty line (a
+       miss from memory, and the occupancy is not given back), ``dirty``
+       cleared and set before an eviction (no write-back, one write-back),
+       the cost of one way of a full set changed before a miss, on builds
+       with more than one partition the partition of a line changed from 0
+       to 1 before its eviction (the eviction takes the occupancy of
+       partition 1), and ``pending`` set on a valid line (it still hits and
+       a miss per way of its set takes another way). The scoreboard checks
+       every outcome, and the occupancy is compared with the model's.
+   * - stuck_tag_bit_under_the_model
+     - The case of ``stuck_tag_bit_does_not_hold_its_set`` with three rounds
+       of reads and the scoreboard on. Every commit record, read value and
+       log register is checked against the model, and each correction is
+       followed by one drop.
 
 The module ``top_ecc_log`` runs on the default and min builds. It changes
 the same RAM rows with the scoreboard off and reads the error log.
@@ -730,6 +776,242 @@ no miss. Checkers of the slave ports sample the reset in each antecedent,
 because a simulator that evaluates ``disable iff`` on current values would
 not disable the attempt that starts at the edge that releases reset.
 
+Soak run
+--------
+
+``make soak`` runs the random top-level tests with many seeds and with longer
+traffic than ``make test``. It is not part of CI. Each run is one test on one
+build with one seed N, which seeds both the test's own stimulus
+(``BW_TB_SEED``) and the simulator's random initial state, while CI uses seed
+1 for both. Every run has the scoreboard and every bound checker on. A run
+fails on a failed test, a crash of the simulator or of Python, a run that
+takes longer than the wall-clock limit, and a missing results file, and the
+target then exits 1. Runs are started seed by seed, so that a soak stopped
+by ``SOAK_HOURS`` or by an interrupt has run every build and test of each
+seed before the last one it reached. An interrupt lets the runs in progress
+finish and still prints the summary.
+``build/soak/summary.txt`` gives the runs, failures and transactions per build
+and test, and ``build/soak/results.jsonl`` one line per run.
+
+.. list-table:: Arguments of ``make soak``
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``SOAK_SEEDS``
+     - ``1-20``
+     - a count (``50``), a range (``100-199``) or a list (``3,17,40``)
+   * - ``SOAK_SCALE``
+     - 4
+     - factor on the transaction or round count of each random test
+       (``BW_TB_SCALE``)
+   * - ``SOAK_BUILDS``
+     - every build
+     - builds to run, each test only on the builds whose suite holds it
+   * - ``SOAK_TESTS``
+     - every test below
+     - tests to run, as ``module.test``
+   * - ``SOAK_TIMEOUT``
+     - 1800
+     - wall-clock seconds that one run may take
+   * - ``SOAK_HOURS``
+     - 0 (no limit)
+     - hours after which no new run is started
+   * - ``JOBS``
+     - all cores
+     - runs at a time
+
+The tests below are run. The random mix, partition, maintenance and error
+tests confine their addresses to two or three sets per slice with more lines
+than ways, so that lines are evicted and requests meet pending ways and
+replays. In ``make test`` the scaled counts are those of the table.
+
+.. list-table:: Tests of the soak run
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - Traffic
+     - Scaled count
+   * - top_basic.smoke_every_port_and_slice
+     - all
+     - one line per port and slice, from random initial state
+     - none
+   * - top_basic.random_mix_with_backpressure
+     - all
+     - random shapes, memory latency and stalls, R and B backpressure
+     - 1,200 requests
+   * - top_reset.reset_in_mid_traffic
+     - all
+     - reset with up to 160 requests in flight
+     - 3 rounds
+   * - top_order.same_id_over_slices_keeps_order
+     - all
+     - one ID per port over every slice, memory latency up to 160 cycles
+     - 3 rounds
+   * - top_partition.victims_stay_inside_masks
+     - default, min, odd, mid
+     - misses from every partition
+     - 600 requests
+   * - top_partition.masks_change_under_random_traffic
+     - default, min, odd, mid
+     - way masks and requester map rewritten under traffic, backpressure
+     - 800 requests
+   * - top_maint.operations_under_random_traffic
+     - default, min, odd
+     - clean and clean-invalidate of the whole cache and of a partition
+       under traffic, backpressure
+     - 3 operations with 500 requests each
+   * - top_errors.random_traffic_with_memory_errors
+     - all
+     - read and write-back errors at the memory ports, backpressure
+     - 800 requests
+   * - top_ecc.random_traffic_with_ram_errors
+     - default, min, odd
+     - single and double errors in tag and data rows between rounds of
+       traffic, read errors at the memory ports
+     - 12 rounds
+   * - top_ecc.error_log_read_under_traffic
+     - default, min, odd
+     - error log registers read while the erroneous lines are read
+     - 8 rounds
+   * - top_hazards (all three tests)
+     - default, min, odd
+     - directed replay and write-back cases, random data
+     - none
+
+Results
+~~~~~~~
+
+The soak run below was run with ``make soak JOBS=3 SOAK_SEEDS=1-500
+SOAK_SCALE=3 SOAK_HOURS=1.3 SOAK_TIMEOUT=1200`` on a shared machine whose
+load stayed between 40 and 60, so it reached only the first seeds. A shorter
+run of the same tests on the min, odd and mid builds (seeds 2001 and 2002)
+ran beside it while the other builds compiled.
+
+.. list-table:: Soak run at scale 3 (``make soak``)
+   :header-rows: 1
+
+   * - Build
+     - Runs
+     - Seeds
+     - Failed runs
+     - Transactions
+     - Simulation time (min, summed over runs)
+   * - min
+     - 130
+     - 1 to 10
+     - 1
+     - 183,806
+     - 26.2
+   * - odd
+     - 123
+     - 1 to 10
+     - 0
+     - 184,731
+     - 30.4
+   * - mid
+     - 63
+     - 1 to 9
+     - 0
+     - 101,586
+     - 17.2
+   * - max
+     - 45
+     - 1 to 9
+     - 0
+     - 65,495
+     - 28.6
+   * - default
+     - 117
+     - 1 to 9
+     - 0
+     - 186,401
+     - 76.8
+   * - all
+     - 478
+     - 1 to 10
+     - 1
+     - 722,019
+     - 179.2
+
+The run took 78.3 minutes of wall time, of which the five builds took about
+18 minutes to compile. Seed 10 was reached on min and odd only. The longest
+run took 109 seconds, so no run came near the limit of 1,200 seconds, and no
+run crashed or left no result. The shorter run beside it took 9.0 minutes for
+42 runs (seeds 2001 and 2002 on min, seed 2001 on odd and mid) with 68,132
+transactions and no failure. The only failed run is the second fault below.
+
+Two faults were found. Neither changes data or a response, and neither
+hangs.
+
+.. list-table:: Faults found by the soak run
+   :header-rows: 1
+
+   * - Case
+     - Where
+     - Expected
+     - Seen
+     - Now
+   * - With a simulator seed other than 1, a bound checker fails at time 0
+       or in the first cycle on 7 of 16 seeds of
+       ``top_basic.smoke_every_port_and_slice`` on the min build
+     - testbench
+     - no checker judges state that no reset has touched
+     - ``a_no_starving``, ``a_req_tag``, ``a_r_quiet_in_reset`` and
+       ``a_reset_quiet`` fail at 0 or 1 ns, because the simulator starts
+       ``clk`` and ``rst_n`` at random values and may take an edge at time
+       0 before cocotb drives them
+     - fixed in the testbench. The wrapper holds the block in reset until
+       an edge has sampled ``rst_n`` low, and the two reset-quiet checks
+       wait for a second edge. Then 40 seeds of
+       ``smoke_every_port_and_slice`` passed on min. That the time-0 edge
+       is not a real one rests on reasoning, because the outputs were low
+       after the first edge that cocotb drives in every run of the soak
+   * - Seed 2 of ``top_basic.random_mix_with_backpressure`` on the min
+       build, scale 3. A read misses line 0x60001, three reads merge and a
+       fifth replays. A fill of another line wakes the fifth read, its own
+       fill commits in cycle 8552 and the read hits in 8554. A write of 19
+       single bytes into the line, accepted in 8488, is first decided in
+       8556
+     - design
+     - the write self-fills in 8556, because the read committed two cycles
+       before and no other replay cause holds
+     - the write replays in 8556 and self-fills in 8560, and the
+       scoreboard stops with "replay without a cause". Without the other
+       fill the directed test sees the read hit five cycles after its fill
+       and a write decided two cycles after that hit self-fill, as the
+       specification says
+     - open, listed in ``dv/known_issues.txt`` as
+       ``top_soak.random_mix_seed_2_write_after_fifth_read`` (min) and as
+       the directed ``top_hazards.write_after_fifth_read_hits_behind_its_fill``,
+       which fails on the default, min and odd builds
+
+Not covered
+~~~~~~~~~~~
+
+The soak run leaves these out:
+
+* The maintenance, RAM error and hazard tests on the mid and max builds, and
+  the partition tests on max, because their suites leave those builds out.
+* Tag and data RAM errors injected while traffic is in flight. The RAM error
+  tests of the soak list inject between rounds while every slice is idle.
+  The stuck tag bit, write-back log, state row and maintenance tag error
+  tests of ``top_ecc`` and the new bounds tests of ``top_maint`` came in
+  after the soak run and are not in its list.
+* Reset during a maintenance operation or with RAM errors pending. Only
+  ``top_reset`` resets in mid-traffic.
+* Memory errors together with maintenance or RAM errors in one test.
+* Unsupported and exclusive bursts, the cost and threshold tests, the error
+  log counting tests and the cocotbext-axi masters.
+* The four-state simulator, which runs only the fixed seeds of ``make
+  four-state``.
+
+The transaction counts of the summary come from the line that each test
+logs at its end, so ``top_reset`` counts only its last round and the tests
+that do not reach ``env.end()`` count none.
+
 Top-level maintenance tests
 ---------------------------
 
@@ -887,6 +1169,20 @@ operation can commit.
        SLVERR
      - done after that B, ``ERR_STATUS`` write-back bits and address,
        ``IRQ_STATUS`` bit 0 and ``irq`` once the bit is enabled
+   * - bounds_written_while_busy
+     - default, min, odd
+     - the four bound registers written in the four transfers right after
+       a range clean's ``MAINT_CMD`` write, the range narrowed or moved up,
+       for a line walk and for a set walk
+     - exactly the dirty lines of the range that the start checked reach
+       memory
+   * - bounds_written_just_before_the_start
+     - default, min, odd
+     - each bound register alone written in the transfer just before a
+       range clean's ``MAINT_CMD`` write: the end line lowered and raised,
+       the start line raised and lowered, and the end and start line moved
+       by the high registers into the next 4 GiB, which makes a set walk
+     - exactly the dirty lines of the range that the check saw reach memory
 
 The cycle budgets are the testbench's cycle watchdogs: no progress for the
 test's stated number of cycles while a request or a maintenance operation is
@@ -920,6 +1216,14 @@ its errors and go on, so that the done budget decides.
      - ``bounds_written_around_the_start``
      - passes
      - passes
+   * - The engine takes the bounds that the refusal check read
+     - ``bounds_written_while_busy``
+     - passes
+     - passes
+   * - The engine takes the bounds that the refusal check read
+     - ``bounds_written_just_before_the_start``
+     - passes
+     - passes
    * - Start way, fence and replay slots
      - ``clean_of_all_under_a_hot_writer``
      - fails, set op with the wrong start way
@@ -937,9 +1241,21 @@ its errors and go on, so that the done budget decides.
      - fails, done not within the budget
      - fails, done not within the budget
 
-No top-level test is known to catch the bounds fault. Both bounds tests pass
-with the fix undone, although the second writes the start line 2 to 5
-cycles before and after the start.
+The same copy was also built as the default build (rows U10 and U11), where
+``clean_of_all_under_a_hot_writer`` fails with a set op with the wrong start
+way and ``clean_of_all_beside_a_stream_of_misses`` with a missing replay, so
+the default build's copy cannot tell the three fixes apart either.
+
+No top-level test is known to catch the bounds fault. All four bounds
+tests pass with the fix undone, although between them they write every
+bound register in the transfer just before the start and in the four
+transfers after it. The check reads the bounds in the setup phase of the
+``MAINT_CMD`` write, and a bound write shows in the register from the cycle
+after its own access phase. For a bound write to land between the check and
+the start, its access phase would have to fall in the setup or access phase
+of the ``MAINT_CMD`` write, which one APB master cannot do. The fault may
+therefore not be visible at the ports at all. Catching it needs a checker
+inside the register block or a proof.
 
 The queue of tag corrections in stage D is undone the same way, with the RTL
 and the testbench top as they stood before it. On the odd build
@@ -987,3 +1303,7 @@ the ops behind the first correction.
    * - ``test_write_back_of_a_line_with_a_bad_word_counts_it_and_poisons_it``
      - A clean-invalidate write-back reads the line, counts its corrected
        and uncorrectable words and sends the uncorrectable word poisoned
+   * - ``test_set_op_handles_a_tag_error_of_its_set_before_it_acts``
+     - A set op replays once for each bad tag of its set, drops a dirty way
+       with a two-bit error without writing it back, corrects a one-bit
+       error, and a further replay without a tag error is caught

@@ -360,7 +360,7 @@ class Scoreboard:
         refused, changes = self.registers.write(addr, data, strb)
         if not refused:
             self.model.ecc.flush(cycle + 1)
-            self.model.ecc.register_write(addr, data & byte_mask_bits(strb))
+            self.model.ecc.register_write(addr, data & byte_mask_bits(strb), cycle)
         if changes:
             self.model.schedule(cycle + 2, 1, self.model.set_config, changes)
         self.stats["reg_writes"] += 1
@@ -580,16 +580,31 @@ class Scoreboard:
         """Record bits flipped in a RAM word by the testbench in ``cycle``.
 
         target: "tag" for the tag of ``way`` in ``set``, "data" for word
-        ``word`` (0 to 7) of the way's line. ``flip`` is the mask of code
-        bits flipped, as the error-injection section of the specification
-        numbers them.
+        ``word`` (0 to 7) of the way's line, "state" for the nine state
+        bits of the way. ``flip`` is the mask of bits flipped, as the
+        error-injection section of the specification numbers them (for
+        the state, bit 8 valid down to bits 3:0 partition).
         """
         self._enqueue(cycle, PRIORITY_ACCEPT, self._on_ram_error, slice, target, set, way, word, flip)
+
+    def stuck_tag_bit(self, cycle, slice, set, way, bit, value=None):
+        """Record that the testbench holds code bit ``bit`` of a tag row at ``value`` from ``cycle`` on,
+        writing it back after every write of the row, or lets it go again when ``value`` is None."""
+        self._enqueue(cycle, PRIORITY_ACCEPT, self._on_stuck_tag_bit, slice, set, way, bit, value)
+
+    def _on_stuck_tag_bit(self, cycle, slice, set, way, bit, value):
+        self.stats["stuck_tag_bits"] += value is not None
+        if value is None:
+            self.model.ecc.release_tag_bit(slice, set, way)
+        else:
+            self.model.ecc.stick_tag_bit(slice, set, way, bit, value)
 
     def _on_ram_error(self, cycle, slice, target, set, way, word, flip):
         self.stats[f"ram_errors_{target}"] += 1
         if target == "tag":
             self.model.ecc.inject_tag(slice, set, way, flip)
+        elif target == "state":
+            self.model.ecc.inject_state(slice, set, way, flip)
         else:
             self.model.ecc.inject_data(slice, set, way, word, flip)
 
@@ -601,7 +616,7 @@ class Scoreboard:
         """
         if cycle is not None:
             self._catch_up(cycle)
-        return self.model.ecc.expected_log()
+        return self.model.ecc.expected_log(cycle)
 
     def expected_error_log_at(self, cycle):
         """Return the error log that an APB read with its access phase in ``cycle`` sees, under traffic.
@@ -1092,6 +1107,7 @@ class Scoreboard:
         self.model.slices[slice].live_write_backs -= 1
         if resp != RESP_OKAY:
             self.stats["mem_write_errors"] += 1
+        self.model.ecc.write_back_done(slice, entry, resp != RESP_OKAY)
 
     def _write_back_state(self, entry):
         return f"awid {entry.awid} aw cycle {entry.aw_cycle} written {entry.written} b cycle {entry.b_cycle}"

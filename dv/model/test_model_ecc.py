@@ -5,7 +5,24 @@ import random
 import pytest
 
 from model_defs import LINE_ALL, OUT_HIT, OUT_MISS, OUT_REPLAY, OUT_SELF_FILL
-from model_ecc import DATA_CODE, POISON_FLIP, SOURCE_DATA, SOURCE_TAG, CLEAN, CORRECTED, UNCORRECTABLE, Secded, tag_code
+from model_ecc import (
+    CLEAN,
+    CORRECTED,
+    DATA_CODE,
+    InjectionError,
+    POISON_FLIP,
+    SOURCE_DATA,
+    SOURCE_TAG,
+    UNCORRECTABLE,
+    WB_OVERFLOW,
+    WB_POISON,
+    WB_RESP_ERR,
+    WB_VALID,
+    Secded,
+    WriteBackError,
+    WriteBackLog,
+    tag_code,
+)
 from model_testkit import commit, fill, install, one_slice_model, read, write
 
 SET = 5
@@ -263,3 +280,94 @@ def test_op_accepted_after_a_correction_was_found_is_not_behind_it():
     early.accept_cycle, late.accept_cycle = 9, 12
     assert model.ecc.replay_explained(0, early, 13)
     assert not model.ecc.replay_explained(0, late, 13)
+
+
+def test_write_back_log_takes_the_first_report_and_counts_the_rest():
+    log = WriteBackLog()
+    assert log.values() == {"wb_status": 0, "wb_addr": 0, "irq_write_back": 0}
+
+    # A poisoned write-back alone
+    log.add(WriteBackError(0, 0x40, True, False, b_cycle=180))
+    log.settle()
+    assert log.values() == {"wb_status": WB_VALID | WB_POISON, "wb_addr": 0x40 * 64, "irq_write_back": 1}
+
+    # Error responses of two slices in one later cycle overflow
+    log.add(WriteBackError(2, 0x81, False, True, b_cycle=260))
+    log.add(WriteBackError(1, 0x82, False, True, b_cycle=260))
+    log.settle()
+    assert log.values()["wb_status"] == WB_VALID | WB_OVERFLOW | WB_POISON
+
+    # Cleared with nothing near, the capture stays until the next one, which takes the lowest slice
+    log.clear("valid", 300, False)
+    log.clear("overflow", 300, False)
+    assert log.values() == {"wb_status": WB_POISON, "wb_addr": 0x40 * 64, "irq_write_back": 1}
+    log.add(WriteBackError(2, 0x81, False, True, b_cycle=360))
+    log.add(WriteBackError(1, 0x82, True, True, b_cycle=360))
+    log.settle()
+    assert log.values()["wb_status"] == WB_VALID | WB_OVERFLOW | WB_POISON | WB_RESP_ERR
+    assert log.values()["wb_addr"] == 0x82 * 64
+
+
+def test_write_back_log_orders_a_report_after_a_clear_of_its_cycle():
+    # A report in the cycle in which the clear acts is captured after it
+    log = WriteBackLog()
+    log.add(WriteBackError(0, 0x40, False, True, b_cycle=99))
+    log.add(WriteBackError(0, 0x41, False, True, b_cycle=150))
+    log.clear("valid", 151, False)
+    log.settle()
+    assert log.values()["wb_addr"] == 0x41 * 64
+
+    # A clear that the model cannot order against a report leaves the field open
+    log.clear("irq", 160, True)
+    assert log.values()["irq_write_back"] is None
+    log.clear("irq", 400, False)
+    assert log.values()["irq_write_back"] == 0
+
+
+def test_state_changes_follow_the_table_of_the_specification():
+    model = one_slice_model()
+    slice_model = model.slices[0]
+    lost, kept, marked = (line_of(model, tag) for tag in (0x41, 0x42, 0x43))
+    install(model, 0, SET, 0, lost, dirty=True)
+    install(model, 0, SET, 1, kept, dirty=True)
+    install(model, 0, SET, 2, marked)
+
+    # Valid cleared: the line misses and its occupancy stays
+    model.ecc.inject_state(0, SET, 0, 1 << 8)
+    assert commit(model, read(lost), 10, mshr_index=0).outcome == OUT_MISS
+    assert slice_model.occupancy[0] == 3
+
+    # Dirty cleared and set, pending set on a valid way that still hits, cost changed
+    model.ecc.inject_state(0, SET, 1, 1 << 7)
+    model.ecc.inject_state(0, SET, 2, 1 << 7 | 1 << 6 | 0x3 << 4)
+    ways = slice_model.set_ways(kept)
+    assert not ways[1].dirty and ways[2].dirty and ways[2].pending and ways[2].cost == 3
+    assert commit(model, read(marked), 20).outcome == OUT_HIT
+
+    # Changes the table does not cover are refused
+    with pytest.raises(InjectionError):
+        model.ecc.inject_state(0, SET, 5, 1 << 8)
+    with pytest.raises(InjectionError):
+        model.ecc.inject_state(0, SET, 1, 1)
+
+
+def test_a_held_tag_bit_costs_one_correction_and_one_drop_per_line():
+    model = one_slice_model()
+    line, _ = resident(model, way=3, tag=0x51)
+    other = line_of(model, 0x52)
+    code = model.ecc.stored_tag(line)
+    model.ecc.stick_tag_bit(0, SET, 3, 0, (code & 1) ^ 1)
+
+    # The first op corrects the tag, and the next one after the write finds it wrong again and drops the way
+    request = read(line)
+    assert "corrected tag in way 3" in commit(model, request, 10).reason
+    assert "uncorrectable tag in way 3" in commit(model, request, 20).reason
+    assert commit(model, request, 30, mshr_index=0).outcome == OUT_MISS
+    log = model.ecc.expected_log()
+    assert (log["tag_corr_count"], log["tag_uncorr_count"]) == (1, 1)
+    assert log["tag_first_synd"] == model.ecc.tag_code.columns[0]
+
+    # A read of another line, with the bit released while it holds the wrong value, meets nothing more
+    model.ecc.release_tag_bit(0, SET, 3)
+    assert commit(model, read(other), 40, mshr_index=1).outcome == OUT_MISS
+    assert model.ecc.expected_log()["tag_uncorr_count"] == 1
