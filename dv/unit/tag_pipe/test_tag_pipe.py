@@ -35,6 +35,7 @@ def sources():
     checkers = ROOT / "dv" / "checkers"
     files += [checkers / f"{name}.sv" for name in [
         "bw_mshr_chk", "bw_replay_q_chk", "bw_tag_pipe_chk", "bw_fifo_chk", "bw_data_array_chk",
+        "bw_data_read_chk",
         "bw_fill_buf_chk", "bw_repl_chk", "bw_writeback_chk", "bw_cost_chk", "bw_tag_pipe_cover",
         "bw_cost_cover"]]
     files.append(HERE / "tb_slice.sv")
@@ -72,7 +73,8 @@ def run(name, testcase, extra_env=None, module="slice_tests"):
 SMALL_TESTS = [
     "main_path", "random_traffic", "random_hot_lines", "same_line_back_to_back", "merge_before_fill",
     "four_targets_then_write", "fifth_target_wakeup", "cost_saturated", "self_fill_pending",
-    "self_fill_keeps_row", "streaming_misses", "read_hit_rate", "line_order_wait", "reset_mid_traffic",
+    "self_fill_keeps_row", "merge_around_self_fill", "streaming_misses", "read_hit_rate", "line_order_wait",
+    "reset_mid_traffic",
 ]
 
 ERROR_TESTS = [
