@@ -6,7 +6,7 @@ from collections import defaultdict, deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, RisingEdge
+from cocotb.triggers import Event, FallingEdge, RisingEdge
 
 from llc_agents import (
     AR,
@@ -275,12 +275,12 @@ class LlcEnv:
 
     # Setup
 
-    async def start(self, reset_cycles=8, wait_init=True):
+    async def start(self, reset_cycles=8, wait_init=True, on_release=None):
         self.dut.rst_n.value = 0
         self.dut.core_issued_count.value = self.cores.packed()
         cocotb.start_soon(Clock(self.dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False))
         self._tick_task = cocotb.start_soon(self._tick())
-        await self.reset(reset_cycles, wait_init)
+        await self.reset(reset_cycles, wait_init, on_release)
 
     async def reset(self, cycles=8, wait_init=True, on_release=None):
         """Hold reset for the given cycles; cycle 0 starts at the first edge that sees it released.
@@ -292,6 +292,9 @@ class LlcEnv:
         self.dut.rst_n.value = 0
         for _ in range(cycles):
             await RisingEdge(self.dut.clk)
+        # Release at the falling edge. At the last reset edge the clock loop may run after this task,
+        # and it would then count that edge as cycle 0.
+        await FallingEdge(self.dut.clk)
         self._abandon()
         if on_release is not None:
             on_release()
