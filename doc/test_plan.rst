@@ -81,10 +81,14 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - default, min
      - limit writes, THRESH_INIT
      - SLICE_STATUS threshold clamped at once in every slice
+   * - top_reset.reset_alone
+     - all
+     - a power-on reset of one cycle, then two resets of eight cycles while idle, with the reset traffic below
+     - the reset checks below
    * - top_reset.reset_in_mid_traffic
      - all
-     - three resets with about 150 requests in flight, AR and AW held valid during reset, a read, a write and an APB read presented in the first cycle after reset
-     - no handshake in reset, nothing accepted before INIT_STATUS, APB answered at once, data after reset
+     - resets of 8, 1 and 3 cycles, each with about 150 requests in flight, with the reset traffic below
+     - the reset checks below, and data after every reset
    * - top_partition.victims_stay_inside_masks
      - default, min, odd, mid
      - ways split between partitions, requesters spread, misses into few sets
@@ -186,6 +190,30 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - 600 new lines per slice, one slice at a time, 100-cycle memory
      - memory R beats at least 85% of one per cycle
 
+
+Both reset tests drive the same traffic around every reset. While ``rst_n`` is low, AR, AW and W are held valid on every slave port. APB transfers are set up in reset (a write of ``POLICY_MODE``, a read of ``ID`` and a refused write of ``ID``, as far as the reset is long), and one more is set up in the last reset cycle and completes in the cycle before cycle 0 (a write of ``IRQ_ENABLE`` or a read of ``ID``). In cycle 0 every slave port presents a full-line read and a full-line write, and APB sets up a read of ``ID``. The checks are listed below, where ``W`` is ``max(NUM_SETS, HIST_ENTRIES / 32) + 2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - When
+     - Check
+   * - Every cycle with ``rst_n`` low
+     - ``awready``, ``wready`` and ``arready`` of every slave port are 0
+   * - Every cycle after an edge that samples ``rst_n`` low
+     - ``bvalid`` and ``rvalid`` of every slave port, ``awvalid``, ``wvalid`` and ``arvalid`` of every memory port and ``irq`` are 0, and ``bready`` and ``rready`` of every memory port are 1
+   * - Every cycle from the first reset edge on
+     - ``pready`` is 1
+   * - APB transfer set up in reset
+     - it completes, ``pslverr`` is 0, a read returns 0, and ``POLICY_MODE`` and ``IRQ_ENABLE`` read 0 after initialization
+   * - APB read set up in cycle 0
+     - access phase in cycle 1, ``ID`` value, no PSLVERR
+   * - AR and AW held valid from cycle 0
+     - each accepted in cycle ``W`` on every port (2,050 on default and max, 258 on odd, 130 on min and mid)
+   * - After the first accept
+     - ``INIT_STATUS`` bit 0 set and the data of the eight requests
+
+A level that reads as unknown on the four-state simulator counts as a mismatch. The cycle before the first edge of the power-on reset is checked like every other cycle with ``rst_n`` low.
 
 Every test also checks, on every cycle, that a valid that met a low ready stays high with the same payload (slave R and B, memory AR, AW and W), that no slave port takes AR or AW during reset, and that the run makes progress: a test fails when no request, response or non-replay commit happens for its stated number of cycles while work is outstanding.
 
