@@ -49,6 +49,10 @@ class ResetMonitor:
         self.edge = 0
         self.started = False
         self.setup_in_reset = None
+        self.setup_write = False
+        self.low_edges = 0
+        self.release_edge = None
+        self.first_accept = None
         self.transfers = []
         self.errors = []
         self.reported = 0
@@ -62,6 +66,9 @@ class ResetMonitor:
     def mark(self, label):
         self.label = label
         self.edge = 0
+        self.low_edges = 0
+        self.release_edge = None
+        self.first_accept = None
 
     async def run(self):
         dut = self.dut
@@ -71,8 +78,9 @@ class ResetMonitor:
             self.edge += 1
             low = level(dut.rst_n) == "0"
 
-            # Levels of the cycle that this edge ends
+            # Check the levels of the cycle that this edge ends
             if low:
+                self.low_edges += 1
                 for signal in self.slave_readies:
                     self.expect(signal, 0)
             if previous_low:
@@ -80,6 +88,14 @@ class ResetMonitor:
                     self.expect(signal, 0)
                 for signal in self.memory_readies:
                     self.expect(signal, 1)
+            # Count the first AR accept from the release edge on its own
+            if previous_low and not low:
+                self.release_edge = self.edge
+                self.first_accept = None
+            elif self.release_edge is not None and self.first_accept is None:
+                if level(dut.s0_axi_arvalid) == "1" and level(dut.s0_axi_arready) == "1":
+                    self.first_accept = self.edge - self.release_edge - 1
+
             if low or self.started:
                 self.expect(dut.pready, 1)
                 self.started = True
@@ -98,8 +114,11 @@ class ResetMonitor:
                 self.setup_in_reset = None
             previous_low = low
 
-    def check(self, log, in_reset_transfers):
+    def check(self, log, reset_cycles, in_reset_transfers):
         """Log the mismatches of this reset; every transfer set up in it must have completed."""
+        if self.low_edges != reset_cycles:
+            self.errors.append(f"{self.label}: {self.low_edges} edges sampled rst_n low, expected {reset_cycles}")
+        log.info("%s: the monitor counts the first AR accept of port 0 in cycle %s", self.label, self.first_accept)
         seen = self.transfers.count(self.label)
         if seen != in_reset_transfers:
             self.errors.append(f"{self.label}: {seen} APB transfers set up in reset completed, "
@@ -173,7 +192,7 @@ async def checked_reset(env, monitor, cycles, straddle, present, label):
     return pairs + 1
 
 
-async def check_first_cycle(env, monitor, requests, in_reset_transfers):
+async def check_first_cycle(env, monitor, requests, reset_cycles, in_reset_transfers):
     """Accept cycles of the requests from cycle 0, then the data and the registers."""
     label = monitor.label
     expected = walk_cycle(env.build)
@@ -204,7 +223,7 @@ async def check_first_cycle(env, monitor, requests, in_reset_transfers):
         value = await env.reg_read(addr, check=False)
         if value != 0:
             monitor.errors.append(f"{label}: register {addr:#06x} reads {value:#x} after a write in reset")
-    monitor.check(env.log, in_reset_transfers)
+    monitor.check(env.log, reset_cycles, in_reset_transfers)
 
 
 @cocotb.test()
@@ -225,13 +244,13 @@ async def reset_alone(dut):
         present()
 
     await env.start(reset_cycles=1, wait_init=False, on_release=release)
-    await check_first_cycle(env, monitor, requests, 1)
+    await check_first_cycle(env, monitor, requests, 1, 1)
 
     # Reset again while idle
     for round_index, straddle in enumerate(STRADDLING_TRANSFERS):
         requests, present = first_cycle_requests(env, stim, 0x710000 + 16 * round_index)
         transfers = await checked_reset(env, monitor, 8, straddle, present, f"idle reset {round_index}")
-        await check_first_cycle(env, monitor, requests, transfers)
+        await check_first_cycle(env, monitor, requests, 8, transfers)
     await env.end()
     monitor.finish()
 
@@ -243,7 +262,7 @@ async def reset_in_mid_traffic(dut):
     monitor = ResetMonitor(env)
     cocotb.start_soon(monitor.run())
     await env.start()
-    monitor.check(env.log, 0)
+    monitor.check(env.log, 8, 0)
     rng = random.Random(env.seed + 31)
     stim = Stimulus(env, rng)
     for mem in env.mems:
@@ -268,6 +287,6 @@ async def reset_in_mid_traffic(dut):
         requests, present = first_cycle_requests(env, stim, 0x900000 + 16 * round_index)
         straddle = STRADDLING_TRANSFERS[round_index % len(STRADDLING_TRANSFERS)]
         transfers = await checked_reset(env, monitor, cycles, straddle, present, f"mid-traffic reset {round_index}")
-        await check_first_cycle(env, monitor, requests, transfers)
+        await check_first_cycle(env, monitor, requests, cycles, transfers)
     await env.end()
     monitor.finish()
