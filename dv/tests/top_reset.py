@@ -8,7 +8,7 @@ from cocotb.triggers import RisingEdge
 from llc_agents import TestbenchError, ready_pattern
 from llc_defs import NUM_PORTS
 from llc_env import LlcEnv
-from llc_stimulus import Stimulus
+from llc_stimulus import Stimulus, scaled
 
 ID = 0x0000
 ID_VALUE = 0x42574C43
@@ -20,6 +20,8 @@ IRQ_ENABLE = 0x0034
 IN_RESET_TRANSFERS = [(True, POLICY_MODE, 1), (False, ID, 0), (True, ID, 0x1234)]
 # Transfers set up at the last low edge and completed in the cycle before cycle 0
 STRADDLING_TRANSFERS = [(True, IRQ_ENABLE, 0xF), (False, ID, 0)]
+# Reset lengths of the rounds in mid-traffic
+RESET_CYCLES = (8, 1, 3)
 
 
 def level(signal):
@@ -273,12 +275,14 @@ async def reset_in_mid_traffic(dut):
     for port in env.ports:
         port.rready_fn = ready_pattern(port.rng, 0.7)
 
-    for round_index, cycles in enumerate((8, 1, 3)):
+    for round_index in range(scaled(3)):
+        cycles = RESET_CYCLES[round_index % len(RESET_CYCLES)]
+
         # Start traffic and reset while it is in flight
         pool = [0x800000 + index * 5 for index in range(48)]
         for index in range(160):
             env.send(index % 4, stim.burst(rng.choice(pool), rng.random() < 0.5, ident=rng.randrange(8)))
-        await env.cycles(150 + 40 * round_index)
+        await env.cycles(150 + 40 * (round_index % 3))
         in_flight = len(env.outstanding) + sum(len(p.ar_queue) + len(p.aw_queue) for p in env.ports)
         env.log.info("round %d: reset with %d requests in flight", round_index, in_flight)
 
