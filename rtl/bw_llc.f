@@ -47,6 +47,10 @@ slice/bw_out_q.sv
 slice/bw_tag_pipe_tags.sv
 slice/bw_tag_pipe_state.sv
 slice/bw_tag_pipe_decide.sv
+slice/bw_tag_pipe_admit.sv
+slice/bw_tag_pipe_lookup.sv
+slice/bw_tag_pipe_fix.sv
+slice/bw_tag_pipe_commit.sv
 slice/bw_tag_pipe_back.sv
 slice/bw_tag_pipe.sv
 slice/bw_slice.sv

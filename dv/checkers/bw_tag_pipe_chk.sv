@@ -218,8 +218,8 @@ bind bw_tag_pipe bw_tag_pipe_chk #(
     .effects({
       data.req,
       state_write,
-      tag_read,
-      tag_write,
+      u_lookup.tag_read,
+      u_lookup.tag_write,
       fb.merge,
       fb.line_wr,
       fb.alloc,
@@ -259,9 +259,9 @@ bind bw_tag_pipe bw_tag_pipe_chk #(
     .maint_valid(maint_valid),
     .maint_ready(maint_ready),
     .rq_free(rq_free),
-    .reserved_new(reserved_new),
+    .reserved_new(u_admit.reserved_new),
     .rq_maint(rq_maint),
-    .reserved_maint(reserved_maint),
+    .reserved_maint(u_admit.reserved_maint),
     .maint_done(maint_done),
     .d_set_walk(d_op.set_walk),
     .d_outcome(d_res.outcome),
@@ -282,6 +282,6 @@ bind bw_tag_pipe bw_tag_pipe_chk #(
     .occ_drop(evt.occ_drop),
     .tag_err_corrected(tag_err.corrected),
     .tag_err_uncorrectable(tag_err.uncorrectable),
-    .fix_push(fix_push),
-    .fix_placed(fix_placed)
+    .fix_push(u_fix.fix_push),
+    .fix_placed(u_fix.fix_placed)
 );

@@ -83,7 +83,7 @@ class Injector:
         return self.env.dut.u_llc.g_slice[s].u_slice
 
     def tag_row(self, s, set_index, way):
-        return self._slice(s).u_pipe.u_tags.g_way[way].u_ram.g_array.memory[set_index]
+        return self._slice(s).u_pipe.u_lookup.u_tags.g_way[way].u_ram.g_array.memory[set_index]
 
     def data_row(self, s, set_index, way):
         return self._slice(s).u_data.u_ram.g_array.memory[set_index * self.build.ways + way]

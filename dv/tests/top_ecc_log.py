@@ -60,7 +60,7 @@ class RamInjector:
         memory.value = value
 
     def flip_tag(self, slice_index, set_index, way, bits):
-        memory = self.slice_unit(slice_index).u_pipe.u_tags.g_way[way].u_ram.g_array.memory[set_index]
+        memory = self.slice_unit(slice_index).u_pipe.u_lookup.u_tags.g_way[way].u_ram.g_array.memory[set_index]
         self.flip(memory, bits)
         syndrome = 0
         for bit in bits:

@@ -56,7 +56,7 @@ def data_syndrome(bits):
 
 
 def tag_row(dut, set_index, way):
-    return dut.u_slice.u_pipe.u_tags.g_way[way].u_ram.g_array.memory[set_index]
+    return dut.u_slice.u_pipe.u_lookup.u_tags.g_way[way].u_ram.g_array.memory[set_index]
 
 
 def flip_tag_bits(dut, set_index, way, bits):

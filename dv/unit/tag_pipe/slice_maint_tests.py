@@ -427,7 +427,7 @@ async def replay_live_mshr(dut):
         set_index = 6 + set_walk
         lines = await fill_set(env, rng, set_index, 3)
         way = [w for (s, w), held in env.occupant.items() if held == lines[2]][0]
-        memory = dut.u_slice.u_pipe.u_tags.g_way[way].u_ram.g_array.memory[set_index]
+        memory = dut.u_slice.u_pipe.u_lookup.u_tags.g_way[way].u_ram.g_array.memory[set_index]
         memory.value = int(memory.value) ^ (1 << 3)
         start = len(env.commits)
         if set_walk:

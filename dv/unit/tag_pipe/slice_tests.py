@@ -457,7 +457,7 @@ async def reset_mid_traffic(dut):
 async def power_up_fill_of_a_way_past_the_last(dut):
     """Stage D may power up holding a fill of a way past the last one. No later op may notice it."""
     env = SliceEnv(dut, latency=20)
-    pipe = dut.u_slice.u_pipe
+    pipe = dut.u_slice.u_pipe.u_lookup
     op_width = len(pipe.c_op)
     ways = range(env.num_ways, 16)
 
