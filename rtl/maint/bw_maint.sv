@@ -33,7 +33,7 @@ module bw_maint
 );
 
   localparam int unsigned SET_W = $clog2(NUM_SETS);
-  localparam int unsigned START_W = 4;
+  localparam int unsigned START_W = WAY_W;
   localparam int unsigned ENTRY_W = SET_W + START_W;
   localparam int unsigned LINE_OPS_MAX = NUM_SETS * NUM_WAYS;
   localparam int unsigned COUNT_W = $clog2(LINE_OPS_MAX + 1);

@@ -177,11 +177,14 @@ package bw_pkg;
     logic [PART_W-1:0] occ_drop_part;
   } slice_evt_t;
 
+  // Set field of the error reports and the error log
+  localparam int unsigned ERR_SET_W = 16;
+
   // Data error reports, one bit per word of a line read
   typedef struct packed {
     word_mask_t corrected;
     word_mask_t uncorrectable;
-    logic [15:0] set;
+    logic [ERR_SET_W-1:0] set;
     logic [WAY_W-1:0] way;
     logic [WORD_IDX_W-1:0] word;
     logic [WORD_CHECK_W-1:0] syndrome;
@@ -192,7 +195,7 @@ package bw_pkg;
     logic corrected;
     logic uncorrectable;
     logic dirty;
-    logic [15:0] set;
+    logic [ERR_SET_W-1:0] set;
     logic [WAY_W-1:0] way;
     logic [WORD_CHECK_W-1:0] syndrome;
   } tag_err_t;

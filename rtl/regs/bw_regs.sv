@@ -49,6 +49,8 @@ module bw_regs #(
   localparam int unsigned IRQ_TAG_UNCORR = 3;
   localparam logic [NUM_WAYS-1:0] WAYS_ALL = '1;
   localparam logic [MAX_WAYS-1:0] WAYS_IMPLEMENTED = MAX_WAYS'(WAYS_ALL);
+  localparam int unsigned MAP_FIELDS = 32 / PART_W;
+  localparam logic [1:0] MODE_RESERVED = 2'd3;
   localparam logic [31:0] BUILD_VALUE = {
     1'b0,
     5'($clog2(HIST_ENTRIES)),
@@ -219,7 +221,7 @@ module bw_regs #(
   endfunction
 
   function automatic logic part_map_ok(logic [31:0] value);
-    for (int unsigned f = 0; f < 8; f++) begin
+    for (int unsigned f = 0; f < MAP_FIELDS; f++) begin
       if (32'(value[f*PART_W+:PART_W]) >= NUM_PARTS) begin
         return 1'b0;
       end
@@ -236,7 +238,7 @@ module bw_regs #(
   logic [31:0] merged;
   logic [31:0] map_value;
 
-  assign map_value = part_map_q[index[2:0]*8+:8];
+  assign map_value = part_map_q[index[2:0]*MAP_FIELDS+:MAP_FIELDS];
   assign counter_sample = setup && !pwrite && paddr[15:9] == REG_PART_CNT_BASE[15:9];
 
   always_comb begin
@@ -290,7 +292,7 @@ module bw_regs #(
           target = TARGET_MODE;
           read_value = 32'(mode_q);
           merged = merge(read_value, pwdata, byte_mask);
-          refused = merged[1:0] == 2'd3;
+          refused = merged[1:0] == MODE_RESERVED;
           write_value = 32'(merged[1:0]);
         end
         REG_THRESH_INIT: begin
@@ -503,7 +505,7 @@ module bw_regs #(
     end else if (write_done && target_q == TARGET_WAY_MASK) begin
       way_mask_q[index_q] <= write_value_q[MAX_WAYS-1:0];
     end else if (write_done && target_q == TARGET_PART_MAP) begin
-      part_map_q[index_q[2:0]*8+:8] <= write_value_q;
+      part_map_q[index_q[2:0]*MAP_FIELDS+:MAP_FIELDS] <= write_value_q;
     end
   end
 

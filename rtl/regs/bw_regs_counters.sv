@@ -27,6 +27,7 @@ module bw_regs_counters
   localparam int unsigned DELTA_W = OCC_INC_W + 1;
   localparam int unsigned OCC_W = 32;
   localparam logic [2:0] WORD_OCCUPANCY = 3'd6;
+  localparam logic [2:0] WORD_UNMAPPED = 3'd7;
 
   typedef logic [INC_W-1:0] increment_t;
   typedef logic [OCC_INC_W-1:0] occ_increment_t;
@@ -114,7 +115,7 @@ module bw_regs_counters
 
   assign read_kind = read_word[2:1];
   assign read_low = !read_word[0];
-  assign read_mapped = read_word != 3'd7;
+  assign read_mapped = read_word != WORD_UNMAPPED;
 
   always_comb begin
     read_counter = 1'b0;

@@ -43,6 +43,11 @@ module bw_regs_errlog
   localparam int unsigned STATUS_WB_RESP = 11;
   localparam int unsigned STATUS_TAG_VALID = 0;
   localparam int unsigned STATUS_TAG_OVERFLOW = 1;
+  localparam int unsigned LOC_SET = 0;
+  localparam int unsigned LOC_WAY = 16;
+  localparam int unsigned LOC_WORD = 20;
+  localparam int unsigned LOC_SLICE = 24;
+  localparam int unsigned LOC_DIRTY = 28;
 
   typedef logic [INC_W-1:0] increment_t;
 
@@ -70,12 +75,12 @@ module bw_regs_errlog
   increment_t tag_uncorrectable_seen;
   increment_t wb_seen;
   logic [SLICE_W-1:0] data_slice;
-  logic [15:0] data_set;
+  logic [ERR_SET_W-1:0] data_set;
   logic [WAY_W-1:0] data_way;
   logic [WORD_IDX_W-1:0] data_word;
   logic [WORD_CHECK_W-1:0] data_syndrome;
   logic [SLICE_W-1:0] tag_slice;
-  logic [15:0] tag_set;
+  logic [ERR_SET_W-1:0] tag_set;
   logic [WAY_W-1:0] tag_way;
   logic tag_dirty;
   logic [WORD_CHECK_W-1:0] tag_syndrome;
@@ -182,7 +187,7 @@ module bw_regs_errlog
   logic uncorr_valid_q;
   logic uncorr_overflow_q;
   logic uncorr_valid_kept;
-  logic [15:0] first_set_q;
+  logic [ERR_SET_W-1:0] first_set_q;
   logic [WAY_W-1:0] first_way_q;
   logic [WORD_IDX_W-1:0] first_word_q;
   logic [WORD_CHECK_W-1:0] first_syndrome_q;
@@ -218,7 +223,7 @@ module bw_regs_errlog
   logic tag_valid_q;
   logic tag_overflow_q;
   logic tag_valid_kept;
-  logic [15:0] tag_set_q;
+  logic [ERR_SET_W-1:0] tag_set_q;
   logic [WAY_W-1:0] tag_way_q;
   logic tag_dirty_q;
   logic [WORD_CHECK_W-1:0] tag_syndrome_q;
@@ -285,14 +290,26 @@ module bw_regs_errlog
   assign wb_address = {wb_line_q, OFFSET_W'(0)};
   assign corrected_count = corrected_q;
   assign uncorrectable_count = uncorrectable_q;
-  assign first_location = {5'd0, first_slice_q, 1'b0, first_word_q, first_way_q, first_set_q};
   assign first_syndrome = 32'(first_syndrome_q);
   assign wb_address_lo = wb_address[31:0];
   assign wb_address_hi = 32'(wb_address[ADDR_W-1:32]);
   assign tag_corrected_count = tag_corrected_q;
   assign tag_uncorrectable_count = tag_uncorrectable_q;
-  assign tag_first_location = {3'd0, tag_dirty_q, 1'b0, tag_slice_q, 4'd0, tag_way_q, tag_set_q};
   assign tag_first_syndrome = 32'(tag_syndrome_q);
+
+  // Place the location fields, with zeros between them
+  always_comb begin
+    first_location = '0;
+    first_location[LOC_SET+:ERR_SET_W] = first_set_q;
+    first_location[LOC_WAY+:WAY_W] = first_way_q;
+    first_location[LOC_WORD+:WORD_IDX_W] = first_word_q;
+    first_location[LOC_SLICE+:SLICE_W] = first_slice_q;
+    tag_first_location = '0;
+    tag_first_location[LOC_SET+:ERR_SET_W] = tag_set_q;
+    tag_first_location[LOC_WAY+:WAY_W] = tag_way_q;
+    tag_first_location[LOC_SLICE+:SLICE_W] = tag_slice_q;
+    tag_first_location[LOC_DIRTY] = tag_dirty_q;
+  end
 
   always_comb begin
     status = '0;

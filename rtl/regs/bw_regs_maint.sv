@@ -44,6 +44,7 @@ module bw_regs_maint
   localparam logic [31:0] LO_FIELDS = 32'hFFFF_FFC0;
   localparam logic [31:0] HI_FIELDS = 32'h0000_FFFF;
   localparam int unsigned LO_BITS = 32 - OFFSET_W;
+  localparam logic [1:0] SCOPE_RESERVED = 2'd3;
 
   logic [31:0] cmd_q;
   line_addr_t first_q;
@@ -65,7 +66,7 @@ module bw_regs_maint
       CMD: begin
         read_value = cmd_q;
         write_value = merged & CMD_FIELDS;
-        refused = busy || !init_done || merged[1:0] == MAINT_NONE || merged[5:4] == 2'd3 ||
+        refused = busy || !init_done || merged[1:0] == MAINT_NONE || merged[5:4] == SCOPE_RESERVED ||
             (scope == SCOPE_PART && 32'(merged[11:8]) >= NUM_PARTS) ||
             (scope == SCOPE_RANGE && last_q < first_q);
       end

@@ -189,7 +189,7 @@ module bw_tag_pipe_commit
         tag_err.corrected <= !tag_drop;
         tag_err.uncorrectable <= tag_drop;
         tag_err.dirty <= tag_drop && error_dirty;
-        tag_err.set <= 16'(d_set);
+        tag_err.set <= ERR_SET_W'(d_set);
         tag_err.way <= fix_way;
         tag_err.syndrome <= error_syndrome;
       end
