@@ -45,8 +45,10 @@ Units
        ``bw_axi_mem_if`` (master), ``bw_maint_if`` (slice)
    * - Tag pipeline
      - 1 per slice
-     - ``slice/bw_tag_pipe.sv``, ``bw_tag_pipe_tags.sv``,
+     - ``slice/bw_tag_pipe.sv``, ``bw_tag_pipe_admit.sv``,
+       ``bw_tag_pipe_lookup.sv``, ``bw_tag_pipe_tags.sv``,
        ``bw_tag_pipe_state.sv``, ``bw_tag_pipe_decide.sv``,
+       ``bw_tag_pipe_commit.sv``, ``bw_tag_pipe_fix.sv``,
        ``bw_tag_pipe_back.sv``, ``bw_tag_pipe_pkg.sv``
      - ``bw_fill_if`` (dst), ``bw_data_if`` (pipe), ``bw_fb_if`` (pipe),
        ``bw_wb_if`` (pipe), ``bw_fetch_if`` (src), ``bw_classify_if`` (pipe)
@@ -192,6 +194,27 @@ taken there. The stages are A, T, C, D, M, E and O.
      - Pushes answers into the output queue of each destination port. Sends
        the data of a dirty victim to its write-back entry.
      -
+
+The stages are placed in the modules below. ``bw_tag_pipe`` connects them and
+holds the MSHR file and the replay queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Stages
+     - Module
+   * - A
+     - ``bw_tag_pipe_admit``
+   * - T and C
+     - ``bw_tag_pipe_lookup``, with the tag RAMs in ``bw_tag_pipe_tags`` and
+       the state RAM in ``bw_tag_pipe_state``
+   * - D
+     - ``bw_tag_pipe_decide`` (outcome, victim and rechecks),
+       ``bw_tag_pipe_commit`` (unit updates, commit record and reports) and
+       ``bw_tag_pipe_fix`` (tag correction queue)
+   * - M, E and O
+     - ``bw_tag_pipe_back``
 
 The outcomes are those of the interface specification, section "Cache
 behaviour". The RAM work of each outcome is as follows.
