@@ -86,8 +86,16 @@ class Injector:
     def _slice(self, s):
         return self.env.dut.u_llc.g_slice[s].u_slice
 
+    def _lookup(self, s):
+        pipe = self._slice(s).u_pipe
+        # Copies of older trees, which the undone-fix runs build, hold the RAMs in the pipeline itself
+        try:
+            return pipe.u_lookup
+        except AttributeError:
+            return pipe
+
     def tag_row(self, s, set_index, way):
-        return self._slice(s).u_pipe.u_lookup.u_tags.g_way[way].u_ram.g_array.memory[set_index]
+        return self._lookup(s).u_tags.g_way[way].u_ram.g_array.memory[set_index]
 
     def data_row(self, s, set_index, way):
         return self._slice(s).u_data.u_ram.g_array.memory[set_index * self.build.ways + way]
@@ -116,7 +124,7 @@ class Injector:
                           bits, word, s, set_index, way)
 
     def state_row(self, s, set_index):
-        return self._slice(s).u_pipe.u_state.u_ram.g_array.memory[set_index]
+        return self._lookup(s).u_state.u_ram.g_array.memory[set_index]
 
     def state(self, s, set_index, way, flip):
         """Flip state bits of one way: bit 8 valid, 7 dirty, 6 pending, 5:4 cost, 3:0 partition."""
