@@ -848,7 +848,8 @@ counter to 1. Cycle 0 below is the cycle that starts at the first edge that
 samples ``rst_n`` high. The APB port accepts a transfer whose setup phase is in
 cycle 0. The slave ports accept nothing until every slice has finished
 (``INIT_STATUS``). An AR or AW held valid from cycle 0 is accepted in cycle
-``max(NUM_SETS, HIST_ENTRIES / 32) + 2``. A maintenance start is refused
+``max(NUM_SETS, HIST_ENTRIES / 32) + 1``, the cycle whose closing edge samples both
+``valid`` and ``ready`` high. A maintenance start is refused
 until ``INIT_STATUS`` bit 0 is set, and a reset abandons a running
 maintenance operation.
 

@@ -203,7 +203,7 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - memory R beats at least 85% of one per cycle
 
 
-Both reset tests drive the same traffic around every reset. While ``rst_n`` is low, AR, AW and W are held valid on every slave port. APB transfers are set up in reset (a write of ``POLICY_MODE``, a read of ``ID`` and a refused write of ``ID``, as far as the reset is long), and one more is set up in the last reset cycle and completes in the cycle before cycle 0 (a write of ``IRQ_ENABLE`` or a read of ``ID``). In cycle 0 every slave port presents a full-line read and a full-line write, and APB sets up a read of ``ID``. The checks are listed below, where ``W`` is ``max(NUM_SETS, HIST_ENTRIES / 32) + 2``.
+Both reset tests drive the same traffic around every reset. While ``rst_n`` is low, AR, AW and W are held valid on every slave port. APB transfers are set up in reset (a write of ``POLICY_MODE``, a read of ``ID`` and a refused write of ``ID``, as far as the reset is long), and one more is set up in the last reset cycle and completes in the cycle before cycle 0 (a write of ``IRQ_ENABLE`` or a read of ``ID``). In cycle 0 every slave port presents a full-line read and a full-line write, and APB sets up a read of ``ID``. The checks are listed below, where ``W`` is ``max(NUM_SETS, HIST_ENTRIES / 32) + 1``.
 
 .. list-table::
    :header-rows: 1

@@ -30,7 +30,7 @@ def level(signal):
 
 def walk_cycle(build):
     """Cycle in which a request held valid from cycle 0 is accepted."""
-    return max(build.sets, build.hist_entries // 32) + 2
+    return max(build.sets, build.hist_entries // 32) + 1
 
 
 class ResetMonitor:
