@@ -81,10 +81,14 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - default, min
      - limit writes, THRESH_INIT
      - SLICE_STATUS threshold clamped at once in every slice
+   * - top_reset.reset_alone
+     - all
+     - a power-on reset of one cycle, then two resets of eight cycles while idle, with the reset traffic below
+     - the reset checks below
    * - top_reset.reset_in_mid_traffic
      - all
-     - three resets with about 150 requests in flight, AR and AW held valid during reset, a read, a write and an APB read presented in the first cycle after reset
-     - no handshake in reset, nothing accepted before INIT_STATUS, APB answered at once, data after reset
+     - resets of 8, 1 and 3 cycles, each with about 150 requests in flight, with the reset traffic below
+     - the reset checks below, and data after every reset
    * - top_partition.victims_stay_inside_masks
      - default, min, odd, mid
      - ways split between partitions, requesters spread, misses into few sets
@@ -198,6 +202,30 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - 600 new lines per slice, one slice at a time, 100-cycle memory
      - memory R beats at least 85% of one per cycle
 
+
+Both reset tests drive the same traffic around every reset. While ``rst_n`` is low, AR, AW and W are held valid on every slave port. APB transfers are set up in reset (a write of ``POLICY_MODE``, a read of ``ID`` and a refused write of ``ID``, as far as the reset is long), and one more is set up in the last reset cycle and completes in the cycle before cycle 0 (a write of ``IRQ_ENABLE`` or a read of ``ID``). In cycle 0 every slave port presents a full-line read and a full-line write, and APB sets up a read of ``ID``. The checks are listed below, where ``W`` is ``max(NUM_SETS, HIST_ENTRIES / 32) + 1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - When
+     - Check
+   * - Every cycle with ``rst_n`` low
+     - ``awready``, ``wready`` and ``arready`` of every slave port are 0
+   * - Every cycle after an edge that samples ``rst_n`` low
+     - ``bvalid`` and ``rvalid`` of every slave port, ``awvalid``, ``wvalid`` and ``arvalid`` of every memory port and ``irq`` are 0, and ``bready`` and ``rready`` of every memory port are 1
+   * - Every cycle from the first reset edge on
+     - ``pready`` is 1
+   * - APB transfer set up in reset
+     - it completes, ``pslverr`` is 0, a read returns 0, and ``POLICY_MODE`` and ``IRQ_ENABLE`` read 0 after initialization
+   * - APB read set up in cycle 0
+     - access phase in cycle 1, ``ID`` value, no PSLVERR
+   * - AR and AW held valid from cycle 0
+     - each accepted in cycle ``W`` on every port (2,050 on default and max, 258 on odd, 130 on min and mid)
+   * - After the first accept
+     - ``INIT_STATUS`` bit 0 set and the data of the eight requests
+
+A level that reads as unknown on the four-state simulator counts as a mismatch. The cycle before the first edge of the power-on reset is checked like every other cycle with ``rst_n`` low.
 
 Every test also checks, on every cycle, that a valid that met a low ready stays high with the same payload (slave R and B, memory AR, AW and W), that no slave port takes AR or AW during reset, and that the run makes progress: a test fails when no request, response or non-replay commit happens for its stated number of cycles while work is outstanding.
 
@@ -582,6 +610,10 @@ copy on the way to memory.
    * - self_fill_pending, self_fill_keeps_row
      - Design review: the pending self-fill way and the self-fill that keeps
        cost and partition
+   * - merge_around_self_fill
+     - Partial writes merged into a self-filled line in the cycle before, in
+       and after its line write in stage O, and the line that the fill op
+       writes back
    * - line_ops, set_ops
      - Maintenance: each operation by line, and by set with every filter, on
        dirty, clean and absent lines, then a read-back. The LFSR steps only at
@@ -771,6 +803,25 @@ stage D offers its row to the victim unit in every cycle, also when it holds
 no miss. Checkers of the slave ports sample the reset in each antecedent,
 because a simulator that evaluates ``disable iff`` on current values would
 not disable the attempt that starts at the edge that releases reset.
+
+Register header
+---------------
+
+``dv/sw/test_regs_header.py`` reads ``sw/bw_llc_regs.h``, the register map and
+field tables of the register guide and the ``REG_`` offsets of the RTL package,
+which the top-level register tests use. Each register of the guide must have
+the same offset in the header and in the package, and each numeric reset value
+must match a ``_RESET`` macro of the header. ``BUILD`` and ``WAY_MASK`` are
+skipped in the reset check, because their reset depends on the build. Every
+field of the guide's tables must match a mask or bit macro of the header, and
+so must the fields that the register map gives in its descriptions, which the
+test lists together with the words of the guide that place them. A change of
+those words fails the test, so that the list is updated with the guide.
+
+``make lint`` also compiles the header with ``cc -std=c99 -Wall -Wextra
+-pedantic -Werror -fsyntax-only``, from a file that expands each of its macros
+once, so that an error in a macro body fails as well as one in the header's
+own lines.
 
 Soak run
 --------
