@@ -305,6 +305,9 @@ runs were ``make pnr-flow`` and ``make pnr-report`` on the netlist of the
 third, and each flow took 20 to 40 minutes on 4 threads. The table names the
 commit of the settings of each run, and the figures come from the flow's
 stage reports and logs, at the slow corner unless a row says otherwise.
+The change that registers the raw codewords in stage E was merged into the
+main line before the sixth run was started, but that run still used the
+netlist of the older RTL, so no layout of the new RTL exists.
 
 .. list-table::
    :header-rows: 1

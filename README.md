@@ -173,8 +173,8 @@ in `doc/timing.rst` and `doc/layout.rst`.
 | Branch coverage of `rtl/`, whole suite | at least 90% | 96.2% (652 of 678 points) | `make test coverage-report` |
 | Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 6 of 6 | `make test coverage-report` |
 | Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | met, worst slack +59.4 ps (RTL of commit `db7846e`) | `make synth-llc` |
-| Clock, 256 KiB slice layout, setup at the slow corner | 450 MHz (2,222 ps) | not signed off, as extraction refused every layout; worst slack +149.9 ps after global routing in the fifth of six runs (RTL of commit `db7846e`) | `make pnr-flow` |
-| Hold, 256 KiB slice layout | no negative slack at either corner | not signed off; +10.0 ps after global routing and its repair in the fourth to sixth runs | `make pnr-flow` |
+| Clock, 256 KiB slice layout, setup at the slow corner | 450 MHz (2,222 ps) | not signed off, as extraction refused every layout, worst slack +149.9 ps after global routing in the fifth of six runs (RTL of commit `db7846e`) | `make pnr-flow` |
+| Hold, 256 KiB slice layout | no negative slack at either corner | not signed off, +10.0 ps after global routing and its repair in the fourth to sixth runs | `make pnr-flow` |
 | Routed 256 KiB slice | every net routed, no DRC violation | not met, 179 router DRC violations at best (third run), all at the `fakeregfile_128x64` macros in the third to sixth runs | `make pnr` |
 | Routed netlist equal to the RTL | proved | not proved. Routed equals synthesized, synthesized against RTL undecided | `make equiv` |
 | Control outputs known after reset from x, min build netlist | every cycle | passed on the RTL of commit `db7846e`, rerun on `5e9b0f6` | `make netlist-reset` |
