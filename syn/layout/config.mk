@@ -19,16 +19,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan. The second run, at 60% utilization with the macros placed by the macro placer, left
-# 11,323 tracks over capacity after global routing. The data macros now sit in two tiers of facing
-# pairs on the bottom edge (macros.tcl), and no pins go on the bottom edge under them. The macro
-# placer takes the tag and state macros, within a fence 30 um off the left, top and right edges of
-# the core (1 to 620 um), and pins stand 4 tracks apart. In the third run the macro placer packed
-# the state macros against the top edge, where pins crowd, and the router left 179 violations
-# there. In the fourth run a 10 um halo kept the cells that far from the 210 pins of each state
-# macro, and the router left 1,631 violations at their pins, so the halo is 4 um again. The fifth
-# run left 1,544 there, and a sixth that stacked these macros at the right edge left 1,897 and lost
-# 1 ns of setup after placement, so the macro placer keeps them.
+# Floorplan. The data macros sit in two tiers of facing pairs on the bottom edge (macros.tcl),
+# with no pins below them. The macro placer takes the tag and state macros inside a fence 30 um off
+# the left, top and right edges of the 620 um core, away from the pins, which stand 4 tracks apart
+# so that they do not crowd the top edge. A 10 um halo, and a stack of the state macros placed by
+# hand, both left more router violations at the state macros' pins than this 4 um halo.
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.45
@@ -48,8 +43,7 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_A
 
 # Repair the worst 5% of failing endpoints only, because the full repair of about 27,000 failing
 # endpoints gained 85 ps in its first pass. Hold is repaired with 10 ps in hand after the clock tree
-# and again after global routing, where the third run, which skipped that repair, missed hold by
-# 74 ps as the tree grew with the wires.
+# and again after global routing, as the tree grows with the wires.
 export TNS_END_PERCENT = 5
 export SKIP_LAST_GASP = 1
 export HOLD_SLACK_MARGIN = 10
