@@ -36,7 +36,7 @@ export RTLMP_FENCE_UY = 590
 export PLACE_PINS_ARGS = -exclude bottom:* -min_distance 4 -min_distance_in_tracks
 
 # Cells kept out, as on the platform, but for the hold buffers HB1xp67 to HB4xp67. Each of these
-# gives two to three times the delay of BUFx2, so hold repair needs fewer cells. The platform sets
+# gives two to three times the delay of BUFx2 for hold repair. The platform sets
 # the list unconditionally, so it takes override here.
 override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* M*xp*_ASAP7* \
   N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
