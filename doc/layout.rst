@@ -307,7 +307,11 @@ commit of the settings of each run, and the figures come from the flow's
 stage reports and logs, at the slow corner unless a row says otherwise.
 The change that registers the raw codewords in stage E was merged into the
 main line before the sixth run was started, but that run still used the
-netlist of the older RTL, so no layout of the new RTL exists.
+netlist of the older RTL, so no layout of the new RTL exists. On the merged
+RTL, ``make synth-slice_256k`` met the clock by 327.2 ps without wires and
+then failed in its stage timing, because ``syn/stages.txt`` still names
+``u_pipe.d_*``, which the kept hierarchy of the tag pipeline now places in
+``u_pipe.u_lookup``.
 
 .. list-table::
    :header-rows: 1
