@@ -193,6 +193,7 @@ weaknesses found by reasoning or review.
 | Issue | Reason |
 |---|---|
 | The 256 KiB slice layout does not pass sign-off | Six layout runs were made, the last four with the data macros placed in facing pairs, the port delays against a virtual clock and, from the fourth on, hold repaired again after global routing. Setup and hold are met after global routing (best setup +149.9 ps at the slow corner in the fifth run, hold +10.0 ps at the fast corner), and global routing ends 2 tracks over its adjusted capacity at best. The router leaves violations at the ten `fakeregfile_128x64` macros (state rows and history counters), whose 210 pins sit three M4 tracks apart, wherever they are placed (best 179 with 28 shorts in the third run), so extraction refuses every layout and no sign-off slack from extracted wires is known. The hold repair still takes 86,236 to 91,200 buffers after the clock tree, because one port clock latency (400 ps, the fast corner's tree) sits 220 to 390 ps under the slow corner's tree. See the layout guide. |
+| `make synth-slice_256k` stops at its stage timing | With the tag pipeline kept as its own units, its stage registers are named `u_pipe.u_lookup.d_*`, while `syn/stages.txt` still names `u_pipe.d_*` (stage `tag_stage_c`), so the stage timing ends with an error after the netlist is written, and `make pnr` stops with it. The netlist itself met the clock by 327.2 ps. |
 | The slice is not proved equal to its RTL | `make equiv` needs two eqcheck jobs. The synthesized 256 KiB slice against its RTL ended undecided after 1,500 s, and two longer runs were stopped for lack of memory on the shared machine, one at 7.9 GB. The routed-against-synthesized job proved the routed netlist of the second run equal to the synthesized one. |
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See `doc/formal.rst`. |
