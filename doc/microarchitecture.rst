@@ -429,8 +429,11 @@ that replays again keeps its place among the ops of its line.
 For line order, stage C matches the op's line against the valid queue
 entries, or for a replayed op against the entries older than its own. An
 entry is released at the end of the cycle in which its op commits, so an op
-whose C runs in that cycle still replays. The interface specification states
-the resulting rule in section "Cache behaviour".
+whose C runs in that cycle still replays. C also gives a second match that
+leaves out the entry released in its cycle, and D takes that one once its op
+has waited a cycle (``d_rq_kept``), because the commit is then two cycles
+before the decision. The interface specification states the resulting rule
+in section "Cache behaviour".
 
 MSHR lifetime
 ~~~~~~~~~~~~~

@@ -19,6 +19,7 @@ module bw_replay_q
     input  logic                  match_self_valid,
     input  logic       [RQ_W-1:0] match_self_idx,
     output logic                  match_hit,
+    output logic                  match_kept,
 
     // Stage D replay of a new op or of one issued from here
     input logic         enq_valid,
@@ -98,14 +99,19 @@ module bw_replay_q
   assign out_op = op_q[pick_idx];
 
   // Match a line against older entries. A set walk has no line, but fences every other op of its
-  // set while it waits.
+  // set while it waits. The kept match leaves out the entry released in this cycle, which no longer
+  // counts once the matching op has waited a cycle in D.
   always_comb begin
-    match_hit = 1'b0;
+    match_hit  = 1'b0;
+    match_kept = 1'b0;
     for (int unsigned j = 0; j < DEPTH; j++) begin
       if (valid_q[j] && (op_q[j].set_walk ? op_q[j].line[SET_W-1:0] == match_line[SET_W-1:0] :
                          op_q[j].line == match_line) &&
           (!match_self_valid || older_q[j][match_self_idx])) begin
         match_hit = 1'b1;
+        if (!(release_valid && release_idx == RQ_W'(j))) begin
+          match_kept = 1'b1;
+        end
       end
     end
   end

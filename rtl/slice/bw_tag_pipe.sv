@@ -99,6 +99,7 @@ module bw_tag_pipe
   logic d_wb_hit;
   logic [WB_W-1:0] d_wb_entry;
   logic d_rq_hit;
+  logic d_rq_kept;
   logic d_same_line_ahead;
   logic d_same_set_ahead;
   logic d_before_fix;
@@ -159,6 +160,7 @@ module bw_tag_pipe
   logic [RQ_W:0] rq_free;
   logic [RQ_W:0] rq_maint;
   logic rq_match_hit;
+  logic rq_match_kept;
   logic rq_enq;
   replay_wait_e rq_wait;
   logic rq_release;
@@ -471,12 +473,22 @@ module bw_tag_pipe
       d_mshr_idx <= mshr_lookup_idx;
       d_wb_hit <= wb.match_hit && !c_op.set_walk;
       d_wb_entry <= wb.match_entry;
-      d_rq_hit <= rq_match_hit && !c_op.set_walk;
       d_same_line_ahead <= d_valid && d_op.line == c_line && !d_op.set_walk && !c_op.set_walk;
       d_same_set_ahead <= d_valid && d_op.line[SET_W-1:0] == c_set;
       d_fence_ahead <= d_valid && d_op.set_walk && !c_op.set_walk &&
           d_op.line[SET_W-1:0] == c_set;
       d_maint_scope <= c_maint_scope;
+    end
+  end
+
+  // Drop a replay-queue match whose entry left in the op's C cycle once the op waits in D, because
+  // line order counts a commit only up to the cycle before the decision
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      d_rq_hit  <= rq_match_hit && !c_op.set_walk;
+      d_rq_kept <= rq_match_kept && !c_op.set_walk;
+    end else begin
+      d_rq_hit <= d_rq_kept;
     end
   end
 
@@ -957,6 +969,7 @@ module bw_tag_pipe
       .match_self_valid(c_op.replay),
       .match_self_idx  (c_op.rq_idx),
       .match_hit       (rq_match_hit),
+      .match_kept      (rq_match_kept),
       .enq_valid       (rq_enq),
       .enq_op          (d_op),
       .enq_wait        (rq_wait),
