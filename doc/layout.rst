@@ -228,7 +228,10 @@ each 20.3 by 166.6 um, so the multiplexer spans several hundred microns and
 most of the delay is in buffered wire. The same path met the clock by 327 ps
 in synthesis, which has no wires. A register stage between the macro
 outputs and the decoder, or a macro placement that keeps the data macros
-together, is the likely remedy. Neither was tried.
+together, is the likely remedy. The RTL now registers the raw codewords in
+stage E and decodes them in stage O (microarchitecture guide, section "Slice
+pipeline"). The layout has not been run again on that RTL, so the results
+above are those of the RTL before the change.
 
 The large hold misses are at inputs, and paths between registers miss hold
 by at most 42.8 ps at the fast corner. The clock reaches the registers 529
@@ -242,43 +245,289 @@ same tree. This was not tried.
 Equivalence
 -----------
 
-``make equiv`` proves the routed netlist of the last layout run
-(``6_final.v``) equal to the RTL of the 256 KiB slice. It writes a reference
-of the RTL with the macros kept as black boxes, compares the two with the
-macros at their pins, and passes only on a proof. The stage files of the
-synthesis run guide the search. Registers start free, so the claim holds
-from any power-up state, with no reset assumed.
+The synthesized 256 KiB slice is proved equal to its RTL unit by unit.
+Synthesis keeps the units below as modules of their own, with the ports of
+their RTL and no logic moved across them, and writes the netlist twice from
+the same cells: with the units kept (``units.v``) and flat (``netlist.v``).
+The layout reads the flat netlist.
 
-The reference holds x where the RTL reads past the end of an array of 48
-entries (the MSHR file read ports, the fill buffer and its queue, the
-write-back requester table and the FIFOs of 48 entries). Synthesis may give
-any value there, so the check lets any value of the netlist pass where the
-reference is x. The proof says nothing about those reads.
+.. list-table::
+   :header-rows: 1
 
-The ``synthesis`` job, the netlist of ``make synth-slice_256k`` against the
-RTL, was run by hand with the same job file and did not decide. With a
-budget of 1,500 s it ended with exit 2 (budget exhausted), after eqcheck had
-left the stage files out for passing their share of time and memory. A
-second run with 3,000 s was stopped after 720 s, when it held 7.9 GB and the
-shared machine was close to running out of memory. A third run with a
-memory budget of 10 GB was stopped after 240 s for the same reason. The
-slice is therefore not proved equal to its RTL, and ``make equiv`` fails.
+   * - Unit
+     - Instances in the slice
+     - Boxes inside it
+   * - ``bw_tag_pipe``
+     - ``u_pipe``
+     - tags, state, decision stage, MSHR file, replay queue
+   * - ``bw_tag_pipe_tags``, ``bw_tag_pipe_state``, ``bw_tag_pipe_decide``
+     - ``u_pipe.u_tags``, ``u_pipe.u_state``, ``u_pipe.u_decide``
+     - their RAM wrappers
+   * - ``bw_mshr``, ``bw_replay_q``
+     - ``u_pipe.u_mshr``, ``u_pipe.u_replay_q``
+     - none
+   * - ``bw_data_array``, ``bw_cost``
+     - ``u_data``, ``u_cost``
+     - their RAM wrappers
+   * - ``bw_fill_buf``, ``bw_writeback``, ``bw_repl``
+     - ``u_fill_buf``, ``u_writeback``, ``u_repl``
+     - none
+   * - ``bw_out_q``
+     - ``g_out[0..3].u_out_q``
+     - none
+   * - ``bw_ram_1rw_asap7``, ``bw_ram_1r1w_asap7``
+     - the RAM wrappers of the tags, state rows, data and history
+     - the macros
 
-The ``layout`` job was run by hand (``--job layout``) on the routed netlist
-of the second run (``6_final.v``, written before extraction) and, earlier,
-on the netlist of its placed design. eqcheck proved both equal to the
-synthesized netlist in under a minute, register by register, with the 74
-macros compared at their pins. The routed netlist holds the cells that the
-repairs resized and added, among them 85,394 hold buffers.
+The tag pipeline back end (``bw_tag_pipe_back``) stays inside
+``bw_tag_pipe``. Its data array, fill buffer and write-back interfaces are
+ports of ``bw_tag_pipe`` too, and the reference of the RTL cannot keep a
+module as a box where an interface port of the top passes into it.
+Synthesis builds every place of a unit where it stands, so one RTL module
+can become several netlist modules (``bw_out_q``, ``bw_out_q$1``), and each
+of them is proved.
+
+Keeping the units costs some area and slack. On the RTL of commit
+``db7846e``, at the slow corner without wires:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Area (um²)
+     - Worst slack (ps)
+   * - Units kept (``make synth-slice_256k``)
+     - 377,956
+     - 174,169.2
+     - +281.8
+   * - Flat, the same target with ``SYNTH_KEEP_slice_256k=``
+     - 364,120
+     - 172,427.1
+     - +318.6
+
+``make equiv`` runs these jobs in the equivalence checker and passes only
+when every job ends with a proof:
+
+* One job for each netlist module of ``units.v``. It compares the module
+  with a reference of its RTL module, written with the parameters that the
+  parent's reference gives that instance. The units below it are boxes in
+  both designs, and so are the macros. The job named ``slice`` proves the
+  composition, the top of the slice with its ten unit instances as boxes.
+* ``flat`` proves ``netlist.v`` equal to ``units.v``, register by register.
+* ``layout`` proves the routed netlist (``6_final.v``) equal to
+  ``netlist.v``, register by register. It runs only when the netlist that
+  the flow copied into its results (``1_2_yosys.v``) is byte for byte the
+  ``netlist.v`` of synthesis. Otherwise it is reported as not run, and the
+  target fails.
+
+Each job has a budget of 900 s and 5 GB (``EQUIV_WALL`` and
+``EQUIV_MEMORY``), and a job that uses up either budget ends undecided and
+fails. Two runs by hand with a budget of 1 GB on the ``flat`` job and of
+10 s on the ``fill_buf`` job ended that way. The jobs run
+one at a time unless ``EQUIV_JOBS`` is set.
+
+The proofs rest on these assumptions:
+
+* Registers start free. Every power-up state of the netlist acts as some
+  power-up state of the RTL, and no reset is assumed.
+* Macros and units below a job are compared at their pins. The claim for a
+  unit holds for any value that its boxes return, and the job of each box
+  proves that box. The macros themselves are not checked.
+* The references of the jobs ``slice``, ``out_*``, ``fill_buf``,
+  ``writeback``, ``pipe_mshr`` and ``pipe_replay_q`` hold x, for reads past
+  the end of the arrays of 48 entries (the MSHR file read ports, the fill
+  buffer and its queue and the write-back requester table) and for choices
+  that the reference writes with an x default, among them the count update
+  of the FIFOs. No x is let off: each job must hold whatever value such an x
+  takes, so no such x shows at the outputs of its unit.
+* The claim holds for the parameters of the 256 KiB slice only.
+* The slice has one clock, so no clock crossing is checked.
+
+``make equiv`` was run with its default budgets on the RTL of commit
+``db7846e``, on a shared machine with a load of about 40. Every unit job and
+the ``flat`` job ended with a proof, and the target took 411 s in all. No
+job passed 1.3 GB. The ``layout`` job did not run, because no layout of this
+netlist exists yet, so the target fails until ``make pnr`` has run on this
+synthesis.
+
+The target was also run, with ``EQUIV_JOBS=2``, on the RTL of commit
+``af5b391``, in which stage E registers the raw data codewords and stage O
+corrects them, before that change was merged. Synthesis met the clock with
++236.7 ps, and all 20 unit jobs and the ``flat`` job ended with a proof. The
+longest job (``pipe_replay_q``) took 179 s, and no job passed 1.3 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Reference
+     - Netlist
+     - Result
+     - Time (s)
+     - Peak memory (GB)
+   * - ``slice``
+     - ``bw_slice``
+     - ``bw_slice``
+     - proved
+     - 13
+     - 0.2
+   * - ``out_0_out_q``
+     - ``bw_out_q``
+     - ``bw_out_q``
+     - proved
+     - 4
+     - 0.2
+   * - ``out_1_out_q``
+     - ``bw_out_q``
+     - ``bw_out_q$1``
+     - proved
+     - 4
+     - 0.1
+   * - ``out_2_out_q``
+     - ``bw_out_q``
+     - ``bw_out_q$2``
+     - proved
+     - 4
+     - 0.1
+   * - ``out_3_out_q``
+     - ``bw_out_q``
+     - ``bw_out_q$3``
+     - proved
+     - 4
+     - 0.1
+   * - ``cost``
+     - ``bw_cost``
+     - ``bw_cost``
+     - proved
+     - 4
+     - 0.2
+   * - ``data``
+     - ``bw_data_array``
+     - ``bw_data_array``
+     - proved
+     - 3
+     - 0.1
+   * - ``fill_buf``
+     - ``bw_fill_buf``
+     - ``bw_fill_buf``
+     - proved
+     - 84
+     - 1.1
+   * - ``pipe``
+     - ``bw_tag_pipe``
+     - ``bw_tag_pipe``
+     - proved
+     - 14
+     - 0.4
+   * - ``repl``
+     - ``bw_repl``
+     - ``bw_repl``
+     - proved
+     - 2
+     - 0.1
+   * - ``writeback``
+     - ``bw_writeback``
+     - ``bw_writeback``
+     - proved
+     - 35
+     - 0.5
+   * - ``cost_history``
+     - ``bw_ram_1r1w_asap7``
+     - ``bw_ram_1r1w_asap7__44803376``
+     - proved
+     - 2
+     - 0.1
+   * - ``data_ram``
+     - ``bw_ram_1rw_asap7``
+     - ``bw_ram_1rw_asap7__b3540f8f``
+     - proved
+     - 2
+     - 0.1
+   * - ``pipe_decide``
+     - ``bw_tag_pipe_decide``
+     - ``bw_tag_pipe_decide``
+     - proved
+     - 2
+     - 0.1
+   * - ``pipe_mshr``
+     - ``bw_mshr``
+     - ``bw_mshr``
+     - proved
+     - 77
+     - 0.5
+   * - ``pipe_replay_q``
+     - ``bw_replay_q``
+     - ``bw_replay_q``
+     - proved
+     - 81
+     - 0.5
+   * - ``pipe_state``
+     - ``bw_tag_pipe_state``
+     - ``bw_tag_pipe_state``
+     - proved
+     - 2
+     - 0.2
+   * - ``pipe_tags``
+     - ``bw_tag_pipe_tags``
+     - ``bw_tag_pipe_tags``
+     - proved
+     - 4
+     - 0.1
+   * - ``pipe_state_ram``
+     - ``bw_ram_1r1w_asap7``
+     - ``bw_ram_1r1w_asap7__07516aaf``
+     - proved
+     - 2
+     - 0.1
+   * - ``pipe_tags_way_0_ram``
+     - ``bw_ram_1rw_asap7``
+     - ``bw_ram_1rw_asap7__1ada65b5``
+     - proved
+     - 2
+     - 0.1
+   * - ``pipe_tags_way_10_ram``
+     - ``bw_ram_1rw_asap7``
+     - ``bw_ram_1rw_asap7__1ada65b5$1``
+     - proved
+     - 2
+     - 0.1
+   * - ``flat``
+     - units netlist
+     - flat netlist
+     - proved
+     - 52
+     - 1.3
+   * - ``layout``
+     - flat netlist
+     - routed netlist
+     - not run, no layout of this netlist
+     -
+     -
+
+Three changed copies of job inputs were run by hand to see that a job can
+fail, and each ended with a difference: one exclusive-OR gate of the data
+array job changed to exclusive-NOR, one inverter of the ``slice`` job changed
+to a buffer, and two bits swapped on the ``valid`` pins of the ``u_repl``
+box in the ``slice`` job.
+
+Before the units were kept, the flat synthesized slice was compared with its
+RTL in one job. It ended undecided after 1,500 s, and two longer runs were
+stopped when they held 7.9 GB and more. The routed netlist of the second
+layout run, and before it the netlist of its placed design, were proved
+equal to the flat synthesized netlist in under a minute each, register by
+register, with the 74 macros compared at their pins. That routed netlist
+belongs to the earlier flat synthesis and is not part of the proof above.
 
 Netlist simulation
 ------------------
 
-The netlist checks below were run on the RTL of commit ``a6bb03f``.
 ``make netlist`` synthesizes the ``min`` build of the full top (1 slice, 8
 ways, 16 sets, 16 MSHRs, 1 partition) with the macros, as the unit
 ``llc_min``, and runs two checks on its netlist in the four-state simulator
-with the platform's cell models and without specify blocks:
+with the platform's cell models and without specify blocks. You can run the
+two checks alone on an existing netlist with ``make netlist-reset`` and
+``make netlist-top``.
 
 * ``make netlist-reset`` starts every register and macro at x, holds
   ``rst_n`` low for 8 cycles with every input at a known value, and then
@@ -290,31 +539,65 @@ with the platform's cell models and without specify blocks:
   commit records are tied to zero and the scoreboard is off. The flat memory
   check of every read stays on.
 
+The checks below were run on the RTL and testbench of commit ``db7846e``,
+which includes the four-state changes to the testbench's commit sampling.
+Those changes read the commit record only when a commit is valid, which never
+happens on the netlist. The times are wall-clock times on the shared machine,
+with the other runs of the team beside them.
+
 .. list-table::
    :header-rows: 1
 
-   * - Check
+   * - Step
      - Result
+     - Time
      - Make target
+   * - Synthesis of ``llc_min``
+     - 506,655 cells, 114,204 of them registers, worst slack +59.3 ps
+     - 3 minutes on 2 threads, 2.4 GB
+     - ``make synth-llc_min SYNTH_THREADS=2``
    * - Control outputs known after reset from x
      - passed, every control output known in all 400 cycles
+     - 5 s, 0.7 GB
      - ``make netlist-reset``
    * - ``top_basic.smoke_every_port_and_slice``
-     - passed in 790 s (4 writes, 5 reads, 1 memory read)
+     - passed (4 writes, 5 reads, 1 memory read, 739 ns of simulated time)
+     - 181 s, of which the test took 146 s, 6.5 GB at the peak while it compiled
      - ``make netlist-top``
 
-The top-level test passed before the four-state changes to the
-testbench's commit sampling were merged. Those changes read the commit
-record only when a commit is valid, which never happens here. A run on the
-merged testbench matched the first one up to the read checks at 373 ns and
-was then stopped to free memory for the layout.
+Both checks were run again on the same netlist with the testbench, tests and
+scripts of commit ``5e9b0f6``, whose RTL is that of ``db7846e``, and passed.
+The two checks then took 133 s together. That testbench holds the block in
+reset until a clock edge has sampled ``rst_n`` low.
 
-Two runs of the reset check by hand, not part of the target, showed that it
-can fail: with ``RESET_CYCLES=0`` every handshake output was x, and with 1
-cycle of reset the check passed. The memory-side ID and address outputs
-(``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_arid``, ``m_axi_araddr``) were x
-in every checked cycle while their valid was low, and the slave-side IDs,
-responses and ``prdata`` were known at the end.
+The same test took 790 s in the earlier run on the RTL of commit
+``a6bb03f``, whose machine load was not recorded. The top-level check needs
+more than 6 GB while it compiles, so do not start it beside a large synthesis
+run.
+
+Two runs of the reset check by hand on the same netlist, not part of the
+target, showed that it can fail. With ``RESET_CYCLES=0`` the check failed
+with an unknown control output in all 400 cycles (every handshake output but
+``m_axi_bready``, ``m_axi_rready`` and ``pready``), and with 1 cycle of reset
+it passed. The same was seen on the netlist of commit ``a6bb03f``. In the
+passing runs the memory-side ID and address outputs (``m_axi_awid``, ``m_axi_awaddr``,
+``m_axi_arid``, ``m_axi_araddr``) were x in every checked cycle while their
+valid was low, and the slave-side IDs, responses and ``prdata`` were known at
+the end.
+
+The top-level check was also run by hand on a netlist synthesized from a copy
+of the RTL with the bug below, to show that it fails on a data fault. The bug
+is a deliberate test bug, applied to the copy under ``build/`` only and never
+to the design.
+
+.. list-table:: Deliberate test bug for the netlist top-level check
+   :header-rows: 1
+
+   * - Change in the copy
+     - Result
+   * - Bit 0 of every R beat inverted in the response unit (``bw_resp``)
+     - caught: the first read check failed (byte ``0x10c0000`` read
+       ``0x08``, expected ``0x09``) and the check exited 1
 
 Not run
 -------
@@ -327,6 +610,8 @@ The following were not run, and their results are not known:
 * A layout of the default slice (2,048 sets), of the full top or of any other
   build.
 * Simulation of the routed netlist, and of the synthesized 256 KiB slice.
+* The ``layout`` job of ``make equiv`` on a layout of the netlist with the
+  units kept, because no such layout has been run.
 * Any other top-level test on a netlist.
 * The final report hook on a real layout. The second run stopped before it,
   so the hook was not run, and ``syn/layout/report.py`` was checked only on
