@@ -155,6 +155,7 @@ module bw_tag_pipe
   logic [RQ_W:0] rq_free;
   logic [RQ_W:0] rq_maint;
   logic rq_match_hit;
+  logic rq_match_kept;
   logic rq_enq;
   replay_wait_e rq_wait;
   logic rq_release;
@@ -262,6 +263,7 @@ module bw_tag_pipe
       .wb_match_hit      (wb.match_hit),
       .wb_match_entry    (wb.match_entry),
       .rq_match_hit      (rq_match_hit),
+      .rq_match_kept     (rq_match_kept),
       .d_valid           (d_valid),
       .d_op              (d_op),
       .d_raw_match       (d_raw_match),
@@ -563,6 +565,7 @@ module bw_tag_pipe
       .match_self_valid(c_replay),
       .match_self_idx  (c_rq_idx),
       .match_hit       (rq_match_hit),
+      .match_kept      (rq_match_kept),
       .enq_valid       (rq_enq),
       .enq_op          (d_op),
       .enq_wait        (rq_wait),

@@ -56,6 +56,7 @@ module bw_tag_pipe_lookup
     input logic              wb_match_hit,
     input logic [  WB_W-1:0] wb_match_entry,
     input logic              rq_match_hit,
+    input logic              rq_match_kept,
 
     // Stage D registers
     output logic                                        d_valid,
@@ -274,11 +275,23 @@ module bw_tag_pipe_lookup
       d_mshr_idx <= mshr_lookup_idx;
       d_wb_hit <= wb_match_hit && !c_op.set_walk;
       d_wb_entry <= wb_match_entry;
-      d_rq_hit <= rq_match_hit && !c_op.set_walk;
       d_same_line_ahead <= d_valid && d_op.line == c_line && !d_op.set_walk && !c_op.set_walk;
       d_same_set_ahead <= d_valid && d_op.line[SET_W-1:0] == c_set;
       d_fence_ahead <= d_valid && d_op.set_walk && !c_op.set_walk && d_op.line[SET_W-1:0] == c_set;
       d_maint_scope <= c_maint_scope;
+    end
+  end
+
+  // Drop a replay-queue match whose entry left in the op's C cycle once the op waits in D, because
+  // line order counts a commit only up to the cycle before the decision
+  logic d_rq_kept;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      d_rq_hit  <= rq_match_hit && !c_op.set_walk;
+      d_rq_kept <= rq_match_kept && !c_op.set_walk;
+    end else begin
+      d_rq_hit <= d_rq_kept;
     end
   end
 
