@@ -490,7 +490,7 @@ The layout reads the flat netlist.
      - ``u_pipe``
      - tags, state, decision stage, MSHR file, replay queue
    * - ``bw_tag_pipe_tags``, ``bw_tag_pipe_state``, ``bw_tag_pipe_decide``
-     - ``u_pipe.u_tags``, ``u_pipe.u_state``, ``u_pipe.u_decide``
+     - ``u_pipe.u_lookup.u_tags``, ``u_pipe.u_lookup.u_state``, ``u_pipe.u_decide``
      - their RAM wrappers
    * - ``bw_mshr``, ``bw_replay_q``
      - ``u_pipe.u_mshr``, ``u_pipe.u_replay_q``
@@ -585,6 +585,14 @@ The target was also run, with ``EQUIV_JOBS=2``, on the RTL of commit
 corrects them, before that change was merged. Synthesis met the clock with
 +236.7 ps, and all 20 unit jobs and the ``flat`` job ended with a proof. The
 longest job (``pipe_replay_q``) took 179 s, and no job passed 1.3 GB.
+
+On the RTL of commit ``461d017``, which adds the split of the tag pipeline
+into units and the line-order fix of stage D, ``make synth-slice_256k`` met
+the clock with +332.8 ps, and ``make equiv`` with ``EQUIV_JOBS=2`` proved all
+20 unit jobs and the ``flat`` job in about six minutes. The longest job
+(``pipe_replay_q``) took 267 s, and no job passed 1.3 GB. The ``layout`` job
+did not run, because no layout of that netlist exists, so the target failed.
+The units that the split added stay inside the ``pipe`` job.
 
 .. list-table::
    :header-rows: 1
@@ -798,6 +806,14 @@ Both checks were run again on the same netlist with the testbench, tests and
 scripts of commit ``5e9b0f6``, whose RTL is that of ``db7846e``, and passed.
 The two checks then took 133 s together. That testbench holds the block in
 reset until a clock edge has sampled ``rst_n`` low.
+
+On the RTL of release 1.0 (commit ``461d017``), with the data codeword
+register, the tag pipeline split and the line-order fix, ``make
+synth-llc_min``, ``make netlist-reset`` and ``make netlist-top`` were run once
+more, one after another on 2 threads beside a CI run. Synthesis took 3
+minutes and met the clock by 288.3 ps, the reset check passed with every
+control output known in all 400 cycles, and the top-level test passed in
+129 s.
 
 The same test took 790 s in the earlier run on the RTL of commit
 ``a6bb03f``, whose machine load was not recorded. The top-level check needs

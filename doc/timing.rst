@@ -589,6 +589,16 @@ further run gave 363,340 cells, 172,311 um², a worst slack of +264.0 ps from
 Stage C and its victim sort then had +296.4 ps and stage D +359.1 ps. That
 netlist has not been laid out.
 
+On the RTL of release 1.0 (commit ``461d017``), with the data codeword
+register of stage E, the tag pipeline kept as units and the line-order fix of
+stage D, ``make synth-slice_256k`` gave a worst slack of +332.8 ps. Stage C
+had +345.3 ps, its victim sort +345.3 ps, the raw tag compare +963.3 ps, the
+syndromes +875.4 ps and stage D +394.7 ps. The data array read into the
+codewords of stage E (``data_read``) had +801.7 ps, their correction in O
+(``data_correct``) +664.7 ps, and the write data of stage M
+(``data_write``) +949.1 ps. The flat top and ``slice`` were not run on this
+RTL.
+
 Not run
 -------
 

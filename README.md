@@ -45,7 +45,18 @@ Locality-Aware Cost-Sensitive Cache Replacement Algorithm", Section IV.
   with a done status and interrupt.
 - APB4 register block with a C header (`sw/bw_llc_regs.h`).
 
-## Layout
+## Release
+
+This is release 1.0. Every unit that the requirements name is built, wired
+into the top level and exercised there by self-checking tests, and no data
+corruption or hang is known while the ports are used as the interface
+specification says. One release check is not met: after six runs the
+layout of the 256 KiB slice still does not pass sign-off, because the router
+leaves design-rule violations at the register file macros and extraction
+refuses the layout, so the routed netlist is also not proved equal to the RTL.
+The known issues below give the best figures and every other open point.
+
+## Folders
 
 | Folder | Contents |
 |---|---|
@@ -80,15 +91,25 @@ test workers, the simulation compiles, the mutant rows and the four-state tests
 take their job slots from make's job server, so `-j` bounds the jobs of all
 targets together. Without `-j`, each target runs `JOBS` jobs of its own.
 
-The last full run of `.ci/run` was made before the targets ran side by side
-and before the mutant table reused the results of `make test`. On a clean
-clone with an empty HOME it took 47.3 minutes on 8 otherwise idle cores, and
-passed. Of that, `make test` (526 tests) took 20.2 minutes, and lint, the
-coverage report, elaboration, the mutant table, the proofs and the four-state
-run took the other 26 minutes together; the log gives no time for each of
-them. In the mutant table the unmutated tests of the slice took 6.2 minutes,
-and the two surviving slice rows 7.5 and 6.3 minutes. CI aims at half an hour,
-which this run misses by 17 minutes, as the known issues say.
+A run of `.ci/run` on a clean clone of commit `461d017` with an empty HOME
+took 24.4 minutes on 8 cores and passed, against the half-hour aim. The other
+work on the machine then was a synthesis, equivalence and netlist simulation
+run on 2 threads.
+
+| Target | Minutes | Result |
+|---|---|---|
+| `lint` | 3.0 | passed |
+| `elab` | 0.2 | passed |
+| `test` | 15.7 | 671 passed, 2 skipped |
+| `coverage-report` | 0.2 | passed |
+| `formal` | 3.8 | 12 proofs passed |
+| `four-state` | 6.3 | 101 of 101 runs as expected |
+| `mutants` | 8.6 | 33 killed, 5 proved equal, 2 waived |
+
+Lint, elaboration and the tests ran side by side from the start, and the
+other four targets started together when the tests ended. The two skipped
+tests are the register header's reset values of `BUILD` and `WAY_MASK`, which
+depend on the build, as the test plan says.
 
 `make test` starts the five top-level builds when the session starts and runs
 the unit and model tests while they compile, then the top-level tests from
@@ -134,10 +155,10 @@ and their proofs are rerun in place of their tests. Survivors that no tool
 could decide are waived in `dv/mutants/waivers.txt`, at most two. A build
 error or a wall-clock time-out is not a kill, and the testbench's cycle
 watchdog is. In the CI run above, 33 rows were killed, 5 were proved equal (M017, M027,
-M030, M034 and M039) and 2 survived and are waived (M002 and M028).
+M030, M034 and M039) and 2 survived and are waived (M002 and M028). The
+unmutated tests were all taken from the record of `make test`.
 
-`make formal` runs the SymbiYosys proofs described in the formal proof guide
-(`doc/formal.rst`). `make four-state` runs the top-level tests on a
+`make formal` runs the SymbiYosys proofs described in the formal proof guide. `make four-state` runs the top-level tests on a
 four-state simulator from unknown register and RAM contents with every bound
 checker, as the test plan's section "Four-state run" describes.
 
@@ -159,9 +180,10 @@ the synthesis results in the timing guide and the layout in the layout guide.
 The performance figures below come from `make test`, whose `top_perf` tests
 run on the default build (8 slices, 16 ways, 2,048 sets, 48 MSHRs) against a
 memory model with a fixed 100-cycle read latency. They and the coverage
-figures (372 simulation runs on every build) come from the CI run described
-above. Timing figures come from `make synth` and `make pnr` and are explained
-in `doc/timing.rst` and `doc/layout.rst`.
+figures (404 simulation runs on every build) come from the CI run described
+above, on the RTL of commit `461d017`. Timing figures come from `make synth`
+and `make pnr` and are explained in the timing guide (Synthesis and timing)
+and the layout guide (Layout and netlist checks).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -169,20 +191,21 @@ in `doc/timing.rst` and `doc/layout.rst`.
 | Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% | `make test` |
 | Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% | `make test` |
 | Streaming misses, every slice | 85% of the memory R peak | 87.0% | `make test` |
-| Line coverage of `rtl/`, whole suite | at least 90% | 96.7% (505 of 522 points) | `make test coverage-report` |
-| Branch coverage of `rtl/`, whole suite | at least 90% | 96.2% (652 of 678 points) | `make test coverage-report` |
+| Line coverage of `rtl/`, whole suite | at least 90% | 96.8% (507 of 524 points) | `make test coverage-report` |
+| Branch coverage of `rtl/`, whole suite | at least 90% | 96.2% (658 of 684 points) | `make test coverage-report` |
 | Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 6 of 6 | `make test coverage-report` |
 | Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | met, worst slack +59.4 ps (RTL of commit `db7846e`) | `make synth-llc` |
+| Clock, ASAP7 slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +332.8 ps (RTL of commit `461d017`) | `make synth-slice_256k` |
 | Clock, 256 KiB slice layout, setup at the slow corner | 450 MHz (2,222 ps) | not signed off, as extraction refused every layout, worst slack +149.9 ps after global routing in the fifth of six runs (RTL of commit `db7846e`) | `make pnr-flow` |
 | Hold, 256 KiB slice layout | no negative slack at either corner | not signed off, +10.0 ps after global routing and its repair in the fourth to sixth runs | `make pnr-flow` |
 | Routed 256 KiB slice | every net routed, no DRC violation | not met, 179 router DRC violations at best (third run), all at the `fakeregfile_128x64` macros in the third to sixth runs | `make pnr` |
-| Routed netlist equal to the RTL | proved | not proved. Routed equals synthesized, synthesized against RTL undecided | `make equiv` |
-| Control outputs known after reset from x, min build netlist | every cycle | passed on the RTL of commit `db7846e`, rerun on `5e9b0f6` | `make netlist-reset` |
-| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed on the RTL of commit `db7846e`, 181 s, rerun on `5e9b0f6` | `make netlist-top` |
+| Synthesized 256 KiB slice equal to the RTL | proved | proved unit by unit, 20 jobs and the flat netlist against the units (RTL of commit `461d017`) | `make equiv` |
+| Routed netlist equal to the RTL | proved | not run, no layout of the proved netlist exists | `make equiv` |
+| Control outputs known after reset from x, min build netlist | every cycle | passed (RTL of commit `461d017`) | `make netlist-reset` |
+| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed in 129 s (RTL of commit `461d017`) | `make netlist-top` |
 
 The layout of one slice reduced to 256 KiB (256 sets), its equivalence check
-and the netlist simulations are described in the layout guide
-(`doc/layout.rst`).
+and the netlist simulations are described in the layout guide.
 
 ## Known issues
 
@@ -192,13 +215,15 @@ weaknesses found by reasoning or review.
 
 | Issue | Reason |
 |---|---|
-| The 256 KiB slice layout does not pass sign-off | Six layout runs were made, the last four with the data macros placed in facing pairs, the port delays against a virtual clock and, from the fourth on, hold repaired again after global routing. Setup and hold are met after global routing (best setup +149.9 ps at the slow corner in the fifth run, hold +10.0 ps at the fast corner), and global routing ends 2 tracks over its adjusted capacity at best. The router leaves violations at the ten `fakeregfile_128x64` macros (state rows and history counters), whose 210 pins sit three M4 tracks apart, wherever they are placed (best 179 with 28 shorts in the third run), so extraction refuses every layout and no sign-off slack from extracted wires is known. The hold repair still takes 86,236 to 91,200 buffers after the clock tree, because one port clock latency (400 ps, the fast corner's tree) sits 220 to 390 ps under the slow corner's tree. See the layout guide. |
-| `make synth-slice_256k` stops at its stage timing | With the tag pipeline kept as its own units, its stage registers are named `u_pipe.u_lookup.d_*`, while `syn/stages.txt` still names `u_pipe.d_*` (stage `tag_stage_c`), so the stage timing ends with an error after the netlist is written, and `make pnr` stops with it. The netlist itself met the clock by 327.2 ps. |
-| The slice is not proved equal to its RTL | `make equiv` needs two eqcheck jobs. The synthesized 256 KiB slice against its RTL ended undecided after 1,500 s, and two longer runs were stopped for lack of memory on the shared machine, one at 7.9 GB. The routed-against-synthesized job proved the routed netlist of the second run equal to the synthesized one. |
+| The 256 KiB slice layout does not pass sign-off | Six layout runs were made, all on the RTL of commit `db7846e` or older, before the data codeword register, the tag pipeline split and the replay fix, the last four with the data macros placed in facing pairs, the port delays against a virtual clock and, from the fourth on, hold repaired again after global routing. Setup and hold are met after global routing (best setup +149.9 ps at the slow corner in the fifth run, hold +10.0 ps at the fast corner), and global routing ends 2 tracks over its adjusted capacity at best. The router leaves violations at the ten `fakeregfile_128x64` macros (state rows and history counters), whose 210 pins sit three M4 tracks apart, wherever they are placed (best 179 with 28 shorts in the third run), so extraction refuses every layout and no sign-off slack from extracted wires is known. The hold repair still takes 86,236 to 91,200 buffers after the clock tree, because one port clock latency (400 ps, the fast corner's tree) sits 220 to 390 ps under the slow corner's tree. See the layout guide. |
+| The routed netlist is not proved equal to the RTL | `make equiv` proves the synthesized 256 KiB slice equal to its RTL unit by unit (20 jobs, one for each kept unit and one for their composition) and the flat netlist equal to the units, on the RTL of commit `461d017`. Its third step, the routed netlist against the flat one, needs a layout of that same netlist, and no layout has been made of it, because no layout has passed extraction and the last ones used the RTL of commit `db7846e`. The target therefore fails. The routed netlist of the second layout run was proved equal to its synthesized netlist, which was never proved equal to its RTL. |
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See `doc/formal.rst`. |
 | Reads past the end of arrays whose size is not a power of two | Every index into an array whose size is not a power of two is now compared with that size, and `make elab` reports none left in any build and fails when one appears. Before the guards it found 16 such reads in the default build and 26 in `mid`, of which it printed 21, because the elaboration log shows at most 20 messages of one kind. No reachable state indexes past the end, but this rests on reasoning, not on a proof. The check of writes past the end relies on a list of forms that the simulator runs otherwise, which the elaboration tool does not claim to be complete, and the testbench checkers are not checked. |
-| A partial write replays with no cause after a fifth read of its line hits | Found by `make soak` (seed 2 of the random mix on the min build) and reduced to `top_hazards.write_after_fifth_read_hits_behind_its_fill`, which fails on the default, min and odd builds. When a fill of another set wakes a replaying fifth read just before its own line's fill, the read hits two cycles after that fill. A partial write of the line decided two cycles after the hit then replays, although the specification gives no cause, and self-fills four cycles later. Data and responses stay right, so the cost is latency. The cause in the RTL is not known. |
+| The flat top was synthesized on an earlier RTL | The flat default build met 450 MHz by 59.4 ps on the RTL of commit `db7846e` (`make synth-llc`, 19 GB of memory). The data codeword register of stage E, the split of the tag pipeline into units and the fix of the line-order match in stage D came after it. The 256 KiB slice on the final RTL met the clock by 332.8 ps (`make synth-slice_256k`), and the flat top was not run again. |
+| A stray memory response fills an MSHR | Found by review, not tested: the fill buffer queues a fill for any R beat with `rlast`, whether or not its MSHR waits for one, and the fill queue and the order FIFOs of the write-back buffer have no guard against overflow outside the checkers. A response that no request asked for, such as one from a memory that was not reset with the block, corrupts the slice. The specification requires the memory to be reset with the block. |
+| A maintenance range walk sends one line op at a time | Found by review: the engine loads the next line op of a range only when no slot is valid, so a range op keeps one op in flight for the whole block, and a busy slice holds up the range in every slice. No throughput is specified for maintenance. |
+| The split of the tag pipeline into units is not proved equal to the unsplit one | The pipeline was split into admission, lookup, correction queue and commit units, with no change meant. The unit, top-level, proof and mutant runs that touch it pass, but the equivalence checker and a Yosys equivalence run on the min build both ran out of time, so the claim that it behaves the same cycle for cycle rests on those runs. |
 | Waiting maintenance ops wake more often than needed | A set walk that waits for pending ways replays at every fill of its set, and a line op that waits for its line's miss at every fill of its slice, like a read. |
 | A stuck tag bit drops each line that meets it | A correction that reads wrong again at the next op of its set drops the way as uncorrectable, so a stuck bit costs one correction and one drop per line that lands in its way, and a dirty line there is lost with a logged drop. |
 | The stuck-tag check follows the last correction written | Found by reasoning, not tested: when the correction queue writes several tags back to back, only the last one written is checked at the next op of its set. A stuck bit in an earlier one is corrected once more, and is dropped after that second correction. |
@@ -210,7 +235,6 @@ weaknesses found by reasoning or review.
 | No test is known to catch the bounds fault of the maintenance review | With the bounds fix undone in a copy (`make undone-fixes`), `top_maint.start_uses_the_bounds_it_checked`, `top_maint.bounds_written_around_the_start`, `top_maint.bounds_written_while_busy` and `top_maint.bounds_written_just_before_the_start` all pass on min and odd, although between them they write every bound register in the transfer just before the start and in the four transfers after it. By the register timing of the specification a bound write can land between the refusal check and the start only if its access phase falls in the setup or access phase of the `MAINT_CMD` write, which one APB master cannot do, so the fault may not be visible at the ports at all. Catching it needs a checker inside the register block or a proof. The hot-writer and miss-stream tests fail on a copy with the start way, the fence and the replay slots undone, on the min, odd and default builds, which cannot tell the three fixes apart. |
 | One test of a second replay does not catch its fault | Rows U12 and U13 of `make undone-fixes` apply a patch (a deliberate test bug, in a copy) that puts an op that replays again behind every waiting op of the replay queue. `top_hazards.fifth_read_replayed_twice_keeps_its_place` catches it on the min, odd and default builds (missing replay). `top_hazards.write_replayed_twice_keeps_its_place` passes on all three, because in that test the younger write also replays after each replay of the older one, so it goes behind it again and the two still commit in order. No test was found that catches the fault with a write. |
 | Two mutants are waived and one is proved only at the smallest size | `make mutants` runs all 40 rows. M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M027 is proved at all five MSHR counts. |
-| CI took 47 minutes, not half an hour, in its last full run | The last full run of `.ci/run` on a clean clone took 47.3 minutes on 8 idle cores, of which `make test` took 20.2 minutes and the other six targets 26 minutes together. That run made one target after another, and its mutant table ran again the unmutated tests that `make test` had just run. Since then the targets run side by side in `make ci`, the mutant table skips the tests that passed in `make test` at the same commit, starts its waived rows first and reuses the compiles of `make test`. No full run has been made since, so it is not known whether CI now meets half an hour. |
 | Reused test results rest on the commit and two tool versions | `make mutants` skips an unmutated test that passed in `make test` when the tree is the same commit without changes and the Python and Verilator versions are the same. Other packages and the C++ compiler are not compared, which holds in CI, where both targets run in one environment, but not for a record left by an older environment. |
 | The job server needs GNU Make 4.4 | The test runners find make's job server through its named pipe. With an older make, or one that passes the job server as open file descriptors, they do not see it and each target runs `JOBS` jobs, so `make -j ci` can run more jobs than `-j`. A runner that is killed while it holds a slot does not give it back, so the rest of that make run has one slot less. |
 | A mutant row's time-out stops only its shell | Found by reading `dv/mutants/run.py`, not tested: a row that passes its wall-clock limit counts as a time-out, but only the shell that runs its test command is stopped, so the test run under it goes on until it ends and keeps its job slot until then. Under `make ci` the limit also counts the time that the row's extra workers and compiles wait for job slots. |
