@@ -4,7 +4,7 @@ Layout and netlist checks
 The layout build is one Basswood-LLC slice reduced to 256 KiB: 256 sets, 16
 ways and 48 MSHRs, with the other parameters of the default build. It is
 synthesized for ASAP7 with the RVT cells of the slow corner, as described in
-the timing guide (``doc/timing.rst``), and then placed and routed by the
+the timing guide (Synthesis and timing), and then placed and routed by the
 router under the stock OpenROAD-flow-scripts flow for the ASAP7 platform in
 ``$FLOW_HOME``. The RAM wrappers are built with ``BW_ASAP7_MACROS`` defined,
 so every array over 4,096 bits becomes platform macros:

@@ -218,7 +218,7 @@ weaknesses found by reasoning or review.
 | The 256 KiB slice layout does not pass sign-off | Six layout runs were made, all on the RTL of commit `db7846e` or older, before the data codeword register, the tag pipeline split and the replay fix, the last four with the data macros placed in facing pairs, the port delays against a virtual clock and, from the fourth on, hold repaired again after global routing. Setup and hold are met after global routing (best setup +149.9 ps at the slow corner in the fifth run, hold +10.0 ps at the fast corner), and global routing ends 2 tracks over its adjusted capacity at best. The router leaves violations at the ten `fakeregfile_128x64` macros (state rows and history counters), whose 210 pins sit three M4 tracks apart, wherever they are placed (best 179 with 28 shorts in the third run), so extraction refuses every layout and no sign-off slack from extracted wires is known. The hold repair still takes 86,236 to 91,200 buffers after the clock tree, because one port clock latency (400 ps, the fast corner's tree) sits 220 to 390 ps under the slow corner's tree. See the layout guide. |
 | The routed netlist is not proved equal to the RTL | `make equiv` proves the synthesized 256 KiB slice equal to its RTL unit by unit (20 jobs, one for each kept unit and one for their composition) and the flat netlist equal to the units, on the RTL of commit `461d017`. Its third step, the routed netlist against the flat one, needs a layout of that same netlist, and no layout has been made of it, because no layout has passed extraction and the last ones used the RTL of commit `db7846e`. The target therefore fails. The routed netlist of the second layout run was proved equal to its synthesized netlist, which was never proved equal to its RTL. |
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
-| MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See `doc/formal.rst`. |
+| MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See the formal proof guide. |
 | Reads past the end of arrays whose size is not a power of two | Every index into an array whose size is not a power of two is now compared with that size, and `make elab` reports none left in any build and fails when one appears. Before the guards it found 16 such reads in the default build and 26 in `mid`, of which it printed 21, because the elaboration log shows at most 20 messages of one kind. No reachable state indexes past the end, but this rests on reasoning, not on a proof. The check of writes past the end relies on a list of forms that the simulator runs otherwise, which the elaboration tool does not claim to be complete, and the testbench checkers are not checked. |
 | The flat top was synthesized on an earlier RTL | The flat default build met 450 MHz by 59.4 ps on the RTL of commit `db7846e` (`make synth-llc`, 19 GB of memory). The data codeword register of stage E, the split of the tag pipeline into units and the fix of the line-order match in stage D came after it. The 256 KiB slice on the final RTL met the clock by 332.8 ps (`make synth-slice_256k`), and the flat top was not run again. |
 | A stray memory response fills an MSHR | Found by review, not tested: the fill buffer queues a fill for any R beat with `rlast`, whether or not its MSHR waits for one, and the fill queue and the order FIFOs of the write-back buffer have no guard against overflow outside the checkers. A response that no request asked for, such as one from a memory that was not reset with the block, corrupts the slice. The specification requires the memory to be reset with the block. |
