@@ -596,8 +596,22 @@ had +345.3 ps, its victim sort +345.3 ps, the raw tag compare +963.3 ps, the
 syndromes +875.4 ps and stage D +394.7 ps. The data array read into the
 codewords of stage E (``data_read``) had +801.7 ps, their correction in O
 (``data_correct``) +664.7 ps, and the write data of stage M
-(``data_write``) +949.1 ps. The flat top and ``slice`` were not run on this
-RTL.
+(``data_write``) +949.1 ps. ``slice`` was not run on this RTL.
+
+``make synth-llc`` on the same RTL, with the constraints of the third to
+sixth layout runs (the virtual port clock and 400 ps of clock latency),
+missed the clock. It gave 3,273,738 cells, 7,881,862 um², a worst slack of
+−164.7 ps and a total of −7,058 ps, with an estimate of +248 ps. Every
+failing endpoint lies in the write reorder unit of port 2, on the path from
+the select priority register (``g_port[2].u_resp.u_wr_order.u_select.priority_q``)
+into ``linked_q``, ``done_q`` and ``busy_q``. The path passes three nets of
+fan-out 25 to 31 driven by single inverters and buffers, which take about
+680 ps of it. The RTL of the response unit is that of the third flat run,
+which met the clock with +69.5 ps on the same kind of path, so the miss comes
+from the synthesis of the whole top and not from a change in that unit. It is
+not fixed. Stage C of slice 0 had +372.7 ps, its victim sort +405.0 ps and
+stage D +251.0 ps. The tail lookup of the read entries (``rob_lookup``) had
++201.5 ps.
 
 Not run
 -------

@@ -194,7 +194,7 @@ and the layout guide (Layout and netlist checks).
 | Line coverage of `rtl/`, whole suite | at least 90% | 96.8% (507 of 524 points) | `make test coverage-report` |
 | Branch coverage of `rtl/`, whole suite | at least 90% | 96.2% (658 of 684 points) | `make test coverage-report` |
 | Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 6 of 6 | `make test coverage-report` |
-| Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | met, worst slack +59.4 ps (RTL of commit `db7846e`) | `make synth-llc` |
+| Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | not met on the release RTL, worst slack -164.7 ps (RTL of commit `461d017`); met by +59.4 ps on the RTL of commit `db7846e` | `make synth-llc` |
 | Clock, ASAP7 slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +332.8 ps (RTL of commit `461d017`) | `make synth-slice_256k` |
 | Clock, 256 KiB slice layout, setup at the slow corner | 450 MHz (2,222 ps) | not signed off, as extraction refused every layout, worst slack +149.9 ps after global routing in the fifth of six runs (RTL of commit `db7846e`) | `make pnr-flow` |
 | Hold, 256 KiB slice layout | no negative slack at either corner | not signed off, +10.0 ps after global routing and its repair in the fourth to sixth runs | `make pnr-flow` |
@@ -220,7 +220,7 @@ weaknesses found by reasoning or review.
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See the formal proof guide. |
 | Reads past the end of arrays whose size is not a power of two | Every index into an array whose size is not a power of two is now compared with that size, and `make elab` reports none left in any build and fails when one appears. Before the guards it found 16 such reads in the default build and 26 in `mid`, of which it printed 21, because the elaboration log shows at most 20 messages of one kind. No reachable state indexes past the end, but this rests on reasoning, not on a proof. The check of writes past the end relies on a list of forms that the simulator runs otherwise, which the elaboration tool does not claim to be complete, and the testbench checkers are not checked. |
-| The flat top was synthesized on an earlier RTL | The flat default build met 450 MHz by 59.4 ps on the RTL of commit `db7846e` (`make synth-llc`, 19 GB of memory). The data codeword register of stage E, the split of the tag pipeline into units and the fix of the line-order match in stage D came after it. The 256 KiB slice on the final RTL met the clock by 332.8 ps (`make synth-slice_256k`), and the flat top was not run again. |
+| The flat top misses 450 MHz on the release RTL | `make synth-llc` on the RTL of commit `461d017` missed the clock by 164.7 ps (total -7,058 ps), all failing endpoints in the write reorder unit of port 2 (`g_port[2].u_resp.u_wr_order`, from the select priority register into `linked_q`, `done_q` and `busy_q`), on nets of fan-out 25 to 31 left with weak drivers. The RTL of the response unit has not changed since the run on commit `db7846e`, which met the clock by 59.4 ps with +69.5 ps on the same kind of path, and the response unit alone meets it by 375.5 ps. Between the two runs the constraints gained the virtual port clock and the 400 ps clock latency, and the slices changed. The miss was found at the end of the release work and is not fixed. The 256 KiB slice on the release RTL meets the clock by 332.8 ps (`make synth-slice_256k`). |
 | A stray memory response fills an MSHR | Found by review, not tested: the fill buffer queues a fill for any R beat with `rlast`, whether or not its MSHR waits for one, and the fill queue and the order FIFOs of the write-back buffer have no guard against overflow outside the checkers. A response that no request asked for, such as one from a memory that was not reset with the block, corrupts the slice. The specification requires the memory to be reset with the block. |
 | A maintenance range walk sends one line op at a time | Found by review: the engine loads the next line op of a range only when no slot is valid, so a range op keeps one op in flight for the whole block, and a busy slice holds up the range in every slice. No throughput is specified for maintenance. |
 | The split of the tag pipeline into units is not proved equal to the unsplit one | The pipeline was split into admission, lookup, correction queue and commit units, with no change meant. The unit, top-level, proof and mutant runs that touch it pass, but the equivalence checker and a Yosys equivalence run on the min build both ran out of time, so the claim that it behaves the same cycle for cycle rests on those runs. |
