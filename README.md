@@ -50,10 +50,13 @@ Locality-Aware Cost-Sensitive Cache Replacement Algorithm", Section IV.
 This is release 1.0. Every unit that the requirements name is built, wired
 into the top level and exercised there by self-checking tests, and no data
 corruption or hang is known while the ports are used as the interface
-specification says. One release check is not met: after six runs the
+specification says. Two release checks are not met. After six runs the
 layout of the 256 KiB slice still does not pass sign-off, because the router
 leaves design-rule violations at the register file macros and extraction
 refuses the layout, so the routed netlist is also not proved equal to the RTL.
+The flat top, which met 450 MHz in synthesis on the RTL before the last
+changes, misses it by 164.7 ps on the release RTL, in the write reorder unit
+of one port, whose RTL did not change.
 The known issues below give the best figures and every other open point.
 
 ## Folders
