@@ -94,9 +94,9 @@ port (index ``p``) or per slice (index ``s``).
    * - AW
      - ``awvalid awready awid[7:0] awaddr[47:0] awlen[7:0] awsize[2:0]
        awburst[1:0] awlock awcache[3:0] awprot[2:0] awqos[3:0]
-       awregion[3:0] awuser[5:0]``
+       awregion[3:0] awuser[8:0]``
      - ``awlock``, ``awcache``, ``awprot``, ``awqos`` and ``awregion`` are
-       ignored
+       ignored. ``awuser[8:6]`` is the stash request (see `Stash writes`_)
    * - W
      - ``wvalid wready wdata[255:0] wstrb[31:0] wlast``
      - ``wlast`` is not checked; the beat count comes from ``awlen``
@@ -188,7 +188,9 @@ Requests on the slave ports
 
 Every address names one byte. The line address is ``addr[47:6]``. The
 requester is ``AxUSER[4:0]`` and ``AxUSER[5]`` marks an I/O requester. Cores
-are requesters 0 to 31 with ``AxUSER[5]`` low.
+are requesters 0 to 31 with ``AxUSER[5]`` low. ``AWUSER[6]`` asks for a stash
+and ``AWUSER[8:7]`` gives its cost (see `Stash writes`_). The partition of a
+request is looked up from ``AxUSER[5:0]`` alone.
 
 Each port can accept one AR and one AW in every cycle. A port accepts nothing
 while the block is in reset or initializing (``INIT_STATUS``). An AR also
@@ -389,11 +391,15 @@ Algorithm", Section IV.
      - read, unchanged
      - not counted
      - counter as read
+   * - Stash that allocated its miss entry (see `Stash writes`_)
+     - read, unchanged
+     - not counted
+     - stash cost, also while CS is off
    * - Self-fill
      - not read
      - not counted
      - unchanged
-   * - Any fill while CS is off
+   * - Any other fill while CS is off
      - as above
      - as above
      - 1
@@ -424,6 +430,52 @@ tolerance is 1, the automatic CS state is on and the previous average is 0.
 Forced modes override the CS state that the fills use. Learning, the
 threshold steps and the automatic CS state go on in every mode, so leaving a
 forced mode returns to the automatic state as it stands.
+
+Stash writes
+~~~~~~~~~~~~
+
+A stash is a write from an I/O requester that asks the cache to keep its line
+at a cost that the writer chooses, so that a buffer filled by a device is
+still resident when a core reads it. A write is a stash when, in the cycle of
+its AW handshake, ``AWUSER[5]`` and ``AWUSER[6]`` are both high and
+``STASH_ENABLE`` bit 0 is set as the slices see it (a register write takes
+effect in the second cycle after its access phase, see `Registers`_). Its
+stash cost is ``AWUSER[8:7]``. A write with ``AWUSER[6]`` high from a core
+(``AWUSER[5]`` low), or any write while stashing is disabled, is an ordinary
+write, and ``AWUSER[8:7]`` is then ignored. An unsupported burst is answered
+with SLVERR and touches nothing, whether or not it asks for a stash.
+
+A stash differs from an ordinary write only when it allocates the miss entry
+of its line:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case at the commit point
+     - Ordinary write
+     - Stash
+   * - Miss of a full-line write (no fetch)
+     - Cost from the history counter as read, 1 while CS is off
+     - Stash cost
+   * - Miss of a partial write, fetched from memory or from a write-back
+       entry
+     - Cost from the history counter as read, 1 while CS is off
+     - Stash cost
+   * - Hit, with whole words or partial (self-fill)
+     - Cost raised by one
+     - As an ordinary write
+   * - Merge into a live miss entry
+     - The fill's cost does not change
+     - As an ordinary write
+
+The stash cost is written when the fill commits, whether CS is on, off or
+forced, and it never trains. The miss of a stash reads the history counter
+without changing it and is not counted toward the period, the high-cost count
+or the issued sum, as for any write miss. A read or write that merges into a
+stash's miss entry does not change the cost that the fill writes. The victim
+rule, the partition, the LFSR advance, the write-back of a dirty victim and
+every order rule are those of any write. A stash that allocates its miss
+entry is counted in the ``STASH`` counter of its partition.
 
 Write-back buffer
 ~~~~~~~~~~~~~~~~~
@@ -897,6 +949,12 @@ signals are ``commit_valid`` and ``commit`` in instance
    * - ``mshr``
      - 6
      - Miss entry allocated, merged into or filled
+   * - ``stash``
+     - 1
+     - For a write, the write is a stash (see `Stash writes`_), whatever
+       its outcome. For a fill, the miss of a stash allocated the entry, so
+       the fill writes the stash cost. Zero for reads, self-fills and
+       maintenance ops.
 
 ``way`` and ``src`` are defined for hits, misses, self-fills and fills. For a
 merge, ``mshr`` names the entry and the other two fields carry no meaning.

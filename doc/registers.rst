@@ -87,6 +87,12 @@ Register map
      - RW
      - 0
      - Bit 0: I/O read misses are high cost (1) or low cost (0)
+   * - 0x02C
+     - ``STASH_ENABLE``
+     - RW
+     - 1
+     - Bit 0: I/O writes may ask for a stash (see the interface
+       specification, section "Stash writes")
    * - 0x030
      - ``IRQ_STATUS``
      - W1C
@@ -217,6 +223,11 @@ Register map
      - RO
      - 0
      - See below
+   * - 0x1200 + 8p
+     - ``STASH_LO[p]``, ``STASH_HI[p]``
+     - RO
+     - 0
+     - Stash allocations of partition p, see below
 
 Any offset not listed answers PSLVERR.
 
@@ -448,6 +459,12 @@ the partition, summed over slices (32 bits). Blocks of partitions at or above
      - ``OCCUPANCY``
    * - 0x1C
      - unmapped
+
+Each partition p also has a 48-bit stash counter at 0x1200 + 8p, with
+``STASH_LO`` at offset 0 and ``STASH_HI`` (bits 15:0) at offset 4. It counts
+the stashes of the partition that allocated a miss entry, and it reads, wraps
+and latches its high half like the counters above. Counters of partitions at
+or above ``NUM_PARTS`` read as zero.
 
 An event that a slice reports in cycle ``t`` is included in reads whose setup
 phase is in cycle ``t + 3`` or later.
