@@ -952,9 +952,9 @@ signals are ``commit_valid`` and ``commit`` in instance
    * - ``stash``
      - 1
      - For a write, the write is a stash (see `Stash writes`_), whatever
-       its outcome. For a fill, the miss of a stash allocated the entry, so
-       the fill writes the stash cost. Zero for reads, self-fills and
-       maintenance ops.
+       its outcome, a self-fill included. For a fill, the miss of a stash
+       allocated the entry, so the fill writes the stash cost. Zero for
+       reads, maintenance ops and the fill of a self-fill.
 
 ``way`` and ``src`` are defined for hits, misses, self-fills and fills. For a
 merge, ``mshr`` names the entry and the other two fields carry no meaning.
