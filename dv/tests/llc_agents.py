@@ -1,7 +1,21 @@
 """Port drivers and the memory model."""
 
+import logging
+import random
 from collections import deque
 from dataclasses import dataclass, field
+
+from cocotbext.axi import AxiBus, AxiSlaveRead, AxiSlaveWrite
+from cocotbext.axi.axi_channels import (
+    AxiARSource,
+    AxiARTransaction,
+    AxiAWSource,
+    AxiAWTransaction,
+    AxiBSink,
+    AxiRSink,
+    AxiWSource,
+    AxiWTransaction,
+)
 
 from llc_defs import (
     BURST_INCR,
@@ -36,7 +50,7 @@ class HoldCheck:
     def sample(self, cycle):
         """Call at the edge that ends cycle - 1, before the ready of the next cycle is driven."""
         pins = self.pins
-        ready = pins.last.get(self.ready, 1)
+        ready = pins.get(self.ready)
         if self.held is None and ready:
             return
         valid = pins.get(self.valid)
@@ -152,10 +166,48 @@ def make_write(addr, values, length=0, size=5, burst=BURST_INCR, **kwargs):
     return txn
 
 
-class SlavePort:
-    """Drives one slave port of the cache: AR, AW and W from queues, R and B ready patterns."""
+def quiet(*components):
+    """Keep the per-burst messages of cocotbext-axi out of the test log."""
+    for component in components:
+        component.log.setLevel(logging.ERROR)
 
-    def __init__(self, dut, index, rng, drive=True):
+
+def zero_payload(bus, valid):
+    """Drive every payload signal of a channel low, where cocotbext-axi starts them unknown."""
+    for name in list(bus._signals) + list(bus._optional_signals):
+        if name != valid and hasattr(bus, name):
+            getattr(bus, name).setimmediatevalue(0)
+
+
+class Pauses:
+    """Pause generators of cocotbext-axi channels, fed by a test that is asked every cycle."""
+
+    def __init__(self, env):
+        self.env = env
+
+    def generator(self, paused):
+        # Ask for the cycle after the edge, because a channel applies a pause one edge later
+        env = self.env
+        while True:
+            yield bool(paused(env.cycle + 1 if env is not None else 0))
+
+    def set(self, channel, paused):
+        if paused is None:
+            channel.clear_pause_generator()
+            channel.pause = False
+        else:
+            channel.set_pause_generator(self.generator(paused))
+
+
+class SlavePort:
+    """One slave port of the cache, driven by cocotbext-axi channel sources and sinks.
+
+    Each request is one AR or AW with exactly the fields of its Txn and, for a write, exactly its
+    beats and strobes, so that tests can send bursts that the cache must refuse. The gaps and the
+    R and B ready patterns are pause generators of those channels.
+    """
+
+    def __init__(self, dut, index, rng, drive=True, env=None):
         self.index = index
         self.rng = rng
         self.drive = drive
@@ -164,123 +216,169 @@ class SlavePort:
             "arqos", "arregion", "aruser", "awvalid", "awid", "awaddr", "awlen", "awsize", "awburst",
             "awlock", "awcache", "awprot", "awqos", "awregion", "awuser", "wvalid", "wdata", "wstrb",
             "wlast", "rready", "bready", "rvalid", "rid", "rdata", "rresp", "rlast", "bvalid", "bid", "bresp",
+            "arready", "awready", "wready",
         ])
-        self.ar_queue = deque()
-        self.aw_queue = deque()
-        self.w_queue = deque()
-        self.ar_cur = None
-        self.aw_cur = None
-        self.w_cur = None
-        self.ar_gap = 0.0
-        self.aw_gap = 0.0
-        self.w_gap = 0.0
-        self.rready_fn = None
-        self.bready_fn = None
+        self.user_width = len(self.pins.handles["awuser"])
         self.holds = [
             HoldCheck(self.pins, f"slave port {index} R", "rvalid", "rready", ("rid", "rdata", "rresp", "rlast")),
             HoldCheck(self.pins, f"slave port {index} B", "bvalid", "bready", ("bid", "bresp")),
         ]
+        self.ar_queue = deque()
+        self.aw_queue = deque()
+        self.w_txns = deque()
+        self.pauses = Pauses(env)
+        self._gaps = {"ar": 0.0, "aw": 0.0, "w": 0.0}
+        self._ready_fns = {"r": None, "b": None}
+        self.paused = {}
+        self.running = set()
+        self.open = {"r": 0, "b": 0}
+        self.channels = {}
+        if drive:
+            bus = AxiBus.from_prefix(dut, f"s{index}_axi")
+            self.channels = {
+                "ar": AxiARSource(bus.read.ar, dut.clk),
+                "aw": AxiAWSource(bus.write.aw, dut.clk),
+                "w": AxiWSource(bus.write.w, dut.clk),
+                "r": AxiRSink(bus.read.r, dut.clk),
+                "b": AxiBSink(bus.write.b, dut.clk),
+            }
+            quiet(*self.channels.values())
+            zero_payload(bus.read.ar, "arvalid")
+            zero_payload(bus.write.aw, "awvalid")
+            zero_payload(bus.write.w, "wvalid")
         self.reset()
 
     def reset(self):
+        """Hold the channels in reset and drop every request; release() lets them run again.
+
+        The channels follow this call rather than rst_n, so that a test can drive the pins itself
+        while rst_n is low, and requests queued at the release are presented from cycle 0 on.
+        """
         self.w_owner = deque()
-        for hold in getattr(self, "holds", ()):
-            hold.reset()
         self.w_early = deque()
+        for hold in self.holds:
+            hold.reset()
         if not self.drive:
             return
         self.ar_queue.clear()
         self.aw_queue.clear()
-        self.w_queue.clear()
-        self.ar_cur = None
-        self.aw_cur = None
-        self.w_cur = None
-        self.w_presented = False
-        self.pins.forget()
-        for name in ("arvalid", "awvalid", "wvalid"):
-            self.pins.set(name, 0)
-        for name in ("arid", "araddr", "arlen", "arsize", "arburst", "arlock", "arcache", "arprot",
-                     "arqos", "arregion", "aruser", "awid", "awaddr", "awlen", "awsize", "awburst",
-                     "awlock", "awcache", "awprot", "awqos", "awregion", "awuser", "wdata", "wstrb",
-                     "wlast"):
-            self.pins.set(name, 0)
-        self.pins.set("rready", 0)
-        self.pins.set("bready", 0)
+        self.w_txns.clear()
+        self.open = {"r": 0, "b": 0}
+        self._run_pauses()
+        for name, channel in self.channels.items():
+            channel.assert_reset(True)
+            channel.clear()
+            if name in ("ar", "aw", "w"):
+                channel.valid.value = 0
+
+    def release(self):
+        for channel in self.channels.values():
+            channel.assert_reset(False)
+
+    # Gaps and ready patterns
+
+    def _set_gap(self, name, probability):
+        self._gaps[name] = probability
+        rng = self.rng
+        self.paused[name] = (lambda cycle: rng.random() < probability) if probability else None
+        self._stop_pause(name)
+        self._run_pauses()
+
+    def _set_ready(self, name, function):
+        self._ready_fns[name] = function
+        self.paused[name] = None if function is None else (lambda cycle: not function(cycle))
+        self._stop_pause(name)
+        self._run_pauses()
+
+    def _stop_pause(self, name):
+        if name in self.running:
+            self.pauses.set(self.channels[name], None)
+            self.running.discard(name)
+
+    def _run_pauses(self):
+        """Run the pause generator of a channel only while the channel has work.
+
+        A channel without requests to send or responses to wait for ignores its pause, and a
+        generator costs a coroutine step every cycle.
+        """
+        if not self.drive:
+            return
+        busy = {"ar": bool(self.ar_queue), "aw": bool(self.aw_queue), "w": bool(self.w_txns),
+                "r": self.open["r"] > 0, "b": self.open["b"] > 0}
+        for name, paused in self.paused.items():
+            wanted = paused is not None and busy[name]
+            if wanted and name not in self.running:
+                self.pauses.set(self.channels[name], paused)
+                self.running.add(name)
+            elif not wanted and name in self.running:
+                self._stop_pause(name)
+
+    ar_gap = property(lambda self: self._gaps["ar"], lambda self, value: self._set_gap("ar", value))
+    aw_gap = property(lambda self: self._gaps["aw"], lambda self, value: self._set_gap("aw", value))
+    w_gap = property(lambda self: self._gaps["w"], lambda self, value: self._set_gap("w", value))
+    rready_fn = property(lambda self: self._ready_fns["r"], lambda self, value: self._set_ready("r", value))
+    bready_fn = property(lambda self: self._ready_fns["b"], lambda self, value: self._set_ready("b", value))
+
+    # Requests
 
     def send(self, txn):
         txn.port = self.index
+        if txn.user >> self.user_width:
+            raise TestbenchError(f"user {txn.user:#x} does not fit the {self.user_width}-bit user signal "
+                                 f"of port {self.index}")
+        prefix = "aw" if txn.write else "ar"
+        fields = {"id": txn.id, "addr": txn.addr, "len": txn.length, "size": txn.size, "burst": txn.burst,
+                  "lock": txn.lock, "user": txn.user}
+        request = (AxiAWTransaction if txn.write else AxiARTransaction)(
+            **{prefix + name: value for name, value in fields.items()})
         if txn.write:
             txn.drive_beats = list(txn.beats)
+            txn.w_sent = 0
             self.aw_queue.append(txn)
-            self.w_queue.append(txn)
+            if txn.beats:
+                self.w_txns.append(txn)
+            self.channels["aw"].send_nowait(request)
+            for number, (data, strb) in enumerate(txn.beats):
+                self.channels["w"].send_nowait(AxiWTransaction(wdata=data, wstrb=strb,
+                                                               wlast=int(number == len(txn.beats) - 1)))
         else:
             self.ar_queue.append(txn)
+            self.channels["ar"].send_nowait(request)
+        self._run_pauses()
+
+    def accepted(self, prefix):
+        """The request whose address the port just accepted, oldest first."""
+        queue = self.aw_queue if prefix == "aw" else self.ar_queue
+        self.open["b" if prefix == "aw" else "r"] += 1
+        return queue.popleft() if queue else None
+
+    def w_accepted(self):
+        if not self.w_txns:
+            raise TestbenchError(f"port {self.index}: W handshake without a beat to send")
+        txn = self.w_txns[0]
+        txn.w_sent += 1
+        if txn.w_sent == len(txn.drive_beats):
+            self.w_txns.popleft()
+
+    def answered(self, write):
+        self.open["b" if write else "r"] -= 1
 
     @property
     def pending(self):
-        return bool(self.ar_queue or self.aw_queue or self.w_queue or self.ar_cur or self.aw_cur
-                    or self.w_cur)
-
-    def _drive_address(self, prefix, txn):
-        pins = self.pins
-        pins.set(f"{prefix}id", txn.id)
-        pins.set(f"{prefix}addr", txn.addr)
-        pins.set(f"{prefix}len", txn.length)
-        pins.set(f"{prefix}size", txn.size)
-        pins.set(f"{prefix}burst", txn.burst)
-        pins.set(f"{prefix}lock", txn.lock)
-        pins.set(f"{prefix}user", txn.user)
-        pins.set(f"{prefix}valid", 1)
+        return bool(self.ar_queue or self.aw_queue or self.w_txns)
 
     def on_cycle(self, cycle, fired):
         """Called at every rising edge after sampling; fired holds the handshakes of the cycle just ended."""
-        if not self.drive:
-            return
         for hold in self.holds:
             hold.sample(cycle)
-        rng = self.rng
+        if not self.drive:
+            return
+        self._run_pauses()
 
-        # Read address
-        if self.ar_cur is not None and fired[AR]:
-            self.ar_cur = None
-        if self.ar_cur is None:
-            if self.ar_queue and not (self.ar_gap and rng.random() < self.ar_gap):
-                self.ar_cur = self.ar_queue.popleft()
-                self._drive_address("ar", self.ar_cur)
-            else:
-                self.pins.set("arvalid", 0)
-
-        # Write address
-        if self.aw_cur is not None and fired[AW]:
-            self.aw_cur = None
-        if self.aw_cur is None:
-            if self.aw_queue and not (self.aw_gap and rng.random() < self.aw_gap):
-                self.aw_cur = self.aw_queue.popleft()
-                self._drive_address("aw", self.aw_cur)
-            else:
-                self.pins.set("awvalid", 0)
-
-        # Write data, beats follow the AW order; a presented beat stays until taken
-        if self.w_cur is not None and fired[W]:
-            self.w_cur.w_sent += 1
-            self.w_presented = False
-            if self.w_cur.w_sent == len(self.w_cur.drive_beats):
-                self.w_cur = None
-        if self.w_cur is None and self.w_queue:
-            self.w_cur = self.w_queue.popleft()
-        if self.w_cur is not None and (self.w_presented or not (self.w_gap and rng.random() < self.w_gap)):
-            self.w_presented = True
-            data, strb = self.w_cur.drive_beats[self.w_cur.w_sent]
-            self.pins.set("wdata", data)
-            self.pins.set("wstrb", strb)
-            self.pins.set("wlast", int(self.w_cur.w_sent == len(self.w_cur.drive_beats) - 1))
-            self.pins.set("wvalid", 1)
-        else:
-            self.pins.set("wvalid", 0)
-
-        # Response ready patterns
-        self.pins.set("rready", 1 if self.rready_fn is None else int(bool(self.rready_fn(cycle))))
-        self.pins.set("bready", 1 if self.bready_fn is None else int(bool(self.bready_fn(cycle))))
+        # Drop what the sinks collected, the monitors rebuild responses from the pins
+        for name in ("r", "b"):
+            if not self.channels[name].empty():
+                self.channels[name].clear()
 
 
 @dataclass(eq=False)
@@ -294,6 +392,7 @@ class MemRead:
     ready_cycle: int
     beat: int = 0
     error_beats: frozenset = frozenset()
+    beats: deque = field(default_factory=deque)
 
 
 @dataclass(eq=False)
@@ -305,15 +404,63 @@ class MemWrite:
     burst: int
     accept_cycle: int
     beats: list = field(default_factory=list)
+    resp: int = RESP_OKAY
+    sent: bool = False
+
+
+class AddressTap:
+    """Stands for the address sink of a cocotbext-axi slave model and reports every address it takes."""
+
+    def __init__(self, sink, taken):
+        self.sink = sink
+        self.taken = taken
+
+    async def recv(self):
+        item = await self.sink.recv()
+        self.taken(item)
+        return item
+
+    def clear(self):
+        self.sink.clear()
+
+
+class ResponseStage:
+    """Stands for the R or B source of a cocotbext-axi slave model and holds its responses.
+
+    The memory decides at every falling edge which held response the real source presents from
+    the next cycle on, so that latency, interleaving and held responses count in exact cycles.
+    """
+
+    def __init__(self, source, received, cleared):
+        self.source = source
+        self._transaction_obj = source._transaction_obj
+        self.received = received
+        self.cleared = cleared
+
+    async def send(self, item):
+        self.received(item)
+
+    def send_nowait(self, item):
+        self.received(item)
+
+    def clear(self):
+        self.source.clear()
+        self.cleared()
 
 
 class MemorySlave:
-    """Memory behind one slice: sparse line storage, latency, backpressure, interleaving, errors."""
+    """Memory behind one slice: cocotbext-axi slave models with a latency stage of the testbench.
+
+    The slave models take AR, AW and W, read and write this object as their memory and hand their
+    R beats and B responses to the stage, which sends them after the latency, interleaved when
+    asked, through cocotbext-axi sources. Everything resets with rst_n, as the block does.
+    """
 
     def __init__(self, dut, index, rng, env=None):
         self.index = index
         self.rng = rng
         self.env = env
+        self.error_rng = random.Random(rng.random())
         self.pins = Pins(dut, f"m{index}_axi", [
             "arready", "awready", "wready", "rvalid", "rid", "rdata", "rresp", "rlast", "bvalid",
             "bid", "bresp", "arid", "araddr", "arlen", "arsize", "arburst", "awid", "awaddr", "awlen",
@@ -324,40 +471,61 @@ class MemorySlave:
             HoldCheck(self.pins, f"memory port {index} AW", "awvalid", "awready", ("awid", "awaddr", "awlen", "awsize", "awburst")),
             HoldCheck(self.pins, f"memory port {index} W", "wvalid", "wready", ("wdata", "wstrb", "wlast")),
         ]
+        self.pauses = Pauses(env)
         self.lines = {}
         self.read_latency = 100
         self.read_jitter = 0
         self.write_latency = 4
-        self.ar_ready_prob = 1.0
-        self.aw_ready_prob = 1.0
-        self.w_ready_prob = 1.0
         self.interleave = False
         self.read_error_lines = {}
         self.write_error_lines = set()
         self.read_error_prob = 0.0
-        self.stall_writes_until = None
         self.hold_b_until = None
         self.stats = {"reads": 0, "writes": 0, "r_beats": 0, "first_ar": None, "last_r": None}
+
+        # Build the slave models and put the stage between them and their R and B sources
+        bus = AxiBus.from_prefix(dut, f"m{index}_axi")
+        self.read_model = AxiSlaveRead(bus.read, dut.clk, dut.rst_n, target=self, reset_active_level=False)
+        self.write_model = AxiSlaveWrite(bus.write, dut.clk, dut.rst_n, target=self, reset_active_level=False)
+        read, write = self.read_model, self.write_model
+        self.r_source = read.r_channel
+        self.b_source = write.b_channel
+        read.ar_channel = AddressTap(read.ar_channel, self._read_taken)
+        write.aw_channel = AddressTap(write.aw_channel, self._write_taken)
+        read.r_channel = ResponseStage(self.r_source, self._beat_received, self.reset)
+        write.b_channel = ResponseStage(self.b_source, self._response_received, self.reset)
+        quiet(read, write, read.ar_channel.sink, write.aw_channel.sink, write.w_channel, self.r_source,
+              self.b_source)
+        self.sinks = {"ar": read.ar_channel.sink, "aw": write.aw_channel.sink, "w": write.w_channel}
+
+        self._ready = {"ar": 1.0, "aw": 1.0, "w": 1.0}
+        self._gaps = {"r": 0.0, "b": 0.0}
+        self._stall_writes_until = None
         self.reset()
 
     def reset(self):
-        for hold in getattr(self, "holds", ()):
+        """Drop every request in flight; the slave models call this when rst_n falls."""
+        for hold in self.holds:
             hold.reset()
         self.reads = []
-        self.aws = deque()
-        self.w_beats = deque()
+        self.ar_records = deque()
+        self.arriving = []
         self.bs = []
-        self.r_cur = None
-        self.b_cur = None
-        self.pins.forget()
-        for name in ("arready", "awready", "wready", "rvalid", "bvalid", "rlast"):
-            self.pins.set(name, 0)
-        for name in ("rid", "rdata", "rresp", "bid", "bresp"):
-            self.pins.set(name, 0)
+        self.open_reads = 0
+        self.open_writes = 0
+        self.w_unmatched = 0
+        self.monitor_aws = deque()
+        self.monitor_w = deque()
+        self.read_burst = None
+        self.write_burst = None
+        self.b_sent = deque()
+        self.r_source.clear()
+        self.b_source.clear()
 
     @property
     def busy(self):
-        return bool(self.reads or self.aws or self.w_beats or self.bs or self.r_cur or self.b_cur)
+        return bool(self.reads or self.arriving or self.bs or self.open_reads or self.open_writes
+                    or self.w_unmatched or self.monitor_w)
 
     def requesting(self, cycle):
         """The cache still offers an address or data beat, or writes are held back."""
@@ -373,146 +541,212 @@ class MemorySlave:
             data = pattern_line(line)
         return data
 
+    # Ready and valid patterns
+
+    def _update_pauses(self):
+        stall = self._stall_writes_until
+        for name, probability in self._ready.items():
+            stalls = name != "ar" and stall is not None
+            if probability >= 1.0 and not stalls:
+                self.pauses.set(self.sinks[name], None)
+                continue
+
+            def paused(cycle, name=name):
+                until = self._stall_writes_until
+                if name != "ar" and until is not None and cycle < until:
+                    return True
+                chance = self._ready[name]
+                return chance < 1.0 and self.rng.random() >= chance
+
+            self.pauses.set(self.sinks[name], paused)
+        for name, source in (("r", self.r_source), ("b", self.b_source)):
+            gap = self._gaps[name]
+            self.pauses.set(source, (lambda cycle, gap=gap: self.rng.random() < gap) if gap else None)
+
+    def _set_ready(self, name, probability):
+        self._ready[name] = probability
+        self._update_pauses()
+
+    def _set_gap(self, name, probability):
+        self._gaps[name] = probability
+        self._update_pauses()
+
+    def _set_stall(self, cycle):
+        self._stall_writes_until = cycle
+        self._update_pauses()
+
+    ar_ready_prob = property(lambda self: self._ready["ar"], lambda self, value: self._set_ready("ar", value))
+    aw_ready_prob = property(lambda self: self._ready["aw"], lambda self, value: self._set_ready("aw", value))
+    w_ready_prob = property(lambda self: self._ready["w"], lambda self, value: self._set_ready("w", value))
+    r_gap = property(lambda self: self._gaps["r"], lambda self, value: self._set_gap("r", value))
+    b_gap = property(lambda self: self._gaps["b"], lambda self, value: self._set_gap("b", value))
+    stall_writes_until = property(lambda self: self._stall_writes_until, _set_stall)
+
+    # Memory of the slave models
+
+    async def read(self, address, length):
+        burst = self.read_burst
+        beat = burst.beat
+        burst.beat += 1
+        if beat in burst.error_beats:
+            raise MemoryError(f"memory {self.index}: error on beat {beat} of the read of {burst.addr:#x}")
+        line = address // LINE_BYTES
+        offset = address % LINE_BYTES
+        return bytes(self.line_data(line)[offset:offset + length])
+
+    async def write(self, address, data):
+        for byte_addr in range(address, address + len(data)):
+            line = byte_addr // LINE_BYTES
+            if line not in self.lines:
+                self.lines[line] = bytearray(pattern_line(line))
+            self.lines[line][byte_addr % LINE_BYTES] = data[byte_addr - address]
+
+    def _read_taken(self, ar):
+        read = MemRead(int(ar.arid), int(ar.araddr), int(ar.arlen), int(ar.arsize), int(ar.arburst), None, None)
+        line = read.addr // LINE_BYTES
+        if line in self.read_error_lines:
+            read.error_beats = frozenset(self.read_error_lines[line])
+        elif self.read_error_prob and self.error_rng.random() < self.read_error_prob:
+            read.error_beats = frozenset([self.error_rng.randrange(read.length + 1)])
+        self.read_burst = read
+
+    def _write_taken(self, aw):
+        self.write_burst = MemWrite(int(aw.awid), int(aw.awaddr), int(aw.awlen), int(aw.awsize),
+                                    int(aw.awburst), None)
+
+    # Latency stage
+
+    def _beat_received(self, beat):
+        read = self.read_burst
+        read.beats.append(beat)
+        if beat.rlast:
+            self.arriving.append(read)
+
+    def _response_received(self, response):
+        write = self.write_burst
+        error = (write.addr // LINE_BYTES) in self.write_error_lines
+        write.resp = RESP_SLVERR if error or int(response.bresp) != RESP_OKAY else RESP_OKAY
+        write.accept_cycle = self.env.now() + self.write_latency
+        self.bs.append(write)
+        self.stats["writes"] += 1
+
     def _pick(self, items, cycle, ready_attr):
         heads = {}
         for item in items:
             if item.id not in heads:
                 heads[item.id] = item
-        ready = [item for item in heads.values() if getattr(item, ready_attr) <= cycle]
+        ready = [item for item in heads.values()
+                 if getattr(item, ready_attr) <= cycle and not getattr(item, "sent", False)]
         if not ready:
             return None
         if self.interleave:
             return self.rng.choice(ready)
         return min(ready, key=lambda item: item.accept_cycle)
 
-    def _read_beat_data(self, read):
-        lanes = beat_lanes(read.addr, read.length, read.size, read.burst)[read.beat]
-        data = 0
-        line = lanes[0] // LINE_BYTES
-        content = self.line_data(line)
-        base = lanes[0] & ~(DATA_BYTES - 1)
-        for lane in range(DATA_BYTES):
-            byte_addr = base + lane
-            if byte_addr // LINE_BYTES == line:
-                data |= content[byte_addr % LINE_BYTES] << (8 * lane)
-        return data
+    def on_fall(self, cycle):
+        """At the falling edge of cycle: choose the R beat and the B that the next cycle presents."""
+        upcoming = cycle + 1
 
-    def _store(self, write, cycle):
-        lanes_list = beat_lanes(write.addr, write.length, write.size, write.burst)
-        for lanes, (data, strb) in zip(lanes_list, write.beats):
-            for byte in lanes:
-                lane = byte % DATA_BYTES
-                if strb >> lane & 1:
-                    line = byte // LINE_BYTES
-                    if line not in self.lines:
-                        self.lines[line] = bytearray(pattern_line(line))
-                    self.lines[line][byte % LINE_BYTES] = (data >> (8 * lane)) & 0xFF
-        error = (write.addr // LINE_BYTES) in self.write_error_lines
-        self.bs.append(MemWrite(write.id, write.addr, write.length, write.size, write.burst,
-                                cycle + self.write_latency))
-        self.bs[-1].resp = RESP_SLVERR if error else RESP_OKAY
-        self.stats["writes"] += 1
+        # Give every burst from the slave model the cycles of its AR handshake
+        while self.arriving and self.ar_records:
+            read = self.arriving.pop(0)
+            record_id, accept_cycle, ready_cycle = self.ar_records.popleft()
+            if record_id != read.id:
+                raise TestbenchError(f"memory {self.index}: slave model answered ID {read.id:#x}, "
+                                     f"the AR handshake had ID {record_id:#x}")
+            read.accept_cycle = accept_cycle
+            read.ready_cycle = ready_cycle
+            self.reads.append(read)
+
+        # Hand one R beat to the source once it holds no other
+        if self.r_source.empty():
+            read = self._pick(self.reads, upcoming, "ready_cycle")
+            if read is not None:
+                self.r_source.send_nowait(read.beats.popleft())
+                if not read.beats:
+                    self.reads.remove(read)
+
+        # Hand one B to the source once it holds no other
+        held = self.hold_b_until is not None and upcoming < self.hold_b_until
+        if self.b_source.empty() and not held:
+            write = self._pick(self.bs, upcoming, "accept_cycle")
+            if write is not None:
+                write.sent = True
+                self.b_sent.append(write)
+                response = self.b_source._transaction_obj()
+                response.bid = write.id
+                response.bresp = write.resp
+                self.b_source.send_nowait(response)
+
+    # Monitor
 
     def on_cycle(self, cycle, fired):
         pins = self.pins
-        rng = self.rng
         hs = cycle - 1
         env = self.env
         for hold in self.holds:
             hold.sample(cycle)
 
-        # Accept read addresses
+        # Read addresses
         if fired[AR]:
-            read = MemRead(pins.get("arid"), pins.get("araddr"), pins.get("arlen"), pins.get("arsize"),
-                           pins.get("arburst"), hs, 0)
+            read_id = pins.get("arid")
             latency = self.read_latency
             if self.read_jitter:
-                latency += rng.randrange(self.read_jitter + 1)
-            read.ready_cycle = hs + latency
-            line = read.addr // LINE_BYTES
-            if line in self.read_error_lines:
-                read.error_beats = frozenset(self.read_error_lines[line])
-            elif self.read_error_prob and rng.random() < self.read_error_prob:
-                read.error_beats = frozenset([rng.randrange(read.length + 1)])
-            self.reads.append(read)
+                latency += self.rng.randrange(self.read_jitter + 1)
+            self.ar_records.append((read_id, hs, hs + latency))
+            self.open_reads += 1
             self.stats["reads"] += 1
             if self.stats["first_ar"] is None:
                 self.stats["first_ar"] = hs
             if env:
-                env.event("mem_ar", hs, self.index, read.id, read.addr, read.length, read.size, read.burst)
+                env.event("mem_ar", hs, self.index, read_id, pins.get("araddr"), pins.get("arlen"),
+                          pins.get("arsize"), pins.get("arburst"))
 
         # Read data
-        if self.r_cur is not None and fired[R]:
-            read = self.r_cur
+        if fired[R]:
+            last = pins.get("rlast")
             if env:
-                env.event("mem_r", hs, self.index, read.id, pins.last["rdata"], pins.last["rresp"],
-                          pins.last["rlast"])
+                env.event("mem_r", hs, self.index, pins.get("rid"), pins.get("rdata"), pins.get("rresp"), last)
             self.stats["r_beats"] += 1
             self.stats["last_r"] = hs
-            read.beat += 1
-            if read.beat > read.length:
-                self.reads.remove(read)
-            self.r_cur = None
-        if self.r_cur is None:
-            read = self._pick(self.reads, cycle, "ready_cycle")
-            if read is not None:
-                self.r_cur = read
-                pins.set("rid", read.id)
-                pins.set("rdata", self._read_beat_data(read))
-                pins.set("rresp", RESP_SLVERR if read.beat in read.error_beats else RESP_OKAY)
-                pins.set("rlast", int(read.beat == read.length))
-                pins.set("rvalid", 1)
-            else:
-                pins.set("rvalid", 0)
+            if last:
+                self.open_reads -= 1
 
-        # Accept write addresses and data
+        # Write addresses and data, checked for WLAST
         if fired[AW]:
-            write = MemWrite(pins.get("awid"), pins.get("awaddr"), pins.get("awlen"), pins.get("awsize"),
-                             pins.get("awburst"), hs)
-            self.aws.append(write)
+            length = pins.get("awlen")
+            self.monitor_aws.append((pins.get("awaddr"), length))
+            self.open_writes += 1
             if env:
-                env.event("mem_aw", hs, self.index, write.id, write.addr, write.length, write.size,
-                          write.burst)
+                env.event("mem_aw", hs, self.index, pins.get("awid"), pins.get("awaddr"), length,
+                          pins.get("awsize"), pins.get("awburst"))
         if fired[W]:
             beat = (pins.get("wdata"), pins.get("wstrb"), pins.get("wlast"))
-            self.w_beats.append(beat)
+            self.monitor_w.append(beat[2])
             if env:
                 env.event("mem_w", hs, self.index, beat[0], beat[1], beat[2])
-        while self.aws and self.w_beats:
-            write = self.aws[0]
-            data, strb, last = self.w_beats.popleft()
-            write.beats.append((data, strb))
-            if len(write.beats) == write.length + 1:
+        while self.monitor_aws and self.monitor_w:
+            addr, length = self.monitor_aws[0]
+            last = self.monitor_w.popleft()
+            self.w_unmatched += 1
+            if self.w_unmatched == length + 1:
                 if not last:
-                    raise TestbenchError(f"memory {self.index}: WLAST low on the last beat of write {write.addr:#x}")
-                self.aws.popleft()
-                self._store(write, cycle)
+                    raise TestbenchError(f"memory {self.index}: WLAST low on the last beat of write {addr:#x}")
+                self.monitor_aws.popleft()
+                self.w_unmatched = 0
             elif last:
-                raise TestbenchError(f"memory {self.index}: early WLAST on write {write.addr:#x}")
+                raise TestbenchError(f"memory {self.index}: early WLAST on write {addr:#x}")
 
         # Write responses
-        if self.b_cur is not None and fired[B]:
+        if fired[B]:
+            bid = pins.get("bid")
+            write = self.b_sent.popleft() if self.b_sent else None
+            if write is None or write.id != bid:
+                raise TestbenchError(f"memory {self.index}: B with ID {bid:#x} that the stage did not send")
             if env:
-                env.event("mem_b", hs, self.index, self.b_cur.id, self.b_cur.resp)
-            self.bs.remove(self.b_cur)
-            self.b_cur = None
-        if self.b_cur is None and not (self.hold_b_until is not None and cycle < self.hold_b_until):
-            write = self._pick(self.bs, cycle, "accept_cycle")
-            if write is not None:
-                self.b_cur = write
-                pins.set("bid", write.id)
-                pins.set("bresp", write.resp)
-                pins.set("bvalid", 1)
-            else:
-                pins.set("bvalid", 0)
-        elif self.b_cur is None:
-            pins.set("bvalid", 0)
-
-        # Ready patterns
-        stalled = self.stall_writes_until is not None and cycle < self.stall_writes_until
-        pins.set("arready", int(self.ar_ready_prob >= 1.0 or rng.random() < self.ar_ready_prob))
-        pins.set("awready", int(not stalled and (self.aw_ready_prob >= 1.0 or rng.random() < self.aw_ready_prob)))
-        pins.set("wready", int(not stalled and (self.w_ready_prob >= 1.0 or rng.random() < self.w_ready_prob)))
+                env.event("mem_b", hs, self.index, bid, pins.get("bresp"))
+            self.bs.remove(write)
+            self.open_writes -= 1
 
 
 def ready_pattern(rng, probability):

@@ -7,6 +7,7 @@ from collections import defaultdict, deque
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import Event, FallingEdge, RisingEdge
+from cocotb.simtime import get_sim_time
 
 from llc_agents import (
     AR,
@@ -236,7 +237,9 @@ class LlcEnv:
         self.slices = self.build.slices
         self.seed = int(os.environ.get("BW_TB_SEED", "1")) if seed is None else seed
         self.rng = random.Random(self.seed)
-        self.ports = [SlavePort(dut, port, random.Random(self.seed * 131 + port), drive=port not in external_ports)
+        self.cycle0_time = 0
+        self.ports = [SlavePort(dut, port, random.Random(self.seed * 131 + port), drive=port not in external_ports,
+                                env=self)
                       for port in range(NUM_PORTS)]
         self.mems = [MemorySlave(dut, s, random.Random(self.seed * 977 + s), self) for s in range(self.slices)]
         self.apb = ApbMaster(dut)
@@ -280,6 +283,7 @@ class LlcEnv:
         self.dut.core_issued_count.value = self.cores.packed()
         cocotb.start_soon(Clock(self.dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False))
         self._tick_task = cocotb.start_soon(self._tick())
+        cocotb.start_soon(self._fall())
         await self.reset(reset_cycles, wait_init, on_release)
 
     async def reset(self, cycles=8, wait_init=True, on_release=None):
@@ -299,6 +303,9 @@ class LlcEnv:
         if on_release is not None:
             on_release()
         self.dut.rst_n.value = 1
+        for port in self.ports:
+            port.release()
+        self.cycle0_time = get_sim_time(unit="ps") + CLOCK_PERIOD_NS * 500
         self.cycle = -1
         self.cores.history = {0: tuple(self.cores.counts)}
         self.in_reset = False
@@ -342,6 +349,24 @@ class LlcEnv:
         self.log.info("initialization done in cycle %d", self.cycle)
 
     # Clock loop
+
+    def now(self):
+        """The cycle that the latest rising edge started, at any point of the cycle."""
+        return int((get_sim_time(unit="ps") - self.cycle0_time) // (CLOCK_PERIOD_NS * 1000))
+
+    async def _fall(self):
+        clk = self.dut.clk
+        while True:
+            await FallingEdge(clk)
+            if self.in_reset or self.cycle < 0:
+                continue
+            try:
+                for mem in self.mems:
+                    mem.on_fall(self.cycle)
+            except Exception as error:
+                self.error = error
+                self.done_event.set()
+                raise
 
     async def _tick(self):
         clk = self.dut.clk
@@ -434,6 +459,8 @@ class LlcEnv:
                 agent.w_owner.popleft()
                 self.shadow.write_accepted(txn)
         if bits[W]:
+            if agent.drive:
+                agent.w_accepted()
             data, strb, last = pins.get("wdata"), pins.get("wstrb"), pins.get("wlast")
             if self.scoreboard is not None:
                 self.scoreboard.w_beat(hs, port, data, strb, last)
@@ -458,10 +485,10 @@ class LlcEnv:
         fields = {name: pins.get(f"{prefix}{name}") for name in ("id", "addr", "len", "size", "burst", "user", "lock")}
         seen = Txn(prefix == "aw", fields["addr"], fields["len"], fields["size"], fields["burst"], id=fields["id"],
                    user=fields["user"], port=agent.index, lock=fields["lock"])
-        driven = agent.ar_cur if prefix == "ar" else agent.aw_cur
         if not agent.drive:
             self.txns.append(seen)
             return seen
+        driven = agent.accepted(prefix)
         if driven is None:
             raise TestbenchError(f"port {agent.index}: {prefix.upper()} handshake without a request")
         if (seen.id, seen.addr, seen.length, seen.size, seen.burst, seen.user) != (
@@ -534,6 +561,8 @@ class LlcEnv:
 
     def _finish(self, hs, txn):
         txn.done_cycle = hs
+        if self.ports[txn.port].drive:
+            self.ports[txn.port].answered(txn.write)
         self.id_queues[(txn.port, txn.write, txn.id)].popleft()
         del self.outstanding[id(txn)]
         del self.by_seq[(txn.port, txn.write, txn.seq)]

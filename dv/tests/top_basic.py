@@ -58,7 +58,7 @@ async def random_mix(dut, total, seed=None):
     rng = random.Random(env.seed + 11)
     stim = Stimulus(env, rng)
 
-    # Memory with random latency and stalls, random R and B ready
+    # Memory with random latency, stalls and gaps, random R and B ready
     for mem in env.mems:
         mem.read_latency = 20
         mem.read_jitter = 60
@@ -66,6 +66,8 @@ async def random_mix(dut, total, seed=None):
         mem.ar_ready_prob = 0.7
         mem.aw_ready_prob = 0.6
         mem.w_ready_prob = 0.7
+        mem.r_gap = 0.2
+        mem.b_gap = 0.2
     for port in env.ports:
         port.rready_fn = ready_pattern(port.rng, 0.8)
         port.bready_fn = ready_pattern(port.rng, 0.7)
