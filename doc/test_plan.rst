@@ -31,7 +31,7 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - data, responses, commit and port bookkeeping
    * - top_basic.random_mix_with_backpressure
      - all
-     - reads and writes of random supported shapes into two sets per slice, more lines than ways, random memory latency, AR/AW/W backpressure on memory, random R/B ready
+     - reads and writes of random supported shapes into two sets per slice, more lines than ways, random memory latency, AR/AW/W backpressure and R/B gaps on memory, random R/B ready
      - data, order per ID, watchdog 4,000 cycles
    * - top_basic.cocotbext_masters_on_every_port
      - all
@@ -230,6 +230,40 @@ A level that reads as unknown on the four-state simulator counts as a mismatch. 
 Every test also checks, on every cycle, that a valid that met a low ready stays high with the same payload (slave R and B, memory AR, AW and W), that no slave port takes AR or AW during reset, and that the run makes progress: a test fails when no request, response or non-replay commit happens for its stated number of cycles while work is outstanding.
 
 Changed state bits and tag errors met by maintenance ops are tested in ``top_ecc``, and maintenance has its own module, both described below.
+
+Testbench structure
+~~~~~~~~~~~~~~~~~~~
+
+The environment in ``dv/tests/llc_env.py`` drives every port through the agents of ``dv/tests/llc_agents.py`` and checks every port with passive monitors. A test sends requests with ``env.send`` and sets latency, backpressure and errors on the agents, and it never drives a pin of an AXI port itself, except in the cases listed at the end of this section.
+
+Each slave port is driven by the channel sources (AR, AW, W) and sinks (R, B) of cocotbext-axi, the parts from which its ``AxiMaster`` is built. A request becomes exactly one AR or AW with the ID, address, length, size, burst type, lock and user bits of the test, and a write becomes exactly its W beats with their strobes. ``AxiMaster`` itself is not used for this, because it takes an address and a byte string and chooses the burst shape, the ID and the strobes on its own, so it cannot send sparse strobes, narrow, FIXED or WRAP bursts, or the shapes that the cache must refuse. ``top_basic.cocotbext_masters_on_every_port`` runs ``AxiMaster`` on all four ports. The width of the user signals is read from the wrapper's ports, and a request whose user bits do not fit fails the test.
+
+Each memory port is served by the ``AxiSlaveRead`` and ``AxiSlaveWrite`` models of cocotbext-axi, whose memory is the testbench's sparse line store (a line that was never written holds its pattern). A latency stage of the testbench sits between the models and their R and B sources:
+
+* Every AR gets its latency when the monitor sees its handshake (``read_latency`` plus a random part up to ``read_jitter``). The model reads the data when it takes the AR.
+* At every falling edge the stage chooses the R beat that the source presents from the next cycle on, among the bursts whose latency has passed and that are the oldest of their ID. It takes the oldest such burst, or a random one when ``interleave`` is set, so beats of different IDs can interleave.
+* A B response waits ``write_latency`` cycles after the model has taken the last W beat, and ``hold_b_until`` or a changed ``accept_cycle`` holds it longer.
+* The first R beat of a burst is valid exactly ``read_latency`` cycles after the AR handshake when nothing is queued ahead of it, which gives the fixed 100-cycle memory of ``top_perf``.
+
+Random backpressure and gaps on every channel come from the pause generators of cocotbext-axi: AR, AW and W gaps and R and B ready patterns on the slave ports, and AR, AW and W ready (``ar_ready_prob``, ``aw_ready_prob``, ``w_ready_prob``, ``stall_writes_until``) and R and B gaps (``r_gap``, ``b_gap``) on the memory ports. A slave-port generator runs only while its channel has a request to send or a response to wait for, because each one costs a coroutine step in every cycle. Note that a pause applies one edge after the generator gives it, so a ready pattern of a test is known to the cycle only to within one cycle.
+
+A read listed in ``read_error_lines``, or drawn with ``read_error_prob``, makes the memory fail the read of the chosen beats, which the read model answers with SLVERR and zero data. A write to a line in ``write_error_lines`` is stored, and the stage answers it with SLVERR. The models, their channels and the stage reset whenever ``rst_n`` is low, as the specification requires of the memory, so a reset in mid-traffic drops every memory request in flight. The slave-port channels are held in reset by the environment from the start of a reset until ``rst_n`` rises, so that requests queued at the release are presented from cycle 0 on.
+
+The monitors rebuild every request and response from the pins and the wrapper's handshake summaries, feed the scoreboard from every slave and memory port, and check that a valid that met a low ready holds its payload. A request seen on a slave port must match the request that the test sent, in order.
+
+The testbench drives the ports itself only where cocotbext-axi cannot give what a test needs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Use
+     - Reason
+   * - The latency stage in front of the memory's R and B sources
+     - The slave models answer every burst at once and in order, one burst at a time. The stage gives the latency, the random spread, interleaved read data, B responses held and released in a chosen cycle, and the fixed 100-cycle latency of ``top_perf``.
+   * - AR, AW and W held valid on every slave port while ``rst_n`` is low (``top_reset``)
+     - This breaks the AXI rule that a master drives its valids low in reset, which no cocotbext-axi source does on purpose. The test writes the pins while the environment holds the sources in reset.
+
+The APB requester and the issued-instruction counts of the cores are drivers of the testbench, because they are not AXI ports.
 
 Reference model and scoreboard
 ------------------------------

@@ -114,6 +114,12 @@ other four targets started together when the tests ended. The two skipped
 tests are the register header's reset values of `BUILD` and `WAY_MASK`, which
 depend on the build, as the test plan says.
 
+The top-level tests drive the four slave ports with the channel sources and
+sinks of cocotbext-axi and serve each memory port with its slave models behind
+a latency stage of the testbench, with random backpressure from its pause
+generators. Passive monitors rebuild every transfer from the pins for the
+scoreboard. The test plan's section "Testbench structure" describes them.
+
 `make test` starts the five top-level builds when the session starts and runs
 the unit and model tests while they compile, then the top-level tests from
 the quickest build to the slowest. Every simulation model is built with
