@@ -247,7 +247,7 @@ Each memory port is served by the ``AxiSlaveRead`` and ``AxiSlaveWrite`` models 
 
 Random backpressure and gaps on every channel come from the pause generators of cocotbext-axi: AR, AW and W gaps and R and B ready patterns on the slave ports, and AR, AW and W ready (``ar_ready_prob``, ``aw_ready_prob``, ``w_ready_prob``, ``stall_writes_until``) and R and B gaps (``r_gap``, ``b_gap``) on the memory ports. A slave-port generator runs only while its channel has a request to send or a response to wait for, because each one costs a coroutine step in every cycle. Note that a pause applies one edge after the generator gives it, so a ready pattern of a test is known to the cycle only to within one cycle.
 
-A read listed in ``read_error_lines``, or drawn with ``read_error_prob``, makes the memory fail the read of the chosen beats, which the read model answers with SLVERR and zero data. A write to a line in ``write_error_lines`` is stored, and the stage answers it with SLVERR. The models, their channels and the stage reset whenever ``rst_n`` is low, as the specification requires of the memory, so a reset in mid-traffic drops every memory request in flight. The slave-port channels are held in reset by the environment from the start of a reset until ``rst_n`` rises, so that requests queued at the release are presented from cycle 0 on.
+A read listed in ``read_error_lines``, or drawn with ``read_error_prob``, makes the memory fail the read of the chosen beats, which the read model answers with SLVERR and zero data. A write to a line in ``write_error_lines`` is stored, and the stage answers it with SLVERR. The models, their channels and the stage reset whenever ``rst_n`` is low, as the specification requires of the memory, so a reset in mid-traffic drops every memory request in flight. The slave-port channels do not follow ``rst_n``. The environment holds them in reset from the moment it drops the requests of a reset until ``rst_n`` rises, so that a test can drive their pins itself while ``rst_n`` is low, and requests queued at the release are presented from cycle 0 on.
 
 The monitors rebuild every request and response from the pins and the wrapper's handshake summaries, feed the scoreboard from every slave and memory port, and check that a valid that met a low ready holds its payload. A request seen on a slave port must match the request that the test sent, in order.
 
