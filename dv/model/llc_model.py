@@ -3,6 +3,7 @@
 from __future__ import annotations
 
 import heapq
+from collections import defaultdict
 from dataclasses import dataclass, field, replace
 
 from model_defs import (
@@ -78,7 +79,7 @@ class Config:
 
 
 class Way:
-    __slots__ = ("line", "valid", "dirty", "pending", "cost", "part")
+    __slots__ = ("line", "valid", "dirty", "pending", "cost", "part", "owner", "born", "learned")
 
     def __init__(self):
         self.line = None
@@ -87,6 +88,9 @@ class Way:
         self.pending = False
         self.cost = 0
         self.part = 0
+        self.owner = None
+        self.born = 0
+        self.learned = False
 
 
 class Mshr:
@@ -171,6 +175,16 @@ class WriteBack:
 
 
 @dataclass
+class PeriodResult:
+    """High-cost count and average of a finished period, with the stored threshold and CS state it leaves."""
+
+    high_count: int
+    average: int
+    threshold: int
+    cs_auto: bool
+
+
+@dataclass
 class Decision:
     """What the model expects a committing request to do."""
 
@@ -183,6 +197,30 @@ class Decision:
     victim_line: int = None
     decrement: int = 0
     wb_entry: WriteBack = None
+
+
+class LineLives:
+    """Hits, misses and line lifetimes per requester.
+
+    A requester is keyed by ``AxUSER[5:0]``. A lifetime is the number of
+    allocations into the line's set from its fill up to and including the
+    miss that evicts it. Lines whose cost came from the history table (CS on
+    at the fill) are kept apart from lines filled at cost 1.
+    """
+
+    def __init__(self):
+        self.hits = defaultdict(int)
+        self.misses = defaultdict(int)
+        self.lives = defaultdict(list)
+        self.resident = defaultdict(int)
+
+    def hit_rate(self, user):
+        total = self.hits[user] + self.misses[user]
+        return self.hits[user] / total if total else None
+
+    def mean_life(self, users, learned=True):
+        lives = [life for user in users for life in self.lives[(user, learned)]]
+        return sum(lives) / len(lives) if lives else None
 
 
 class CostLearning:
@@ -198,6 +236,7 @@ class CostLearning:
         self.old_avg = 0
         self.cs_auto = True
         self.period_ends = 0
+        self.period_results = []
 
     def counter(self, line):
         return self.history.get(hist_index(line, self.hist_bits), HIST_RESET)
@@ -228,6 +267,7 @@ class CostLearning:
         average = self.issued_sum >> config.period_log2
         # Decide the automatic state in every mode
         cs_auto = abs(average - self.old_avg) <= config.tolerance
+        self.period_results.append(PeriodResult(self.high_count, average, threshold, cs_auto))
         self.old_avg = average
         self.period_ends += 1
         self.period_count = 0
@@ -255,6 +295,7 @@ class SliceModel:
         self.occupancy = [0] * 16
         self.line_replays = {}
         self.set_fences = {}
+        self.set_allocations = defaultdict(int)
 
     def set_of(self, line):
         return line & (self.build.sets - 1)
@@ -418,6 +459,7 @@ class SliceModel:
             else:
                 mshr.add_target(request)
             self.model.part_misses[request.part] += 1
+            self.model.lines.misses[_user(request)] += 1
             stats["merges"] += 1
             return
 
@@ -437,6 +479,7 @@ class SliceModel:
                 request.answer(line_data[0], bool((line_data[1] | bad) & words_touched(request.mask)), cycle)
             way.cost = min(way.cost + 1, COST_MAX)
             self.model.part_hits[request.part] += 1
+            self.model.lines.hits[_user(request)] += 1
             stats["hits"] += 1
             return
 
@@ -451,6 +494,7 @@ class SliceModel:
             way.cost = min(way.cost + 1, COST_MAX)
             request.answer(None, False, cycle)
             self.model.part_hits[request.part] += 1
+            self.model.lines.hits[_user(request)] += 1
             stats["self_fills"] += 1
             return
 
@@ -461,10 +505,15 @@ class SliceModel:
                 if mask >> number & 1 and not way.pending:
                     way.cost -= decision.decrement
         victim = ways[decision.way]
+        set_index = self.set_of(request.line)
+        self.set_allocations[set_index] += 1
         if victim.valid:
             bad = self.model.ecc.read_line(self, victim.line, decision.way, cycle) if victim.dirty else 0
             old = self.data.pop(victim.line)
             self.occupancy[victim.part] -= 1
+            self.model.lines.lives[(victim.owner, victim.learned)].append(
+                self.set_allocations[set_index] - victim.born)
+            self.model.lines.resident[victim.owner] -= 1
             if victim.dirty:
                 self._evict(victim.line, [old[0], old[1] | bad], cycle)
         self.model.ecc.written(self.index, self.set_of(request.line), decision.way, tag=True)
@@ -488,6 +537,7 @@ class SliceModel:
         else:
             mshr.add_target(request)
         self.model.part_misses[request.part] += 1
+        self.model.lines.misses[_user(request)] += 1
         stats["misses"] += 1
 
     def _new_mshr(self, index, request, way, src, kind, cycle):
@@ -565,6 +615,10 @@ class SliceModel:
             way.pending = False
             way.cost = cost
             way.part = mshr.part
+            way.owner = mshr.requester | mshr.io << 5
+            way.born = self.set_allocations[self.set_of(mshr.line)]
+            way.learned = bool(config.cs_on(cost_unit.cs_auto))
+            self.model.lines.resident[way.owner] += 1
             self.occupancy[mshr.part] += 1
             self.model.ecc.written(self.index, self.set_of(mshr.line), mshr.way, tag=True)
         self.data[mshr.line] = [line_data, stored_poison]
@@ -611,6 +665,10 @@ class SliceModel:
         return config.live_threshold(threshold), bool(config.cs_on(cs_auto))
 
 
+def _user(request):
+    return request.requester | request.io << 5
+
+
 def _whole_words(mask):
     return words_touched(mask) == words_covered(mask)
 
@@ -640,6 +698,7 @@ class LlcModel:
         self.part_hits = [0] * 16
         self.part_misses = [0] * 16
         self.part_high_fills = [0] * 16
+        self.lines = LineLives()
         self.evictions = [[] for _ in range(self.build.slices)]
         self.slices = [SliceModel(index, self) for index in range(self.build.slices)]
         self.ecc = EccModel(self)

@@ -99,6 +99,11 @@ def test_period_end_steps_down_and_holds_inside_band():
     model.advance(last + 2)
     assert unit(model).threshold == 120
 
+    # Each period end keeps its high-cost count, average, stored threshold and CS state
+    results = [(result.high_count, result.average, result.threshold, result.cs_auto)
+               for result in unit(model).period_results]
+    assert results == [(16, 10, 120, False), (8, 255, 120, False)]
+
 
 def test_step_is_clamped_to_the_limits():
     model = one_slice_model()
@@ -201,3 +206,30 @@ def test_period_end_uses_the_settings_of_its_commit_cycle():
     trainer.miss(10, last + 1)
     model.advance(last + 3)
     assert unit(model).threshold == 208
+
+
+
+def test_line_lives_count_set_allocations_per_requester():
+    model = one_slice_model()
+    lines = model.lines
+    stall, cover = 3, 4
+    set_lines = [0x100 + 16 * number for number in range(10)]
+
+    # Fill one set with a high-cost line of one core and seven low-cost lines of another
+    for mshr_index, line in enumerate(set_lines[:8]):
+        core = stall if mshr_index == 0 else cover
+        commit(model, read(line, requester=core, snapshot=SNAPSHOT), 10 + mshr_index, mshr_index=mshr_index)
+    assert fill(model, 0, 0, 20, now=SNAPSHOT) == (2, True)
+    for mshr_index in range(1, 8):
+        assert fill(model, 0, mshr_index, 20 + mshr_index, now=SNAPSHOT + 500) == (0, False)
+    commit(model, read(set_lines[0], requester=stall), 30)
+    assert lines.hits[stall] == 1 and lines.misses[stall] == 1 and lines.resident[cover] == 7
+
+    # Two more misses take cost-0 ways, one and two allocations after those lines were filled
+    commit(model, read(set_lines[8], requester=cover, snapshot=SNAPSHOT), 40, mshr_index=8)
+    commit(model, read(set_lines[9], requester=cover, snapshot=SNAPSHOT), 41, mshr_index=9)
+    assert lines.lives[(cover, True)] == [1, 2]
+    assert lines.lives[(stall, True)] == []
+    assert lines.mean_life([cover]) == 1.5
+    assert lines.hit_rate(stall) == 0.5
+    assert lines.hit_rate(cover) == 0.0
