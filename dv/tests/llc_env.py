@@ -173,12 +173,17 @@ class CoreModel:
         self.fraction = [0.0] * NUM_CORES
         self.history = {}
         self.last_written = None
+        self.agents = {}
 
     def configure(self, core, rate=None, stall_on_miss=None):
         if rate is not None:
             self.rate[core] = rate
         if stall_on_miss is not None:
             self.stall_on_miss[core] = stall_on_miss
+
+    def attach(self, core, agent):
+        """Let an agent with a step(next_cycle) method set the count of one core."""
+        self.agents[core] = agent
 
     def jump(self, core, cycle, value):
         """Load a value that the port shows from the given cycle on."""
@@ -193,6 +198,10 @@ class CoreModel:
     def drive(self, next_cycle):
         """Advance the counts that the port shows in next_cycle and drive them."""
         for core in range(NUM_CORES):
+            agent = self.agents.get(core)
+            if agent is not None:
+                self.counts[core] = (self.counts[core] + agent.step(next_cycle)) & 0xFFFF
+                continue
             if self.stall_on_miss[core] and self.env.read_misses_outstanding(core):
                 continue
             self.fraction[core] += self.rate[core]
