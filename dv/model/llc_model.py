@@ -213,10 +213,15 @@ class LineLives:
         self.misses = defaultdict(int)
         self.lives = defaultdict(list)
         self.resident = defaultdict(int)
+        self.counted = defaultdict(int)
+        self.issued = defaultdict(int)
 
     def hit_rate(self, user):
         total = self.hits[user] + self.misses[user]
         return self.hits[user] / total if total else None
+
+    def mean_issued(self, user):
+        return self.issued[user] / self.counted[user] if self.counted[user] else None
 
     def mean_life(self, users, learned=True):
         lives = [life for user in users for life in self.lives[(user, learned)]]
@@ -586,6 +591,8 @@ class SliceModel:
             cost_unit.period_count += 1
             cost_unit.high_count += int(high)
             cost_unit.issued_sum += issued
+            self.model.lines.counted[mshr.requester] += 1
+            self.model.lines.issued[mshr.requester] += issued
             if cost_unit.period_count >= 1 << config.period_log2:
                 threshold, cs_auto = cost_unit.end_period(config)
                 self.model.schedule(cycle + 2, 0, self._period_end, (cycle, threshold, cs_auto))

@@ -233,3 +233,4 @@ def test_line_lives_count_set_allocations_per_requester():
     assert lines.mean_life([cover]) == 1.5
     assert lines.hit_rate(stall) == 0.5
     assert lines.hit_rate(cover) == 0.0
+    assert lines.mean_issued(stall) == 0 and lines.mean_issued(cover) == 500

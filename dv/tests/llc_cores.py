@@ -19,11 +19,14 @@ class StallPolicy:
         read in flight before it stalls, 0 to stall at once, None to never
         stall.
     depth: requests the core keeps in flight.
+    on_miss: only reads that the commit record shows as a miss or merge
+        count toward the window, from the cycle after that record.
     """
 
     rate: float
     window: int = None
     depth: int = 1
+    on_miss: bool = False
 
 
 class Core:
@@ -59,6 +62,8 @@ class Core:
     def _limit(self):
         limit = None
         for txn in self.reads:
+            if self.policy.on_miss and not txn.missed:
+                continue
             if txn.snapshot_total is None and txn.accept_cycle is not None:
                 txn.snapshot_total = self.totals.get(txn.accept_cycle, txn.sent_total)
             base = txn.sent_total if txn.snapshot_total is None else txn.snapshot_total

@@ -18,6 +18,7 @@ PHASE_CYCLE_LIMIT = 120000
 TOLERANCE = 64
 
 STALL_AT_ONCE = StallPolicy(rate=1.0, window=0, depth=1)
+STALL_ON_MISS = StallPolicy(rate=1.0, window=0, depth=1, on_miss=True)
 COVER = StallPolicy(rate=4.0, window=None, depth=8)
 COVER_MORE = StallPolicy(rate=8.0, window=None, depth=8)
 
@@ -92,7 +93,7 @@ async def wait_periods(env, unit, count, what):
 
 
 class HitRates:
-    """Hit rate of each core's requests in each phase, from the model's counts."""
+    """Hit rate and issued instructions per counted miss of each core in each phase, from the model's counts."""
 
     def __init__(self, model, cores):
         self.lines = model.lines
@@ -101,17 +102,19 @@ class HitRates:
         self.phases = []
 
     def _counts(self):
-        return {core: (self.lines.hits[core], self.lines.misses[core]) for core in self.cores}
+        lines = self.lines
+        return {core: (lines.hits[core], lines.misses[core], lines.counted[core], lines.issued[core])
+                for core in self.cores}
 
     def end_phase(self, env, name):
         now = self._counts()
         rates = {}
         for core in self.cores:
-            hits = now[core][0] - self.start[core][0]
-            misses = now[core][1] - self.start[core][1]
+            hits, misses, counted, issued = (after - before for after, before in zip(now[core], self.start[core]))
             rates[core] = hits / (hits + misses) if hits + misses else None
-            env.log.info("%s phase, core %d: %d hits, %d misses, hit rate %s", name, core, hits, misses,
-                         "-" if rates[core] is None else f"{rates[core]:.3f}")
+            env.log.info("%s phase, core %d: %d hits, %d misses, hit rate %s, %d counted misses of %s issued "
+                         "on average", name, core, hits, misses, "-" if rates[core] is None else f"{rates[core]:.3f}",
+                         counted, f"{issued / counted:.1f}" if counted else "-")
         self.phases.append((name, rates))
         self.start = now
 
@@ -121,10 +124,12 @@ def log_lines(env, model, groups):
     for name, cores in groups.items():
         for core in cores:
             rate = lines.hit_rate(core)
-            env.log.info("%s core %d: %d hits, %d misses, hit rate %s, lines evicted %d (CS on at fill) "
-                         "and %d (CS off), %d resident", name, core, lines.hits[core], lines.misses[core],
-                         "-" if rate is None else f"{rate:.3f}", len(lines.lives[(core, True)]),
-                         len(lines.lives[(core, False)]), lines.resident[core])
+            issued = lines.mean_issued(core)
+            env.log.info("%s core %d: %d hits, %d misses, hit rate %s, %d counted misses of %s issued on average, "
+                         "lines evicted %d (CS on at fill) and %d (CS off), %d resident", name, core,
+                         lines.hits[core], lines.misses[core], "-" if rate is None else f"{rate:.3f}",
+                         lines.counted[core], "-" if issued is None else f"{issued:.1f}",
+                         len(lines.lives[(core, True)]), len(lines.lives[(core, False)]), lines.resident[core])
         for learned in (True, False):
             life = lines.mean_life(cores, learned)
             env.log.info("%s cores: mean life %s set allocations for lines filled with CS %s", name,
@@ -141,7 +146,7 @@ async def run_cores(dut, period_log2, steady_periods, changed_periods, resident_
 
     # Two cores of each kind, spread over the four ports
     groups = {"stalling": (0, 1), "covering": (2, 3), "changing": (4, 5)}
-    policies = {"stalling": STALL_AT_ONCE, "covering": COVER, "changing": STALL_AT_ONCE}
+    policies = {"stalling": STALL_AT_ONCE, "covering": COVER, "changing": STALL_ON_MISS}
     cores = {}
     for name, numbers in groups.items():
         for number in numbers:
