@@ -99,7 +99,6 @@ class HitRates:
         self.lines = model.lines
         self.cores = cores
         self.start = self._counts()
-        self.phases = []
 
     def _counts(self):
         lines = self.lines
@@ -108,14 +107,12 @@ class HitRates:
 
     def end_phase(self, env, name):
         now = self._counts()
-        rates = {}
         for core in self.cores:
             hits, misses, counted, issued = (after - before for after, before in zip(now[core], self.start[core]))
-            rates[core] = hits / (hits + misses) if hits + misses else None
             env.log.info("%s phase, core %d: %d hits, %d misses, hit rate %s, %d counted misses of %s issued "
-                         "on average", name, core, hits, misses, "-" if rates[core] is None else f"{rates[core]:.3f}",
+                         "on average", name, core, hits, misses,
+                         f"{hits / (hits + misses):.3f}" if hits + misses else "-",
                          counted, f"{issued / counted:.1f}" if counted else "-")
-        self.phases.append((name, rates))
         self.start = now
 
 
