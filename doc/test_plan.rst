@@ -133,6 +133,14 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - default, min
      - back-to-back fills across many period ends from interleaved memory beats, mixed rates, cores that stall on their misses, then groups of 13 misses with frozen counts, so that the period end falls at every place of a group
      - fills in consecutive cycles, scoreboard (classification, history, victims), threshold in its limits
+   * - top_cost_cores.stalling_and_covering_cores_period_256
+     - default, min, odd
+     - period 256, band 8 to 16, six core models in three phases (see `Cost learning with core models`_)
+     - every status change against the model, CS off and on again after the change, steps down then up, lines of stalling cores outlive those of covering cores
+   * - top_cost_cores.stalling_and_covering_cores_period_512
+     - default, min, odd
+     - as above with period 512 and band 16 to 32
+     - as above
    * - top_review.same_line_back_to_back
      - all
      - miss, read, write and read of one line in one cycle on four ports
@@ -230,6 +238,145 @@ A level that reads as unknown on the four-state simulator counts as a mismatch. 
 Every test also checks, on every cycle, that a valid that met a low ready stays high with the same payload (slave R and B, memory AR, AW and W), that no slave port takes AR or AW during reset, and that the run makes progress: a test fails when no request, response or non-replay commit happens for its stated number of cycles while work is outstanding.
 
 Changed state bits and tag errors met by maintenance ops are tested in ``top_ecc``, and maintenance has its own module, both described below.
+
+Cost learning with core models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two tests of ``top_cost_cores`` run cost learning with periods of 256 and
+512 counted misses and the band at the reset proportions, 1/32 and 1/16 of the
+period (8 to 16 and 16 to 32). The threshold limits stay at their reset values
+and the mode is automatic. ``TOLERANCE`` is set to 64, because a period this
+short holds only a few hundred misses, and the share of each core in it moved
+the average by up to 16 instructions from one period to the next in the runs
+below while the cores behaved the same.
+
+Six core models, two of each kind below, drive their own
+``core_issued_count`` elements and send requests on port ``c mod 4`` with
+``AxUSER`` and ID equal to the core number ``c``. A core model
+(``dv/tests/llc_cores.py``) issues ``rate`` instructions per cycle while it
+runs. It stalls when its count has reached the snapshot of its oldest read in
+flight plus ``window``, and it keeps at most ``depth`` requests in flight.
+A read counts toward the window from the cycle it is sent, or, for a core
+that stalls on misses only, from the cycle after the commit record shows it
+as a miss or merge. The model adds up the issued instructions of each core's
+counted misses, and the test logs the mean per core and phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cores
+     - Kind
+     - Rate, window, depth
+     - Issued instructions per miss
+   * - 0, 1
+     - stalling
+     - 1, 0, 1
+     - 0, because the count stops in the cycle the read is sent and stays
+       until its data returns
+   * - 2, 3
+     - covering
+     - 4, none, 8
+     - four times the cycles from the AR handshake to the last memory beat,
+       a few hundred with the 100-cycle memory
+   * - 4, 5
+     - changing
+     - 1, 0, 1 on misses only, then 8, none, 8
+     - the cycles from the AR handshake to the miss's commit record, about
+       10, then twice as many as a covering core
+
+Every request goes to slice 0, into its first ``128 / NUM_WAYS`` sets (16 on
+min, 10 on odd, 8 on default), so the cores compete for a few sets. A core
+reads a full line or, one time in five, writes one 64-bit word. Two requests
+in five go to one of the last eight lines the core used and the others to a
+new line. Each test runs in three phases of two periods each:
+
+#. Every core keeps its kind. The stalling and changing cores give more than
+   the band's high edge of high-cost misses, so the threshold steps down.
+#. The changing cores cover their misses, which moves the average by several
+   hundred instructions. CS must turn off at a period end of this phase and
+   on again at a later one.
+#. The stalling cores only reuse their last eight lines, so high-cost misses
+   become rare and the threshold must step up.
+
+The scoreboard checks every commit record against the reference model, which
+gives the outcome, victim way, eviction and fill source of each request, and
+every memory write. A background loop reads ``SLICE_STATUS[0]`` about every
+ten cycles, and each read is compared with the model's threshold and CS state
+for its cycle. At the end the sequence of distinct values read must equal the
+sequence that the model's period ends give, so every threshold step and CS
+change is seen and checked.
+
+The model also counts hits and misses per requester and logs the hit rate of
+each core in each phase, which is not checked. The survival check uses the
+lifetime of a line, the number of allocations into its set from its fill up to
+and including the miss that evicts it. Over the lines filled while CS was on,
+the mean lifetime of the stalling cores' lines must exceed that of the
+covering cores' lines. Lines still resident at the end are not counted.
+
+The figures below come from one run of ``make test JOBS=2
+TESTS=dv/tests/test_top.py BW_TB_BUILDS=min,odd,default
+BW_TB_MODULES=top_cost_cores``, in which all six tests passed. The machine's
+load average was about 55 on 8 cores during that run, so the seconds are
+wall-clock times under that load, and the six runs took 160 CPU seconds in
+all. In every run the automatic CS state after the six period ends was off,
+on, off, on, on and on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Period
+     - Cycles
+     - Seconds
+     - Threshold steps
+     - Mean lifetime, stalling and covering cores
+   * - min
+     - 256
+     - 14,400
+     - 24
+     - -8, -8, -8, -8, 0, +8
+     - 16.2 and 5.5
+   * - min
+     - 512
+     - 28,900
+     - 44
+     - -8, -8, 0, -8, +8, +8
+     - 15.1 and 6.1
+   * - odd
+     - 256
+     - 11,100
+     - 29
+     - -8, -8, -8, -8, 0, +8
+     - 22.2 and 7.1
+   * - odd
+     - 512
+     - 21,600
+     - 48
+     - -8, -8, -8, -8, +8, +8
+     - 25.7 and 7.5
+   * - default
+     - 256
+     - 12,800
+     - 68
+     - -8, -8, -8, -8, 0, +8
+     - 30.5 and 9.2
+   * - default
+     - 512
+     - 23,400
+     - 82
+     - -8, -8, -8, -8, +8, +8
+     - 34.4 and 10.3
+
+In the first phase the stalling cores hit on 31% to 40% of their requests and
+the covering cores on 17% to 21%. A stalling core's counted misses averaged 0
+issued instructions, a changing core's 5 to 11 while it stalled on misses, and
+a covering core's 429 to 464.
+
+The stalling cores also stall on reads that hit, for a few cycles each. The
+cores never send I/O requests or stashes, and forced modes and limit writes are
+left to ``top_cost``. A hit rate or lifetime is read from the model, so it is
+only as right as the model, which the scoreboard holds to the design's commit
+records in the same run.
 
 Reference model and scoreboard
 ------------------------------
