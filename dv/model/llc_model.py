@@ -212,7 +212,6 @@ class LineLives:
         self.hits = defaultdict(int)
         self.misses = defaultdict(int)
         self.lives = defaultdict(list)
-        self.resident = defaultdict(int)
         self.counted = defaultdict(int)
         self.issued = defaultdict(int)
 
@@ -518,7 +517,6 @@ class SliceModel:
             self.occupancy[victim.part] -= 1
             self.model.lines.lives[(victim.owner, victim.learned)].append(
                 self.set_allocations[set_index] - victim.born)
-            self.model.lines.resident[victim.owner] -= 1
             if victim.dirty:
                 self._evict(victim.line, [old[0], old[1] | bad], cycle)
         self.model.ecc.written(self.index, self.set_of(request.line), decision.way, tag=True)
@@ -625,7 +623,6 @@ class SliceModel:
             way.owner = mshr.requester | mshr.io << 5
             way.born = self.set_allocations[self.set_of(mshr.line)]
             way.learned = bool(config.cs_on(cost_unit.cs_auto))
-            self.model.lines.resident[way.owner] += 1
             self.occupancy[mshr.part] += 1
             self.model.ecc.written(self.index, self.set_of(mshr.line), mshr.way, tag=True)
         self.data[mshr.line] = [line_data, stored_poison]
@@ -755,6 +752,11 @@ class LlcModel:
         self.config_log.append((self.now, replace(self.config, way_mask=list(self.config.way_mask), part_map=list(self.config.part_map))))
         if len(self.config_log) > 64:
             del self.config_log[:32]
+
+    def resident(self, user):
+        """Valid lines that ``user`` filled, in every slice."""
+        return sum(1 for slice_model in self.slices for ways in slice_model.sets.values() for way in ways
+                   if way.valid and way.owner == user)
 
     def occupancy(self):
         totals = [0] * 16

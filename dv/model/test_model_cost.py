@@ -223,7 +223,7 @@ def test_line_lives_count_set_allocations_per_requester():
     for mshr_index in range(1, 8):
         assert fill(model, 0, mshr_index, 20 + mshr_index, now=SNAPSHOT + 500) == (0, False)
     commit(model, read(set_lines[0], requester=stall), 30)
-    assert lines.hits[stall] == 1 and lines.misses[stall] == 1 and lines.resident[cover] == 7
+    assert lines.hits[stall] == 1 and lines.misses[stall] == 1 and model.resident(cover) == 7
 
     # Two more misses take cost-0 ways, one and two allocations after those lines were filled
     commit(model, read(set_lines[8], requester=cover, snapshot=SNAPSHOT), 40, mshr_index=8)

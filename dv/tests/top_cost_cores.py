@@ -126,7 +126,7 @@ def log_lines(env, model, groups):
                          "lines evicted %d (CS on at fill) and %d (CS off), %d resident", name, core,
                          lines.hits[core], lines.misses[core], "-" if rate is None else f"{rate:.3f}",
                          lines.counted[core], "-" if issued is None else f"{issued:.1f}",
-                         len(lines.lives[(core, True)]), len(lines.lives[(core, False)]), lines.resident[core])
+                         len(lines.lives[(core, True)]), len(lines.lives[(core, False)]), model.resident(core))
         for learned in (True, False):
             life = lines.mean_life(cores, learned)
             env.log.info("%s cores: mean life %s set allocations for lines filled with CS %s", name,
