@@ -316,8 +316,8 @@ covering cores' lines. Lines still resident at the end are not counted.
 The figures below come from one run of ``make test JOBS=2
 TESTS=dv/tests/test_top.py BW_TB_BUILDS=min,odd,default
 BW_TB_MODULES=top_cost_cores``, in which all six tests passed. The machine's
-load average was about 55 on 8 cores during that run, so the seconds are
-wall-clock times under that load, and the six runs took 160 CPU seconds in
+load average was about 40 on 8 cores during that run, so the seconds are
+wall-clock times under that load, and the six runs took 195 CPU seconds in
 all. In every run the automatic CS state after the six period ends was off,
 on, off, on, on and on.
 
@@ -333,25 +333,25 @@ on, off, on, on and on.
    * - min
      - 256
      - 14,400
-     - 24
+     - 20
      - -8, -8, -8, -8, 0, +8
      - 16.2 and 5.5
    * - min
      - 512
      - 28,900
-     - 44
+     - 42
      - -8, -8, 0, -8, +8, +8
      - 15.1 and 6.1
    * - odd
      - 256
      - 11,100
-     - 29
+     - 23
      - -8, -8, -8, -8, 0, +8
      - 22.2 and 7.1
    * - odd
      - 512
      - 21,600
-     - 48
+     - 50
      - -8, -8, -8, -8, +8, +8
      - 25.7 and 7.5
    * - default
@@ -363,7 +363,7 @@ on, off, on, on and on.
    * - default
      - 512
      - 23,400
-     - 82
+     - 99
      - -8, -8, -8, -8, +8, +8
      - 34.4 and 10.3
 
