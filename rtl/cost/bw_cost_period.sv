@@ -74,7 +74,7 @@ module bw_cost_period
 
   // Mark the fields this unit does not read
   logic unused_cfg;
-  assign unused_cfg = ^{cfg.io_high, cfg.way_mask, cfg.part_map};
+  assign unused_cfg = ^{cfg.io_high, cfg.stash_en, cfg.way_mask, cfg.part_map};
 
   // Apply a pending THRESH_INIT load ahead of the register
   assign threshold_base = cfg.thresh_load ? cfg.thresh_init : threshold_q;

@@ -10,7 +10,7 @@ interface bw_axi_slave_if;
   logic [AXI_LEN_W-1:0] awlen;
   logic [AXI_SIZE_W-1:0] awsize;
   logic [AXI_BURST_W-1:0] awburst;
-  logic [AXI_USER_W-1:0] awuser;
+  logic [AXI_AWUSER_W-1:0] awuser;
 
   logic wvalid;
   logic wready;
@@ -30,7 +30,7 @@ interface bw_axi_slave_if;
   logic [AXI_LEN_W-1:0] arlen;
   logic [AXI_SIZE_W-1:0] arsize;
   logic [AXI_BURST_W-1:0] arburst;
-  logic [AXI_USER_W-1:0] aruser;
+  logic [AXI_ARUSER_W-1:0] aruser;
 
   logic rvalid;
   logic rready;

@@ -3,8 +3,9 @@
 // The decoder's 'double' output is part of the shared primitive interface. Verilator renames it in the C++ it writes.
 lint_off -rule SYMRSVDWORD -file "*rtl/common/bw_secded_dec.sv" -match "*'double'*"
 
-// The counter stride serves the register header and the testbench. The register block decodes the offset bits.
+// The counter strides serve the register header and the testbench. The register block decodes the offset bits.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/bw_pkg.sv" -match "*'PART_CNT_STRIDE'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/bw_pkg.sv" -match "*'STASH_CNT_STRIDE'*"
 
 // Checkers start from random state and keep silent until the first reset or edge, through a testbench-only initial value.
 lint_off -rule PROCASSINIT -file "*dv/checkers/*" -match "*reset_seen*"

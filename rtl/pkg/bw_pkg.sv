@@ -9,7 +9,8 @@ package bw_pkg;
   localparam int unsigned DATA_W = 256;
   localparam int unsigned STRB_W = DATA_W / 8;
   localparam int unsigned AXI_ID_W = 8;
-  localparam int unsigned AXI_USER_W = 6;
+  localparam int unsigned AXI_AWUSER_W = 9;
+  localparam int unsigned AXI_ARUSER_W = 6;
   localparam int unsigned AXI_LEN_W = 8;
   localparam int unsigned AXI_SIZE_W = 3;
   localparam int unsigned AXI_BURST_W = 2;
@@ -44,6 +45,11 @@ package bw_pkg;
   localparam int unsigned NUM_REQUESTERS = 64;
   localparam int unsigned MAX_PARTS = 16;
   localparam int unsigned PART_W = 4;
+
+  // AxUSER fields: requester in 4:0, I/O in 5, and on AW only the stash request in 8:6
+  localparam int unsigned USER_IO_BIT = 5;
+  localparam int unsigned USER_STASH_BIT = 6;
+  localparam int unsigned USER_STASH_COST_LSB = 7;
 
   // Slice geometry limits
   localparam int unsigned MAX_SLICES = 8;
@@ -116,6 +122,8 @@ package bw_pkg;
     line_data_t data;
     logic [REQ_W-1:0] requester;
     logic io;
+    logic stash;
+    cost_t stash_cost;
     logic [PART_W-1:0] part;
     count_t snapshot;
     resp_tag_t tag;
@@ -151,6 +159,7 @@ package bw_pkg;
     logic [PERIOD_LOG2_W-1:0] period_log2;
     count_t tolerance;
     logic io_high;
+    logic stash_en;
     logic [MAX_PARTS-1:0][MAX_WAYS-1:0] way_mask;
     logic [NUM_REQUESTERS-1:0][PART_W-1:0] part_map;
   } cfg_t;
@@ -167,6 +176,7 @@ package bw_pkg;
     logic hit;
     logic miss;
     logic [PART_W-1:0] access_part;
+    logic stash_alloc;
     logic high_cost_fill;
     logic [PART_W-1:0] fill_part;
     logic occ_inc;
@@ -253,6 +263,7 @@ package bw_pkg;
     logic [SEQ_W-1:0] seq;
     logic [WAY_W-1:0] way;
     logic [MSHR_W-1:0] mshr;
+    logic stash;
   } commit_t;
 
   // Fetch order from stage D to the data path
@@ -279,6 +290,8 @@ package bw_pkg;
     count_t snapshot;
     count_t now;
     logic [PART_W-1:0] part;
+    logic stash;
+    cost_t stash_cost;
   } classify_t;
 
   // Maintenance operations
@@ -328,6 +341,7 @@ package bw_pkg;
   localparam logic [15:0] REG_PERIOD = 16'h0020;
   localparam logic [15:0] REG_TOLERANCE = 16'h0024;
   localparam logic [15:0] REG_IO_COST = 16'h0028;
+  localparam logic [15:0] REG_STASH_ENABLE = 16'h002C;
   localparam logic [15:0] REG_IRQ_STATUS = 16'h0030;
   localparam logic [15:0] REG_IRQ_ENABLE = 16'h0034;
   localparam logic [15:0] REG_WAY_MASK_BASE = 16'h0040;
@@ -353,6 +367,8 @@ package bw_pkg;
   localparam logic [15:0] REG_TAG_ERR_STATUS = 16'h0170;
   localparam logic [15:0] REG_PART_CNT_BASE = 16'h1000;
   localparam int unsigned PART_CNT_STRIDE = 32;
+  localparam logic [15:0] REG_STASH_CNT_BASE = 16'h1200;
+  localparam int unsigned STASH_CNT_STRIDE = 8;
   localparam logic [31:0] ID_VALUE = 32'h4257_4C43;
 
   // Functions take whole integers and use only their low bits
@@ -414,6 +430,7 @@ package bw_pkg;
     value.band_hi = BAND_HI_RESET;
     value.period_log2 = PERIOD_LOG2_RESET;
     value.tolerance = TOLERANCE_RESET;
+    value.stash_en = 1'b1;
     for (int unsigned p = 0; p < MAX_PARTS; p++) begin
       for (int unsigned w = 0; w < MAX_WAYS; w++) begin
         value.way_mask[p][w] = p < parts && w < ways;
