@@ -23,7 +23,7 @@ module bw_llc_reset_tb
   logic [NUM_PORTS-1:0][            2:0] s_axi_awprot = '0;
   logic [NUM_PORTS-1:0][            3:0] s_axi_awqos = '0;
   logic [NUM_PORTS-1:0][            3:0] s_axi_awregion = '0;
-  logic [NUM_PORTS-1:0][ AXI_USER_W-1:0] s_axi_awuser = '0;
+  logic [NUM_PORTS-1:0][AXI_AWUSER_W-1:0] s_axi_awuser = '0;
   logic [NUM_PORTS-1:0]                  s_axi_wvalid = '0;
   logic [NUM_PORTS-1:0]                  s_axi_wready;
   logic [NUM_PORTS-1:0][     DATA_W-1:0] s_axi_wdata = '0;
@@ -45,7 +45,7 @@ module bw_llc_reset_tb
   logic [NUM_PORTS-1:0][            2:0] s_axi_arprot = '0;
   logic [NUM_PORTS-1:0][            3:0] s_axi_arqos = '0;
   logic [NUM_PORTS-1:0][            3:0] s_axi_arregion = '0;
-  logic [NUM_PORTS-1:0][ AXI_USER_W-1:0] s_axi_aruser = '0;
+  logic [NUM_PORTS-1:0][AXI_ARUSER_W-1:0] s_axi_aruser = '0;
   logic [NUM_PORTS-1:0]                  s_axi_rvalid;
   logic [NUM_PORTS-1:0]                  s_axi_rready = '1;
   logic [NUM_PORTS-1:0][   AXI_ID_W-1:0] s_axi_rid;

@@ -13,7 +13,7 @@
     input  logic [2:0]             s``p``_axi_awprot, \
     input  logic [3:0]             s``p``_axi_awqos, \
     input  logic [3:0]             s``p``_axi_awregion, \
-    input  logic [AXI_USER_W-1:0]  s``p``_axi_awuser, \
+    input  logic [AXI_AWUSER_W-1:0] s``p``_axi_awuser, \
     input  logic                   s``p``_axi_wvalid, \
     output logic                   s``p``_axi_wready, \
     input  logic [DATA_W-1:0]      s``p``_axi_wdata, \
@@ -35,7 +35,7 @@
     input  logic [2:0]             s``p``_axi_arprot, \
     input  logic [3:0]             s``p``_axi_arqos, \
     input  logic [3:0]             s``p``_axi_arregion, \
-    input  logic [AXI_USER_W-1:0]  s``p``_axi_aruser, \
+    input  logic [AXI_ARUSER_W-1:0] s``p``_axi_aruser, \
     output logic                   s``p``_axi_rvalid, \
     input  logic                   s``p``_axi_rready, \
     output logic [AXI_ID_W-1:0]    s``p``_axi_rid, \
@@ -259,7 +259,7 @@ module bw_llc_tb
   logic [NUM_PORTS-1:0][2:0]             s_axi_awprot;
   logic [NUM_PORTS-1:0][3:0]             s_axi_awqos;
   logic [NUM_PORTS-1:0][3:0]             s_axi_awregion;
-  logic [NUM_PORTS-1:0][AXI_USER_W-1:0]  s_axi_awuser;
+  logic [NUM_PORTS-1:0][AXI_AWUSER_W-1:0] s_axi_awuser;
   logic [NUM_PORTS-1:0]                  s_axi_wvalid;
   logic [NUM_PORTS-1:0]                  s_axi_wready;
   logic [NUM_PORTS-1:0][DATA_W-1:0]      s_axi_wdata;
@@ -281,7 +281,7 @@ module bw_llc_tb
   logic [NUM_PORTS-1:0][2:0]             s_axi_arprot;
   logic [NUM_PORTS-1:0][3:0]             s_axi_arqos;
   logic [NUM_PORTS-1:0][3:0]             s_axi_arregion;
-  logic [NUM_PORTS-1:0][AXI_USER_W-1:0]  s_axi_aruser;
+  logic [NUM_PORTS-1:0][AXI_ARUSER_W-1:0] s_axi_aruser;
   logic [NUM_PORTS-1:0]                  s_axi_rvalid;
   logic [NUM_PORTS-1:0]                  s_axi_rready;
   logic [NUM_PORTS-1:0][AXI_ID_W-1:0]    s_axi_rid;

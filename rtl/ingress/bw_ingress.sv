@@ -12,6 +12,7 @@ module bw_ingress
     bw_axi_slave_if.ingress axi,
     input count_t [NUM_CORES-1:0] issued,
     input logic [NUM_REQUESTERS-1:0][PART_W-1:0] part_map,
+    input logic stash_en,
     bw_rob_alloc_if.ingress rob,
     bw_req_if.src req
 );
@@ -30,7 +31,9 @@ module bw_ingress
   logic [SLICE_W-1:0] write_slice;
   byte_mask_t write_mask;
   line_data_t write_data;
-  logic [AXI_USER_W-1:0] write_user;
+  logic [AXI_ARUSER_W-1:0] write_user;
+  logic write_stash;
+  cost_t write_stash_cost;
   logic [PART_W-1:0] write_part;
   logic [SEQ_W-1:0] write_seq;
   req_t write_req;
@@ -83,6 +86,7 @@ module bw_ingress
       .wdata(axi.wdata),
       .wstrb(axi.wstrb),
       .part_map(part_map),
+      .stash_en(stash_en),
       .done(write_done),
       .info(write_info),
       .line(write_line),
@@ -90,6 +94,8 @@ module bw_ingress
       .mask(write_mask),
       .data(write_data),
       .user(write_user),
+      .stash(write_stash),
+      .stash_cost(write_stash_cost),
       .part(write_part),
       .seq(write_seq),
       .take(write_take)
@@ -150,9 +156,9 @@ module bw_ingress
     read_req.line = ar_line;
     read_req.mask = ar_mask;
     read_req.requester = axi.aruser[REQ_W-1:0];
-    read_req.io = axi.aruser[REQ_W];
+    read_req.io = axi.aruser[USER_IO_BIT];
     read_req.part = part_map[axi.aruser];
-    read_req.snapshot = axi.aruser[REQ_W] ? '0 : issued[axi.aruser[REQ_W-1:0]];
+    read_req.snapshot = axi.aruser[USER_IO_BIT] ? '0 : issued[axi.aruser[REQ_W-1:0]];
     read_req.tag = '{port: PORT_W'(PORT_INDEX), write: 1'b0, entry: rob.rd_entry};
     read_req.seq = read_seq_q;
   end
@@ -164,7 +170,9 @@ module bw_ingress
     write_req.mask = write_mask;
     write_req.data = write_data;
     write_req.requester = write_user[REQ_W-1:0];
-    write_req.io = write_user[REQ_W];
+    write_req.io = write_user[USER_IO_BIT];
+    write_req.stash = write_stash;
+    write_req.stash_cost = write_stash_cost;
     write_req.part = write_part;
     write_req.tag = '{port: PORT_W'(PORT_INDEX), write: 1'b1, entry: rob.wr_entry};
     write_req.seq = write_seq;

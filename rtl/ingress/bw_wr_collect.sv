@@ -16,13 +16,14 @@ module bw_wr_collect
     input logic [AXI_LEN_W-1:0] awlen,
     input logic [AXI_SIZE_W-1:0] awsize,
     input logic [AXI_BURST_W-1:0] awburst,
-    input logic [AXI_USER_W-1:0] awuser,
+    input logic [AXI_AWUSER_W-1:0] awuser,
     input logic wvalid,
     output logic wready,
     input logic [DATA_W-1:0] wdata,
     input logic [STRB_W-1:0] wstrb,
 
     input logic [NUM_REQUESTERS-1:0][PART_W-1:0] part_map,
+    input logic stash_en,
 
     output logic done,
     output rob_info_t info,
@@ -30,7 +31,9 @@ module bw_wr_collect
     output logic [SLICE_W-1:0] slice,
     output byte_mask_t mask,
     output line_data_t data,
-    output logic [AXI_USER_W-1:0] user,
+    output logic [AXI_ARUSER_W-1:0] user,
+    output logic stash,
+    output cost_t stash_cost,
     output logic [PART_W-1:0] part,
     output logic [SEQ_W-1:0] seq,
     input logic take
@@ -43,7 +46,9 @@ module bw_wr_collect
     rob_info_t info;
     line_addr_t line;
     logic [SLICE_W-1:0] slice;
-    logic [AXI_USER_W-1:0] user;
+    logic [AXI_ARUSER_W-1:0] user;
+    logic stash;
+    cost_t stash_cost;
     logic [PART_W-1:0] part;
     logic [SEQ_W-1:0] seq;
   } aw_entry_t;
@@ -93,9 +98,13 @@ module bw_wr_collect
   assign aw_in.info.len = awlen;
   assign aw_in.info.size = awsize;
   assign aw_in.info.burst = awburst;
-  assign aw_in.user = awuser;
-  assign aw_in.part = part_map[awuser];
+  assign aw_in.user = awuser[AXI_ARUSER_W-1:0];
+  assign aw_in.part = part_map[awuser[AXI_ARUSER_W-1:0]];
   assign aw_in.seq = seq_q;
+
+  // Take a stash only from an I/O requester while stashing is enabled
+  assign aw_in.stash = stash_en && awuser[USER_IO_BIT] && awuser[USER_STASH_BIT];
+  assign aw_in.stash_cost = aw_in.stash ? awuser[USER_STASH_COST_LSB+:COST_W] : '0;
 
   assign awready = rst_n && enable && aw_push_ready;
   assign aw_fire = awvalid && awready;
@@ -200,6 +209,8 @@ module bw_wr_collect
   assign line  = done_entry_q.line;
   assign slice = done_entry_q.slice;
   assign user  = done_entry_q.user;
+  assign stash = done_entry_q.stash;
+  assign stash_cost = done_entry_q.stash_cost;
   assign part  = done_entry_q.part;
   assign seq   = done_entry_q.seq;
   assign mask  = mask_q;

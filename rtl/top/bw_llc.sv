@@ -14,47 +14,47 @@ module bw_llc
     input logic rst_n,
 
     // Slave ports, index p = 0..3
-    input  logic [NUM_PORTS-1:0]                  s_axi_awvalid,
-    output logic [NUM_PORTS-1:0]                  s_axi_awready,
-    input  logic [NUM_PORTS-1:0][   AXI_ID_W-1:0] s_axi_awid,
-    input  logic [NUM_PORTS-1:0][     ADDR_W-1:0] s_axi_awaddr,
-    input  logic [NUM_PORTS-1:0][  AXI_LEN_W-1:0] s_axi_awlen,
-    input  logic [NUM_PORTS-1:0][ AXI_SIZE_W-1:0] s_axi_awsize,
-    input  logic [NUM_PORTS-1:0][AXI_BURST_W-1:0] s_axi_awburst,
-    input  logic [NUM_PORTS-1:0]                  s_axi_awlock,
-    input  logic [NUM_PORTS-1:0][            3:0] s_axi_awcache,
-    input  logic [NUM_PORTS-1:0][            2:0] s_axi_awprot,
-    input  logic [NUM_PORTS-1:0][            3:0] s_axi_awqos,
-    input  logic [NUM_PORTS-1:0][            3:0] s_axi_awregion,
-    input  logic [NUM_PORTS-1:0][ AXI_USER_W-1:0] s_axi_awuser,
-    input  logic [NUM_PORTS-1:0]                  s_axi_wvalid,
-    output logic [NUM_PORTS-1:0]                  s_axi_wready,
-    input  logic [NUM_PORTS-1:0][     DATA_W-1:0] s_axi_wdata,
-    input  logic [NUM_PORTS-1:0][     STRB_W-1:0] s_axi_wstrb,
-    input  logic [NUM_PORTS-1:0]                  s_axi_wlast,
-    output logic [NUM_PORTS-1:0]                  s_axi_bvalid,
-    input  logic [NUM_PORTS-1:0]                  s_axi_bready,
-    output logic [NUM_PORTS-1:0][   AXI_ID_W-1:0] s_axi_bid,
-    output logic [NUM_PORTS-1:0][ AXI_RESP_W-1:0] s_axi_bresp,
-    input  logic [NUM_PORTS-1:0]                  s_axi_arvalid,
-    output logic [NUM_PORTS-1:0]                  s_axi_arready,
-    input  logic [NUM_PORTS-1:0][   AXI_ID_W-1:0] s_axi_arid,
-    input  logic [NUM_PORTS-1:0][     ADDR_W-1:0] s_axi_araddr,
-    input  logic [NUM_PORTS-1:0][  AXI_LEN_W-1:0] s_axi_arlen,
-    input  logic [NUM_PORTS-1:0][ AXI_SIZE_W-1:0] s_axi_arsize,
-    input  logic [NUM_PORTS-1:0][AXI_BURST_W-1:0] s_axi_arburst,
-    input  logic [NUM_PORTS-1:0]                  s_axi_arlock,
-    input  logic [NUM_PORTS-1:0][            3:0] s_axi_arcache,
-    input  logic [NUM_PORTS-1:0][            2:0] s_axi_arprot,
-    input  logic [NUM_PORTS-1:0][            3:0] s_axi_arqos,
-    input  logic [NUM_PORTS-1:0][            3:0] s_axi_arregion,
-    input  logic [NUM_PORTS-1:0][ AXI_USER_W-1:0] s_axi_aruser,
-    output logic [NUM_PORTS-1:0]                  s_axi_rvalid,
-    input  logic [NUM_PORTS-1:0]                  s_axi_rready,
-    output logic [NUM_PORTS-1:0][   AXI_ID_W-1:0] s_axi_rid,
-    output logic [NUM_PORTS-1:0][     DATA_W-1:0] s_axi_rdata,
-    output logic [NUM_PORTS-1:0][ AXI_RESP_W-1:0] s_axi_rresp,
-    output logic [NUM_PORTS-1:0]                  s_axi_rlast,
+    input  logic [NUM_PORTS-1:0]                   s_axi_awvalid,
+    output logic [NUM_PORTS-1:0]                   s_axi_awready,
+    input  logic [NUM_PORTS-1:0][    AXI_ID_W-1:0] s_axi_awid,
+    input  logic [NUM_PORTS-1:0][      ADDR_W-1:0] s_axi_awaddr,
+    input  logic [NUM_PORTS-1:0][   AXI_LEN_W-1:0] s_axi_awlen,
+    input  logic [NUM_PORTS-1:0][  AXI_SIZE_W-1:0] s_axi_awsize,
+    input  logic [NUM_PORTS-1:0][ AXI_BURST_W-1:0] s_axi_awburst,
+    input  logic [NUM_PORTS-1:0]                   s_axi_awlock,
+    input  logic [NUM_PORTS-1:0][             3:0] s_axi_awcache,
+    input  logic [NUM_PORTS-1:0][             2:0] s_axi_awprot,
+    input  logic [NUM_PORTS-1:0][             3:0] s_axi_awqos,
+    input  logic [NUM_PORTS-1:0][             3:0] s_axi_awregion,
+    input  logic [NUM_PORTS-1:0][AXI_AWUSER_W-1:0] s_axi_awuser,
+    input  logic [NUM_PORTS-1:0]                   s_axi_wvalid,
+    output logic [NUM_PORTS-1:0]                   s_axi_wready,
+    input  logic [NUM_PORTS-1:0][      DATA_W-1:0] s_axi_wdata,
+    input  logic [NUM_PORTS-1:0][      STRB_W-1:0] s_axi_wstrb,
+    input  logic [NUM_PORTS-1:0]                   s_axi_wlast,
+    output logic [NUM_PORTS-1:0]                   s_axi_bvalid,
+    input  logic [NUM_PORTS-1:0]                   s_axi_bready,
+    output logic [NUM_PORTS-1:0][    AXI_ID_W-1:0] s_axi_bid,
+    output logic [NUM_PORTS-1:0][  AXI_RESP_W-1:0] s_axi_bresp,
+    input  logic [NUM_PORTS-1:0]                   s_axi_arvalid,
+    output logic [NUM_PORTS-1:0]                   s_axi_arready,
+    input  logic [NUM_PORTS-1:0][    AXI_ID_W-1:0] s_axi_arid,
+    input  logic [NUM_PORTS-1:0][      ADDR_W-1:0] s_axi_araddr,
+    input  logic [NUM_PORTS-1:0][   AXI_LEN_W-1:0] s_axi_arlen,
+    input  logic [NUM_PORTS-1:0][  AXI_SIZE_W-1:0] s_axi_arsize,
+    input  logic [NUM_PORTS-1:0][ AXI_BURST_W-1:0] s_axi_arburst,
+    input  logic [NUM_PORTS-1:0]                   s_axi_arlock,
+    input  logic [NUM_PORTS-1:0][             3:0] s_axi_arcache,
+    input  logic [NUM_PORTS-1:0][             2:0] s_axi_arprot,
+    input  logic [NUM_PORTS-1:0][             3:0] s_axi_arqos,
+    input  logic [NUM_PORTS-1:0][             3:0] s_axi_arregion,
+    input  logic [NUM_PORTS-1:0][AXI_ARUSER_W-1:0] s_axi_aruser,
+    output logic [NUM_PORTS-1:0]                   s_axi_rvalid,
+    input  logic [NUM_PORTS-1:0]                   s_axi_rready,
+    output logic [NUM_PORTS-1:0][    AXI_ID_W-1:0] s_axi_rid,
+    output logic [NUM_PORTS-1:0][      DATA_W-1:0] s_axi_rdata,
+    output logic [NUM_PORTS-1:0][  AXI_RESP_W-1:0] s_axi_rresp,
+    output logic [NUM_PORTS-1:0]                   s_axi_rlast,
 
     // Memory ports, index s = 0..NUM_SLICES-1
     output logic [NUM_SLICES-1:0]                  m_axi_awvalid,
@@ -149,6 +149,7 @@ module bw_llc
   // Configuration and status
   cfg_t cfg;
   logic [NUM_REQUESTERS-1:0][PART_W-1:0] part_map_q;
+  logic stash_en_q;
   logic init_done;
   slice_status_t [NUM_SLICES-1:0] slice_status;
   slice_evt_t [NUM_SLICES-1:0] slice_evt;
@@ -239,12 +240,15 @@ module bw_llc
       .wb_busy    (maint_wb_busy)
   );
 
-  // Register the requester map for the ports, as each slice registers its configuration
+  // Register the requester map and the stash enable for the ports, as each slice registers its
+  // configuration
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       part_map_q <= '0;
+      stash_en_q <= 1'b1;
     end else begin
       part_map_q <= cfg.part_map;
+      stash_en_q <= cfg.stash_en;
     end
   end
 
@@ -305,6 +309,7 @@ module bw_llc
         .axi(slave[p]),
         .issued(issued_q),
         .part_map(part_map_q),
+        .stash_en(stash_en_q),
         .rob(rob[p]),
         .req(port_req[p])
     );
