@@ -237,7 +237,12 @@ module bw_cost #(
       high_cost_part_q <= '0;
     end else begin
       if (cls.commit_valid) begin
-        cost_q <= cs_on ? new_counter : COST_OFF;
+        // Take the stash cost also while CS is off
+        if (cls.commit.stash) begin
+          cost_q <= cls.commit.stash_cost;
+        end else begin
+          cost_q <= cs_on ? new_counter : COST_OFF;
+        end
       end
       high_cost_fill_q <= update && class_high;
       if (update && class_high) begin

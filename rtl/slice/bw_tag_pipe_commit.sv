@@ -115,7 +115,9 @@ module bw_tag_pipe_commit
           line: d_op.fill.info.line,
           snapshot: d_op.fill.info.snapshot,
           now: d_op.fill.now,
-          part: d_op.fill.info.part
+          part: d_op.fill.info.part,
+          stash: d_op.fill.info.stash,
+          stash_cost: d_op.fill.info.stash_cost
       };
 
   // Commit record
@@ -130,6 +132,8 @@ module bw_tag_pipe_commit
     commit.seq = d_op.kind == OP_FILL ? '0 : d_op.req.seq;
     commit.way = d_res.way;
     commit.mshr = d_res.mshr;
+    commit.stash = d_op.kind == OP_FILL ? d_op.fill.info.stash :
+        d_op.kind == OP_WRITE && d_op.req.stash;
   end
 
 
@@ -210,6 +214,7 @@ module bw_tag_pipe_commit
         evt.hit <= d_res.outcome == OUT_HIT || d_res.outcome == OUT_SELF_FILL;
         evt.miss <= d_res.outcome == OUT_MISS || d_res.outcome == OUT_MERGE;
         evt.access_part <= d_op.req.part;
+        evt.stash_alloc <= d_op.kind == OP_WRITE && d_op.req.stash && d_res.outcome == OUT_MISS;
         if (d_op.kind == OP_MAINT) begin
           evt.occ_dec_count <= d_res.outcome == OUT_MAINT ? maint_drop_count : '0;
           evt.occ_dec_part  <= maint_drop_part;

@@ -413,6 +413,8 @@ module bw_tag_pipe_decide
         d_res.fb_merge = 1'b1;
         d_res.merge_complete = full_line;
         d_res.answer = 1'b1;
+        mshr_alloc_info.stash = d_op.req.stash;
+        mshr_alloc_info.stash_cost = d_op.req.stash_cost;
       end else begin
         mshr_alloc_target_valid = 1'b1;
       end

@@ -43,6 +43,8 @@ package bw_tag_pipe_pkg;
     fill_kind_e kind;
     fill_src_e src;
     logic write;
+    logic stash;
+    cost_t stash_cost;
   } mshr_info_t;
 
   // Fill op fields gathered at arbitration
