@@ -75,6 +75,7 @@ module bw_regs #(
     TARGET_PERIOD,
     TARGET_TOLERANCE,
     TARGET_IO_COST,
+    TARGET_STASH_ENABLE,
     TARGET_IRQ_STATUS,
     TARGET_IRQ_ENABLE,
     TARGET_WAY_MASK,
@@ -98,6 +99,7 @@ module bw_regs #(
   logic [PERIOD_LOG2_W-1:0] period_log2_q;
   count_t tolerance_q;
   logic io_high_q;
+  logic stash_en_q;
   logic [IRQ_BITS-1:0] irq_status_q;
   logic [IRQ_BITS-1:0] irq_enable_q;
   logic [MAX_PARTS-1:0][MAX_WAYS-1:0] way_mask_q;
@@ -130,6 +132,9 @@ module bw_regs #(
 
   // Attach counters and error log
   logic counter_sample;
+  logic counter_stash;
+  logic [PART_W-1:0] counter_part;
+  logic [2:0] counter_word;
   logic [31:0] counter_data;
   logic counter_mapped;
   logic clear_corrected;
@@ -162,8 +167,9 @@ module bw_regs #(
       .rst_n      (rst_n),
       .slice_evt  (slice_evt),
       .read_sample(counter_sample),
-      .read_part  (paddr[8:5]),
-      .read_word  (paddr[4:2]),
+      .read_stash (counter_stash),
+      .read_part  (counter_part),
+      .read_word  (counter_word),
       .read_data  (counter_data),
       .read_mapped(counter_mapped)
   );
@@ -239,7 +245,11 @@ module bw_regs #(
   logic [31:0] map_value;
 
   assign map_value = part_map_q[index[2:0]*MAP_FIELDS+:MAP_FIELDS];
-  assign counter_sample = setup && !pwrite && paddr[15:9] == REG_PART_CNT_BASE[15:9];
+  assign counter_stash = paddr[15:7] == REG_STASH_CNT_BASE[15:7];
+  assign counter_part = counter_stash ? paddr[6:3] : paddr[8:5];
+  assign counter_word = counter_stash ? {2'b00, paddr[2]} : paddr[4:2];
+  assign counter_sample = setup && !pwrite &&
+      (paddr[15:9] == REG_PART_CNT_BASE[15:9] || counter_stash);
 
   always_comb begin
     read_value = '0;
@@ -252,7 +262,7 @@ module bw_regs #(
 
     if (paddr[1:0] != 2'b00) begin
       mapped = 1'b0;
-    end else if (paddr[15:9] == REG_PART_CNT_BASE[15:9]) begin
+    end else if (paddr[15:9] == REG_PART_CNT_BASE[15:9] || counter_stash) begin
       read_value = counter_data;
       mapped = counter_mapped;
     end else if (paddr[15:6] == REG_WAY_MASK_BASE[15:6]) begin
@@ -336,6 +346,12 @@ module bw_regs #(
           writable = 1'b1;
           target = TARGET_IO_COST;
           read_value = 32'(io_high_q);
+          write_value = merge(read_value, pwdata, byte_mask);
+        end
+        REG_STASH_ENABLE: begin
+          writable = 1'b1;
+          target = TARGET_STASH_ENABLE;
+          read_value = 32'(stash_en_q);
           write_value = merge(read_value, pwdata, byte_mask);
         end
         REG_IRQ_STATUS: begin
@@ -475,6 +491,7 @@ module bw_regs #(
       period_log2_q <= PERIOD_LOG2_RESET;
       tolerance_q <= TOLERANCE_RESET;
       io_high_q <= 1'b0;
+      stash_en_q <= 1'b1;
       irq_enable_q <= '0;
       thresh_load_q <= 1'b0;
     end else begin
@@ -488,6 +505,7 @@ module bw_regs #(
           TARGET_PERIOD: period_log2_q <= write_value_q[PERIOD_LOG2_W-1:0];
           TARGET_TOLERANCE: tolerance_q <= write_value_q[15:0];
           TARGET_IO_COST: io_high_q <= write_value_q[0];
+          TARGET_STASH_ENABLE: stash_en_q <= write_value_q[0];
           TARGET_IRQ_ENABLE: irq_enable_q <= write_value_q[IRQ_BITS-1:0];
           default: ;
         endcase
@@ -554,6 +572,7 @@ module bw_regs #(
     cfg.period_log2 = period_log2_q;
     cfg.tolerance = tolerance_q;
     cfg.io_high = io_high_q;
+    cfg.stash_en = stash_en_q;
     cfg.way_mask = way_mask_q;
     cfg.part_map = part_map_q;
   end

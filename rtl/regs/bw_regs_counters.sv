@@ -10,16 +10,18 @@ module bw_regs_counters
     input  logic                        rst_n,
     input  slice_evt_t [NUM_SLICES-1:0] slice_evt,
     input  logic                        read_sample,
+    input  logic                        read_stash,
     input  logic       [    PART_W-1:0] read_part,
     input  logic       [           2:0] read_word,
     output logic       [          31:0] read_data,
     output logic                        read_mapped
 );
 
-  localparam int unsigned KINDS = 3;
+  localparam int unsigned KINDS = 4;
   localparam int unsigned KIND_HIT = 0;
   localparam int unsigned KIND_MISS = 1;
   localparam int unsigned KIND_FILL = 2;
+  localparam int unsigned KIND_STASH = 3;
   localparam int unsigned LO_W = 32;
   localparam int unsigned HI_W = 16;
   localparam int unsigned INC_W = $clog2(NUM_SLICES + 1);
@@ -57,17 +59,20 @@ module bw_regs_counters
         increment_t hits;
         increment_t misses;
         increment_t fills;
+        increment_t stashes;
         occ_increment_t added;
         occ_increment_t removed;
         hits = '0;
         misses = '0;
         fills = '0;
+        stashes = '0;
         added = '0;
         removed = '0;
         for (int unsigned s = 0; s < NUM_SLICES; s++) begin
           hits += increment_t'(evt_q[s].hit && evt_q[s].access_part == PART_W'(p));
           misses += increment_t'(evt_q[s].miss && evt_q[s].access_part == PART_W'(p));
           fills += increment_t'(evt_q[s].high_cost_fill && evt_q[s].fill_part == PART_W'(p));
+          stashes += increment_t'(evt_q[s].stash_alloc && evt_q[s].access_part == PART_W'(p));
           added += occ_increment_t'(evt_q[s].occ_inc && evt_q[s].occ_inc_part == PART_W'(p));
           removed += evt_q[s].occ_dec_part == PART_W'(p) ? occ_increment_t'(evt_q[s].occ_dec_count) : '0;
           removed += occ_increment_t'(evt_q[s].occ_drop && evt_q[s].occ_drop_part == PART_W'(p));
@@ -75,6 +80,7 @@ module bw_regs_counters
         increment_q[p][KIND_HIT] <= hits;
         increment_q[p][KIND_MISS] <= misses;
         increment_q[p][KIND_FILL] <= fills;
+        increment_q[p][KIND_STASH] <= stashes;
         occupancy_delta_q[p] <= delta_t'({1'b0, added}) - delta_t'({1'b0, removed});
       end
     end
@@ -113,9 +119,10 @@ module bw_regs_counters
   logic [HI_W-1:0] selected_latch;
   logic [OCC_W-1:0] selected_occupancy;
 
-  assign read_kind = read_word[2:1];
+  // Stash counters lie in an array of their own, two words each
+  assign read_kind = read_stash ? 2'(KIND_STASH) : read_word[2:1];
   assign read_low = !read_word[0];
-  assign read_mapped = read_word != WORD_UNMAPPED;
+  assign read_mapped = read_stash || read_word != WORD_UNMAPPED;
 
   always_comb begin
     read_counter = 1'b0;
@@ -174,7 +181,7 @@ module bw_regs_counters
   // Drive the read data
   always_comb begin
     read_data = '0;
-    if (read_word == WORD_OCCUPANCY) begin
+    if (!read_stash && read_word == WORD_OCCUPANCY) begin
       read_data = selected_occupancy;
     end else if (read_counter) begin
       read_data = read_low ? selected_lo : 32'(selected_latch);
