@@ -18,6 +18,8 @@ module bw_cost_chk
     input logic                              commit_valid,
     input fill_kind_e                        commit_kind,
     input line_addr_t                        commit_line,
+    input logic                              commit_stash,
+    input cost_t                             commit_stash_cost,
     input cost_t                             cost,
     input logic                              init_done,
     input count_t                            thresh,
@@ -113,7 +115,15 @@ module bw_cost_chk
   // Give cost 1 while forced off
   a_cost_off :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid && mode == MODE_FORCE_OFF |=> cost == 2'd1);
+      commit_valid && !commit_stash && mode == MODE_FORCE_OFF |=> cost == 2'd1);
+
+  // Give a stash fill its own cost and never train on it
+  a_stash_cost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && commit_stash |=> cost == $past(commit_stash_cost));
+  a_stash_lookup_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && commit_stash |-> commit_kind == FK_LOOKUP);
 
 endmodule
 
@@ -132,6 +142,8 @@ bind bw_cost bw_cost_chk #(
     .commit_valid  (cls.commit_valid),
     .commit_kind   (cls.commit.kind),
     .commit_line   (cls.commit.line),
+    .commit_stash  (cls.commit.stash),
+    .commit_stash_cost(cls.commit.stash_cost),
     .cost          (cls.cost),
     .init_done     (init_done),
     .thresh        (thresh),

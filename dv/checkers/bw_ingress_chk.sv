@@ -17,7 +17,7 @@ module bw_ingress_chk
     input logic [AXI_LEN_W-1:0] arlen,
     input logic [AXI_SIZE_W-1:0] arsize,
     input logic [AXI_BURST_W-1:0] arburst,
-    input logic [AXI_USER_W-1:0] aruser,
+    input logic [AXI_ARUSER_W-1:0] aruser,
     input logic awvalid,
     input logic awready,
     input logic [AXI_ID_W-1:0] awid,
@@ -25,7 +25,7 @@ module bw_ingress_chk
     input logic [AXI_LEN_W-1:0] awlen,
     input logic [AXI_SIZE_W-1:0] awsize,
     input logic [AXI_BURST_W-1:0] awburst,
-    input logic [AXI_USER_W-1:0] awuser,
+    input logic [AXI_AWUSER_W-1:0] awuser,
     input logic wvalid,
     input logic wready,
     input logic [DATA_W-1:0] wdata,
@@ -100,6 +100,9 @@ module bw_ingress_chk
   a_req_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
       req_valid |-> req.tag.port == PORT_W'(PORT_INDEX) && req.tag.write == req.write);
+  a_req_stash :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid |-> (req.stash ? req.write && req.io : req.stash_cost == '0));
 
 endmodule
 

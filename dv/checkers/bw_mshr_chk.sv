@@ -85,6 +85,13 @@ module bw_mshr_chk
       valid_q, count_q, target_valid_q
   ));
 
+  // Stash fields of a live entry stay as its allocation wrote them
+  for (genvar i = 0; i < NUM_MSHRS; i++) begin : g_entry
+    a_stash_fixed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_q[i] |=> $stable({info_q[i].stash, info_q[i].stash_cost}));
+  end
+
 endmodule
 
 bind bw_mshr bw_mshr_chk #(
