@@ -67,6 +67,10 @@
 #define BW_LLC_IO_COST_HIGH                 0x00000001u
 #define BW_LLC_IO_COST_RESET                0x00000000u
 
+#define BW_LLC_STASH_ENABLE                 0x002Cu
+#define BW_LLC_STASH_ENABLE_ON              0x00000001u
+#define BW_LLC_STASH_ENABLE_RESET           0x00000001u
+
 /* Interrupts */
 #define BW_LLC_IRQ_STATUS                   0x0030u
 #define BW_LLC_IRQ_ENABLE                   0x0034u
@@ -208,5 +212,14 @@
 #define BW_LLC_PART_CNT_OCCUPANCY           0x18u
 #define BW_LLC_PART_CNT_HI_MASK             0x0000FFFFu
 #define BW_LLC_PART_CNT_RESET               0x00000000u
+
+/* Per-partition stash allocation counters; read LO before HI */
+#define BW_LLC_STASH_CNT_BASE               0x1200u
+#define BW_LLC_STASH_CNT_STRIDE             8u
+#define BW_LLC_STASH_CNT(p)                 (BW_LLC_STASH_CNT_BASE + BW_LLC_STASH_CNT_STRIDE * (p))
+#define BW_LLC_STASH_CNT_LO                 0x00u
+#define BW_LLC_STASH_CNT_HI                 0x04u
+#define BW_LLC_STASH_CNT_HI_MASK            0x0000FFFFu
+#define BW_LLC_STASH_CNT_RESET              0x00000000u
 
 #endif /* BW_LLC_REGS_H */

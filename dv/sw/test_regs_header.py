@@ -130,6 +130,7 @@ DESCRIBED_FIELDS = [
     ("PERIOD", "PERIOD_LOG2", 4, 0, "Bits 4:0, log2"),
     ("TOLERANCE", "TOLERANCE", 15, 0, "Bits 15:0,"),
     ("IO_COST", "IO_COST_HIGH", 0, 0, "Bit 0: I/O read misses are high cost (1)"),
+    ("STASH_ENABLE", "STASH_ENABLE_ON", 0, 0, "Bit 0: I/O writes may ask for a stash"),
     ("WAY_MASK", "WAY_MASK", 15, 0, "Bits ``NUM_WAYS``-1:0"),
     ("PART_MAP", "PART_MAP_FIELD", 3, 0, "Bits 4f+3:4f"),
     ("SLICE_STATUS", "SLICE_STATUS_THRESH", 15, 0, "Bits 15:0 live threshold"),
@@ -236,6 +237,18 @@ def test_partition_counters():
         assert header(PREFIX + "PART_CNT_" + name) == offset, f"PART_CNT_{name} differs from the guide"
     assert "(bits 15:0)" in table(first="Offset in block")[0][1]
     check_field("PART_CNT_HI", mask(15, 0))
+
+
+def test_stash_counters():
+    block = [row for row in table(first="Offset") if row[1] == "``STASH_LO[p]``, ``STASH_HI[p]``"]
+    assert len(block) == 1 and block[0][0] == "0x1200 + 8p"
+    assert header(PREFIX + "STASH_CNT_BASE") == 0x1200 and header(PREFIX + "STASH_CNT_STRIDE") == 8
+    assert read_package().get("STASH_CNT_BASE") == 0x1200, "REG_STASH_CNT_BASE of the RTL package differs"
+    assert header(PREFIX + "STASH_CNT_RESET") == int(block[0][3])
+    text = GUIDE.read_text()
+    assert "with ``STASH_LO`` at offset 0 and ``STASH_HI`` (bits 15:0) at offset 4" in " ".join(text.split())
+    assert header(PREFIX + "STASH_CNT_LO") == 0 and header(PREFIX + "STASH_CNT_HI") == 4
+    check_field("STASH_CNT_HI", mask(15, 0))
 
 
 def test_fields_are_contiguous():
