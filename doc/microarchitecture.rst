@@ -140,6 +140,16 @@ unsupported burst takes its reorder entry marked in error and is not sent
 to a slice. Each slice has a two-entry input FIFO per port that falls through
 when empty. The slice refuses requests in the first cycle after reset.
 
+The AW handshake also decides whether the write is a stash. The top level
+registers ``STASH_ENABLE`` from the register block beside the requester map,
+so the ingress sees a register write in the same cycle as the slices. A write
+is a stash when ``AWUSER[5]``, ``AWUSER[6]`` and that enable are all set in the
+handshake cycle. The address queue stores the flag and ``AWUSER[8:7]`` as the
+stash cost, and the cost is zero for an ordinary write. The finished write
+carries both in the request to the slice (``req_t.stash`` and
+``req_t.stash_cost``). The partition is looked up from ``AWUSER[5:0]`` as for
+any request.
+
 Slice pipeline
 --------------
 
@@ -258,7 +268,8 @@ entries that falls through when empty. Because an MSHR has at most one
 pending event, the queue cannot overflow. The fill op sets the way valid,
 clears pending, and sets dirty when the miss was a write or any write merged
 into it. It writes the cost from cost learning and the MSHR's partition,
-except that a self-fill keeps both. A fill writes all eight words, and a
+except that a self-fill keeps both. Cost learning passes on the MSHR's stash
+cost for the fill of a stash (see "Cost learning"). A fill writes all eight words, and a
 self-fill only the words that merges touched. A poisoned word is written with
 its check bits inverted by ``POISON_FLIP`` (``8'h03``), which reads back as
 uncorrectable, unless merges covered the whole word.
@@ -465,7 +476,12 @@ MSHR lifetime
 
 D allocates the lowest free MSHR for a miss or a self-fill and writes its
 fixed fields (line, requester, I/O flag, snapshot, partition, way, fill kind,
-source, write flag). A read miss is its first target, later reads add
+source, write flag, stash flag and stash cost). The stash fields are written
+from the request only by a write miss, which is a full-line write or a partial
+write fetched from memory or from the write-back buffer. A self-fill, a read
+miss and an ordinary write miss write them as zero. A merge or a hit of a
+stash changes no MSHR field, so the fill of an entry sees the stash fields
+of its allocation. A read miss is its first target, later reads add
 targets up to four, and a write merge sets the entry's merged flag. C matches
 the line against all valid entries. The entry is freed when its fill op
 leaves D, because the fill op carries the targets on to O. A younger op of
@@ -726,7 +742,15 @@ depth matches.
        limit, the stored threshold and the upper limit separately, which
        equals a compare with the clamped threshold
    * - Fill cost
-     - registered at the commit (``cls.cost``), inserted into the row in M
+     - registered at the commit (``cls.cost``), inserted into the row in M.
+       The register takes the stash cost of the fill's MSHR when its stash
+       flag is set, otherwise the counter while CS is on and 1 while CS is
+       off. The stash select is one 2-bit multiplexer in front of the
+       register, whose select comes from the fill op's registered fields.
+   * - Stash fill
+     - fill kind ``FK_LOOKUP``, as for every write miss, so the counter is
+       read and not changed, and the fill counts toward neither the period
+       nor the high-cost events
    * - Period end
      - detected at the commit of the counted fill that reaches
        ``2^PERIOD``, with the live threshold, limits, band and ``PERIOD`` of
@@ -749,7 +773,9 @@ depth matches.
        counter 1
 
 The high-cost event for the partition counters pulses in the cycle after the
-commit.
+commit. The stash allocation event (``slice_evt_t.stash_alloc``) pulses in the
+cycle after the commit of a stash write miss, with the partition of the
+access, and is counted like the hit and miss events.
 
 Maintenance engine
 ------------------
