@@ -3,8 +3,8 @@ Formal proof guide
 
 A few rules of the cache are hard to break in simulation and easy to state as
 safety properties: one live MSHR per line, legal victims, same-ID response
-order, one answer per reorder entry and no write-back entry reused before its
-B. SymbiYosys proves them on small instances of the RTL. Each harness in
+order, one answer per reorder entry, no write-back entry reused before its
+B and stash fields that a live MSHR keeps from its allocation. SymbiYosys proves them on small instances of the RTL. Each harness in
 ``dv/formal`` instantiates one unit, drives its inputs freely within the
 assumptions listed below and keeps a shadow of the unit's bookkeeping from its
 ports. The same properties are also concurrent assertions in the bound
@@ -99,6 +99,14 @@ Results
      - unbounded
      - proved
      - 11 s (18 s)
+   * - Stash flag and stash cost of a live MSHR as allocation wrote them,
+       allocation of a free MSHR
+     - ``bw_mshr`` (``mshr3``, ``mshr4``)
+     - 3 and 4 MSHRs
+     - abc pdr
+     - unbounded
+     - proved
+     - under 1 s each (1 s and 7 s)
    * - One live MSHR per line, allocation of a free MSHR, victim legality in
        the pipeline
      - ``bw_tag_pipe`` with ``bw_mshr``, ``bw_replay_q`` and ``bw_repl``
@@ -263,6 +271,24 @@ answered, at any time after that. AW, W, AR and R handshakes and read data are
 free. Lines are limited to 4 values, which lets two entries of one line and
 one of another line coexist.
 
+MSHR file
+~~~~~~~~~
+
+The harness keeps, for every entry, whether it is live and the stash flag and
+stash cost that its allocation wrote. It proves that an allocation takes an
+entry below ``NUM_MSHRS`` that is not live, and that the fixed fields read for
+a live entry (the read port of the fill op) carry the stash flag and cost of
+its allocation, so no merge, target or release of any entry changes them.
+
+The environment follows the tag pipeline, which is also what ``bw_mshr_chk``
+asserts in simulation. At most one of allocation, target, merge and release
+comes in one cycle. An allocation comes only while ``free_count`` is not zero,
+because admission reserves a free entry. A target is added, a merge marked and
+an entry released only for a live entry, and a target only while the entry
+holds fewer than four. Every field of an allocation, the read indices and the
+line compared are free. Sizes 3 and 4 take in a file whose size is not a power
+of two, where an index can name no entry.
+
 Tag pipeline
 ~~~~~~~~~~~~
 
@@ -351,6 +377,10 @@ formal``.
      - no recheck against an allocation by the op one ahead
      - ``tag_pipe``
      - one live MSHR per line, at cycle 8
+   * - ``bw_mshr``
+     - adding a target clears the entry's stash flag
+     - ``mshr3``
+     - ``a_stash_fixed``, at cycle 3
 
 The late release in the second ``bw_rob_order`` row keeps order and the
 starvation bound, because the new entry is released when the slot of the
@@ -368,6 +398,8 @@ Checkers in simulation
    * - One live MSHR per line, allocation of a free entry
      - ``bw_mshr_chk``: ``a_unique_line``, ``a_alloc_free_entry``,
        ``a_release_live``
+   * - Stash fields of a live MSHR unchanged after allocation
+     - ``bw_mshr_chk``: ``a_stash_fixed``
    * - Victim legality
      - ``bw_repl_chk``: ``a_found``, ``a_victim_legal``, and
        ``bw_tag_pipe_chk``: ``a_victim_legal``
