@@ -136,11 +136,31 @@ def mutations(text):
     return found
 
 
-def candidates(root, unit):
+def added_lines(root, since):
+    """Line numbers of each file that were added or changed after a git revision."""
+    result = subprocess.run(["git", "-C", str(root), "diff", "-U0", "--no-color", since, "--", "rtl"],
+                            capture_output=True, text=True, check=True)
+    added = {}
+    path = None
+    for text in result.stdout.splitlines():
+        if text.startswith("+++ "):
+            path = None if text == "+++ /dev/null" else text[len("+++ b/"):]
+        elif text.startswith("@@") and path:
+            match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+            if not match:
+                sys.exit(f"draw: cannot read the diff line {text!r}")
+            start, count = int(match.group(1)), int(match.group(2) or 1)
+            added.setdefault(path, set()).update(range(start, start + count))
+    return added
+
+
+def candidates(root, unit, added=None):
     """Lines of a unit that some operator can change, split into control and other lines."""
     control, other = [], []
     for path in unit.files(root):
         for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if added is not None and number not in added.get(str(path.relative_to(root)), ()):
+                continue
             code = code_part(text)
             if not code.strip() or SKIP.match(code) or '"' in code or not mutations(text):
                 continue
@@ -164,6 +184,7 @@ def main():
     parser.add_argument("--root", type=Path, default=table.ROOT, help="tree to draw from")
     parser.add_argument("--count", type=int, default=30, help="rows to add")
     parser.add_argument("--seed", default="1", help="seed of the shuf random source")
+    parser.add_argument("--since", help="draw only from lines added or changed after this git revision")
     args = parser.parse_args()
 
     units = table.read_units(args.root)
@@ -171,13 +192,17 @@ def main():
         sys.exit(f"draw: {table.UNITS_FILE} lists no unit")
     rows = table.read_table(args.root)
     taken = {(row.file, row.line) for row in rows}
+    added = added_lines(args.root, args.since) if args.since else None
+    if added is not None:
+        print(f"draw: {sum(len(lines) for lines in added.values())} lines added or changed in "
+              f"{len(added)} files since {args.since}")
     next_id = max((int(row.id[1:]) for row in rows), default=0) + 1
 
     # Pool the lines of all units, control and other apart
     pools = {"control": [], "other": []}
     owner = {}
     for unit in units.values():
-        control, other = candidates(args.root, unit)
+        control, other = candidates(args.root, unit, added)
         pools["control"] += control
         pools["other"] += other
         for entry in control + other:
