@@ -582,8 +582,11 @@ Slice testbench
 channels with a Python memory model. Its own reference applies every write in
 commit order and checks read data, write-back data and strobes, error bits,
 one answer per request, one MSHR per line, victims inside the mask and the
-commit order per line. ``dv/unit/mshr`` checks the MSHR file against a Python
-model for 20,000 random cycles at 16, 24, 48 and 64 entries.
+commit order per line. It also checks the stash flag of every commit record,
+the cost that the fill of a stash's MSHR writes into the state row and one
+stash allocation event per stash miss. ``dv/unit/mshr`` checks the MSHR file,
+stash fields included, against a Python model for 20,000 random cycles at 16,
+24, 48 and 64 entries.
 
 The maintenance tests (``slice_maint_tests.py``) drive the maintenance port
 as the engine does and send an op again when its report has ``again`` set. The
@@ -679,6 +682,22 @@ copy on the way to memory.
        (the design review's case).
    * - line_order_wait, reset_mid_traffic
      - Line-order replays and reset under traffic
+   * - stash_fill_costs
+     - Stash misses of a full line and of partial lines fetched from memory
+       leave each stash cost 0 to 3 with CS automatic, forced on and forced
+       off, and an ordinary write miss leaves 1
+   * - stash_from_write_buffer
+     - A partial stash to a line in the write-back buffer, sent 0 to 3 cycles
+       after the evicting miss, is fetched from there and leaves its cost
+   * - stash_hit_is_ordinary, stash_merge_is_ordinary
+     - A stash that hits raises the cost by one, whole-word or partial, and a
+       stash merged into a core's read miss leaves the read's fill cost. Neither
+       counts a stash allocation.
+   * - merge_into_stash
+     - A core read or write merged into a stash's miss leaves the stash cost
+   * - stash_random_traffic
+     - Stashes of random cost among reads and partial and full writes, with the
+       CS mode changed under traffic, on the small and odd builds
    * - power_up_fill_of_a_way_past_the_last
      - On the mid (10 ways) and odd (12 ways) slices, stage D starts out
        holding a fill of each way number from the way count to 15, as its

@@ -7,7 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 INFO_FIELDS = [("line", 42), ("requester", 5), ("io", 1), ("snapshot", 16), ("part", 4), ("way", 4),
-               ("kind", 2), ("src", 2), ("write", 1)]
+               ("kind", 2), ("src", 2), ("write", 1), ("stash", 1), ("stash_cost", 2)]
 TARGET_FIELDS = [("tag", 10), ("seq", 12), ("words", 8)]
 MAX_TARGETS = 4
 

@@ -22,12 +22,12 @@ OUTCOME_NAMES = ["HIT", "MERGE", "MISS", "SELF_FILL", "REPLAY", "FILL", "MAINT",
 TAG_FIELDS = [("port", 2), ("write", 1), ("entry", 7)]
 REQ_FIELDS = [
     ("write", 1), ("line", 42), ("mask", 64), ("data", 512), ("requester", 5), ("io", 1),
-    ("part", 4), ("snapshot", 16), ("tag", 10), ("seq", 12),
+    ("stash", 1), ("stash_cost", 2), ("part", 4), ("snapshot", 16), ("tag", 10), ("seq", 12),
 ]
 RSP_FIELDS = [("tag", 10), ("err", 1), ("data", 512)]
 COMMIT_FIELDS = [
     ("kind", 3), ("outcome", 3), ("src", 2), ("evict", 1), ("line", 42), ("tag", 10),
-    ("seq", 12), ("way", 4), ("mshr", 6),
+    ("seq", 12), ("way", 4), ("mshr", 6), ("stash", 1),
 ]
 STATE_FIELDS = [("valid", 1), ("dirty", 1), ("pending", 1), ("cost", 2), ("part", 4)]
 TAG_ERR_FIELDS = [("corrected", 1), ("uncorrectable", 1), ("dirty", 1), ("set", 16), ("way", 4), ("syndrome", 8)]
@@ -35,7 +35,7 @@ DATA_ERR_FIELDS = [("corrected", 8), ("uncorrectable", 8), ("set", 16), ("way", 
 MAINT_CFG_FIELDS = [("op", 2), ("filter", 2), ("part", 4), ("first", 42), ("last", 42)]
 MAINT_REQ_FIELDS = [("set_walk", 1), ("line", 42)]
 EVT_FIELDS = [
-    ("hit", 1), ("miss", 1), ("access_part", 4), ("high_cost_fill", 1), ("fill_part", 4),
+    ("hit", 1), ("miss", 1), ("access_part", 4), ("stash_alloc", 1), ("high_cost_fill", 1), ("fill_part", 4),
     ("occ_inc", 1), ("occ_inc_part", 4), ("occ_dec_count", 5), ("occ_dec_part", 4),
     ("occ_drop", 1), ("occ_drop_part", 4),
 ]
@@ -220,6 +220,10 @@ class SliceEnv:
         self.tag_errs = []
         self.data_errs = []
         self.occ_drops = []
+        self.mshr_stash = {}
+        self.stash_costs = []
+        self.stash_allocs = 0
+        self.stash_events = 0
 
     # Reference line values
 
@@ -282,7 +286,7 @@ class SliceEnv:
         self.queues[port].append(request)
         return key
 
-    def write(self, port, line, data, mask=(1 << 64) - 1, part=0, requester=0):
+    def write(self, port, line, data, mask=(1 << 64) - 1, part=0, requester=0, stash_cost=None):
         entry = self.write_entries[port]
         self.write_entries[port] = (entry + 1) % 64
         tag = pack(TAG_FIELDS, {"port": port, "write": 1, "entry": entry})
@@ -294,6 +298,9 @@ class SliceEnv:
             "write": 1, "line": line, "mask": mask, "data": data, "requester": requester, "io": 0,
             "part": part, "snapshot": 0, "tag": tag, "seq": self.write_seq[port],
         }
+        # A stash comes from an I/O requester, as the ingress decodes it
+        if stash_cost is not None:
+            request.update(io=1, stash=1, stash_cost=stash_cost)
         self.write_seq[port] = (self.write_seq[port] + 1) % 4096
         self.outstanding[key] = request
         self.queues[port].append(request)
@@ -341,6 +348,8 @@ class SliceEnv:
         self.occupant.clear()
         self.occupant_part.clear()
         self.mshr_part.clear()
+        self.mshr_stash.clear()
+        self.stash_costs.clear()
         self.maint_queue.clear()
         self.maint_inflight = 0
         self.maint_expect.clear()
@@ -439,6 +448,8 @@ class SliceEnv:
         evt = unpack(EVT_FIELDS, int(dut.evt.value))
         if evt["occ_drop"]:
             self.occ_drops.append((self.cycle, evt["occ_drop_part"]))
+        if evt["stash_alloc"]:
+            self.stash_events += 1
         if self.maint_queue and self.maint_driven is self.maint_queue[0] and dut.maint_ready.value:
             self.maint_taken.append((self.cycle, self.maint_queue.pop(0)))
             self.maint_inflight += 1
@@ -617,9 +628,17 @@ class SliceEnv:
         key = (tag["port"], tag["write"], tag["entry"])
         set_index = line % self.num_sets
         if commit["kind"] == OP_MAINT:
+            if commit["stash"]:
+                self.error(f"maintenance record with the stash flag: {commit}")
             self._on_maint_commit(commit)
             return
         if commit["kind"] == OP_FILL:
+            # A fill of a stash's MSHR writes the stash cost, checked at its state write
+            stash, cost = self.mshr_stash.pop(commit["mshr"], (0, 0))
+            if commit["stash"] != stash:
+                self.error(f"fill stash flag {commit['stash']}, expected {stash}: {commit}")
+            if stash:
+                self.stash_costs.append((self.cycle, set_index, commit["way"], cost))
             if self.mshr_line.pop(commit["mshr"], None) != line:
                 self.error(f"fill of MSHR {commit['mshr']} for line {line:#x} that it does not hold")
             self.live_mshr.pop(line, None)
@@ -644,6 +663,9 @@ class SliceEnv:
         if request is None:
             self.error(f"commit for unknown request {key}: {commit}")
             return
+        stash = request.get("stash", 0) if commit["kind"] == OP_WRITE else 0
+        if commit["stash"] != stash:
+            self.error(f"stash flag {commit['stash']}, expected {stash}: {commit}")
         if request["line"] != line:
             self.error(f"commit line {line:#x} differs from request line {request['line']:#x}")
         # Ops from one port to one line commit in acceptance order, per direction
@@ -661,6 +683,9 @@ class SliceEnv:
                 self.error(f"way {commit['way']} of set {set_index} taken while pending: {commit}")
             self.pending_ways[(set_index, commit["way"])] = line
             self.mshr_part[commit["mshr"]] = request["part"]
+            if outcome == OUT_MISS and stash:
+                self.mshr_stash[commit["mshr"]] = (1, request["stash_cost"])
+                self.stash_allocs += 1
         if outcome == OUT_MERGE and self.live_mshr.get(line) != commit["mshr"]:
             self.error(f"merge into MSHR {commit['mshr']} that does not hold line {line:#x}")
         if outcome == OUT_MISS:
@@ -749,6 +774,12 @@ class SliceEnv:
         for way in range(self.num_ways):
             ways[way] = unpack(STATE_FIELDS, (row >> (9 * way)) & 0x1FF)
         self.state_writes.append((self.cycle, set_index, ways))
+        # Ops write state in order, so a fill's write is the first after its commit
+        if self.stash_costs and self.stash_costs[0][0] < self.cycle:
+            _, fill_set, way, cost = self.stash_costs.pop(0)
+            if fill_set != set_index or ways[way]["cost"] != cost:
+                self.error(f"stash fill of set {fill_set} way {way} left cost {ways[way]['cost']} "
+                           f"in set {set_index}, expected {cost}")
 
     def dump_line(self, line):
         for commit in self.commits:
@@ -768,3 +799,5 @@ class SliceEnv:
                     break
             raise AssertionError(f"{len(self.errors)} errors, first: {self.errors[0]}")
         assert not self.outstanding, f"{len(self.outstanding)} requests never answered"
+        assert self.stash_events == self.stash_allocs, \
+            f"{self.stash_events} stash allocation events for {self.stash_allocs} stash misses"

@@ -89,6 +89,21 @@ def test_small(testcase):
     run("small", testcase)
 
 
+STASH_TESTS = [
+    "stash_fill_costs", "stash_from_write_buffer", "stash_hit_is_ordinary", "stash_merge_is_ordinary",
+    "merge_into_stash", "stash_random_traffic",
+]
+
+
+@pytest.mark.parametrize("testcase", STASH_TESTS)
+def test_stash(testcase):
+    run("small", testcase, module="slice_stash_tests")
+
+
+def test_stash_odd():
+    run("odd", "stash_random_traffic", module="slice_stash_tests")
+
+
 @pytest.mark.parametrize("testcase", ERROR_TESTS)
 def test_errors(testcase):
     run("small", testcase, module="slice_error_tests")
