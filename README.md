@@ -143,11 +143,13 @@ The rows are deliberate test bugs, never switches in the design. Slice rows
 run the slice's unit tests and then the top-level tests of the min build that
 exercise the slice, including the tag-error, maintenance and hazard tests.
 Engine rows run the engine's unit tests and then the top-level maintenance
-tests. The unmutated tests of every unit run first in one shared copy, except
-the tests that the record of `make test` shows passed. The record is used only
-when the tree is still its commit with no change and the Python and Verilator
-versions match, and every test that it does not show passed runs as before, so
-a missing, partial or stale record costs time but never passes a test. The
+tests. Register rows run the maintenance testbench first, which holds the
+register block, and cost-learning rows the slice's stash tests. The unmutated
+tests of every unit run first in one shared copy, except the tests that the
+record of `make test` shows passed. The record is used only when the tree is
+still its commit with no change and the Python and Verilator versions match,
+and every test that it does not show passed runs as before, so a missing,
+partial or stale record costs time but never passes a test. The
 copies build their models with the same coverage counters as `make test`, so
 that their compiles hit the compiler cache that `make test` filled, and their
 data stays in the copy. The waived rows start first, because a
