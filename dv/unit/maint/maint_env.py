@@ -149,7 +149,8 @@ class MaintEnv:
         self.clock = Clock(self.dut.clk, 10, unit="ns")
         self.clock.start()
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "maint_ready", "maint_done",
-                     "maint_again", "maint_done_line", "maint_wb_busy", "init_done"):
+                     "maint_again", "maint_done_line", "maint_wb_busy", "init_done", "stash_evt",
+                     "stash_part"):
             getattr(self.dut, name).value = 0
         self.dut.pstrb.value = 0xF
         self.dut.rst_n.value = 0

@@ -242,3 +242,55 @@ async def reset_mid_operation(dut):
         env.check_set_walk(start)
         env.check_done_rule(start, done)
     env.log.info("reset abandons a running operation")
+
+
+STASH_ENABLE = 0x02C
+STASH_CNT_BASE = 0x1200
+PART_CNT_BASE = 0x1000
+
+
+@cocotb.test()
+async def stash_enable_and_counters(dut):
+    """The stash enable resets to 1 and reaches the configuration, and every partition counts its own
+    stash allocation events, summed over the slices."""
+    env = MaintEnv(dut, seed=19)
+    await env.start()
+
+    # Enable: reset value, write, read back and the configuration output
+    assert await env.read(STASH_ENABLE) == 1 and int(dut.stash_en.value) == 1
+    for value in (0, 1, 0xFFFF_FFFE, 0xFFFF_FFFF):
+        assert not await env.write(STASH_ENABLE, value), f"write of {value:#x} refused"
+        await env.cycles(1)
+        assert await env.read(STASH_ENABLE) == value & 1
+        assert int(dut.stash_en.value) == value & 1, f"stash enable output after writing {value:#x}"
+    env.log.info("stash enable reads, writes and drives the configuration")
+
+    # Events: random slices and partitions, several slices in one cycle
+    counts = [0] * 16
+    for cycle in range(400):
+        fire = 0
+        parts = 0
+        for s in range(env.slices):
+            part = env.rng.randrange(16) if cycle % 5 else env.rng.randrange(env.parts)
+            if env.rng.random() < 0.6:
+                fire |= 1 << s
+                counts[part] += 1
+            parts |= part << (4 * s)
+        dut.stash_evt.value = fire
+        dut.stash_part.value = parts
+        await env.cycles(1)
+    dut.stash_evt.value = 0
+    await env.cycles(4)
+    for part in range(16):
+        low = await env.read(STASH_CNT_BASE + 8 * part)
+        high = await env.read(STASH_CNT_BASE + 8 * part + 4)
+        expected = counts[part] if part < env.parts else 0
+        assert (high << 32 | low) == expected, f"stash counter {part}: {high:#x}:{low:#x}, expected {expected}"
+        assert await env.read(PART_CNT_BASE + 32 * part) == 0, f"hit counter {part} moved with stash events"
+    env.log.info("stash counters of %d partitions: %s", env.parts, counts[:env.parts])
+
+    # The counters are read-only, and the array ends at partition 15
+    assert await env.write(STASH_CNT_BASE, 0), "write of a stash counter accepted"
+    assert (await env.wait_request(env.submit(False, STASH_CNT_BASE + 128)))["pslverr"], \
+        "read past the stash counters accepted"
+    env.check()

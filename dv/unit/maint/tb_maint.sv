@@ -33,7 +33,12 @@ module tb_maint
     input logic [NUM_SLICES-1:0] maint_again,
     input logic [NUM_SLICES-1:0][LINE_ADDR_W-1:0] maint_done_line,
     input logic [NUM_SLICES-1:0][WB_ENTRIES-1:0] maint_wb_busy,
-    output logic maint_busy
+    output logic maint_busy,
+
+    // Stash allocation events and the stash enable
+    input logic [NUM_SLICES-1:0] stash_evt,
+    input logic [NUM_SLICES-1:0][PART_W-1:0] stash_part,
+    output logic stash_en
 );
 
   slice_status_t [NUM_SLICES-1:0] slice_status;
@@ -50,10 +55,21 @@ module tb_maint
   maint_cfg_t engine_cfg;
   maint_req_t [NUM_SLICES-1:0] engine_req;
 
+  slice_evt_t [NUM_SLICES-1:0] slice_evt;
+
   // Report each slice finished once asked
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
       slice_status[s] = '{init_done: init_done[s], cs_on: 1'b1, thresh: THRESH_RESET};
+    end
+  end
+
+  // Send only stash allocation events
+  always_comb begin
+    slice_evt = '0;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      slice_evt[s].stash_alloc = stash_evt[s];
+      slice_evt[s].access_part = stash_part[s];
     end
   end
 
@@ -77,7 +93,7 @@ module tb_maint
       .pslverr(pslverr),
       .cfg(cfg),
       .slice_status(slice_status),
-      .slice_evt('0),
+      .slice_evt(slice_evt),
       .tag_err('0),
       .data_err('0),
       .wb_err('0),
@@ -121,6 +137,7 @@ module tb_maint
   assign maint_cfg = engine_cfg;
   assign maint_req = engine_req;
   assign maint_busy = busy;
+  assign stash_en = cfg.stash_en;
 
   logic unused;
   assign unused = ^{cfg, ports_enabled};
