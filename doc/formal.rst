@@ -106,7 +106,7 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - under 1 s each (1 s and 7 s)
+     - under 1 s each (2 s and 1 s)
    * - One live MSHR per line, allocation of a free MSHR, victim legality in
        the pipeline
      - ``bw_tag_pipe`` with ``bw_mshr``, ``bw_replay_q`` and ``bw_repl``
@@ -143,6 +143,11 @@ more, and passed on a third run, alone, in 646 s (193 s of processor time). The
 processor times are within a third of those in the table, so the limit was
 reached because of the load on the machine. The whole target has not passed in
 one run on this RTL.
+
+On the RTL with stash writes, ``make formal FORMAL_JOBS=2`` passed all 14 jobs
+in 658 seconds of wall time while the load average of the shared machine stood
+near 40. ``tag_pipe`` used 89 s of processor time (426 s wall) and
+``tag_pipe_reach`` 157 s (576 s). The ``bw_mshr`` row comes from that run.
 
 Properties and assumptions
 --------------------------
