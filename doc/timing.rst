@@ -613,6 +613,33 @@ not fixed. Stage C of slice 0 had +372.7 ps, its victim sort +405.0 ps and
 stage D +251.0 ps. The tail lookup of the read entries (``rob_lookup``) had
 +201.5 ps.
 
+Stash writes add a stash decode in the ingress, the stash fields of the MSHR
+file, a 2-bit select in front of the fill cost register and 16 stash counters
+in the register block. On that RTL, ``make synth-ingress`` gave 7,253 cells,
+1,012 um² and a worst slack of +310.1 ps, on the AR decode from ``arlen`` to
+the reorder record, which the change does not touch. ``make synth-regs`` gave
+33,632 cells, 4,835 um² and a worst slack of +385.5 ps from ``penable`` into
+the error log. Its counter stages had between +574.5 ps (``counter_low``) and
++1,387.3 ps (``counter_sum``). ``make synth-slice`` gave 373,195 cells (324
+macros), 979,215 um², a worst slack of +143.9 ps and an estimate of +346 ps.
+The worst path runs in stage D from the op kind (``d_op``) through the fetch
+decision into the read orders of the write-back buffer
+(``u_writeback.u_read_orders.storage``), with no stash logic on it. Stage C
+and its victim sort had +276.1 ps, the raw tag compare +1,165.5 ps and the
+syndromes +1,078.6 ps. The ingress ran with 2 threads and the other two units
+with 4, one unit at a time, beside tests on the shared machine.
+
+For comparison, ``make synth-slice`` was run on the same day on a copy of the
+RTL just before stash writes (commit ``0112ec4``). It gave 371,085 cells,
+978,817 um², a worst slack of +235.5 ps from ``cfg_q`` into the period end
+of cost learning and an estimate of +444 ps. Stage C had +548.1 ps, its victim
+sort +567.6 ps and stage D +383.4 ps. The worst paths of the two runs carry no
+stash signal, and stage C, whose logic the change does not touch, lost about
+270 ps between them. Stage C of the earlier runs in "Further runs" ranged from
++296.4 ps to +567.1 ps. The loss is therefore thought to be variation of the
+synthesis rather than a cost of the stash logic, but only these two runs were
+made, so this is not shown. Every unit still meets the clock.
+
 Not run
 -------
 
