@@ -711,7 +711,8 @@ Maintenance engine testbench
 
 ``dv/unit/maint`` runs the register block and the maintenance engine
 (``tb_maint``) against Python stand-ins for the slices, with the engine's
-checker bound. A stand-in takes an op when its random ``ready`` is high,
+checker bound. The testbench also drives the stash allocation events of the
+slices. A stand-in takes an op when its random ``ready`` is high,
 reports it four or more cycles later (replays add 5 to 39 cycles), asks for
 up to three re-entries of a set, and holds write-back entries for random
 times from reports and from background traffic. The tests run on three
@@ -743,6 +744,14 @@ sizes (8 slices and 64 sets, 1 slice and 16 sets, 3 slices and 32 sets).
        one, bound writes while busy, reserved command bits
    * - reset_mid_operation
      - Reset in a walk and in a range, then a full operation
+   * - stash_enable_and_counters
+     - ``STASH_ENABLE`` resets to 1, reads back bit 0 of each write and drives
+       the configuration's stash enable. Stash allocation events from every
+       slice, several in one cycle, add up in the stash counter of their
+       partition, partitions at or above ``NUM_PARTS`` read zero, the hit
+       counters do not move, and a write to a stash counter or a read past
+       the array answers PSLVERR. The events come from the testbench, not
+       from slices.
 
 Coverage
 --------
