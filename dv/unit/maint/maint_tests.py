@@ -293,4 +293,20 @@ async def stash_enable_and_counters(dut):
     assert await env.write(STASH_CNT_BASE, 0), "write of a stash counter accepted"
     assert (await env.wait_request(env.submit(False, STASH_CNT_BASE + 128)))["pslverr"], \
         "read past the stash counters accepted"
+
+    # Only a read of the low half latches the high half. A carry into the high half takes 2^32
+    # events, so the test sets the high half of partition 0 through the hierarchy instead.
+    counters = dut.u_regs.u_counters
+    await env.read(STASH_CNT_BASE)
+    high_before = await env.read(STASH_CNT_BASE + 4)
+    shift = 3 * 16
+    high_after = (high_before + 5) & 0xFFFF
+    value = int(counters.count_hi_q.value)
+    counters.count_hi_q.value = (value & ~(0xFFFF << shift)) | (high_after << shift)
+    await env.cycles(2)
+    assert await env.write(STASH_CNT_BASE, 0), "write of a stash counter accepted"
+    assert await env.read(STASH_CNT_BASE + 4) == high_before, "a refused write latched the high half"
+    await env.read(STASH_CNT_BASE)
+    assert await env.read(STASH_CNT_BASE + 4) == high_after, "a read of the low half did not latch"
+    env.log.info("the high half is latched by reads of the low half only")
     env.check()
