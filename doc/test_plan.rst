@@ -750,8 +750,10 @@ sizes (8 slices and 64 sets, 1 slice and 16 sets, 3 slices and 32 sets).
        slice, several in one cycle, add up in the stash counter of their
        partition, partitions at or above ``NUM_PARTS`` read zero, the hit
        counters do not move, and a write to a stash counter or a read past
-       the array answers PSLVERR. The events come from the testbench, not
-       from slices.
+       the array answers PSLVERR. Only a read of the low half latches the high
+       half, which the test sets through the hierarchy, because a carry into
+       it takes 2^32 events. The events come from the testbench, not from
+       slices.
 
 Coverage
 --------
