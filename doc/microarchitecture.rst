@@ -269,10 +269,10 @@ pending event, the queue cannot overflow. The fill op sets the way valid,
 clears pending, and sets dirty when the miss was a write or any write merged
 into it. It writes the cost from cost learning and the MSHR's partition,
 except that a self-fill keeps both. Cost learning passes on the MSHR's stash
-cost for the fill of a stash (see "Cost learning"). A fill writes all eight words, and a
-self-fill only the words that merges touched. A poisoned word is written with
-its check bits inverted by ``POISON_FLIP`` (``8'h03``), which reads back as
-uncorrectable, unless merges covered the whole word.
+cost for the fill of a stash (see "Cost learning"). A fill writes all eight
+words, and a self-fill only the words that merges touched. A poisoned word is
+written with its check bits inverted by ``POISON_FLIP`` (``8'h03``), which
+reads back as uncorrectable, unless merges covered the whole word.
 
 Maintenance ops
 ~~~~~~~~~~~~~~~
