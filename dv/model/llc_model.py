@@ -65,6 +65,7 @@ class Config:
     period_log2: int = PERIOD_LOG2_RESET
     tolerance: int = TOLERANCE_RESET
     io_high: int = 0
+    stash_enable: int = 1
     way_mask: list = field(default_factory=list)
     part_map: list = field(default_factory=lambda: [0] * NUM_REQUESTERS)
 
@@ -100,6 +101,8 @@ class Mshr:
         "io",
         "snapshot",
         "part",
+        "stash",
+        "stash_cost",
         "targets",
         "merge_mask",
         "merge_data",
@@ -123,6 +126,8 @@ class Mshr:
         self.io = request.io
         self.snapshot = request.snapshot
         self.part = request.part
+        self.stash = False
+        self.stash_cost = 0
         self.targets = []
         self.merge_mask = 0
         self.merge_data = 0
@@ -479,6 +484,12 @@ class SliceModel:
         else:
             kind = FK_LOOKUP
         mshr = self._new_mshr(mshr_index, request, decision.way, decision.src, kind, cycle)
+        # Only the stash that allocates the entry sets its cost, never a later merge
+        if request.write and request.stash:
+            mshr.stash = True
+            mshr.stash_cost = request.stash_cost
+            self.model.part_stashes[request.part] += 1
+            stats["stash_allocations"] += 1
         if decision.src == SRC_WBUF:
             mshr.base_data = decision.wb_entry.data
             mshr.base_poison = decision.wb_entry.poison
@@ -545,6 +556,8 @@ class SliceModel:
         else:
             counter = cost_unit.counter(mshr.line)
         cost = counter if config.cs_on(cost_unit.cs_auto) else 1
+        if mshr.stash:
+            cost = mshr.stash_cost
         if high:
             self.model.part_high_fills[mshr.part] += 1
 
@@ -636,10 +649,12 @@ class LlcModel:
             "fills": 0,
             "evictions": 0,
             "targets_after_merges": 0,
+            "stash_allocations": 0,
         }
         self.part_hits = [0] * 16
         self.part_misses = [0] * 16
         self.part_high_fills = [0] * 16
+        self.part_stashes = [0] * 16
         self.evictions = [[] for _ in range(self.build.slices)]
         self.slices = [SliceModel(index, self) for index in range(self.build.slices)]
         self.ecc = EccModel(self)

@@ -87,6 +87,11 @@ COST_MAX = 3
 # Replacement LFSR
 LFSR_SEED_BASE = 0xACE1
 
+# AxUSER fields
+USER_IO_BIT = 5
+USER_STASH_BIT = 6
+USER_STASH_COST_SHIFT = 7
+
 
 @dataclass(frozen=True)
 class Build:
@@ -201,6 +206,12 @@ def word_mask_bytes(words):
     return mask
 
 
+def stash_request(user, write, enable):
+    """Stash flag and cost of a request from its AxUSER and the enable seen at its handshake."""
+    stash = write and user >> USER_IO_BIT & 1 and user >> USER_STASH_BIT & 1 and enable & 1
+    return (True, user >> USER_STASH_COST_SHIFT & 0x3) if stash else (False, 0)
+
+
 @dataclass
 class CommitRecord:
     kind: int
@@ -214,18 +225,20 @@ class CommitRecord:
     seq: int
     way: int
     mshr: int
+    stash: int = 0
 
     def describe(self):
         return (
             f"kind={self.kind} outcome={OUTCOME_NAMES.get(self.outcome, self.outcome)} "
             f"src={SRC_NAMES.get(self.src, self.src)} evict={self.evict} line={self.line:#x} "
             f"tag=(port {self.tag_port}, write {self.tag_write}, entry {self.tag_entry}) "
-            f"seq={self.seq} way={self.way} mshr={self.mshr}"
+            f"seq={self.seq} way={self.way} mshr={self.mshr} stash={self.stash}"
         )
 
 
 # Packed commit_t field positions, least significant first
 COMMIT_FIELDS = (
+    ("stash", 1),
     ("mshr", 6),
     ("way", 4),
     ("seq", 12),

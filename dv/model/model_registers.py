@@ -29,6 +29,7 @@ REG_BAND = 0x001C
 REG_PERIOD = 0x0020
 REG_TOLERANCE = 0x0024
 REG_IO_COST = 0x0028
+REG_STASH_ENABLE = 0x002C
 REG_IRQ_STATUS = 0x0030
 REG_IRQ_ENABLE = 0x0034
 REG_WAY_MASK_BASE = 0x0040
@@ -55,6 +56,8 @@ REG_TAG_ERR_STATUS = 0x0170
 REG_PART_CNT_BASE = 0x1000
 PART_CNT_STRIDE = 32
 PART_CNT_WORDS = 7
+REG_STASH_CNT_BASE = 0x1200
+STASH_CNT_STRIDE = 8
 ID_VALUE = 0x42574C43
 PART_MAP_PER_REG = 8
 IRQ_BITS = 0xF
@@ -70,6 +73,17 @@ READ_ONLY = {REG_ID, REG_BUILD, REG_INIT_STATUS, REG_ERR_FIRST_LOC, REG_ERR_FIRS
              REG_TAG_FIRST_LOC, REG_TAG_FIRST_SYND}
 STATUS_ONLY = {REG_IRQ_STATUS, REG_ERR_CORR_COUNT, REG_ERR_UNCORR_COUNT, REG_ERR_STATUS, REG_MAINT_STATUS,
                REG_TAG_CORR_COUNT, REG_TAG_UNCORR_COUNT, REG_TAG_ERR_STATUS}
+
+
+def counter_place(addr):
+    """Partition, counter name and half (0 low, 1 high) of a counter offset."""
+    if addr >= REG_STASH_CNT_BASE:
+        part, offset = divmod(addr - REG_STASH_CNT_BASE, STASH_CNT_STRIDE)
+        return part, "stashes", offset // 4
+    part, offset = divmod(addr - REG_PART_CNT_BASE, PART_CNT_STRIDE)
+    if offset == 0x18:
+        return part, "occupancy", 0
+    return part, ("hits", "misses", "high_fills")[offset // 8], offset % 8 // 4
 
 
 def _merge(old, data, strb):
@@ -103,6 +117,7 @@ class RegisterFile:
             REG_PERIOD: PERIOD_LOG2_RESET,
             REG_TOLERANCE: TOLERANCE_RESET,
             REG_IO_COST: 0,
+            REG_STASH_ENABLE: 1,
             REG_IRQ_ENABLE: 0,
         }
         for part in range(16):
@@ -140,6 +155,8 @@ class RegisterFile:
         if REG_PART_CNT_BASE <= addr < REG_PART_CNT_BASE + PART_CNT_STRIDE * 16:
             if (addr - REG_PART_CNT_BASE) % PART_CNT_STRIDE // 4 < PART_CNT_WORDS:
                 return "counter"
+        if REG_STASH_CNT_BASE <= addr < REG_STASH_CNT_BASE + STASH_CNT_STRIDE * 16:
+            return "counter"
         return "unmapped"
 
     def read(self, addr):
@@ -148,7 +165,7 @@ class RegisterFile:
             return ID_VALUE
         if addr == REG_BUILD:
             return self.build_value()
-        if self.block(addr) == "counter" and (addr - REG_PART_CNT_BASE) // PART_CNT_STRIDE >= self.build.parts:
+        if self.block(addr) == "counter" and counter_place(addr)[0] >= self.build.parts:
             return 0
         return self.values.get(addr)
 
@@ -203,6 +220,9 @@ class RegisterFile:
         elif addr == REG_IO_COST:
             value &= 0x1
             changes["io_high"] = value
+        elif addr == REG_STASH_ENABLE:
+            value &= 0x1
+            changes["stash_enable"] = value
         elif addr == REG_IRQ_ENABLE:
             value &= IRQ_BITS
         elif addr in MAINT_BOUNDS:

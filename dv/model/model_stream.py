@@ -78,6 +78,8 @@ class Op:
         self.user = user
         self.requester = user & 0x1F
         self.io = user >> 5 & 1
+        self.stash = False
+        self.stash_cost = 0
         self.part = 0
         self.snapshot = 0
         self.line = addr >> 6

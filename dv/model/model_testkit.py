@@ -9,7 +9,8 @@ from model_defs import LINE_ALL
 class FakeRequest:
     """A request as the scoreboard would hand it to the model."""
 
-    def __init__(self, line, write=False, mask=LINE_ALL, data=0, requester=0, io=0, part=0, snapshot=0):
+    def __init__(self, line, write=False, mask=LINE_ALL, data=0, requester=0, io=0, part=0, snapshot=0, stash=False,
+                 stash_cost=0):
         self.line = line
         self.write = write
         self.mask = mask
@@ -18,6 +19,8 @@ class FakeRequest:
         self.io = io
         self.part = part
         self.snapshot = snapshot
+        self.stash = stash
+        self.stash_cost = stash_cost
         self.answered = False
         self.expect_data = None
         self.expect_err = None
@@ -108,7 +111,7 @@ def play(build, stream, end_cycle, **options):
     return scoreboard.finish(end_cycle)
 
 
-def commit_fields(kind, outcome, line, seq=0, port=0, write=0, src=0, evict=0, way=0, mshr=0):
+def commit_fields(kind, outcome, line, seq=0, port=0, write=0, src=0, evict=0, way=0, mshr=0, stash=0):
     return dict(
         kind=kind,
         outcome=outcome,
@@ -121,4 +124,5 @@ def commit_fields(kind, outcome, line, seq=0, port=0, write=0, src=0, evict=0, w
         seq=seq,
         way=way,
         mshr=mshr,
+        stash=stash,
     )

@@ -35,9 +35,10 @@ from model_defs import (
     byte_mask_bits,
     decode_commit,
     make_build,
+    stash_request,
 )
 from model_ecc import LOG_READ_LAG, InjectionError
-from model_registers import PART_CNT_STRIDE, REG_INIT_STATUS, REG_PART_CNT_BASE, REG_SLICE_STATUS_BASE, RegisterFile
+from model_registers import REG_INIT_STATUS, REG_SLICE_STATUS_BASE, RegisterFile, counter_place
 
 BUS_MASK = (1 << 256) - 1
 LINE_ORDER_WINDOW = 4
@@ -88,6 +89,8 @@ class Request:
         "user",
         "requester",
         "io",
+        "stash",
+        "stash_cost",
         "part",
         "snapshot",
         "line",
@@ -120,6 +123,8 @@ class Request:
         self.user = user
         self.requester = user & 0x1F
         self.io = user >> 5 & 1
+        self.stash = False
+        self.stash_cost = 0
         self.part = 0
         self.snapshot = None
         self.line = addr >> 6
@@ -149,9 +154,10 @@ class Request:
     def describe(self):
         kind = "write" if self.write else "read"
         shape = "" if self.shape.supported else " (unsupported)"
+        stash = f" (stash, cost {self.stash_cost})" if self.stash else ""
         return (
             f"{kind} port {self.port} id {self.id:#x} seq {self.seq} addr {self.addr:#x} len {self.length} "
-            f"size {self.size} burst {self.burst} user {self.user:#x}{shape} accepted in cycle {self.accept_cycle}"
+            f"size {self.size} burst {self.burst} user {self.user:#x}{stash}{shape} accepted in cycle {self.accept_cycle}"
         )
 
 
@@ -383,7 +389,7 @@ class Scoreboard:
         block = self.registers.block(addr)
         if block == "slice" or addr == REG_INIT_STATUS:
             return self._status_read(cycle, addr)
-        if block == "counter" and (addr - REG_PART_CNT_BASE) // PART_CNT_STRIDE < self.build.parts:
+        if block == "counter" and counter_place(addr)[0] < self.build.parts:
             return self._counter_read(cycle, addr)
         return self.registers.read(addr)
 
@@ -392,12 +398,11 @@ class Scoreboard:
         last = max((when for when in self.last_commit_cycle if when is not None), default=None)
         if last is not None and cycle - last <= COUNTER_QUIET_CYCLES:
             return None
-        part, offset = divmod(addr - REG_PART_CNT_BASE, PART_CNT_STRIDE)
-        counts = self.expected_counters()
-        if offset == 0x18:
-            return counts["occupancy"][part] & 0xFFFFFFFF
-        value = counts[("hits", "misses", "high_fills")[offset // 8]][part]
-        return (value >> 32) & 0xFFFF if offset % 8 else value & 0xFFFFFFFF
+        part, name, half = counter_place(addr)
+        value = self.expected_counters()[name][part]
+        if name == "occupancy":
+            return value & 0xFFFFFFFF
+        return (value >> 32) & 0xFFFF if half else value & 0xFFFFFFFF
 
     def _status_read(self, cycle, addr):
         # Status is registered in the cycle before the setup phase
@@ -439,15 +444,16 @@ class Scoreboard:
         """Return the model's per-partition counts, as of the events processed so far.
 
         hits counts hits and self-fills, misses counts misses and merges,
-        high_fills counts fills classified high cost (core and I/O) and
-        occupancy the valid lines allocated by each partition. Replays are
-        not counted.
+        high_fills counts fills classified high cost (core and I/O),
+        occupancy the valid lines allocated by each partition and stashes
+        the stashes that allocated a miss entry. Replays are not counted.
         """
         return {
             "hits": list(self.model.part_hits),
             "misses": list(self.model.part_misses),
             "high_fills": list(self.model.part_high_fills),
             "occupancy": self.model.occupancy(),
+            "stashes": list(self.model.part_stashes),
         }
 
     # Slave ports
@@ -505,7 +511,7 @@ class Scoreboard:
 
     # Slice commit records
 
-    def commit(self, cycle, slice, kind, outcome, src, evict, line, tag_port, tag_write, tag_entry, seq, way, mshr):
+    def commit(self, cycle, slice, kind, outcome, src, evict, line, tag_port, tag_write, tag_entry, seq, way, mshr, stash=0):
         """Process one commit record of slice ``slice``.
 
         Call it for every cycle in which g_slice[slice].u_slice.commit_valid
@@ -518,9 +524,11 @@ class Scoreboard:
         identified by ``mshr``. ``way`` and ``src`` are compared for hits,
         misses, self-fills and fills, and only ``mshr`` for a merge.
         ``evict`` must be set exactly when a miss sends a dirty victim to
-        the write-back buffer. ``tag_entry`` is not compared.
+        the write-back buffer. ``tag_entry`` is not compared. ``stash`` must
+        equal the model's own stash decision for every write record, the
+        model's flag of the entry for a fill, and 0 for reads and maintenance.
         """
-        record = CommitRecord(kind, outcome, src, evict, line, tag_port, tag_write, tag_entry, seq, way, mshr)
+        record = CommitRecord(kind, outcome, src, evict, line, tag_port, tag_write, tag_entry, seq, way, mshr, stash)
         self._enqueue(cycle, PRIORITY_COMMIT, self._on_commit, slice, record)
 
     def commit_raw(self, cycle, slice, value):
@@ -707,6 +715,10 @@ class Scoreboard:
         request = Request(port, write, counter[port], id, addr, length, size, burst, user, cycle)
         counter[port] += 1
         request.part = self.model.config.part_map[user & 0x3F]
+        # Decide the stash from AWUSER and the enable that the slices see in this cycle, never from the design
+        request.stash, request.stash_cost = stash_request(user, write, self.model.config.stash_enable)
+        if request.stash:
+            self.stats["stashes_accepted"] += 1
         request.slice = self.model.home(request.line)
         if not write and not request.io:
             request.snapshot = self._issued(cycle)[request.requester]
@@ -843,6 +855,8 @@ class Scoreboard:
             self.log(f"scoreboard: {self.stats['commits']} commits checked at cycle {cycle}")
 
         if record.kind == OP_MAINT or record.outcome == OUT_MAINT:
+            if record.stash:
+                self._error(cycle, "stash flag on a maintenance record", f"slice {slice}", "stash 0", record.describe())
             self.maint.commit(cycle, slice, record)
             return
         if record.kind == OP_FILL:
@@ -867,6 +881,8 @@ class Scoreboard:
             self._error(cycle, "commit of the wrong line or slice", stimulus, f"line {request.line:#x} in slice {request.slice}", f"line {record.line:#x} in slice {slice}")
         if write and (request.w_done_cycle is None or request.w_done_cycle >= cycle):
             self._error(cycle, "write committed before its last W beat", stimulus, "all W beats first", f"{request.w_beats} beats")
+        if record.stash != int(request.stash):
+            self._error(cycle, "commit mismatch (stash)", stimulus, f"stash {int(request.stash)}", record.describe())
         slice_model = self.model.slices[request.slice]
         decision = slice_model.decide(request, cycle, line_order=self.strict_replays)
 
@@ -991,8 +1007,10 @@ class Scoreboard:
             problems.append("way")
         if record.evict:
             problems.append("evict")
+        if record.stash != int(mshr.stash):
+            problems.append("stash")
         if problems:
-            self._error(cycle, "fill record mismatch (" + ", ".join(problems) + ")", stimulus, f"fill line {mshr.line:#x} src {SRC_NAMES[mshr.src]} way {mshr.way}", record.describe())
+            self._error(cycle, "fill record mismatch (" + ", ".join(problems) + ")", stimulus, f"fill line {mshr.line:#x} src {SRC_NAMES[mshr.src]} way {mshr.way} stash {int(mshr.stash)}", record.describe())
 
         # Check data arrival and the order of memory fills
         if mshr.src == SRC_MEM:

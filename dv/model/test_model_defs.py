@@ -106,11 +106,13 @@ def test_builds():
 
 
 def test_commit_pack_round_trip():
-    record = CommitRecord(2, 5, 1, 1, 0x2AB_CDEF_0123, 3, 1, 0x55, 0xABC, 9, 47)
+    record = CommitRecord(2, 5, 1, 1, 0x2AB_CDEF_0123, 3, 1, 0x55, 0xABC, 9, 47, 1)
     value = encode_commit(record)
-    assert value >> 80 == 2
-    assert value & 0x3F == 47
+    assert value >> 81 == 2
+    assert value >> 1 & 0x3F == 47
+    assert value & 1 == 1
     assert decode_commit(value) == record
+    assert decode_commit(value & ~1).stash == 0
 
 
 BURST_CASES = [
