@@ -42,6 +42,11 @@ PORT_W = PKG["PORT_W"]
 MEM_ID_W = PKG["MEM_ID_W"]
 LFSR_SEED_BASE = PKG["LFSR_SEED_BASE"]
 
+# AWUSER fields of a stash request
+USER_IO = 0x20
+USER_STASH = 0x40
+USER_STASH_COST_SHIFT = 7
+
 RESP_OKAY = 0
 RESP_SLVERR = 2
 BURST_FIXED = 0
@@ -69,6 +74,7 @@ COMMIT_FIELDS = [
     ("seq", SEQ_W),
     ("way", WAY_W),
     ("mshr", MSHR_W),
+    ("stash", 1),
 ]
 COMMIT_W = sum(width for _, width in COMMIT_FIELDS)
 
@@ -123,6 +129,11 @@ class Build:
             "NUM_PARTS": self.parts,
             "HIST_ENTRIES": self.hist_entries,
         }
+
+
+def stash_user(requester, cost, io=True):
+    """AWUSER of a write that asks for a stash at the given cost."""
+    return requester & 0x1F | (USER_IO if io else 0) | USER_STASH | (cost & 0x3) << USER_STASH_COST_SHIFT
 
 
 def home_slice(line, slices):

@@ -270,6 +270,10 @@ class LlcEnv:
         self._tick_task = None
         self._commit_valid = dut.tb_commit_valid
         self._commit = dut.tb_commit
+        width = len(self._commit)
+        if width != COMMIT_W * self.slices:
+            raise TestbenchError(f"tb_commit is {width} bits wide, expected {self.slices} records of {COMMIT_W} "
+                                 f"bits with the fields {[name for name, _ in COMMIT_FIELDS]}")
         self._s_fire = dut.tb_s_fire
         self._m_fire = dut.tb_m_fire
 
