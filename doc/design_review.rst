@@ -344,3 +344,57 @@ design without the drop of a way whose correction did not hold.
      - The specification refers to the write-back window rule.
      - Not tested. The reference model applies the window rule to every
        miss.
+
+Review of stash writes
+----------------------
+
+One reviewer read the plan for stash writes with the requirements and the
+block's specification, before the RTL was written, and found the cases
+below. The plan was fixed for each of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A core's read miss to a line is classified high (cost 3). A stash at
+       cost 1 merges into its miss entry, so the fill writes 1 and the line
+       is evicted ahead of colder lines. A stash at cost 0 that hits a
+       core's line demotes it in the same way.
+     - medium
+     - The stash cost applies only when the stash allocates the miss entry.
+       A stash that hits or merges is an ordinary write.
+     - ``top_stash::stash_merged_into_core_read_miss``,
+       ``top_stash::stash_hit_on_core_line``. Each checks the victims after
+       the stash itself, and the scoreboard checks every victim.
+   * - A partial core write self-fills a line, then a stash merges into that
+       miss entry. The planned override sat at the select between the learned
+       cost and 1, which a self-fill never uses, so the design and a model
+       written from the table disagreed.
+     - medium
+     - Removed by the fix above, because a merge never changes the fill's
+       cost.
+     - ``top_stash::random_traffic_with_stashes`` on the default, min and
+       odd builds, and ``test_model_stash.py::test_stash_merged_into_core_self_fill_keeps_cost``.
+       The max and mid builds do not run ``top_stash``.
+   * - The model followed the stash flag of the commit record, so an ingress
+       that ignored ``AWUSER[5]`` or the enable would pass every stash test.
+     - medium
+     - The ingress samples the enable in the cycle of the AW handshake under
+       the register timing rule. The model decides the stash from ``AWUSER``
+       and the enable, and the scoreboard checks the record's flag against
+       it.
+     - ``top_stash::stash_bit_from_core_is_ignored``,
+       ``top_stash::stashing_disabled``,
+       ``top_stash::enable_written_under_traffic`` and
+       ``test_model_stash.py::test_record_flag_that_follows_the_design_is_caught``.
+       No mutant of the ingress filter was run against these tests.
+   * - A 48-bit stash counter does not fit the 32-byte block of each
+       partition, whose free word is one.
+     - low
+     - The counters form a new register array at 0x1200 + 8p, and the
+       existing block keeps its offsets.
+     - ``top_stash::stash_counters_of_every_partition``

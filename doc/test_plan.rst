@@ -320,6 +320,8 @@ Model tests
      - A held tag bit is corrected once and then dropped by the next read of the set, and once let go while its way is invalid it leaves no error
    * - ``test_model_registers.py::*``
      - Reset values, the BUILD word, refused writes (PSLVERR), unmapped and unaligned offsets, byte strobes, the two-cycle effect delay, the partition lookup at acceptance, SLICE_STATUS two cycles after a limit write, and partition counters read after traffic has stopped
+   * - ``test_model_stash.py::*``
+     - The stash decision from ``AWUSER`` and ``STASH_ENABLE`` (a core, a read and a disabled enable give an ordinary write), the stash cost 0 to 3 written by full-line and partial misses from memory and from the write-back buffer with CS forced on and off, no training and no period count, hits, self-fills and merges that keep the ordinary cost in both directions, the victim that follows a stash cost, the stash counter per partition, the enable offset and the counter array, the enable seen by an AW two cycles after the write's access phase and not one, and a record flag that follows the design instead of the model is caught
 
 
 Scoreboard tests
@@ -780,6 +782,25 @@ fails the report, also where the run is a listed known issue.
      - a period ends in the cycle a high-cost fill is counted, which starts
        the new period's high-cost count
      - top_cost.period_boundary_under_streaming_fills
+   * - c_stash_full_line_miss
+     - a stash allocates the miss entry of a full-line write
+     - top_stash.full_line_stash_miss_at_every_cost
+   * - c_stash_miss_from_memory
+     - a partial stash allocates a miss entry that fetches from memory
+     - top_stash.partial_stash_miss_from_memory
+   * - c_stash_miss_from_write_back_buffer
+     - a partial stash allocates a miss entry that takes its line from the
+       write-back buffer
+     - top_stash.partial_stash_miss_from_write_back_buffer
+   * - c_stash_hit
+     - a stash hits with whole words
+     - top_stash.stash_hit_on_core_line
+   * - c_stash_self_fill
+     - a stash hits with a partial word and starts a self-fill
+     - top_stash.stash_hit_on_core_line
+   * - c_stash_merge
+     - a stash merges into a live miss entry that a core's read allocated
+     - top_stash.stash_merged_into_core_read_miss
 
 Four-state run
 --------------
@@ -1354,3 +1375,112 @@ the ops behind the first correction.
      - A set op replays once for each bad tag of its set, drops a dirty way
        with a two-bit error without writing it back, corrects a one-bit
        error, and a further replay without a tag error is caught
+
+Stash writes
+------------
+
+The module ``top_stash`` runs on the default, min and odd builds. Its
+requests come from core 3 and from I/O requester 6, issued counts are frozen,
+so that every core read miss is high cost and leaves cost 2, and memory
+answers reads after 40 cycles unless a test says otherwise. The scoreboard
+decides each stash from ``AWUSER`` and the ``STASH_ENABLE`` value that the
+model holds for the cycle of the AW handshake, and it compares the ``stash``
+field of every write, fill, read and maintenance record with that decision.
+The flag of the record is never an input to the model, so an ingress that
+ignores ``AWUSER[5]`` or the enable fails every test that sends such a write.
+
+A fill's cost is not visible at the ports, so the tests read it back through
+the victim choice. Each case fills one set of one slice with background lines
+and one probe line. When the probe's cost is below every background cost, the
+next read miss into the set must take the probe's way. When it is above, the
+probe must outlive ``NUM_WAYS - 1`` read misses into the set and then hit.
+These checks follow from the replacement rule alone, and the test makes them
+itself, on top of the scoreboard's check of every victim.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``top_stash``)
+     - What it drives
+     - What it checks
+   * - full_line_stash_miss_at_every_cost
+     - a full-line stash at each cost 0 to 3 into a set of background stashes
+       one cost higher (cost 2 for the probe at 3)
+     - source full-line, record flag, the probe is the next victim at cost 0
+       to 2 and outlives the background at cost 3
+   * - partial_stash_miss_from_memory
+     - the same with a write of three bytes inside one word
+     - source memory, victim order as above
+   * - partial_stash_miss_from_write_back_buffer
+     - a set of dirty core lines, a read miss that evicts one while memory
+       takes no writes, then a partial stash of the evicted line at cost 3
+       and at cost 0
+     - source write-back buffer, record flag, the line stashed at 3 outlives
+       the ``NUM_WAYS - 2`` other core lines
+   * - core_read_merged_into_stash_miss
+     - a partial stash at cost 0 and at cost 3 with a 300-cycle fetch, and a
+       core read of the line that merges into its miss entry
+     - merge with flag 0, the read's data, victim order as for the stash cost
+       alone
+   * - stash_hit_on_core_line
+     - a core read miss (cost 2), then a stash at cost 0 that hits it with
+       whole words, and in another set one that self-fills
+     - outcome hit or self-fill with flag 1, the core line outlives the
+       background core writes at cost 1
+   * - stash_merged_into_core_read_miss
+     - a core read miss with a 300-cycle fetch, then a partial and in
+       another set a full-line stash at cost 0 that merge into it
+     - merge with flag 1, the fill keeps the learned cost 2, so the line
+       outlives the background at cost 1
+   * - stash_while_cs_forced_off, stash_while_cs_forced_on
+     - ``POLICY_MODE`` forced, stashes at cost 0, 2 and 3 over background
+       core writes at cost 1
+     - the probe at cost 0 is the next victim, the probes at 2 and 3 outlive
+       the background
+   * - stash_bit_from_core_is_ignored
+     - a full-line and a partial write from a core with ``AWUSER[6]`` set and
+       cost 3 over background stashes at cost 2
+     - flag 0, the write is the next victim (cost 1), ``STASH[0]`` counts only
+       the background stashes
+   * - stashing_disabled
+     - ``STASH_ENABLE`` read after reset, written 0 (with the other bits set)
+       and 1 again, with a stash at cost 3 over background stashes at cost 2
+       in each state
+     - reset value 1, read back, flag 0 and next victim while disabled, flag 1
+       and survival after enabling, ``STASH[0]`` counts only the enabled
+       stashes
+   * - enable_written_under_traffic
+     - 32-byte write hits on resident lines, one AW per cycle on every port,
+       80% of them I/O stashes, while ``STASH_ENABLE`` is toggled 24 times
+     - the flag of every record against the enable that the AW handshake saw
+       (scoreboard), both flag values seen, and at least one toggle with a
+       stash handshake in the cycle it took effect and in the cycle before
+   * - stash_counters_of_every_partition
+     - I/O requester ``p`` mapped to partition ``p``, which allocates
+       ``p % 3 + 2`` lines by stash over every slice, with a stash that hits
+       or merges beside each
+     - ``STASH_LO`` and ``STASH_HI`` of all 16 partitions before and after,
+       absent partitions read zero, writes answer PSLVERR, the header names
+       both offsets
+   * - random_traffic_with_stashes
+     - 800 reads, partial and full writes and stashes at random costs, some
+       with the stash bit from a core, into three sets per slice with more
+       lines than ways, random memory latency and backpressure, random
+       ``POLICY_MODE`` and ``STASH_ENABLE`` writes under traffic
+     - every outcome, victim and read value against the model, stash
+       records of full-line and memory misses and fills seen
+
+Not covered
+~~~~~~~~~~~
+
+* A probe whose cost equals its background's has no check of its own,
+  because the victim then depends on the LFSR. The scoreboard still checks
+  it.
+* The enable is toggled at random points of the traffic, and nothing aims an
+  AW handshake at the cycle in which a write takes effect or the cycle
+  before. The test logs how many toggles met a stash handshake in both
+  cycles and fails when none did.
+* The stash counters are read far below 2^32, so their high half, its
+  latch and the wrap are not exercised.
+* The max and mid builds do not run ``top_stash``, and the synthetic
+  stream of the scoreboard tests sends no stash.

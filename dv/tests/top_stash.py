@@ -410,7 +410,9 @@ async def enable_written_under_traffic(dut):
     await settle(env)
 
     # Toggle the enable while every port presents stash and ordinary writes back to back
+    handshakes = set()
     toggles = scaled(24)
+    effects = []
     sent = 0
     for toggle in range(toggles):
         for port in range(4):
@@ -420,11 +422,16 @@ async def enable_written_under_traffic(dut):
                 user = stash_user(IO_DEVICE + port, rng.randrange(4)) if rng.random() < 0.8 else \
                     rng.choice([CORE, USER_IO | IO_DEVICE, stash_user(CORE, 3, io=False)])
                 values = {line * LINE_BYTES + 32 * half + byte: rng.randrange(256) for byte in range(32)}
-                env.send(port, make_write(line * LINE_BYTES + 32 * half, values, 0, 5, BURST_INCR,
-                                          id=rng.randrange(4), user=user))
+                txn = env.send(port, make_write(line * LINE_BYTES + 32 * half, values, 0, 5, BURST_INCR,
+                                                id=rng.randrange(4), user=user))
+                if user & (USER_IO | USER_STASH) == USER_IO | USER_STASH:
+                    txn.on_done = lambda done: handshakes.add(done.accept_cycle)
                 sent += 1
         await env.cycles(rng.randrange(2, 12))
-        assert not await maint.write(STASH_ENABLE, toggle % 2)
+        request = maint.access(True, STASH_ENABLE, toggle % 2)
+        await env._apb_wait(request)
+        assert not request["pslverr"]
+        effects.append(request["cycle"] + 2)
         await env.cycles(rng.randrange(1, 8))
         if rng.random() < 0.3:
             await settle(env)
@@ -434,6 +441,12 @@ async def enable_written_under_traffic(dut):
     await settle(env)
     if not records.flags[0] or not records.flags[1]:
         raise TestbenchError(f"stash requests committed with flags {dict(records.flags)}, expected both values")
+
+    # Count the toggles with a stash handshake in the cycle the write took effect and in the cycle before
+    edges = sum(1 for cycle in effects if cycle in handshakes and cycle - 1 in handshakes)
+    env.log.info("%d of %d enable writes met a stash handshake on both sides of their effect", edges, len(effects))
+    if not edges:
+        raise TestbenchError("no enable write met a stash handshake on both sides of its effect")
     records.log("enable toggles")
     await env.end()
 
