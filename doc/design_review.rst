@@ -349,8 +349,8 @@ Review of stash writes
 ----------------------
 
 One reviewer read the plan for stash writes with the requirements and the
-block's specification, before the RTL was written, and found the cases
-below. The plan was fixed for each of them.
+block's specification and found the cases below. The plan was fixed for
+each of them.
 
 .. list-table::
    :header-rows: 1

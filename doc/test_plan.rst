@@ -1387,7 +1387,7 @@ decides each stash from ``AWUSER`` and the ``STASH_ENABLE`` value that the
 model holds for the cycle of the AW handshake, and it compares the ``stash``
 field of every write, fill, read and maintenance record with that decision.
 The flag of the record is never an input to the model, so an ingress that
-ignores ``AWUSER[5]`` or the enable fails every test that sends such a write.
+ignores ``AWUSER[5]`` or the enable fails the tests that send such a write.
 
 A fill's cost is not visible at the ports, so the tests read it back through
 the victim choice. Each case fills one set of one slice with background lines
