@@ -384,6 +384,8 @@ The deliberate test bugs live only in the synthetic stream. None of them is a sw
      - R data mismatch
    * - An op commits while a replayed op of its line still holds the line
      - missing replay
+   * - A core's write with the stash bit set is reported as a stash
+     - commit mismatch (stash)
 
 
 Not covered by these tests
@@ -1482,5 +1484,8 @@ Not covered
   cycles and fails when none did.
 * The stash counters are read far below 2^32, so their high half, its
   latch and the wrap are not exercised.
-* The max and mid builds do not run ``top_stash``, and the synthetic
-  stream of the scoreboard tests sends no stash.
+* The max and mid builds do not run ``top_stash``. The synthetic stream of
+  the scoreboard tests turns 30% of its writes into stash requests (a core's
+  among them) and writes ``STASH_ENABLE`` under traffic, but its outcomes
+  come from the same model, so it checks the scoreboard's bookkeeping and
+  not the stash rules.

@@ -14,6 +14,7 @@ from model_registers import (
     REG_PART_MAP_BASE,
     REG_PERIOD,
     REG_POLICY_MODE,
+    REG_STASH_ENABLE,
     REG_THRESH_INIT,
     REG_THRESH_LIMITS,
     REG_WAY_MASK_BASE,
@@ -39,6 +40,7 @@ from model_defs import (
     WB_ENTRIES,
     byte_mask_bits,
     make_build,
+    stash_request,
 )
 
 BUS_MASK = (1 << 256) - 1
@@ -54,7 +56,9 @@ FAULTS = (
     "wb_order",
     "merge_view",
     "skip_line_order",
+    "core_stash_flag",
 )
+STASH_USERS = (0x64, 0xE4, 0x164, 0x1E4, 0x1C2)
 
 
 def memory_pattern(line):
@@ -112,6 +116,7 @@ class SyntheticDesign:
         self.scoreboard = scoreboard
         self.build = make_build(build)
         self.random = random.Random(seed)
+        self.stash_random = random.Random(seed + 1000)
         self.fault = fault
         self.fault_done = False
         self.memory_latency = memory_latency
@@ -145,6 +150,16 @@ class SyntheticDesign:
     # Stimulus
 
     def random_op(self, port, lines):
+        op = self.plain_op(port, lines)
+
+        # Turn some writes into stash requests, from a generator of their own so that plain streams stay as they were
+        if op.write and self.stash_random.random() < 0.3:
+            op.user = self.stash_random.choice(STASH_USERS)
+            op.requester = op.user & 0x1F
+            op.io = op.user >> 5 & 1
+        return op
+
+    def plain_op(self, port, lines):
         choice = self.random.random()
         line = self.random.choice(lines)
         base = line << 6
@@ -190,6 +205,8 @@ class SyntheticDesign:
             self.step_counts(cycle)
             if config_every and cycle % config_every == config_every - 1:
                 self.write_register(cycle)
+            if config_every and cycle % config_every == config_every // 2 and self.stash_random.random() < 0.3:
+                self.register_write(cycle, REG_STASH_ENABLE, self.stash_random.getrandbits(32))
             for port in range(4):
                 if remaining[port] and self.random.random() < offer:
                     self.accept(cycle, self.random_op(port, lines))
@@ -238,6 +255,9 @@ class SyntheticDesign:
             addr, data = REG_THRESH_INIT, self.random.randrange(300)
         else:
             addr, data = REG_IO_COST, self.random.randrange(2)
+        self.register_write(cycle, addr, data)
+
+    def register_write(self, cycle, addr, data):
         refused, changes = self.registers.write(addr, data)
         expected = self.scoreboard.reg_write(cycle, addr, data)
         if expected != refused:
@@ -255,6 +275,7 @@ class SyntheticDesign:
     # Slave side
 
     def accept(self, cycle, op):
+        op.stash, op.stash_cost = stash_request(op.user, op.write, self.shadow.config.stash_enable)
         op.part = self.shadow.config.part_map[op.user & 0x3F]
         op.slice = self.shadow.home(op.line)
         if op.write:
@@ -356,7 +377,7 @@ class SyntheticDesign:
 
     # Slice
 
-    def emit(self, cycle, slice_index, kind, outcome, src, evict, line, op, way, mshr):
+    def emit(self, cycle, slice_index, kind, outcome, src, evict, line, op, way, mshr, stash=0):
         fields = dict(
             kind=kind,
             outcome=outcome,
@@ -369,7 +390,11 @@ class SyntheticDesign:
             seq=(op.seq & 0xFFF) if op else 0,
             way=way or 0,
             mshr=mshr or 0,
+            stash=int(op.stash) if op else int(stash),
         )
+        if self.fault == "core_stash_flag" and not self.fault_done and op and op.write and op.user == 0x1C2:
+            fields["stash"] = 1
+            self.fault_done = True
         if self.fault == "victim_way" and not self.fault_done and outcome == OUT_MISS and evict:
             fields["way"] = (fields["way"] + 1) % self.build.ways
             self.fault_done = True
@@ -387,7 +412,7 @@ class SyntheticDesign:
                 self.swap_memory_fills(cycle, shadow_slice, ready)
             _, _, mshr_index = heapq.heappop(ready)
             mshr = shadow_slice.mshr_by_index[mshr_index]
-            self.emit(cycle, slice_index, OP_FILL, OUT_FILL, mshr.src, 0, mshr.line, None, mshr.way, mshr_index)
+            self.emit(cycle, slice_index, OP_FILL, OUT_FILL, mshr.src, 0, mshr.line, None, mshr.way, mshr_index, mshr.stash)
             shadow_slice.fill(mshr, cycle)
             # Answer the read targets with the line as the fill leaves it
             value = self.line_value(mshr.line)

@@ -18,6 +18,7 @@ FAULT_MESSAGES = {
     "wb_order": "write-back issued before an older one of its line got B",
     "merge_view": "R data mismatch",
     "skip_line_order": "missing replay",
+    "core_stash_flag": r"commit mismatch \(stash\)",
 }
 
 
@@ -38,8 +39,9 @@ def test_clean_stream_reaches_every_source():
     design = SyntheticDesign(scoreboard, build="min", seed=7)
     end = design.run(ops_per_port=400)
     stats = scoreboard.finish(end + 1)
-    for name in ("commit_merge", "commit_miss_wbuf", "commit_miss_full", "replays", "mem_writes"):
+    for name in ("commit_merge", "commit_miss_wbuf", "commit_miss_full", "replays", "mem_writes", "stashes_accepted"):
         assert stats[name] > 0, name
+    assert scoreboard.model.stats["stash_allocations"] > 0
 
 
 @pytest.mark.parametrize("build", ["min", "odd"])
