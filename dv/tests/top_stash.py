@@ -20,7 +20,7 @@ CORE = 3
 
 
 class StashRecords:
-    """Commit records of stashes by case, and the records of every line."""
+    """Stash commit records by case, and the flags of the writes that ask for a stash."""
 
     def __init__(self, env):
         self.env = env
