@@ -452,19 +452,18 @@ async def enable_written_under_traffic(dut):
 
 
 def check_header():
-    """The register header must name the specified stash offsets."""
+    """The register header must give the specified stash offsets."""
     header = (REPO / "sw" / "bw_llc_regs.h").read_text()
     defines = {name: int(value, 0) for name, value in
-               re.findall(r"^#define\s+(BW_LLC_\w*STASH\w*)\s+(0x[0-9A-Fa-f]+|\d+)u?\s*$", header, re.M)}
-    if not defines:
-        raise TestbenchError("sw/bw_llc_regs.h defines no stash register")
-    offsets = set(defines.values())
-    missing = [hex(offset) for offset in (STASH_ENABLE, STASH_COUNTER_BASE) if offset not in offsets]
-    if missing:
-        raise TestbenchError(f"sw/bw_llc_regs.h names no stash register at {missing}, it has {defines}")
+               re.findall(r"^#define\s+(BW_LLC_STASH_\w+)\s+(0x[0-9A-Fa-f]+|\d+)u?\s*$", header, re.M)}
+    expected = {"BW_LLC_STASH_ENABLE": STASH_ENABLE, "BW_LLC_STASH_CNT_BASE": STASH_COUNTER_BASE,
+                "BW_LLC_STASH_CNT_STRIDE": STASH_COUNTER_STRIDE}
+    seen = {name: defines.get(name) for name in expected}
+    if seen != expected:
+        raise TestbenchError(f"sw/bw_llc_regs.h gives {seen}, expected {expected}")
     package = REGS.get("stash_enable")
-    if package is not None and package != STASH_ENABLE:
-        raise TestbenchError(f"the package puts STASH_ENABLE at {package:#x}")
+    if package != STASH_ENABLE:
+        raise TestbenchError(f"the RTL package gives REG_STASH_ENABLE as {package}, expected {STASH_ENABLE:#x}")
 
 
 async def read_stash_counters(env, what):
