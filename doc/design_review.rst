@@ -350,7 +350,11 @@ Review of stash writes
 
 One reviewer read the plan for stash writes with the requirements and the
 block's specification and found the cases below. The plan was fixed for
-each of them.
+each of them. The ``top_stash`` tests named here pass on the default, min and
+odd builds against the RTL that carries the fixes (``make test`` with
+``TESTS=dv/tests/test_top.py`` and ``BW_TB_MODULES=top_stash``). None of them
+was run with a fix undone, so they are not shown to catch these faults in a
+design.
 
 .. list-table::
    :header-rows: 1

@@ -336,7 +336,7 @@ Scoreboard tests
    * - ``test_scoreboard_stream.py::test_clean_stream_passes``
      - A synthetic design stream of 1,000 bursts on every build passes. Its read data comes from a flat image written in commit order (read targets of a miss take the image at the fill commit), so it checks the model's data path independently. Its replays follow the model's own line-order rule, so that rule is not checked independently here
    * - ``test_scoreboard_stream.py::test_clean_stream_reaches_every_source``
-     - The stream reaches merges, buffer fills, full-line writes, replays and write-backs
+     - The stream reaches merges, buffer fills, full-line writes, replays, write-backs and stash allocations
    * - ``test_scoreboard_stream.py::test_hot_lines_reach_every_replay_cause``
      - Three hot lines and slow memory reach fifth-target replays and line-order replays, among them replays behind an op that committed in the cycle just ahead
    * - ``test_scoreboard_stream.py::test_stream_with_register_writes``
@@ -1484,6 +1484,11 @@ Not covered
   cycles and fails when none did.
 * The stash counters are read far below 2^32, so their high half, its
   latch and the wrap are not exercised.
+* The specification gives the ``stash`` field as the write's flag whatever
+  its outcome, and as zero for self-fills. The model reads the second rule
+  as the fill record of a self-fill, so the write record of a stash that
+  self-fills carries 1 and its fill record 0. The RTL agrees, but the text
+  allows the other reading.
 * The max and mid builds do not run ``top_stash``. The synthetic stream of
   the scoreboard tests turns 30% of its writes into stash requests (a core's
   among them) and writes ``STASH_ENABLE`` under traffic, but its outcomes
