@@ -1466,11 +1466,13 @@ itself, on top of the scoreboard's check of every victim.
        both offsets
    * - random_traffic_with_stashes
      - 800 reads, partial and full writes and stashes at random costs, some
-       with the stash bit from a core, into three sets per slice with more
+       with the stash bit from a core and some as unsupported bursts that
+       leave their line, into three sets per slice with more
        lines than ways, random memory latency and backpressure, random
        ``POLICY_MODE`` and ``STASH_ENABLE`` writes under traffic
-     - every outcome, victim and read value against the model, stash
-       records of full-line and memory misses and fills seen
+     - every outcome, victim and read value against the model, SLVERR for
+       the unsupported bursts, stash records of full-line and memory misses
+       and fills seen
 
 Not covered
 ~~~~~~~~~~~

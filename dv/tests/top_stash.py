@@ -569,9 +569,13 @@ async def random_traffic_with_stashes(dut):
         requester = rng.randrange(32)
         if choice < 0.7:
             return full_stash(stim, line, cost, ident=ident, requester=requester)
-        if choice < 0.95:
+        if choice < 0.93:
             return partial_stash(stim, line, cost, ident=ident, requester=requester)
-        return partial_stash(stim, line, cost, ident=ident, user=stash_user(requester, cost, io=False))
+        if choice < 0.98:
+            return partial_stash(stim, line, cost, ident=ident, user=stash_user(requester, cost, io=False))
+
+        # A stash burst that leaves its line is answered with SLVERR and touches nothing
+        return stim.burst(line, True, (32, 1, 5, BURST_INCR), ident=ident, user=stash_user(requester, cost))
 
     total = scaled(800)
     sent = 0
