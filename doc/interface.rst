@@ -74,7 +74,8 @@ port (index ``p``) or per slice (index ``s``).
    * - ``rst_n``
      - in
      - 1
-     - Synchronous reset, active low
+     - Synchronous reset, active low, acted on two cycles later (see
+       `Reset and initialization`_)
    * - ``core_issued_count``
      - in
      - 32 x 16
@@ -130,7 +131,7 @@ port (index ``p``) or per slice (index ``s``).
      - two beats per line, ``wlast`` on the second
    * - B
      - ``bvalid bready bid[5:0] bresp[1:0]``
-     - ``bready`` is always high
+     - ``bready`` is high but in reset (see `Reset and initialization`_)
    * - AR
      - ``arvalid arready arid[5:0] araddr[47:0] arlen[7:0] arsize[2:0]
        arburst[1:0] arlock arcache[3:0] arprot[2:0] arqos[3:0]
@@ -139,7 +140,7 @@ port (index ``p``) or per slice (index ``s``).
        ``arsize`` 5, ``arburst`` INCR, the other fields as AW
    * - R
      - ``rvalid rready rid[5:0] rdata[255:0] rresp[1:0] rlast``
-     - ``rready`` is always high
+     - ``rready`` is high but in reset (see `Reset and initialization`_)
 
 The memory may answer reads and writes in any order across IDs and may
 interleave the R beats of different IDs. The W beats of a memory port follow
@@ -883,27 +884,64 @@ Reset and initialization
 
 The block has one clock and one reset, and no part of it can be reset alone.
 Reset clears every control state. ``rst_n`` is sampled at the rising edge of
-``clk``, and one edge that samples it low is enough to reset the block, also
-from an unknown state. The testbench holds it low for eight cycles. Every
-transaction in flight is abandoned, also on the memory ports (see
-`Ports`_).
+``clk`` and passes two registers before it reaches the logic, so an edge that
+samples ``rst_n`` low resets the logic at the edge two cycles later. Such an
+edge is called a reset edge below. One edge that samples ``rst_n`` low is
+enough to reset the block, also from an unknown state. The testbench holds it
+low for eight cycles. Every transaction in flight is abandoned, also on the
+memory ports (see `Ports`_). This includes a transfer that a port accepts in
+the two cycles between the first edge that samples ``rst_n`` low and the first
+reset edge, because the logic behind the port still runs in those cycles.
 
-While ``rst_n`` is low, ``awready``, ``wready`` and ``arready`` of every slave
-port are low. From the first edge that samples ``rst_n`` low, every valid
-output of the slave and memory ports and ``irq`` are low, and ``bready`` and
-``rready`` of the memory ports stay high. ``pready`` is high in every cycle.
-An APB transfer whose setup phase is sampled in reset completes without
-PSLVERR, reads as zero and changes nothing.
+No port completes a handshake at a reset edge. The outputs follow the reset
+edges as the table gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outputs
+     - Low in
+   * - ``awready``, ``wready`` and ``arready`` of every slave port, ``bready``
+       and ``rready`` of every memory port
+     - every cycle that ends in a reset edge
+   * - ``pready``
+     - every cycle that ends in a reset edge, and the cycle after a reset edge
+   * - ``bvalid`` and ``rvalid`` of every slave port, ``awvalid``,
+       ``wvalid`` and ``arvalid`` of every memory port, ``irq``
+     - every cycle after a reset edge
+
+From an unknown state, the readys and ``pready`` are known from the cycle that
+ends in the first reset edge, and the valids, ``pslverr`` and ``irq`` from the
+cycle after it. Outside reset the memory ports' ``bready`` and ``rready`` are
+high.
+
+An APB transfer that meets a reset edge waits in its access phase with
+``pready`` low. The block decodes a transfer in its setup phase, and decodes
+it again in the first access cycle after a reset edge, because a decision
+taken at a reset edge is lost. The transfer then completes after the reset
+as any other transfer does, with the register contents of the cycle in which
+it was decoded. The master must hold ``paddr``, ``pwrite``, ``pwdata`` and
+``pstrb`` through the access phase, as APB requires.
 
 After reset each slice writes every state row invalid and every history
 counter to 1. Cycle 0 below is the cycle that starts at the first edge that
-samples ``rst_n`` high. The APB port accepts a transfer whose setup phase is in
-cycle 0. The slave ports accept nothing until every slice has finished
-(``INIT_STATUS``). An AR or AW held valid from cycle 0 is accepted in cycle
-``max(NUM_SETS, HIST_ENTRIES / 32) + 1``, the cycle whose closing edge samples both
-``valid`` and ``ready`` high. A maintenance start is refused
-until ``INIT_STATUS`` bit 0 is set, and a reset abandons a running
-maintenance operation.
+samples ``rst_n`` high. The last reset edge ends cycle 0, and the logic runs
+from the edge that ends cycle 1. ``bready`` and ``rready`` of the memory ports
+are high from cycle 1 and ``pready`` from cycle 2. An APB transfer whose setup
+phase is in cycle 0 or 1 therefore completes in cycle 2, the first cycle
+whose closing edge samples ``psel``, ``penable`` and ``pready`` high, and one
+whose setup phase is in cycle 2 completes in cycle 3. The slave ports accept
+nothing until every slice has finished (``INIT_STATUS``). An AR or AW held
+valid from cycle 0 is accepted in cycle ``max(NUM_SETS, HIST_ENTRIES / 32) +
+3``, the cycle whose closing edge samples both ``valid`` and ``ready`` high.
+A maintenance start is refused until ``INIT_STATUS`` bit 0 is set, and a reset
+abandons a running maintenance operation.
+
+When ``rst_n`` is low at one edge only, that edge starts the cycle before
+cycle 0, and the edge that ends cycle 0 is the only reset edge. The block then
+runs through cycle 0 with its state from before the reset, the readys above
+are low in cycle 0, and the valids and ``irq`` are low from cycle 1. Every
+figure counted from cycle 0 above holds for this case too.
 
 Commit record
 -------------

@@ -1,8 +1,10 @@
-The register block is an APB4 slave with no wait states. ``pready`` is high
-in every cycle, so each transfer takes one setup and one access cycle. The
+The register block is an APB4 slave with no wait states outside reset.
+``pready`` is high in every cycle but those around a reset edge (see `Reset and
+initialization`_), so each transfer takes one setup and one access cycle. The
 block decodes the address and samples the read data in the setup phase, and
 returns them, with ``pslverr``, in the access phase. A read therefore returns
-the register contents of the setup-phase cycle. ``pprot`` is not checked.
+the register contents of the setup-phase cycle. A transfer that a reset
+stalls is decoded again after it. ``pprot`` is not checked.
 
 A write with some ``pstrb`` bits low keeps the unselected bytes of the
 register, and the checks below apply to the merged value. Reserved bits read
