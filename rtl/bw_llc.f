@@ -23,6 +23,7 @@ common/bw_fifo.sv
 common/bw_rr_arb.sv
 common/bw_lfsr.sv
 common/bw_pick_from.sv
+common/bw_reset_pipe.sv
 ingress/bw_burst_decode.sv
 ingress/bw_wr_collect.sv
 ingress/bw_ingress.sv

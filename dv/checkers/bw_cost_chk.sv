@@ -28,46 +28,62 @@ module bw_cost_chk
     input logic         [PERIOD_COUNT_W-1:0] high_count
 );
 
+  // Stay silent until the first reset and at each edge that releases reset
+  // Simulation may start from random state, and the unit's reset is a register that changes at the
+  // release edge, where a simulator may evaluate disable iff on its new value.
+  logic reset_seen = 1'b0;
+  logic running_q = 1'b0;
+  logic checks_off;
+
+  assign checks_off = !rst_n || !running_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+    running_q <= reset_seen && rst_n;
+  end
+
   localparam int unsigned ORDER_DEPTH = 8;
   localparam logic [PERIOD_COUNT_W-1:0] PERIOD_COUNT_MAX = PERIOD_COUNT_W'(1) << PERIOD_LOG2_MAX;
 
   // Check the limits the register block guarantees
   a_limits_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n) thresh_lo <= thresh_hi);
+  assert property (@(posedge clk) disable iff (checks_off) thresh_lo <= thresh_hi);
 
   a_period_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       32'(period_log2) >= PERIOD_LOG2_MIN && 32'(period_log2) <= PERIOD_LOG2_MAX);
 
   // Keep the threshold within its limits
   a_thresh_within_limits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       thresh_lo <= thresh_hi |-> thresh >= thresh_lo && thresh <= thresh_hi);
 
   // Bound the period counters
   a_period_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) period_count <= PERIOD_COUNT_MAX);
+  assert property (@(posedge clk) disable iff (checks_off) period_count <= PERIOD_COUNT_MAX);
 
   a_high_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) high_count <= period_count);
+  assert property (@(posedge clk) disable iff (checks_off) high_count <= period_count);
 
   // Refuse traffic during the reset walk
   a_no_lookup_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> init_done);
+  assert property (@(posedge clk) disable iff (checks_off) lookup_valid |-> init_done);
 
   a_no_commit_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> init_done);
+  assert property (@(posedge clk) disable iff (checks_off) commit_valid |-> init_done);
 
   // Match one commit to each lookup
   a_commit_has_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> queue_count != '0);
+  assert property (@(posedge clk) disable iff (checks_off) commit_valid |-> queue_count != '0);
 
   a_lookup_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       lookup_valid && !commit_valid |-> queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH));
 
   a_head_read_back :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> !head_pending);
+  assert property (@(posedge clk) disable iff (checks_off) commit_valid |-> !head_pending);
 
   // Check commits in lookup order
   line_addr_t order_lines[ORDER_DEPTH];
@@ -97,22 +113,22 @@ module bw_cost_chk
   end
 
   a_commit_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       commit_valid && order_count != '0 |-> commit_line == order_lines[order_head]);
 
   // Hold the cost between commits
   a_cost_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !commit_valid |=> $stable(cost));
+  assert property (@(posedge clk) disable iff (checks_off) !commit_valid |=> $stable(cost));
 
   // Raise the high-cost event only after a trained or I/O commit
   a_high_cost_after_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) high_cost_fill |-> $past(
+  assert property (@(posedge clk) disable iff (checks_off) high_cost_fill |-> $past(
       commit_valid && (commit_kind == FK_TRAIN || commit_kind == FK_IO)
   ));
 
   // Give cost 1 while forced off
   a_cost_off :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       commit_valid && mode == MODE_FORCE_OFF |=> cost == 2'd1);
 
 endmodule

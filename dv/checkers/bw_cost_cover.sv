@@ -14,14 +14,30 @@ module bw_cost_cover
     input logic   train_high
 );
 
+  // Stay silent until the first reset and at each edge that releases reset
+  // Simulation may start from random state, and the unit's reset is a register that changes at the
+  // release edge, where a simulator may evaluate disable iff on its new value.
+  logic reset_seen = 1'b0;
+  logic running_q = 1'b0;
+  logic checks_off;
+
+  assign checks_off = !rst_n || !running_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+    running_q <= reset_seen && rst_n;
+  end
+
   // Train on a fill whose issued count wrapped while it was missing
   c_issued_count_wraps_during_miss :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (checks_off)
       commit_valid && commit_kind == FK_TRAIN && commit_now < commit_snapshot);
 
   // End a period in the cycle a high-cost fill updates the count
   c_period_end_with_high_cost_fill :
-  cover property (@(posedge clk) disable iff (!rst_n) period_end && train_valid && train_high);
+  cover property (@(posedge clk) disable iff (checks_off) period_end && train_valid && train_high);
 
 endmodule
 

@@ -17,6 +17,22 @@ module bw_fifo_chk #(
     input logic [COUNT_W-1:0] count
 );
 
+  // Stay silent until the first reset and at each edge that releases reset
+  // Simulation may start from random state, and the unit's reset is a register that changes at the
+  // release edge, where a simulator may evaluate disable iff on its new value.
+  logic reset_seen = 1'b0;
+  logic running_q = 1'b0;
+  logic checks_off;
+
+  assign checks_off = !rst_n || !running_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+    running_q <= reset_seen && rst_n;
+  end
+
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(DEPTH);
 
   logic push;
@@ -30,22 +46,22 @@ module bw_fifo_chk #(
   // Occupancy limits
   if ((2 ** COUNT_W) - 1 > DEPTH) begin : g_count_range
     a_count_range :
-    assert property (@(posedge clk) disable iff (!rst_n) count <= FULL);
+    assert property (@(posedge clk) disable iff (checks_off) count <= FULL);
   end
 
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_ready |-> count != FULL);
+  assert property (@(posedge clk) disable iff (checks_off) in_valid && in_ready |-> count != FULL);
 
   a_no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid |-> count != '0 || (FALL_THROUGH && in_valid));
 
   a_ready_when_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) count != FULL |-> in_ready);
+  assert property (@(posedge clk) disable iff (checks_off) count != FULL |-> in_ready);
 
   // Count follows pushes and pops
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 $past(
+  assert property (@(posedge clk) disable iff (checks_off) ##1 $past(
       rst_n
   ) |-> count == $past(
       count
@@ -58,14 +74,14 @@ module bw_fifo_chk #(
   // Output held until taken. Data compare with ===, because an entry may carry unknown fields
   // that its kind does not use.
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid && !out_ready |=> out_valid && out_data === $past(
       out_data
   ));
 
   // Entry stored while empty is the next output
   a_first_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       count == '0 && push |=> out_valid && out_data === $past(
       in_data
   ));
@@ -73,13 +89,14 @@ module bw_fifo_chk #(
   // Bypass shows the input
   if (FALL_THROUGH) begin : g_bypass
     a_bypass_data :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         count == '0 && in_valid |-> out_valid && out_data === in_data);
   end
 
   // Empty after reset
   a_reset_empty :
-  assert property (@(posedge clk) !$past(rst_n) && rst_n |-> count == '0);
+  assert property (@(posedge clk) disable iff (!reset_seen)
+      !$past(rst_n) && rst_n |-> count == '0);
 
 endmodule
 

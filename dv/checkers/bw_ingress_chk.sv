@@ -44,31 +44,64 @@ module bw_ingress_chk
     input req_t req
 );
 
-  // Read address channel from the master. Each antecedent also samples the reset, because the
-  // master may drop a request in the cycle that releases reset, and a simulator that evaluates
-  // disable iff on current values would not disable that attempt.
+  // Stay silent until the first reset and at each edge that releases reset
+  // Simulation may start from random state, and the unit's reset is a register that changes at the
+  // release edge, where a simulator may evaluate disable iff on its new value.
+  logic reset_seen = 1'b0;
+  logic running_q = 1'b0;
+  logic checks_off;
+
+  assign checks_off = !rst_n || !running_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+    running_q <= reset_seen && rst_n;
+  end
+
+  // Judge the master two cycles late
+  // The unit's reset follows the block's reset by two cycles, and the master may drop or change a
+  // transfer in its own reset. Each rule of the master is therefore checked two cycles late, once
+  // the unit's reset shows that neither side was in reset over the cycles that the rule spans.
+  logic [2:0] settled_q = '0;
+  logic judged;
+
+  always_ff @(posedge clk) begin
+    settled_q <= {settled_q[1:0], rst_n && reset_seen};
+  end
+
+  assign judged = &settled_q;
+
+  // Read address channel from the master
   a_ar_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && arvalid && !arready |=> arvalid);
+  assert property (@(posedge clk) disable iff (checks_off)
+      judged && $past(arvalid && !arready, 3) |-> $past(arvalid, 2));
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && arvalid && !arready |=> $stable(
-      {arid, araddr, arlen, arsize, arburst, aruser}
-  ));
+  assert property (@(posedge clk) disable iff (checks_off)
+      judged && $past(arvalid && !arready, 3) |->
+      $past({arid, araddr, arlen, arsize, arburst, aruser}, 2) ==
+      $past({arid, araddr, arlen, arsize, arburst, aruser}, 3));
 
   // Write address and data channels from the master
   a_aw_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && awvalid && !awready |=> awvalid);
+  assert property (@(posedge clk) disable iff (checks_off)
+      judged && $past(awvalid && !awready, 3) |-> $past(awvalid, 2));
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && awvalid && !awready |=> $stable(
-      {awid, awaddr, awlen, awsize, awburst, awuser}
-  ));
+  assert property (@(posedge clk) disable iff (checks_off)
+      judged && $past(awvalid && !awready, 3) |->
+      $past({awid, awaddr, awlen, awsize, awburst, awuser}, 2) ==
+      $past({awid, awaddr, awlen, awsize, awburst, awuser}, 3));
   a_w_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && wvalid && !wready |=> wvalid);
+  assert property (@(posedge clk) disable iff (checks_off)
+      judged && $past(wvalid && !wready, 3) |-> $past(wvalid, 2));
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && wvalid && !wready |=> $stable(
-      {wdata, wstrb, wlast}
-  ));
+  assert property (@(posedge clk) disable iff (checks_off)
+      judged && $past(wvalid && !wready, 3) |->
+      $past({wdata, wstrb, wlast}, 2) == $past({wdata, wstrb, wlast}, 3));
   a_wlast_matches_len :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && wready |-> wlast == last_beat);
+  assert property (@(posedge clk) disable iff (checks_off)
+      judged && $past(wvalid && wready, 2) |-> $past(wlast == last_beat, 2));
 
   // Nothing accepted before initialization or in reset
   a_ar_needs_enable :
@@ -80,25 +113,25 @@ module bw_ingress_chk
 
   // Reorder entries are taken only when offered
   a_rd_alloc_avail :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_alloc |-> rd_avail);
+  assert property (@(posedge clk) disable iff (checks_off) rd_alloc |-> rd_avail);
   a_wr_alloc_avail :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_alloc |-> wr_avail);
+  assert property (@(posedge clk) disable iff (checks_off) wr_alloc |-> wr_avail);
   a_rd_alloc_handshake :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_alloc == (arvalid && arready));
+  assert property (@(posedge clk) disable iff (checks_off) rd_alloc == (arvalid && arready));
 
   // Request channel to the slices
   a_req_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> req_valid);
+  assert property (@(posedge clk) disable iff (checks_off) req_valid && !req_ready |=> req_valid);
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (checks_off) req_valid && !req_ready |=> $stable(
       {req_slice, req}
   ));
   a_req_home :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req_slice == home_slice(
+  assert property (@(posedge clk) disable iff (checks_off) req_valid |-> req_slice == home_slice(
       req.line, NUM_SLICES
   ));
   a_req_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       req_valid |-> req.tag.port == PORT_W'(PORT_INDEX) && req.tag.write == req.write);
 
 endmodule

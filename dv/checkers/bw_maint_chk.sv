@@ -22,60 +22,77 @@ module bw_maint_chk
     input logic [NUM_SLICES-1:0][COUNT_W-1:0] tokens
 );
 
+  // Stay silent until the first reset and at each edge that releases reset
+  // Simulation may start from random state, and the unit's reset is a register that changes at the
+  // release edge, where a simulator may evaluate disable iff on its new value.
+  logic reset_seen = 1'b0;
+  logic running_q = 1'b0;
+  logic checks_off;
+
+  assign checks_off = !rst_n || !running_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+    running_q <= reset_seen && rst_n;
+  end
+
   // Hold each op until the slice takes it
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     a_valid_held :
-    assert property (@(posedge clk) disable iff (!rst_n) valid[s] && !ready[s] |=> valid[s]);
+    assert property (@(posedge clk) disable iff (checks_off) valid[s] && !ready[s] |=> valid[s]);
 
     a_req_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) valid[s] && !ready[s] |=> $stable(req[s]));
+    assert property (@(posedge clk) disable iff (checks_off) valid[s] && !ready[s] |=> $stable(req[s]));
 
     a_credit_limit :
-    assert property (@(posedge clk) disable iff (!rst_n) run_walk |-> 32'(tokens[s]) <= CREDITS);
+    assert property (@(posedge clk) disable iff (checks_off) run_walk |-> 32'(tokens[s]) <= CREDITS);
 
     a_walk_op_is_a_set :
-    assert property (@(posedge clk) disable iff (!rst_n) valid[s] && !line_mode |-> req[s].set_walk);
+    assert property (@(posedge clk) disable iff (checks_off) valid[s] && !line_mode |-> req[s].set_walk);
   end
 
   // Offer line ops one at a time, each to its home slice
   a_one_line_op :
-  assert property (@(posedge clk) disable iff (!rst_n) busy && line_mode |-> $onehot0(valid));
+  assert property (@(posedge clk) disable iff (checks_off) busy && line_mode |-> $onehot0(valid));
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_home
     a_line_home :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         valid[s] && line_mode |-> !req[s].set_walk && home_slice(req[s].line, NUM_SLICES) == SLICE_W'(s));
 
     a_line_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         valid[s] && line_mode |-> req[s].line >= cfg.first && req[s].line <= cfg.last);
   end
 
   // Done only with nothing outstanding
   a_done_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> valid == '0 && tokens == '0);
+  assert property (@(posedge clk) disable iff (checks_off) done |-> valid == '0 && tokens == '0);
 
   a_done_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> busy);
+  assert property (@(posedge clk) disable iff (checks_off) done |-> busy);
 
   a_done_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) done |=> !busy);
+  assert property (@(posedge clk) disable iff (checks_off) done |=> !busy);
 
   a_busy_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) start && !busy |=> busy);
+  assert property (@(posedge clk) disable iff (checks_off) start && !busy |=> busy);
 
   // Keep the settings and the slots quiet outside an operation
   a_cfg_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) busy && $past(busy) |-> $stable(cfg));
+  assert property (@(posedge clk) disable iff (checks_off) busy && $past(busy) |-> $stable(cfg));
 
   a_valid_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) valid != '0 |-> busy);
+  assert property (@(posedge clk) disable iff (checks_off) valid != '0 |-> busy);
 
   a_report_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) report != '0 |-> busy);
+  assert property (@(posedge clk) disable iff (checks_off) report != '0 |-> busy);
 
   a_reset_idle :
-  assert property (@(posedge clk) !$past(rst_n) && rst_n |-> !busy && valid == '0);
+  assert property (@(posedge clk) disable iff (!reset_seen)
+      !$past(rst_n) && rst_n |-> !busy && valid == '0);
 
 endmodule
 

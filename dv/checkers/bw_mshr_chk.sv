@@ -24,6 +24,22 @@ module bw_mshr_chk
     input logic [ENTRY_W-1:0] release_entry
 );
 
+  // Stay silent until the first reset and at each edge that releases reset
+  // Simulation may start from random state, and the unit's reset is a register that changes at the
+  // release edge, where a simulator may evaluate disable iff on its new value.
+  logic reset_seen = 1'b0;
+  logic running_q = 1'b0;
+  logic checks_off;
+
+  assign checks_off = !rst_n || !running_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+    running_q <= reset_seen && rst_n;
+  end
+
   // Count live entries sharing a line with another
   function automatic logic duplicate_line(logic [NUM_MSHRS-1:0] valid,
                                           mshr_info_t [NUM_MSHRS-1:0] info);
@@ -55,33 +71,33 @@ module bw_mshr_chk
   endfunction
 
   a_unique_line :
-  assert property (@(posedge clk) disable iff (!rst_n) !duplicate_line(valid_q, info_q));
+  assert property (@(posedge clk) disable iff (checks_off) !duplicate_line(valid_q, info_q));
 
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) == NUM_MSHRS - $countones(
+  assert property (@(posedge clk) disable iff (checks_off) 32'(free_count) == NUM_MSHRS - $countones(
       valid_q
   ));
 
   a_alloc_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !valid_q[new_entry]);
+  assert property (@(posedge clk) disable iff (checks_off) alloc |-> !valid_q[new_entry]);
 
   a_add_to_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       add_target |-> valid_q[add_entry] && 32'(count_q[add_entry]) < MAX_TARGETS);
 
   a_merge_to_live :
-  assert property (@(posedge clk) disable iff (!rst_n) set_merged |-> valid_q[merged_entry]);
+  assert property (@(posedge clk) disable iff (checks_off) set_merged |-> valid_q[merged_entry]);
 
   a_release_live :
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> valid_q[release_entry]);
+  assert property (@(posedge clk) disable iff (checks_off) release_valid |-> valid_q[release_entry]);
 
   a_one_update :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
       {alloc, add_target, set_merged, release_valid}
   ));
 
   a_targets :
-  assert property (@(posedge clk) disable iff (!rst_n) targets_consistent(
+  assert property (@(posedge clk) disable iff (checks_off) targets_consistent(
       valid_q, count_q, target_valid_q
   ));
 

@@ -23,6 +23,22 @@ module bw_regs_chk
     input logic [IRQ_BITS-1:0] irq_enable
 );
 
+  // Stay silent until the first reset and at each edge that releases reset
+  // Simulation may start from random state, and the unit's reset is a register that changes at the
+  // release edge, where a simulator may evaluate disable iff on its new value.
+  logic reset_seen = 1'b0;
+  logic running_q = 1'b0;
+  logic checks_off;
+
+  assign checks_off = !rst_n || !running_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+    running_q <= reset_seen && rst_n;
+  end
+
   localparam logic [MAX_WAYS-1:0] WAYS_IMPLEMENTED = MAX_WAYS'((1 << NUM_WAYS) - 1);
 
   logic access;
@@ -31,8 +47,8 @@ module bw_regs_chk
   cfg_t cfg_settled;
 
   assign access = psel && penable;
-  assign refused_write = access && pwrite && pslverr;
-  assign accepted_write = access && pwrite && !pslverr;
+  assign refused_write = access && pready && pwrite && pslverr;
+  assign accepted_write = access && pready && pwrite && !pslverr;
 
   // Mask the load pulse out of the configuration
   always_comb begin
@@ -40,92 +56,102 @@ module bw_regs_chk
     cfg_settled.thresh_load = 1'b0;
   end
 
+  // Judge the master two cycles late
+  // The unit's reset follows the block's reset by two cycles, and the master may drop or change a
+  // transfer in its own reset. Each rule of the master is therefore checked two cycles late, once
+  // the unit's reset shows that neither side was in reset over the cycles that the rule spans.
+  logic [2:0] settled_q = '0;
+  logic judged;
+
+  always_ff @(posedge clk) begin
+    settled_q <= {settled_q[1:0], rst_n && reset_seen};
+  end
+
+  assign judged = &settled_q;
+
   // Check the APB transfer shape
   a_access_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> $past(psel && !penable));
+  assert property (@(posedge clk) disable iff (checks_off)
+      judged && $past(access, 2) |-> $past(psel && (!penable || !pready), 3));
 
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && psel && !penable |=> psel && penable);
+  assert property (@(posedge clk) disable iff (checks_off)
+      judged && $past(psel && !penable, 3) |-> $past(psel && penable, 2));
 
   a_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> $stable(
-      paddr
-  ) && $stable(
-      pwrite
-  ) && $stable(
-      pwdata
-  ) && $stable(
-      pstrb
-  ));
+  assert property (@(posedge clk) disable iff (checks_off)
+      judged && $past(access, 2) |->
+      $past({paddr, pwrite, pwdata, pstrb}, 2) == $past({paddr, pwrite, pwdata, pstrb}, 3));
 
-  a_no_wait_states :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> pready);
+  // Wait only in a cycle that ends in a reset edge or follows one
+  a_pready_outside_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen) pready == (rst_n && $past(rst_n)));
 
   a_error_only_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !access |-> !pslverr);
+  assert property (@(posedge clk) disable iff (checks_off) !access |-> !pslverr);
 
   // Check configuration invariants
   a_limits_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg.thresh_lo <= cfg.thresh_hi);
+  assert property (@(posedge clk) disable iff (checks_off) cfg.thresh_lo <= cfg.thresh_hi);
 
   a_band_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg.band_lo <= cfg.band_hi);
+  assert property (@(posedge clk) disable iff (checks_off) cfg.band_lo <= cfg.band_hi);
 
   a_period_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       32'(cfg.period_log2) >= PERIOD_LOG2_MIN && 32'(cfg.period_log2) <= PERIOD_LOG2_MAX);
 
   a_mode_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg.mode != 2'd3);
+  assert property (@(posedge clk) disable iff (checks_off) cfg.mode != 2'd3);
 
   for (genvar p = 0; p < MAX_PARTS; p++) begin : g_part
     if (p < NUM_PARTS) begin : g_implemented
       a_mask_has_way :
-      assert property (@(posedge clk) disable iff (!rst_n) (cfg.way_mask[p] & WAYS_IMPLEMENTED) != '0);
+      assert property (@(posedge clk) disable iff (checks_off) (cfg.way_mask[p] & WAYS_IMPLEMENTED) != '0);
     end else begin : g_absent
       a_mask_empty :
-      assert property (@(posedge clk) disable iff (!rst_n) cfg.way_mask[p] == '0);
+      assert property (@(posedge clk) disable iff (checks_off) cfg.way_mask[p] == '0);
     end
     a_mask_implemented_ways :
-    assert property (@(posedge clk) disable iff (!rst_n) (cfg.way_mask[p] & ~WAYS_IMPLEMENTED) == '0);
+    assert property (@(posedge clk) disable iff (checks_off) (cfg.way_mask[p] & ~WAYS_IMPLEMENTED) == '0);
   end
 
   for (genvar r = 0; r < NUM_REQUESTERS; r++) begin : g_requester
     a_partition_exists :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(cfg.part_map[r]) < NUM_PARTS);
+    assert property (@(posedge clk) disable iff (checks_off) 32'(cfg.part_map[r]) < NUM_PARTS);
   end
 
   // Pulse the load for one cycle
   a_load_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg.thresh_load |=> !cfg.thresh_load);
+  assert property (@(posedge clk) disable iff (checks_off) cfg.thresh_load |=> !cfg.thresh_load);
 
   // Check write effects in the cycle after the access phase. The block drives its stored
   // registers, and every reader registers them again, so a write acts there a cycle later.
   a_refused_write_keeps_cfg :
-  assert property (@(posedge clk) disable iff (!rst_n) refused_write |=> cfg_settled == $past(
+  assert property (@(posedge clk) disable iff (checks_off) refused_write |=> cfg_settled == $past(
       cfg_settled
   ));
 
   a_mode_write_effect :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       accepted_write && paddr == REG_POLICY_MODE && pstrb[0] |=> cfg.mode == $past(
       pwdata[1:0]
   ));
 
   a_limits_write_effect :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       accepted_write && paddr == REG_THRESH_LIMITS && pstrb == 4'hF |=>
       {cfg.thresh_hi, cfg.thresh_lo} == $past(
       pwdata
   ));
 
   a_thresh_init_load :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       accepted_write && paddr == REG_THRESH_INIT |=> cfg.thresh_load);
 
   // Check the interrupt level
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
+  assert property (@(posedge clk) disable iff (checks_off) irq == |(irq_status & irq_enable));
 
 endmodule
 

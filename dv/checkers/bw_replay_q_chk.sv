@@ -23,27 +23,43 @@ module bw_replay_q_chk
     input op_t [DEPTH-1:0] op_q
 );
 
+  // Stay silent until the first reset and at each edge that releases reset
+  // Simulation may start from random state, and the unit's reset is a register that changes at the
+  // release edge, where a simulator may evaluate disable iff on its new value.
+  logic reset_seen = 1'b0;
+  logic running_q = 1'b0;
+  logic checks_off;
+
+  assign checks_off = !rst_n || !running_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+    running_q <= reset_seen && rst_n;
+  end
+
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) == DEPTH - $countones(
+  assert property (@(posedge clk) disable iff (checks_off) 32'(free_count) == DEPTH - $countones(
       valid_q
   ));
 
   a_new_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) enq_valid && !enq_replay |-> !(&valid_q));
+  assert property (@(posedge clk) disable iff (checks_off) enq_valid && !enq_replay |-> !(&valid_q));
 
   a_requeue_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       enq_valid && enq_replay |-> valid_q[enq_idx] && inflight_q[enq_idx]);
 
   a_release_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       release_valid |-> valid_q[release_idx] && inflight_q[release_idx]);
 
   a_take_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) out_take |-> out_valid);
+  assert property (@(posedge clk) disable iff (checks_off) out_take |-> out_valid);
 
   a_single_exit :
-  assert property (@(posedge clk) disable iff (!rst_n) !(enq_valid && release_valid));
+  assert property (@(posedge clk) disable iff (checks_off) !(enq_valid && release_valid));
 
   // Leave the last slots to port requests
   localparam int unsigned MAINT_KEEP = 4;
@@ -56,10 +72,10 @@ module bw_replay_q_chk
   end
 
   a_maint_keep :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(maint_entry) <= DEPTH - MAINT_KEEP);
+  assert property (@(posedge clk) disable iff (checks_off) $countones(maint_entry) <= DEPTH - MAINT_KEEP);
 
   a_maint_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(maint_count) == $countones(maint_entry));
+  assert property (@(posedge clk) disable iff (checks_off) 32'(maint_count) == $countones(maint_entry));
 
   // No entry waits forever
   for (genvar i = 0; i < DEPTH; i++) begin : g_wait
@@ -73,7 +89,7 @@ module bw_replay_q_chk
     end
 
     a_not_lost :
-    assert property (@(posedge clk) disable iff (!rst_n) waited < WAIT_LIMIT);
+    assert property (@(posedge clk) disable iff (checks_off) waited < WAIT_LIMIT);
   end
 
 endmodule

@@ -27,6 +27,22 @@ module bw_resp_chk
     input logic cur_load
 );
 
+  // Stay silent until the first reset and at each edge that releases reset
+  // Simulation may start from random state, and the unit's reset is a register that changes at the
+  // release edge, where a simulator may evaluate disable iff on its new value.
+  logic reset_seen = 1'b0;
+  logic running_q = 1'b0;
+  logic checks_off;
+
+  assign checks_off = !rst_n || !running_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+    running_q <= reset_seen && rst_n;
+  end
+
   // Judge the reset only from the second edge, because the first one may come at time 0 from random state
   logic edge_seen = 1'b0;
 
@@ -36,29 +52,29 @@ module bw_resp_chk
 
   // Read and write response channels
   a_r_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid);
+  assert property (@(posedge clk) disable iff (checks_off) rvalid && !rready |=> rvalid);
   a_r_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> $stable(
+  assert property (@(posedge clk) disable iff (checks_off) rvalid && !rready |=> $stable(
       {rid, rdata, rresp, rlast}
   ));
   a_b_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid);
+  assert property (@(posedge clk) disable iff (checks_off) bvalid && !bready |=> bvalid);
   a_b_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> $stable({bid, bresp}));
+  assert property (@(posedge clk) disable iff (checks_off) bvalid && !bready |=> $stable({bid, bresp}));
   a_r_quiet_in_reset :
   assert property (@(posedge clk) edge_seen && !rst_n |=> !rvalid && !bvalid);
 
   // Answers arrive for this port only
   a_rsp_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       rsp_valid |-> rsp_port == PORT_W'(PORT_INDEX));
 
   // Reorder RAM hazards: never read an address being written, never read past an unloaded line
   a_ram_read_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       ram_rd_en && ram_wr_en |-> ram_rd_addr != ram_wr_addr);
   a_ram_read_consumed :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_rd_en && stage_valid |-> cur_load);
+  assert property (@(posedge clk) disable iff (checks_off) ram_rd_en && stage_valid |-> cur_load);
 
 endmodule
 

@@ -26,6 +26,22 @@ module bw_rob_order_chk
     input logic [ENTRIES-1:0][$clog2(ENTRIES)-1:0] prev
 );
 
+  // Stay silent until the first reset and at each edge that releases reset
+  // Simulation may start from random state, and the unit's reset is a register that changes at the
+  // release edge, where a simulator may evaluate disable iff on its new value.
+  logic reset_seen = 1'b0;
+  logic running_q = 1'b0;
+  logic checks_off;
+
+  assign checks_off = !rst_n || !running_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+    running_q <= reset_seen && rst_n;
+  end
+
   localparam int unsigned AGE_W = 32;
 
   logic [ENTRIES-1:0] live_q;
@@ -101,31 +117,31 @@ module bw_rob_order_chk
   end
 
   a_select_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       select_leave |-> live_q[select_index] && done_q[select_index]);
   a_bypass_unanswered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       bypass |-> live_q[query_index] && !done_q[query_index]);
   a_select_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) select_leave |-> ahead_q[select_index] == '0);
+  assert property (@(posedge clk) disable iff (checks_off) select_leave |-> ahead_q[select_index] == '0);
   a_bypass_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) bypass |-> ahead_q[query_index] == '0);
+  assert property (@(posedge clk) disable iff (checks_off) bypass |-> ahead_q[query_index] == '0);
   a_no_starving :
-  assert property (@(posedge clk) disable iff (!rst_n) !starving);
+  assert property (@(posedge clk) disable iff (checks_off) !starving);
 
   a_alloc_avail :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> avail);
+  assert property (@(posedge clk) disable iff (checks_off) alloc |-> avail);
   a_offer_range :
-  assert property (@(posedge clk) disable iff (!rst_n) avail |-> 32'(entry) < ENTRIES);
+  assert property (@(posedge clk) disable iff (checks_off) avail |-> 32'(entry) < ENTRIES);
   a_two_leaves_differ :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       select_leave && bypass |-> select_entry != query_entry);
   a_offer_not_held :
-  assert property (@(posedge clk) disable iff (!rst_n) avail && held |-> entry != held_entry);
+  assert property (@(posedge clk) disable iff (checks_off) avail && held |-> entry != held_entry);
 
   // The reorder proof lets an answer come from the cycle after allocation on, not sooner
   a_answer_after_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       complete && alloc && avail |-> complete_entry[INDEX_W-1:0] != new_index);
 
   // Shadow each entry from allocation to its single leave and check same-ID order
@@ -135,7 +151,7 @@ module bw_rob_order_chk
       live_q  <= '0;
       done_q  <= '0;
       clock_q <= '0;
-    end else begin
+    end else if (reset_seen) begin
       clock_q <= clock_q + 1;
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         if (linked[e] && waiting[e]) begin

@@ -15,18 +15,34 @@ module bw_rsp_xbar_chk
     input rsp_t out_rsp
 );
 
+  // Stay silent until the first reset and at each edge that releases reset
+  // Simulation may start from random state, and the unit's reset is a register that changes at the
+  // release edge, where a simulator may evaluate disable iff on its new value.
+  logic reset_seen = 1'b0;
+  logic running_q = 1'b0;
+  logic checks_off;
+
+  assign checks_off = !rst_n || !running_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+    running_q <= reset_seen && rst_n;
+  end
+
   a_out_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid);
+  assert property (@(posedge clk) disable iff (checks_off) out_valid && !out_ready |=> out_valid);
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (checks_off) out_valid && !out_ready |=> $stable(
       out_rsp
   ));
   a_grant_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> $onehot(
+  assert property (@(posedge clk) disable iff (checks_off) load |-> $onehot(
       grant
   ) && (grant & request) != '0);
   a_no_idle_input :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       (|request) && (!out_valid || out_ready) |-> load);
 
 endmodule

@@ -63,6 +63,22 @@ module bw_tag_pipe_chk
     input logic fix_placed
 );
 
+  // Stay silent until the first reset and at each edge that releases reset
+  // Simulation may start from random state, and the unit's reset is a register that changes at the
+  // release edge, where a simulator may evaluate disable iff on its new value.
+  logic reset_seen = 1'b0;
+  logic running_q = 1'b0;
+  logic checks_off;
+
+  assign checks_off = !rst_n || !running_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+    running_q <= reset_seen && rst_n;
+  end
+
   localparam int unsigned MAINT_KEEP = 4;
   localparam int unsigned MAINT_SLOTS = RQ_DEPTH - MAINT_KEEP;
 
@@ -81,58 +97,58 @@ module bw_tag_pipe_chk
 
   // Hold freezes every access and state change
   a_hold_freezes :
-  assert property (@(posedge clk) disable iff (!rst_n) hold |-> effects == '0);
+  assert property (@(posedge clk) disable iff (checks_off) hold |-> effects == '0);
 
   // Fill events wait with a stable payload
   a_fill_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       fill_valid && !fill_ready |=> fill_valid && $stable(
       fill_data
   ));
 
   a_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (in_take & ~in_valid) == '0);
+  assert property (@(posedge clk) disable iff (checks_off) (in_take & ~in_valid) == '0);
 
   a_take_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(in_take));
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(in_take));
 
   a_push_space :
-  assert property (@(posedge clk) disable iff (!rst_n) (rsp_push & ~rsp_space) == '0);
+  assert property (@(posedge clk) disable iff (checks_off) (rsp_push & ~rsp_space) == '0);
 
   // At most one copy of a line per set
   a_one_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) d_valid && d_kind != OP_FILL |-> $onehot0(
+  assert property (@(posedge clk) disable iff (checks_off) d_valid && d_kind != OP_FILL |-> $onehot0(
       hit_ways
   ));
 
   // Victims inside the partition mask and never pending
   a_victim_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       repl_advance |-> repl_found && repl_mask[victim] && !repl_pending[victim]);
 
   a_fill_pending_way :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       d_valid && d_kind == OP_FILL |-> d_row[fill_way].pending && entry_valid);
 
   // Admission reserved what stage D allocates
   a_mshr_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) mshr_alloc |-> mshr_free != '0);
+  assert property (@(posedge clk) disable iff (checks_off) mshr_alloc |-> mshr_free != '0);
 
   a_wb_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_alloc |-> wb_free != '0);
+  assert property (@(posedge clk) disable iff (checks_off) wb_alloc |-> wb_free != '0);
 
   // Maintenance ops are taken like a port request
   a_maint_take :
-  assert property (@(posedge clk) disable iff (!rst_n) maint_ready |-> maint_valid && in_take == '0);
+  assert property (@(posedge clk) disable iff (checks_off) maint_ready |-> maint_valid && in_take == '0);
 
   // Leave four replay slots to port requests
   a_maint_keep :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       maint_ready |-> 32'(rq_maint) + 32'(reserved_maint) < MAINT_SLOTS);
 
   // Keep the last free slot for a maintenance op that may still take one
   a_port_leaves_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       |in_take && maint_valid && 32'(rq_maint) + 32'(reserved_maint) < MAINT_SLOTS |->
       32'(rq_free) > 32'(reserved_new) + 1);
 
@@ -141,70 +157,70 @@ module bw_tag_pipe_chk
   assign d_maint = d_valid && d_kind == OP_MAINT;
 
   a_maint_no_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       d_maint |-> !repl_advance && !mshr_alloc && !fetch_valid && !cls_valid);
 
   a_maint_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       d_maint |-> d_outcome == OUT_MAINT || d_outcome == OUT_REPLAY);
 
   // A set walk commits only on a set without pending ways
   a_maint_set_not_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       d_maint && d_set_walk && d_outcome == OUT_MAINT |-> repl_pending == '0);
 
   // A line op commits only when its line has no live MSHR
   a_maint_line_no_mshr :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       d_maint && !d_set_walk && d_outcome == OUT_MAINT |-> !mshr_live);
 
   a_maint_wb_way :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       d_maint && d_evict_dirty |-> d_row[d_way[WAY_IDX_W-1:0]].valid &&
       d_row[d_way[WAY_IDX_W-1:0]].dirty && !d_row[d_way[WAY_IDX_W-1:0]].pending);
 
   a_maint_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       maint_done |-> $past(d_maint && d_outcome == OUT_MAINT && !hold));
 
   // A maintenance op only clears valid and dirty bits, and never on a pending way
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_maint_way
     a_maint_row :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         d_maint |-> d_new_row[w].cost == d_row[w].cost && d_new_row[w].part == d_row[w].part &&
         d_new_row[w].pending == d_row[w].pending && (d_row[w].valid || !d_new_row[w].valid) &&
         (d_row[w].dirty || !d_new_row[w].dirty));
 
     a_maint_pending_kept :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         d_maint && d_row[w].pending |-> d_new_row[w].dirty == d_row[w].dirty &&
         (d_new_row[w].valid == d_row[w].valid || d_uncorrectable[w]));
   end
 
   // An op that handles a tag error replays, and a dropped way leaves its row and its partition
   a_tag_error_replays :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       commit_valid && tag_report |-> commit_outcome == OUT_REPLAY);
 
   a_drop_reported :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid && tag_drop |-> tag_report);
+  assert property (@(posedge clk) disable iff (checks_off) commit_valid && tag_drop |-> tag_report);
 
   a_drop_clears_way :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       commit_valid && tag_drop |=> m_state_we && !m_row[drop_way_q].valid && !m_row[drop_way_q].dirty);
 
   a_drop_leaves_partition :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid && tag_drop |=> occ_drop);
+  assert property (@(posedge clk) disable iff (checks_off) commit_valid && tag_drop |=> occ_drop);
 
   a_drop_only_on_report :
-  assert property (@(posedge clk) disable iff (!rst_n) occ_drop |-> tag_err_uncorrectable);
+  assert property (@(posedge clk) disable iff (checks_off) occ_drop |-> tag_err_uncorrectable);
 
   a_tag_report_one_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tag_err_corrected && tag_err_uncorrectable));
+  assert property (@(posedge clk) disable iff (checks_off) !(tag_err_corrected && tag_err_uncorrectable));
 
   // Every tag correction finds room in the queue
   a_fix_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) fix_push |-> fix_placed);
+  assert property (@(posedge clk) disable iff (checks_off) fix_push |-> fix_placed);
 
 endmodule
 

@@ -21,6 +21,22 @@ module bw_tag_pipe_cover
     input logic                        hit_ahead_same_set
 );
 
+  // Stay silent until the first reset and at each edge that releases reset
+  // Simulation may start from random state, and the unit's reset is a register that changes at the
+  // release edge, where a simulator may evaluate disable iff on its new value.
+  logic reset_seen = 1'b0;
+  logic running_q = 1'b0;
+  logic checks_off;
+
+  assign checks_off = !rst_n || !running_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+    running_q <= reset_seen && rst_n;
+  end
+
   // Classify the eligible ways of the op in stage D
   logic [NUM_WAYS-1:0] eligible;
   logic all_eligible_at_three;
@@ -38,22 +54,22 @@ module bw_tag_pipe_cover
 
   // Allocate while every eligible way is at cost 3 and a hit ahead raises one of the set
   c_all_ways_at_cost_three_while_hit_raises_one :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (checks_off)
       repl_advance && all_eligible_at_three && hit_ahead_same_set);
 
   // Read a line that waits in the write-back buffer
   c_read_of_line_in_write_back_buffer :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (checks_off)
       fetch_valid && fetch_src == SRC_WBUF && commit_kind == OP_READ);
 
   // Hit a resident line outside a shrunk mask, and allocate beside such a line
   c_hit_outside_way_mask :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (checks_off)
       commit_valid && commit_outcome == OUT_HIT && commit_kind != OP_FILL
       && !repl_mask[commit_way[$clog2(NUM_WAYS)-1:0]]);
 
   c_miss_beside_lines_outside_way_mask :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (checks_off)
       repl_advance && |(repl_valid & ~repl_mask));
 
 endmodule

@@ -204,13 +204,26 @@ module bw_regs #(
   logic maint_refused;
   logic [31:0] maint_write;
 
+  // Hold the access phase in reset and for one cycle after it
+  logic ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
   // Decode the setup phase
+  // Decode again in the first access cycle after a reset, because the reset cleared the decision
+  // of the setup phase.
   logic setup;
   logic access;
   logic [31:0] byte_mask;
   logic [3:0] index;
 
-  assign setup = psel && !penable;
+  assign setup = psel && (!penable || !ready_q);
   assign access = psel && penable;
   assign byte_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
   assign index = paddr[5:2];
@@ -433,7 +446,7 @@ module bw_regs #(
 
   assign write_done = access && write_q;
   assign prdata = prdata_q;
-  assign pready = 1'b1;
+  assign pready = ready_q && rst_n;
   assign pslverr = error_q;
 
   // Attach maintenance registers

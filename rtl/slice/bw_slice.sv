@@ -77,12 +77,37 @@ module bw_slice
   cost_t [NUM_WAYS-1:0] repl_cost_after;
   logic [LFSR_W-1:0] repl_lfsr;
 
+  // Copy the reset for each unit
+  // The slice's reset input reaches these registers only, which keeps every other reset path
+  // between registers.
+  logic own_rst_n;
+  logic pipe_rst_n;
+  logic repl_rst_n;
+  logic fill_buf_rst_n;
+  logic writeback_rst_n;
+  logic cost_rst_n;
+
+  bw_reset_pipe #(
+      .COPIES(6)
+  ) u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_n_copy({
+        cost_rst_n,
+        writeback_rst_n,
+        fill_buf_rst_n,
+        repl_rst_n,
+        pipe_rst_n,
+        own_rst_n
+      })
+  );
+
   // Register the configuration at the slice edge. Stage C reads the way masks before this
   // register, for the op's next cycle in stage D.
   cfg_t cfg_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!own_rst_n) begin
       cfg_q <= cfg_reset_value(NUM_WAYS, NUM_PARTS);
     end else begin
       cfg_q <= cfg;
@@ -100,7 +125,7 @@ module bw_slice
   // Take no request in reset or in the cycle it ends
   logic running_q;
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!own_rst_n) begin
       running_q <= 1'b0;
     end else begin
       running_q <= 1'b1;
@@ -118,7 +143,7 @@ module bw_slice
         .FALL_THROUGH(1'b1)
     ) u_fifo (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(own_rst_n),
         .in_valid(req[p].valid && running_q),
         .in_ready(fifo_ready),
         .in_data(req[p].req),
@@ -139,7 +164,7 @@ module bw_slice
       .NUM_MSHRS(NUM_MSHRS)
   ) u_pipe (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (pipe_rst_n),
       .next_way_mask  (cfg.way_mask),
       .cost_init_done (cost_init_done),
       .walk_done      (walk_done),
@@ -189,7 +214,7 @@ module bw_slice
         .DEPTH(OUT_DEPTH)
     ) u_out_q (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (own_rst_n),
         .push     (rsp_push[p]),
         .push_data(rsp_data[p]),
         .space    (rsp_space[p]),
@@ -202,7 +227,7 @@ module bw_slice
       .SLICE_INDEX(SLICE_INDEX)
   ) u_repl (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (repl_rst_n),
       .valid       (repl_valid),
       .pending     (repl_pending),
       .mask        (repl_mask),
@@ -226,7 +251,7 @@ module bw_slice
       .NUM_WAYS(NUM_WAYS)
   ) u_data (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(own_rst_n),
       .data (data)
   );
 
@@ -234,7 +259,7 @@ module bw_slice
       .NUM_MSHRS(NUM_MSHRS)
   ) u_fill_buf (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(fill_buf_rst_n),
       .pipe (fb),
       .mem  (fb_wr),
       .fill (fill_ready)
@@ -244,7 +269,7 @@ module bw_slice
       .NUM_MSHRS(NUM_MSHRS)
   ) u_writeback (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (writeback_rst_n),
       .issued(issued),
       .pipe  (wb),
       .fetch (fetch_order),
@@ -258,7 +283,7 @@ module bw_slice
       .HIST_ENTRIES(HIST_ENTRIES)
   ) u_cost (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (cost_rst_n),
       .cfg           (cfg_q),
       .cls           (cls),
       .init_done     (cost_init_done),

@@ -459,7 +459,7 @@ module bw_writeback #(
   assign mem.wlast  = wlast_q;
 
   // Write responses, logged when poisoned or refused
-  assign mem.bready = 1'b1;
+  assign mem.bready = rst_n;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -484,7 +484,7 @@ module bw_writeback #(
   logic [NUM_MSHRS-1:0] upper_next_q;
   logic [MSHR_INDEX_W-1:0] r_index;
 
-  assign mem.rready = 1'b1;
+  assign mem.rready = rst_n;
   assign r_index = mem.rid[MSHR_INDEX_W-1:0];
 
   always_ff @(posedge clk) begin

@@ -135,11 +135,34 @@ module bw_llc
     s_axi_arregion
   };
 
+  // Register the reset at the block edge
+  // Only this register reads rst_n. Each unit and slice registers its own copy of it, so that every
+  // other reset path runs between registers and is timed as data.
+  logic edge_rst_n;
+  logic own_rst_n;
+  logic regs_rst_n;
+  logic maint_rst_n;
+
+  bw_reset_pipe u_reset_edge (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_n_copy(edge_rst_n)
+  );
+
+  // Copy it for the units at the top
+  bw_reset_pipe #(
+      .COPIES(3)
+  ) u_reset_top (
+      .clk       (clk),
+      .rst_n     (edge_rst_n),
+      .rst_n_copy({maint_rst_n, regs_rst_n, own_rst_n})
+  );
+
   // Register the issued counts once
   count_t [NUM_CORES-1:0] issued_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!own_rst_n) begin
       issued_q <= '0;
     end else begin
       issued_q <= core_issued_count;
@@ -175,7 +198,7 @@ module bw_llc
       .HIST_ENTRIES(HIST_ENTRIES)
   ) u_regs (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(regs_rst_n),
       .paddr(paddr),
       .psel(psel),
       .penable(penable),
@@ -220,7 +243,7 @@ module bw_llc
       .NUM_SETS  (NUM_SETS)
   ) u_maint (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (maint_rst_n),
       .start      (maint_start),
       .start_op   (maint_op),
       .start_scope(maint_scope),
@@ -241,7 +264,7 @@ module bw_llc
 
   // Register the requester map for the ports, as each slice registers its configuration
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!own_rst_n) begin
       part_map_q <= '0;
     end else begin
       part_map_q <= cfg.part_map;
@@ -261,6 +284,18 @@ module bw_llc
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     bw_req_if xbar_out[NUM_SLICES] ();
     bw_rsp_if xbar_in[NUM_SLICES] ();
+    logic ingress_rst_n;
+    logic rsp_xbar_rst_n;
+    logic resp_rst_n;
+
+    // Copy the reset for the port's units
+    bw_reset_pipe #(
+        .COPIES(3)
+    ) u_reset_port (
+        .clk       (clk),
+        .rst_n     (edge_rst_n),
+        .rst_n_copy({resp_rst_n, rsp_xbar_rst_n, ingress_rst_n})
+    );
 
     // Flatten the slave port
     assign slave[p].awvalid = s_axi_awvalid[p];
@@ -300,7 +335,7 @@ module bw_llc
         .PORT_INDEX(p)
     ) u_ingress (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(ingress_rst_n),
         .enable(init_done),
         .axi(slave[p]),
         .issued(issued_q),
@@ -320,7 +355,7 @@ module bw_llc
         .NUM_SLICES(NUM_SLICES)
     ) u_rsp_xbar (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(rsp_xbar_rst_n),
         .in(xbar_in),
         .out(port_rsp[p])
     );
@@ -329,7 +364,7 @@ module bw_llc
         .PORT_INDEX(p)
     ) u_resp (
         .clk  (clk),
-        .rst_n(rst_n),
+        .rst_n(resp_rst_n),
         .axi  (slave[p]),
         .rob  (rob[p]),
         .rsp  (port_rsp[p])
@@ -385,7 +420,7 @@ module bw_llc
         .HIST_ENTRIES(HIST_ENTRIES)
     ) u_slice (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(edge_rst_n),
         .cfg(cfg),
         .issued(issued_q),
         .req(slice_in),
