@@ -344,3 +344,33 @@ design without the drop of a way whose correction did not hold.
      - The specification refers to the write-back window rule.
      - Not tested. The reference model applies the window rule to every
        miss.
+
+Release sign-off
+----------------
+
+The layout runs of the 256 KiB slice for the release showed the case below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``rst_n`` reaches almost every register straight from the port. In
+       the third to sixth layout runs, 72,271 to 72,825 of the slice's
+       76,584 registers failed hold after the clock tree, because each reset
+       was an input path with 20 ps of minimum input delay against a clock
+       tree of 623 to 794 ps, and the repair added 86,236 to 91,200 hold
+       buffers in every run.
+     - high
+     - ``rst_n`` feeds one register at the block's edge, and every unit takes
+       a registered copy of it (``bw_reset_pipe``), so the other reset paths
+       run between registers. The specification gives the reset latency of
+       two cycles and what every port does in reset.
+     - ``make netlist-reset`` (``rst_n`` drives one register pin of the
+       ``llc_min`` netlist, and every control output is known after reset
+       from x). ``top_reset`` follows the former reset timing and fails until
+       it is brought to the specification. No layout has run on this RTL, so
+       the hold figures of the fix are not known.

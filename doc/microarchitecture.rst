@@ -112,7 +112,8 @@ Units
    * - Shared
      -
      - ``pkg/bw_pkg.sv``, ``common/`` (RAM wrappers, SECDED encoder and
-       decoder, FIFO, round-robin arbiter, LFSR, rotating priority pick),
+       decoder, FIFO, round-robin arbiter, LFSR, rotating priority pick,
+       reset copies),
        ``macros/`` (PDK macro tiling)
      -
 
@@ -126,6 +127,64 @@ block, so no slave port accepts a request while a slice still walks its state
 RAM or history table. The request crossbar decodes the home slice
 combinationally. The response crossbar has an output register and takes one
 line per cycle, round-robin over the slices.
+
+Reset distribution
+~~~~~~~~~~~~~~~~~~
+
+The reset port feeds one register, ``u_reset_edge`` in the top level. Every
+unit takes its reset from a second register that copies the output of the
+first, so every reset path but the one from the port runs between registers
+and is timed as data. The copies are instances of ``bw_reset_pipe``
+(``common/bw_reset_pipe.sv``), registers with no reset of their own. The
+table lists where they sit. Each unit takes its copy on its own ``rst_n``
+port, so no unit has a port of its own for the reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Copy of
+     - Units reset by its copies
+   * - ``u_reset_top`` in ``bw_llc``
+     - ``u_reset_edge``
+     - the top's own registers (``issued_q``, ``part_map_q``), the register
+       block, the maintenance engine
+   * - ``g_port[p].u_reset_port`` in ``bw_llc``
+     - ``u_reset_edge``
+     - the port's ingress, response crossbar and response unit
+   * - ``u_reset`` in ``bw_slice``
+     - the slice's ``rst_n`` (``u_reset_edge``)
+     - the tag pipeline, the victim selection, the fill buffer, the
+       write-back unit, the cost unit, and one copy for the slice's own
+       registers, its port FIFOs, its output queues and the data array
+
+Every copy is two registers from the port, so every unit leaves reset at the
+same edge. This is the reset latency of two cycles that the specification
+gives. A slice laid out alone sees its ``rst_n`` input at ``u_reset`` only.
+
+Before the copies, ``rst_n`` reached almost every register from the port. In
+the third to sixth layout runs of the 256 KiB slice, 72,271 to 72,825 of its
+76,584 registers failed hold after the clock tree, because each reset was an
+input path with 20 ps of minimum input delay against a clock tree of 623 to
+794 ps, and the repair added 86,236 to 91,200 hold buffers (layout guide,
+section "Results").
+
+The ports must not complete a handshake at an edge that resets the logic
+behind them. The readys that the RTL builds with the reset (``arready`` and
+``awready`` of the ingress, ``wready`` of the write collector) therefore read
+the unit's copy, which is low in exactly the cycles that end in such an edge.
+``bready`` and ``rready`` of the memory port are the write-back unit's copy
+itself. The register block holds ``pready`` low in those cycles and in the
+cycle after one (``ready_q``). Because a reset edge clears the decision
+registered in the setup phase, the block decodes again in an access cycle
+that has ``ready_q`` low, so a stalled transfer completes normally after the
+reset.
+
+Synthesis joins copies that hold the same value. In ``make synth-llc_min``
+the 21 copies of the min build came out as two registers behind
+``u_reset_edge``, each driving a buffer tree, and ``rst_n`` fed that one
+register. The resets still run between registers, so the hold problem above
+does not come back, but the copies are not placed near their units.
 
 Ingress
 ~~~~~~~

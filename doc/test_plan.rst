@@ -800,9 +800,12 @@ kind, outcome, source and line. The checkers compare payloads with ``===``,
 so that a field that an entry's kind leaves unknown passes through a queue
 unchanged. The victim checker checks only rows that hold known values, because
 stage D offers its row to the victim unit in every cycle, also when it holds
-no miss. Checkers of the slave ports sample the reset in each antecedent,
-because a simulator that evaluates ``disable iff`` on current values would
-not disable the attempt that starts at the edge that releases reset.
+no miss. Each unit's reset is a registered copy that changes at the clock
+edge, and a simulator may evaluate ``disable iff`` on its new value, so every
+checker stays silent until its unit has been out of reset for one edge. The
+rules of the slave port and APB masters are judged two cycles late, because
+the master sees ``rst_n`` two cycles before the unit does and may drop or
+change a transfer in its own reset.
 
 Register header
 ---------------

@@ -15,6 +15,16 @@ stay black boxes and are timed by their Liberty models from the ASAP7
 platform of OpenROAD-flow-scripts. The synthesis tool and its scripts are
 described in the document "Tools", section "Synthesis".
 
+The reset input ``rst_n`` has the same input delays as the data inputs and
+no constraint of its own. It feeds only the reset register at the block's edge,
+or the slice's copy registers when a slice is synthesized alone, and every
+other reset path starts at a registered copy (microarchitecture guide, section
+"Reset distribution"). Reset paths are therefore timed between registers,
+with a full period for setup, and hold is checked on them as on any data path
+between registers. Runs on RTL before that change, such as the
+``slice_256k`` run whose worst path started at ``rst_n``, timed every reset
+as an input path.
+
 Running synthesis
 -----------------
 

@@ -29,5 +29,6 @@ set_input_delay -min $input_min -clock clk_ports $data_inputs
 set_output_delay -max $output_max -clock clk_ports [all_outputs]
 set_output_delay -min $output_min -clock clk_ports [all_outputs]
 
-# Reset is synchronous and timed like data
+# Reset is synchronous. rst_n feeds one register at the block's edge, and the registered copies that
+# reset the units are timed like data. The fan-out limit also gives their nets buffer trees.
 set_max_fanout 32 [current_design]
