@@ -623,6 +623,15 @@ not fixed. Stage C of slice 0 had +372.7 ps, its victim sort +405.0 ps and
 stage D +251.0 ps. The tail lookup of the read entries (``rob_lookup``) had
 +201.5 ps.
 
+``make synth-slice_256k`` on the RTL of commit ``e72ebb0``, with the
+registered reset copies, gave 174,466 um² and a worst slack of +277.3 ps,
+from ``u_cost.u_period.high_count_q`` into ``u_cost.u_period.threshold_q``.
+Synthesis joined the slice's six reset copies into one register
+(``u_reset.rst_n_copy[0]``), and its data pin is the only load of ``rst_n``.
+Every reset path of this run therefore starts at that register and has at
+least +277.3 ps. Stage C had +540.8 ps, its victim sort +540.8 ps and stage D
++391.9 ps. This netlist has not been laid out.
+
 Not run
 -------
 
