@@ -889,59 +889,59 @@ samples ``rst_n`` low resets the logic at the edge two cycles later. Such an
 edge is called a reset edge below. One edge that samples ``rst_n`` low is
 enough to reset the block, also from an unknown state. The testbench holds it
 low for eight cycles. Every transaction in flight is abandoned, also on the
-memory ports (see `Ports`_). This includes a transfer that a port accepts in
-the two cycles between the first edge that samples ``rst_n`` low and the first
-reset edge, because the logic behind the port still runs in those cycles.
+memory ports (see `Ports`_).
 
-No port completes a handshake at a reset edge. The outputs follow the reset
-edges as the table gives.
+The ports close before the logic behind them is reset. The outputs in the
+table are low in the two cycles after every edge that samples ``rst_n`` low,
+so no handshake completes in those cycles, although the logic still runs in
+the first of them. No port completes a handshake at a reset edge, and no port
+shows state from before a reset.
 
 .. list-table::
    :header-rows: 1
 
-   * - Outputs
-     - Low in
-   * - ``awready``, ``wready`` and ``arready`` of every slave port, ``bready``
-       and ``rready`` of every memory port
-     - every cycle that ends in a reset edge
-   * - ``pready``
-     - every cycle that ends in a reset edge, and the cycle after a reset edge
-   * - ``bvalid`` and ``rvalid`` of every slave port, ``awvalid``,
-       ``wvalid`` and ``arvalid`` of every memory port, ``irq``
-     - every cycle after a reset edge
+   * - Port
+     - Outputs low in the two cycles after every edge that samples ``rst_n``
+       low
+   * - Slave ports
+     - ``awready``, ``wready``, ``arready``, ``bvalid``, ``rvalid``
+   * - Memory ports
+     - ``awvalid``, ``wvalid``, ``arvalid``, ``bready``, ``rready``
+   * - APB port and interrupt
+     - ``pready``, ``irq``
 
-From an unknown state, the readys and ``pready`` are known from the cycle that
-ends in the first reset edge, and the valids, ``pslverr`` and ``irq`` from the
-cycle after it. Outside reset the memory ports' ``bready`` and ``rready`` are
-high.
+From an unknown state, these outputs are known from the cycle that starts at
+the first edge that samples ``rst_n`` low, and ``pslverr`` from the cycle
+after the first reset edge. Outside reset the memory ports' ``bready`` and
+``rready`` are high.
 
-An APB transfer that meets a reset edge waits in its access phase with
-``pready`` low. The block decodes a transfer in its setup phase, and decodes
-it again in the first access cycle after a reset edge, because a decision
-taken at a reset edge is lost. The transfer then completes after the reset
-as any other transfer does, with the register contents of the cycle in which
-it was decoded. The master must hold ``paddr``, ``pwrite``, ``pwdata`` and
-``pstrb`` through the access phase, as APB requires.
+An APB transfer that meets a reset waits in its access phase with ``pready``
+low. The block decodes a transfer in its setup phase, and decodes it again in
+the first access cycle after a reset edge, because a decision taken at a reset
+edge is lost. The transfer then completes after the reset as any other
+transfer does, with the register contents of the cycle in which it was
+decoded. The master must hold ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb``
+through the access phase, as APB requires.
 
 After reset each slice writes every state row invalid and every history
 counter to 1. Cycle 0 below is the cycle that starts at the first edge that
-samples ``rst_n`` high. The last reset edge ends cycle 0, and the logic runs
-from the edge that ends cycle 1. ``bready`` and ``rready`` of the memory ports
-are high from cycle 1 and ``pready`` from cycle 2. An APB transfer whose setup
-phase is in cycle 0 or 1 therefore completes in cycle 2, the first cycle
-whose closing edge samples ``psel``, ``penable`` and ``pready`` high, and one
-whose setup phase is in cycle 2 completes in cycle 3. The slave ports accept
-nothing until every slice has finished (``INIT_STATUS``). An AR or AW held
-valid from cycle 0 is accepted in cycle ``max(NUM_SETS, HIST_ENTRIES / 32) +
-3``, the cycle whose closing edge samples both ``valid`` and ``ready`` high.
-A maintenance start is refused until ``INIT_STATUS`` bit 0 is set, and a reset
-abandons a running maintenance operation.
+samples ``rst_n`` high. The outputs in the table are low up to cycle 0. The
+last reset edge ends cycle 0, and the logic runs from the edge that ends
+cycle 1. In cycle 1 the logic is in its reset state, so the valids, ``irq``,
+the slave port readys and ``pready`` are low, and ``bready`` and ``rready`` of
+the memory ports are high. ``pready`` is high from cycle 2. An APB transfer
+whose setup phase is in cycle 0 or 1 therefore completes in cycle 2, the first
+cycle whose closing edge samples ``psel``, ``penable`` and ``pready`` high,
+and one whose setup phase is in cycle 2 completes in cycle 3. The slave ports
+accept nothing until every slice has finished (``INIT_STATUS``). An AR or AW
+held valid from cycle 0 is accepted in cycle ``max(NUM_SETS, HIST_ENTRIES /
+32) + 3``, the cycle whose closing edge samples both ``valid`` and ``ready``
+high. A maintenance start is refused until ``INIT_STATUS`` bit 0 is set, and a
+reset abandons a running maintenance operation.
 
 When ``rst_n`` is low at one edge only, that edge starts the cycle before
-cycle 0, and the edge that ends cycle 0 is the only reset edge. The block then
-runs through cycle 0 with its state from before the reset, the readys above
-are low in cycle 0, and the valids and ``irq`` are low from cycle 1. Every
-figure counted from cycle 0 above holds for this case too.
+cycle 0, and the edge that ends cycle 0 is the only reset edge. Every rule and
+figure above holds for this case too.
 
 Commit record
 -------------

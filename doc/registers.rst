@@ -1,5 +1,5 @@
 The register block is an APB4 slave with no wait states outside reset.
-``pready`` is high in every cycle but those around a reset edge (see `Reset and
+``pready`` is high in every cycle but those around a reset (see `Reset and
 initialization`_), so each transfer takes one setup and one access cycle. The
 block decodes the address and samples the read data in the setup phase, and
 returns them, with ``pslverr``, in the access phase. A read therefore returns
