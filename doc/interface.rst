@@ -949,8 +949,12 @@ Commit record
 Each slice exposes the record of the operation that leaves its decision stage
 in every cycle. It is the testbench's observation point and has no port. The
 signals are ``commit_valid`` and ``commit`` in instance
-``g_slice[s].u_slice`` of ``bw_llc``. ``commit`` is a packed
-``bw_pkg::commit_t``, most significant field first:
+``g_slice[s].u_slice`` of ``bw_llc``. Because the logic runs until the first
+reset edge, ``commit_valid`` can be high in the two cycles after the first
+edge that samples ``rst_n`` low. Those records belong to operations that the
+reset abandons, and after a reset of one cycle they fall in the cycle before
+cycle 0 and in cycle 0. ``commit`` is a packed ``bw_pkg::commit_t``, most
+significant field first:
 
 .. list-table::
    :header-rows: 1
