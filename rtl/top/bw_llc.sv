@@ -158,6 +158,12 @@ module bw_llc
       .rst_n_copy({maint_rst_n, regs_rst_n, own_rst_n})
   );
 
+  // Close the ports in the two cycles after every low sample of the reset
+  // The logic still runs in the first cycle, and after a reset of one cycle it runs the second on its
+  // state from before the reset, so none of it may reach a port.
+  logic ports_open;
+  assign ports_open = edge_rst_n && own_rst_n;
+
   // Register the issued counts once
   count_t [NUM_CORES-1:0] issued_q;
 
@@ -170,6 +176,8 @@ module bw_llc
   end
 
   // Configuration and status
+  logic regs_pready;
+  logic regs_irq;
   cfg_t cfg;
   logic [NUM_REQUESTERS-1:0][PART_W-1:0] part_map_q;
   logic init_done;
@@ -207,7 +215,7 @@ module bw_llc
       .pstrb(pstrb),
       .pprot(pprot),
       .prdata(prdata),
-      .pready(pready),
+      .pready(regs_pready),
       .pslverr(pslverr),
       .cfg(cfg),
       .slice_status(slice_status),
@@ -216,7 +224,7 @@ module bw_llc
       .data_err(data_err),
       .wb_err(wb_err),
       .init_done(init_done),
-      .irq(irq),
+      .irq(regs_irq),
       .maint_start(maint_start),
       .maint_op(maint_op),
       .maint_scope(maint_scope),
@@ -280,6 +288,10 @@ module bw_llc
   bw_rsp_if port_rsp[NUM_PORTS] ();
   bw_axi_mem_if mem[NUM_SLICES] ();
 
+  // Close the APB port and the interrupt with the others
+  assign pready = regs_pready && ports_open;
+  assign irq = regs_irq && ports_open;
+
   // Slave ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     bw_req_if xbar_out[NUM_SLICES] ();
@@ -299,7 +311,7 @@ module bw_llc
 
     // Flatten the slave port
     assign slave[p].awvalid = s_axi_awvalid[p];
-    assign s_axi_awready[p] = slave[p].awready;
+    assign s_axi_awready[p] = slave[p].awready && ports_open;
     assign slave[p].awid = s_axi_awid[p];
     assign slave[p].awaddr = s_axi_awaddr[p];
     assign slave[p].awlen = s_axi_awlen[p];
@@ -307,23 +319,23 @@ module bw_llc
     assign slave[p].awburst = s_axi_awburst[p];
     assign slave[p].awuser = s_axi_awuser[p];
     assign slave[p].wvalid = s_axi_wvalid[p];
-    assign s_axi_wready[p] = slave[p].wready;
+    assign s_axi_wready[p] = slave[p].wready && ports_open;
     assign slave[p].wdata = s_axi_wdata[p];
     assign slave[p].wstrb = s_axi_wstrb[p];
     assign slave[p].wlast = s_axi_wlast[p];
-    assign s_axi_bvalid[p] = slave[p].bvalid;
+    assign s_axi_bvalid[p] = slave[p].bvalid && ports_open;
     assign slave[p].bready = s_axi_bready[p];
     assign s_axi_bid[p] = slave[p].bid;
     assign s_axi_bresp[p] = slave[p].bresp;
     assign slave[p].arvalid = s_axi_arvalid[p];
-    assign s_axi_arready[p] = slave[p].arready;
+    assign s_axi_arready[p] = slave[p].arready && ports_open;
     assign slave[p].arid = s_axi_arid[p];
     assign slave[p].araddr = s_axi_araddr[p];
     assign slave[p].arlen = s_axi_arlen[p];
     assign slave[p].arsize = s_axi_arsize[p];
     assign slave[p].arburst = s_axi_arburst[p];
     assign slave[p].aruser = s_axi_aruser[p];
-    assign s_axi_rvalid[p] = slave[p].rvalid;
+    assign s_axi_rvalid[p] = slave[p].rvalid && ports_open;
     assign slave[p].rready = s_axi_rready[p];
     assign s_axi_rid[p] = slave[p].rid;
     assign s_axi_rdata[p] = slave[p].rdata;
@@ -435,7 +447,7 @@ module bw_llc
     );
 
     // Flatten the memory port
-    assign m_axi_awvalid[s] = mem[s].awvalid;
+    assign m_axi_awvalid[s] = mem[s].awvalid && ports_open;
     assign mem[s].awready = m_axi_awready[s];
     assign m_axi_awid[s] = mem[s].awid;
     assign m_axi_awaddr[s] = mem[s].awaddr;
@@ -447,16 +459,16 @@ module bw_llc
     assign m_axi_awprot[s] = MEM_PROT;
     assign m_axi_awqos[s] = '0;
     assign m_axi_awregion[s] = '0;
-    assign m_axi_wvalid[s] = mem[s].wvalid;
+    assign m_axi_wvalid[s] = mem[s].wvalid && ports_open;
     assign mem[s].wready = m_axi_wready[s];
     assign m_axi_wdata[s] = mem[s].wdata;
     assign m_axi_wstrb[s] = mem[s].wstrb;
     assign m_axi_wlast[s] = mem[s].wlast;
     assign mem[s].bvalid = m_axi_bvalid[s];
-    assign m_axi_bready[s] = mem[s].bready;
+    assign m_axi_bready[s] = mem[s].bready && ports_open;
     assign mem[s].bid = m_axi_bid[s];
     assign mem[s].bresp = m_axi_bresp[s];
-    assign m_axi_arvalid[s] = mem[s].arvalid;
+    assign m_axi_arvalid[s] = mem[s].arvalid && ports_open;
     assign mem[s].arready = m_axi_arready[s];
     assign m_axi_arid[s] = mem[s].arid;
     assign m_axi_araddr[s] = mem[s].araddr;
@@ -469,7 +481,7 @@ module bw_llc
     assign m_axi_arqos[s] = '0;
     assign m_axi_arregion[s] = '0;
     assign mem[s].rvalid = m_axi_rvalid[s];
-    assign m_axi_rready[s] = mem[s].rready;
+    assign m_axi_rready[s] = mem[s].rready && ports_open;
     assign mem[s].rid = m_axi_rid[s];
     assign mem[s].rdata = m_axi_rdata[s];
     assign mem[s].rresp = m_axi_rresp[s];
