@@ -911,8 +911,8 @@ shows state from before a reset.
      - ``pready``, ``irq``
 
 From an unknown state, these outputs are known from the cycle that starts at
-the first edge that samples ``rst_n`` low, and ``pslverr`` from the cycle
-after the first reset edge. Outside reset the memory ports' ``bready`` and
+the first edge that samples ``rst_n`` low, and ``rlast`` and ``pslverr`` from
+the cycle after the first reset edge. Outside reset the memory ports' ``bready`` and
 ``rready`` are high.
 
 An APB transfer that meets a reset waits in its access phase with ``pready``
