@@ -367,8 +367,10 @@ The layout runs of the 256 KiB slice for the release showed the case below.
      - high
      - ``rst_n`` feeds one register at the block's edge, and every unit takes
        a registered copy of it (``bw_reset_pipe``), so the other reset paths
-       run between registers. The specification gives the reset latency of
-       two cycles and what every port does in reset.
+       run between registers. The top level closes every handshake output
+       in the two cycles after each low sample of ``rst_n``, while the logic
+       still runs. The specification gives the reset latency of two cycles
+       and what every port does in reset.
      - ``make netlist-reset`` (``rst_n`` drives one register pin of the
        ``llc_min`` netlist, and every control output is known after reset
        from x). ``top_reset`` follows the former reset timing and fails until

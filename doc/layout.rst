@@ -830,14 +830,17 @@ passing runs the memory-side ID and address outputs (``m_axi_awid``, ``m_axi_awa
 valid was low, and the slave-side IDs, responses and ``prdata`` were known at
 the end.
 
-On the RTL of commit ``e72ebb0``, with the registered reset copies
+On the RTL of commit ``12a825d``, with the registered reset copies and the
+ports closed in the two cycles after each low sample of ``rst_n``
 (microarchitecture guide, section "Reset distribution"), ``make
-synth-llc_min`` met the clock by 288.7 ps and ``make netlist-reset`` passed
-with every control output known in all 400 cycles. In that netlist ``rst_n`` drives one register pin. A run of the reset
-check by hand with ``RESET_CYCLES=1`` found the valids, ``rlast``,
-``pslverr`` and ``irq`` unknown in cycle 0 and every control output known
-from cycle 1 on, as the specification gives for a reset of one cycle from an
-unknown state. ``make netlist-top`` was not run on this netlist.
+synth-llc_min`` met the clock by 245.0 ps and ``make netlist-reset`` passed
+with every control output known in all 400 cycles. In that netlist ``rst_n``
+drives one register pin. A run of the reset check by hand with
+``RESET_CYCLES=1`` found every handshake output, ``pready`` and ``irq`` known
+in all 400 cycles, and ``rlast`` and ``pslverr`` unknown in cycle 0 only, as
+the specification gives for a reset of one cycle from an unknown state, so
+the check reported a failure. ``make netlist-top`` was not run on this
+netlist.
 
 The top-level check was also run by hand on a netlist synthesized from a copy
 of the RTL with the bug below, to show that it fails on a data fault. The bug

@@ -170,15 +170,23 @@ input path with 20 ps of minimum input delay against a clock tree of 623 to
 section "Results").
 
 The ports must not complete a handshake at an edge that resets the logic
-behind them. The readys that the RTL builds with the reset (``arready`` and
-``awready`` of the ingress, ``wready`` of the write collector) therefore read
-the unit's copy, which is low in exactly the cycles that end in such an edge.
+behind them, and must not show state from before a reset. The top level
+therefore closes every handshake output and ``irq`` with ``ports_open``, the
+AND of ``u_reset_edge`` and the top's own copy, which is low in the two cycles
+after every low sample of ``rst_n``. The logic still runs in the first of
+those cycles, and after a reset of one cycle it runs in the second on its
+state from before the reset, so without the gate a port could offer an old
+transfer to a master that has already left reset. Inside the units, the
+readys that the RTL builds with the reset (``arready`` and ``awready`` of the
+ingress, ``wready`` of the write collector) read the unit's copy, and
 ``bready`` and ``rready`` of the memory port are the write-back unit's copy
-itself. The register block holds ``pready`` low in those cycles and in the
-cycle after one (``ready_q``). Because a reset edge clears the decision
-registered in the setup phase, the block decodes again in an access cycle
-that has ``ready_q`` low, so a stalled transfer completes normally after the
-reset.
+itself. The register block holds ``pready`` low in every cycle that ends in a
+reset edge and in the cycle after one (``ready_q``). Because a reset edge
+clears the decision registered in the setup phase, the block decodes again in
+an access cycle that has ``ready_q`` low, so a stalled transfer completes
+normally after the reset. A transfer that a unit takes while ``ports_open``
+is low is not seen by the other side, and the reset edge that follows clears
+it.
 
 Synthesis joins copies that hold the same value. In ``make synth-llc_min``
 the 21 copies of the min build came out as two registers behind
