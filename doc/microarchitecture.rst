@@ -188,10 +188,10 @@ normally after the reset. A transfer that a unit takes while ``ports_open``
 is low is not seen by the other side, and the reset edge that follows clears
 it.
 
-Synthesis joins copies that hold the same value. In ``make synth-llc_min``
-the 21 copies of the min build came out as two registers behind
-``u_reset_edge``, each driving a buffer tree, and ``rst_n`` fed that one
-register. The resets still run between registers, so the hold problem above
+Synthesis joins copies that hold the same value. In two runs of ``make
+synth-llc_min`` on commits ``e72ebb0`` and ``12a825d``, the 21 copies of the
+min build came out as two and as four registers behind ``u_reset_edge``, each
+driving a buffer tree, and ``rst_n`` fed that one register. The resets still run between registers, so the hold problem above
 does not come back, but the copies are not placed near their units.
 
 Ingress
