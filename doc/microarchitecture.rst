@@ -136,8 +136,7 @@ unit takes its reset from a second register that copies the output of the
 first, so every reset path but the one from the port runs between registers
 and is timed as data. The copies are instances of ``bw_reset_pipe``
 (``common/bw_reset_pipe.sv``), registers with no reset of their own. The
-table lists where they sit. Each unit takes its copy on its own ``rst_n``
-port, so no unit has a port of its own for the reset.
+table lists where they sit. Each unit takes its copy on its ``rst_n`` port.
 
 .. list-table::
    :header-rows: 1
@@ -180,19 +179,19 @@ transfer to a master that has already left reset. Inside the units, the
 readys that the RTL builds with the reset (``arready`` and ``awready`` of the
 ingress, ``wready`` of the write collector) read the unit's copy, and
 ``bready`` and ``rready`` of the memory port are the write-back unit's copy
-itself. The register block holds ``pready`` low in every cycle that ends in a
-reset edge and in the cycle after one (``ready_q``). Because a reset edge
-clears the decision registered in the setup phase, the block decodes again in
-an access cycle that has ``ready_q`` low, so a stalled transfer completes
-normally after the reset. A transfer that a unit takes while ``ports_open``
-is low is not seen by the other side, and the reset edge that follows clears
-it.
+itself. The register block holds ``pready`` low while its copy is low and in
+the cycle after (``ready_q``). Because the reset clears the decision
+registered in the setup phase, the block decodes again in an access cycle that
+has ``ready_q`` low, so a stalled transfer completes normally after the reset.
+A transfer that a unit takes while ``ports_open`` is low is not seen by the
+other side, and the reset that follows clears it.
 
 Synthesis joins copies that hold the same value. In two runs of ``make
 synth-llc_min`` on commits ``e72ebb0`` and ``12a825d``, the 21 copies of the
 min build came out as two and as four registers behind ``u_reset_edge``, each
-driving a buffer tree, and ``rst_n`` fed that one register. The resets still run between registers, so the hold problem above
-does not come back, but the copies are not placed near their units.
+driving a buffer tree, and ``rst_n`` fed that one register. The resets still
+run between registers, so the hold problem above does not come back, but the
+copies are not placed near their units.
 
 Ingress
 ~~~~~~~
