@@ -373,6 +373,7 @@ The layout runs of the 256 KiB slice for the release showed the case below.
        and what every port does in reset.
      - ``make netlist-reset`` (``rst_n`` drives one register pin of the
        ``llc_min`` netlist, and every control output is known after reset
-       from x). ``top_reset`` follows the former reset timing and fails until
-       it is brought to the specification. No layout has run on this RTL, so
+       from x). ``top_basic`` passes on the min build in ``make four-state``
+       with every bound checker. ``top_reset`` follows the former reset
+       timing and fails until it is brought to the specification. No layout has run on this RTL, so
        the hold figures of the fix are not known.
