@@ -402,3 +402,36 @@ design.
      - The counters form a new register array at 0x1200 + 8p, and the
        existing block keeps its offsets.
      - ``top_stash::stash_counters_of_every_partition``
+
+Release sign-off
+----------------
+
+The layout runs of the 256 KiB slice for the release showed the case below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``rst_n`` reaches almost every register straight from the port. In
+       the third to sixth layout runs, 72,271 to 72,825 of the slice's
+       76,584 registers failed hold after the clock tree, because each reset
+       was an input path with 20 ps of minimum input delay against a clock
+       tree of 623 to 794 ps, and the repair added 86,236 to 91,200 hold
+       buffers in every run.
+     - high
+     - ``rst_n`` feeds one register at the block's edge, and every unit takes
+       a registered copy of it (``bw_reset_pipe``), so the other reset paths
+       run between registers. The top level closes every handshake output
+       in the two cycles after each low sample of ``rst_n``, while the logic
+       still runs. The specification gives the reset latency of two cycles
+       and what every port does in reset.
+     - ``make netlist-reset`` (``rst_n`` drives one register pin of the
+       ``llc_min`` netlist, and every control output is known after reset
+       from x). ``top_basic`` passes on the min build in ``make four-state``
+       with every bound checker. ``top_reset`` follows the former reset
+       timing and fails until it is brought to the specification. No layout has run on this RTL, so
+       the hold figures of the fix are not known.

@@ -15,6 +15,16 @@ stay black boxes and are timed by their Liberty models from the ASAP7
 platform of OpenROAD-flow-scripts. The synthesis tool and its scripts are
 described in the document "Tools", section "Synthesis".
 
+The reset input ``rst_n`` has the same input delays as the data inputs and
+no constraint of its own. It feeds only the reset register at the block's edge,
+or the slice's copy registers when a slice is synthesized alone, and every
+other reset path starts at a registered copy (microarchitecture guide, section
+"Reset distribution"). Reset paths are therefore timed between registers,
+with a full period for setup, and hold is checked on them as on any data path
+between registers. Runs on RTL before that change, such as the
+``slice_256k`` run whose worst path started at ``rst_n``, timed every reset
+as an input path.
+
 Running synthesis
 -----------------
 
@@ -639,6 +649,15 @@ stash signal, and stage C, whose logic the change does not touch, lost about
 +296.4 ps to +567.1 ps. The loss is therefore thought to be variation of the
 synthesis rather than a cost of the stash logic, but only these two runs were
 made, so this is not shown. Every unit still meets the clock.
+
+``make synth-slice_256k`` on the RTL of commit ``e72ebb0``, with the
+registered reset copies, gave 174,466 um² and a worst slack of +277.3 ps,
+from ``u_cost.u_period.high_count_q`` into ``u_cost.u_period.threshold_q``.
+Synthesis joined the slice's six reset copies into one register
+(``u_reset.rst_n_copy[0]``), and its data pin is the only load of ``rst_n``.
+Every reset path of this run therefore starts at that register and has at
+least +277.3 ps. Stage C had +540.8 ps, its victim sort +540.8 ps and stage D
++391.9 ps. This netlist has not been laid out.
 
 Not run
 -------
