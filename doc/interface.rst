@@ -145,11 +145,10 @@ The memory may answer reads and writes in any order across IDs and may
 interleave the R beats of different IDs. The W beats of a memory port follow
 its AW order without interleaving, and a beat may be offered before its AW
 handshake. A read of a line is issued only after the B of every earlier
-write of that line has arrived (see `Write-back buffer`_). Every R and B must
-answer a request that the port issued since the last reset, with that
-request's ID. Any other response, such as a late answer to a request from
-before a reset, has no specified outcome, so the memory must be reset with
-the block.
+write of that line has arrived (see `Write-back buffer`_). An R beat or a B
+that no request of the port waits for, such as a late answer to a request
+from before a reset, is dropped and logged (see `Unexpected memory
+responses`_).
 
 .. list-table:: APB4 port
    :header-rows: 1
@@ -601,6 +600,59 @@ detected, counted or logged, and the slice uses the row as it finds it:
    * - ``cost``, ``part``
      - Taken as written by the next victim choice, and the next eviction
        takes occupancy from the partition now recorded
+
+Unexpected memory responses
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each slice keeps in registers which of its miss entries wait for read data
+and which of its write-back entries wait for a B. A miss entry waits for read
+data from the cycle after its AR handshake until its second R beat has
+arrived. A write-back entry waits for its B from the cycle after the later of
+its AW handshake and the handshake of its second W beat, until its B arrives.
+A memory that follows the AXI4 rules answers only inside these windows.
+
+An R beat is taken when ``rid`` names a miss entry that waits for read data.
+The first beat taken for the entry holds bytes 0 to 31 of the line, and the
+second holds bytes 32 to 63, completes the line and ends the wait. ``rlast``
+is not used. A first beat with ``rlast`` high is taken as the lower half and
+the entry still waits for its second beat, and a second beat with ``rlast``
+low completes the line. ``rresp`` of a taken beat poisons its half of the line
+as described in `Data errors`_. A B is taken when ``bid`` names a write-back
+entry that waits for its B.
+
+Every other R beat and B is unexpected, for example:
+
+* an ``rid`` at or above ``NUM_MSHRS``, or a ``bid`` at or above 16,
+* an R beat for a miss entry that is free, that takes its line from a
+  write-back entry, a self-fill or a full-line write, or whose AR has not
+  completed its handshake,
+* a third or later R beat for one AR,
+* a B for a write-back entry that is free or still waits for its data, a B
+  that comes before both the AW and the second W beat of the entry's write
+  have completed their handshakes, and a second B for one write.
+
+An unexpected response is dropped and changes no state of the slice. No fill
+buffer, miss entry, write-back entry, order queue or fill queue takes it, and
+its ``rdata``, ``rresp``, ``rlast`` and ``bresp`` are ignored, so a dropped
+beat poisons no word and a dropped B logs no write-back error. The slice
+reports it in the cycle after its handshake (``rready`` and ``bready`` are
+always high), and one slice can report an R beat and a B in the same cycle.
+Each report is counted in ``STRAY_COUNT``, the first is captured in
+``STRAY_FIRST`` with the slice, the channel and the ID, and ``IRQ_STATUS``
+bit 4 is set. The register section "Error log" gives the timing.
+
+Because a dropped response changes nothing, a miss entry never has more than
+one read order, one copy order or one queued fill, and a write-back entry
+never more than one write order. No fill queue or order queue of a slice can
+therefore overflow, whatever the memory sends.
+
+The check goes by ID alone. A late response whose ID names an entry that
+waits again is taken as that entry's answer. Its data fills the line, or its
+B frees the write-back entry while the write is still in flight, so a later
+read of the line may reach memory before the write. The real answer then
+arrives as an unexpected response and is logged. A logged unexpected
+response can therefore mean that data was lost, and the memory should still
+be reset with the block.
 
 Error injection for testing
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -218,6 +218,23 @@ Register map
      - W1C
      - 0
      - Tag error log flags, see below
+   * - 0x174
+     - ``STRAY_COUNT``
+     - RW
+     - 0
+     - Unexpected memory responses (R beats and Bs), saturating. A write
+       clears the count.
+   * - 0x178
+     - ``STRAY_FIRST``
+     - RO
+     - 0
+     - First unexpected memory response: bits 5:0 ID, bit 8 channel (0 R,
+       1 B), bits 14:12 slice
+   * - 0x17C
+     - ``STRAY_STATUS``
+     - W1C
+     - 0
+     - Unexpected response log flags, see below
    * - 0x1000 + 32p
      - partition counters
      - RO
@@ -295,6 +312,8 @@ changes ``irq`` in the first cycle after the access phase.
      - A maintenance operation is done
    * - 3
      - An uncorrectable tag error was found
+   * - 4
+     - An unexpected memory response was dropped
 
 Maintenance registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -345,17 +364,19 @@ abandons a running operation and clears every maintenance register.
 Error log
 ~~~~~~~~~
 
-The log keeps data errors, tag errors and write-back errors apart. The
-interface specification, section "Memory errors and ECC", says which errors
-are counted and when a slice reports them. Each kind has its own capture of
-the first error, which it keeps until you clear its valid bit:
-``ERR_FIRST_LOC`` for uncorrectable data words, ``TAG_FIRST_LOC`` for
-uncorrectable tags and ``WB_ERR_ADDR`` for write-back errors.
+The log keeps data errors, tag errors, write-back errors and unexpected
+memory responses apart. The interface specification, section "Memory errors
+and ECC", says which errors are counted and when a slice reports them. Each
+kind has its own capture of the first error, which it keeps until you clear
+its valid bit: ``ERR_FIRST_LOC`` for uncorrectable data words,
+``TAG_FIRST_LOC`` for uncorrectable tags, ``WB_ERR_ADDR`` for write-back
+errors and ``STRAY_FIRST`` for unexpected responses.
 
 The counts add every error that every slice reports in a cycle, and they
 saturate at 0xFFFF_FFFF. When several errors of one kind are reported in one
 cycle, the capture takes the one from the lowest-numbered slice, and within
-that slice's report the lowest-numbered word. A capture whose valid bit is
+that slice's report the lowest-numbered word, or the R beat before the B. A
+capture whose valid bit is
 set takes no error. The overflow bit of a kind is set when an error of that
 kind is counted and not captured, and only then: either another error of the
 same cycle was captured or the valid bit was already set. An error reported
@@ -370,8 +391,9 @@ captured. When an overflow and a write that clears its bit meet in one
 cycle, the bit stays set.
 
 Any accepted write to a count clears the whole count, whatever ``pwdata`` and
-``pstrb`` hold. Writes to the counts and to ``ERR_STATUS`` and
-``TAG_ERR_STATUS`` act in the first cycle after the access phase. A write to a count that meets an increment in the same cycle
+``pstrb`` hold. Writes to the counts and to ``ERR_STATUS``,
+``TAG_ERR_STATUS`` and ``STRAY_STATUS`` act in the first cycle after the
+access phase. A write to a count that meets an increment in the same cycle
 leaves the increment in the count.
 
 A write-back is reported once, in the cycle after its B handshake, when it
@@ -428,6 +450,28 @@ write-back had.
      - ``TAG_OVERFLOW``
      - W1C
      - An uncorrectable tag error was not logged
+
+An unexpected memory response is reported once, in the cycle after its
+handshake, and a slice can report an R beat and a B in one cycle, which count
+as two. ``STRAY_COUNT`` counts each of them, including those that the capture
+does not take.
+
+.. list-table:: ``STRAY_STATUS`` bits
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Access
+     - Meaning
+   * - 0
+     - ``STRAY_VALID``
+     - W1C
+     - ``STRAY_FIRST`` holds a response. Clearing it lets the next one be
+       logged.
+   * - 1
+     - ``STRAY_OVERFLOW``
+     - W1C
+     - An unexpected response was not logged
 
 Partition counters
 ~~~~~~~~~~~~~~~~~~
