@@ -74,6 +74,7 @@
 #define BW_LLC_IRQ_ECC_UNCORR               0x00000002u
 #define BW_LLC_IRQ_MAINT_DONE               0x00000004u
 #define BW_LLC_IRQ_TAG_UNCORR               0x00000008u
+#define BW_LLC_IRQ_STRAY                    0x00000010u
 #define BW_LLC_IRQ_STATUS_RESET             0x00000000u
 #define BW_LLC_IRQ_ENABLE_RESET             0x00000000u
 
@@ -194,6 +195,23 @@
 #define BW_LLC_TAG_ERR_STATUS_VALID         0x00000001u
 #define BW_LLC_TAG_ERR_STATUS_OVERFLOW      0x00000002u
 #define BW_LLC_TAG_ERR_STATUS_RESET         0x00000000u
+
+/* Unexpected memory responses */
+#define BW_LLC_STRAY_COUNT                  0x0174u
+#define BW_LLC_STRAY_COUNT_RESET            0x00000000u
+
+#define BW_LLC_STRAY_FIRST                  0x0178u
+#define BW_LLC_STRAY_FIRST_ID_SHIFT         0u
+#define BW_LLC_STRAY_FIRST_ID_MASK          0x0000003Fu
+#define BW_LLC_STRAY_FIRST_B                0x00000100u
+#define BW_LLC_STRAY_FIRST_SLICE_SHIFT      12u
+#define BW_LLC_STRAY_FIRST_SLICE_MASK       0x00007000u
+#define BW_LLC_STRAY_FIRST_RESET            0x00000000u
+
+#define BW_LLC_STRAY_STATUS                 0x017Cu
+#define BW_LLC_STRAY_STATUS_VALID           0x00000001u
+#define BW_LLC_STRAY_STATUS_OVERFLOW        0x00000002u
+#define BW_LLC_STRAY_STATUS_RESET           0x00000000u
 
 /* Per-partition counters; read LO before HI */
 #define BW_LLC_PART_CNT_BASE                0x1000u

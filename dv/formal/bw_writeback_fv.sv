@@ -37,6 +37,7 @@ module bw_writeback_fv
   bw_fb_wr_if fb ();
   bw_axi_mem_if mem ();
   wb_err_t wb_err;
+  mem_stray_t stray;
   logic [WB_ENTRIES-1:0] busy;
 
   // Use a few lines only
@@ -78,6 +79,7 @@ module bw_writeback_fv
       .fb    (fb),
       .mem   (mem),
       .wb_err(wb_err),
+      .stray (stray),
       .busy  (busy)
   );
 

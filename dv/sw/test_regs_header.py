@@ -153,6 +153,9 @@ DESCRIBED_FIELDS = [
     ("TAG_FIRST_LOC", "TAG_FIRST_LOC_SLICE", 26, 24, "26:24 slice"),
     ("TAG_FIRST_LOC", "TAG_FIRST_LOC_DIRTY", 28, 28, "bit 28 the dropped line was dirty"),
     ("TAG_FIRST_SYND", "TAG_FIRST_SYND", 7, 0, "Bits 7:0, syndrome"),
+    ("STRAY_FIRST", "STRAY_FIRST_ID", 5, 0, "bits 5:0 ID"),
+    ("STRAY_FIRST", "STRAY_FIRST_B", 8, 8, "bit 8 channel (0 R,"),
+    ("STRAY_FIRST", "STRAY_FIRST_SLICE", 14, 12, "bits 14:12 slice"),
 ]
 
 
@@ -190,7 +193,8 @@ def test_build_fields():
 
 
 IRQ_NAMES = {"write-back": "WB_ERR", "uncorrectable data error": "ECC_UNCORR",
-             "maintenance operation is done": "MAINT_DONE", "uncorrectable tag error": "TAG_UNCORR"}
+             "maintenance operation is done": "MAINT_DONE", "uncorrectable tag error": "TAG_UNCORR",
+             "unexpected memory response": "STRAY"}
 
 
 def test_irq_bits():
@@ -215,7 +219,8 @@ def test_maint_cmd_fields():
             assert header(PREFIX + "MAINT_" + MAINT_VALUES[word]) == int(number), f"MAINT_CMD {word} differs"
 
 
-@pytest.mark.parametrize("register, drop", [("ERR_STATUS", ""), ("TAG_ERR_STATUS", "TAG_")])
+@pytest.mark.parametrize("register, drop", [("ERR_STATUS", ""), ("TAG_ERR_STATUS", "TAG_"),
+                                            ("STRAY_STATUS", "STRAY_")])
 def test_status_bits(register, drop):
     rows = table(f"``{register}`` bits")
     for bit, name, _, _ in rows:

@@ -208,6 +208,14 @@ package bw_pkg;
     line_addr_t line;
   } wb_err_t;
 
+  // Memory responses that no entry waits for, dropped and logged
+  typedef struct packed {
+    logic r_valid;
+    logic [MEM_ID_W-1:0] r_id;
+    logic b_valid;
+    logic [MEM_ID_W-1:0] b_id;
+  } mem_stray_t;
+
   // Commit record outcomes
   typedef enum logic [2:0] {
     OP_READ  = 3'd0,
@@ -351,6 +359,9 @@ package bw_pkg;
   localparam logic [15:0] REG_TAG_FIRST_LOC = 16'h0168;
   localparam logic [15:0] REG_TAG_FIRST_SYND = 16'h016C;
   localparam logic [15:0] REG_TAG_ERR_STATUS = 16'h0170;
+  localparam logic [15:0] REG_STRAY_COUNT = 16'h0174;
+  localparam logic [15:0] REG_STRAY_FIRST = 16'h0178;
+  localparam logic [15:0] REG_STRAY_STATUS = 16'h017C;
   localparam logic [15:0] REG_PART_CNT_BASE = 16'h1000;
   localparam int unsigned PART_CNT_STRIDE = 32;
   localparam logic [31:0] ID_VALUE = 32'h4257_4C43;

@@ -26,6 +26,7 @@ module bw_regs #(
     input bw_pkg::tag_err_t [NUM_SLICES-1:0] tag_err,
     input bw_pkg::data_err_t [NUM_SLICES-1:0] data_err,
     input bw_pkg::wb_err_t [NUM_SLICES-1:0] wb_err,
+    input bw_pkg::mem_stray_t [NUM_SLICES-1:0] stray,
     output logic init_done,
     output logic irq,
 
@@ -42,11 +43,12 @@ module bw_regs #(
 
   import bw_pkg::*;
 
-  localparam int unsigned IRQ_BITS = 4;
+  localparam int unsigned IRQ_BITS = 5;
   localparam int unsigned IRQ_WB_ERR = 0;
   localparam int unsigned IRQ_ECC_UNCORR = 1;
   localparam int unsigned IRQ_MAINT_DONE = 2;
   localparam int unsigned IRQ_TAG_UNCORR = 3;
+  localparam int unsigned IRQ_STRAY = 4;
   localparam logic [NUM_WAYS-1:0] WAYS_ALL = '1;
   localparam logic [MAX_WAYS-1:0] WAYS_IMPLEMENTED = MAX_WAYS'(WAYS_ALL);
   localparam int unsigned MAP_FIELDS = 32 / PART_W;
@@ -85,7 +87,9 @@ module bw_regs #(
     TARGET_MAINT,
     TARGET_TAG_CORR,
     TARGET_TAG_UNCORR,
-    TARGET_TAG_STATUS
+    TARGET_TAG_STATUS,
+    TARGET_STRAY_COUNT,
+    TARGET_STRAY_STATUS
   } target_e;
 
   // Hold the stored registers
@@ -153,6 +157,12 @@ module bw_regs #(
   logic uncorrectable_event;
   logic tag_event;
   logic wb_event;
+  logic clear_stray;
+  logic [31:0] stray_status_clear;
+  logic [31:0] stray_count;
+  logic [31:0] stray_first;
+  logic [31:0] stray_status;
+  logic stray_event;
 
   bw_regs_counters #(
       .NUM_SLICES(NUM_SLICES),
@@ -176,12 +186,15 @@ module bw_regs #(
       .data_err               (data_err),
       .tag_err                (tag_err),
       .wb_err                 (wb_err),
+      .stray                  (stray),
       .clear_corrected        (clear_corrected),
       .clear_uncorrectable    (clear_uncorrectable),
       .clear_tag_corrected    (clear_tag_corrected),
       .clear_tag_uncorrectable(clear_tag_uncorrectable),
       .status_clear           (err_status_clear),
       .tag_status_clear       (tag_status_clear),
+      .clear_stray            (clear_stray),
+      .stray_status_clear     (stray_status_clear),
       .corrected_count        (err_corrected),
       .uncorrectable_count    (err_uncorrectable),
       .first_location         (err_location),
@@ -194,9 +207,13 @@ module bw_regs #(
       .tag_first_location     (tag_location),
       .tag_first_syndrome     (tag_syndrome),
       .tag_status             (tag_status),
+      .stray_count            (stray_count),
+      .stray_first            (stray_first),
+      .stray_status           (stray_status),
       .uncorrectable_event    (uncorrectable_event),
       .tag_event              (tag_event),
-      .wb_event               (wb_event)
+      .wb_event               (wb_event),
+      .stray_event            (stray_event)
   );
 
   // Maintenance register decode
@@ -396,6 +413,18 @@ module bw_regs #(
           read_value = tag_status;
           write_value = pwdata & byte_mask;
         end
+        REG_STRAY_COUNT: begin
+          writable = 1'b1;
+          target = TARGET_STRAY_COUNT;
+          read_value = stray_count;
+        end
+        REG_STRAY_FIRST: read_value = stray_first;
+        REG_STRAY_STATUS: begin
+          writable = 1'b1;
+          target = TARGET_STRAY_STATUS;
+          read_value = stray_status;
+          write_value = pwdata & byte_mask;
+        end
         default: mapped = 1'b0;
       endcase
     end
@@ -516,6 +545,8 @@ module bw_regs #(
   assign clear_tag_corrected = write_done && target_q == TARGET_TAG_CORR;
   assign clear_tag_uncorrectable = write_done && target_q == TARGET_TAG_UNCORR;
   assign tag_status_clear = write_done && target_q == TARGET_TAG_STATUS ? write_value_q : '0;
+  assign clear_stray = write_done && target_q == TARGET_STRAY_COUNT;
+  assign stray_status_clear = write_done && target_q == TARGET_STRAY_STATUS ? write_value_q : '0;
 
   // Set interrupt status, a set wins over a clear in the same cycle
   logic [IRQ_BITS-1:0] irq_set;
@@ -527,6 +558,7 @@ module bw_regs #(
     irq_set[IRQ_ECC_UNCORR] = uncorrectable_event;
     irq_set[IRQ_MAINT_DONE] = maint_done;
     irq_set[IRQ_TAG_UNCORR] = tag_event;
+    irq_set[IRQ_STRAY] = stray_event;
     irq_clear = write_done && target_q == TARGET_IRQ_STATUS ? write_value_q[IRQ_BITS-1:0] : '0;
   end
 

@@ -10,12 +10,15 @@ module bw_regs_errlog
     input  data_err_t [NUM_SLICES-1:0] data_err,
     input  tag_err_t  [NUM_SLICES-1:0] tag_err,
     input  wb_err_t   [NUM_SLICES-1:0] wb_err,
+    input  mem_stray_t [NUM_SLICES-1:0] stray,
     input  logic                       clear_corrected,
     input  logic                       clear_uncorrectable,
     input  logic                       clear_tag_corrected,
     input  logic                       clear_tag_uncorrectable,
     input  logic      [          31:0] status_clear,
     input  logic      [          31:0] tag_status_clear,
+    input  logic                       clear_stray,
+    input  logic      [          31:0] stray_status_clear,
     output logic      [          31:0] corrected_count,
     output logic      [          31:0] uncorrectable_count,
     output logic      [          31:0] first_location,
@@ -28,9 +31,13 @@ module bw_regs_errlog
     output logic      [          31:0] tag_first_location,
     output logic      [          31:0] tag_first_syndrome,
     output logic      [          31:0] tag_status,
+    output logic      [          31:0] stray_count,
+    output logic      [          31:0] stray_first,
+    output logic      [          31:0] stray_status,
     output logic                       uncorrectable_event,
     output logic                       tag_event,
-    output logic                       wb_event
+    output logic                       wb_event,
+    output logic                       stray_event
 );
 
   localparam int unsigned COUNT_W = 32;
@@ -48,6 +55,11 @@ module bw_regs_errlog
   localparam int unsigned LOC_WORD = 20;
   localparam int unsigned LOC_SLICE = 24;
   localparam int unsigned LOC_DIRTY = 28;
+  localparam int unsigned STATUS_STRAY_VALID = 0;
+  localparam int unsigned STATUS_STRAY_OVERFLOW = 1;
+  localparam int unsigned STRAY_ID = 0;
+  localparam int unsigned STRAY_CHANNEL = 8;
+  localparam int unsigned STRAY_SLICE = 12;
 
   typedef logic [INC_W-1:0] increment_t;
 
@@ -55,16 +67,19 @@ module bw_regs_errlog
   data_err_t [NUM_SLICES-1:0] data_q;
   tag_err_t [NUM_SLICES-1:0] tag_q;
   wb_err_t [NUM_SLICES-1:0] wb_q;
+  mem_stray_t [NUM_SLICES-1:0] stray_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      data_q <= '0;
-      tag_q  <= '0;
-      wb_q   <= '0;
+      data_q  <= '0;
+      tag_q   <= '0;
+      wb_q    <= '0;
+      stray_q <= '0;
     end else begin
-      data_q <= data_err;
-      tag_q  <= tag_err;
-      wb_q   <= wb_err;
+      data_q  <= data_err;
+      tag_q   <= tag_err;
+      wb_q    <= wb_err;
+      stray_q <= stray;
     end
   end
 
@@ -87,6 +102,10 @@ module bw_regs_errlog
   line_addr_t wb_line;
   logic wb_poison;
   logic wb_resp;
+  increment_t stray_seen;
+  logic [SLICE_W-1:0] stray_slice;
+  logic stray_channel;
+  logic [MEM_ID_W-1:0] stray_id;
 
   always_comb begin
     corrected_seen = '0;
@@ -107,6 +126,10 @@ module bw_regs_errlog
     wb_line = '0;
     wb_poison = 1'b0;
     wb_resp = 1'b0;
+    stray_seen = '0;
+    stray_slice = '0;
+    stray_channel = 1'b0;
+    stray_id = '0;
     for (int s = NUM_SLICES - 1; s >= 0; s--) begin
       corrected_seen += increment_t'($countones(data_q[s].corrected));
       uncorrectable_seen += increment_t'($countones(data_q[s].uncorrectable));
@@ -132,6 +155,17 @@ module bw_regs_errlog
         wb_poison = wb_q[s].poison;
         wb_resp   = wb_q[s].resp_err;
       end
+      stray_seen += increment_t'(stray_q[s].r_valid) + increment_t'(stray_q[s].b_valid);
+      if (stray_q[s].b_valid) begin
+        stray_slice = SLICE_W'(s);
+        stray_channel = 1'b1;
+        stray_id = stray_q[s].b_id;
+      end
+      if (stray_q[s].r_valid) begin
+        stray_slice = SLICE_W'(s);
+        stray_channel = 1'b0;
+        stray_id = stray_q[s].r_id;
+      end
     end
   end
 
@@ -140,6 +174,7 @@ module bw_regs_errlog
   increment_t uncorrectable_inc_q;
   increment_t tag_corrected_inc_q;
   increment_t tag_uncorrectable_inc_q;
+  increment_t stray_inc_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -147,11 +182,13 @@ module bw_regs_errlog
       uncorrectable_inc_q <= '0;
       tag_corrected_inc_q <= '0;
       tag_uncorrectable_inc_q <= '0;
+      stray_inc_q <= '0;
     end else begin
       corrected_inc_q <= corrected_seen;
       uncorrectable_inc_q <= uncorrectable_seen;
       tag_corrected_inc_q <= tag_corrected_seen;
       tag_uncorrectable_inc_q <= tag_uncorrectable_seen;
+      stray_inc_q <= stray_seen;
     end
   end
 
@@ -167,6 +204,7 @@ module bw_regs_errlog
   logic [COUNT_W-1:0] uncorrectable_q;
   logic [COUNT_W-1:0] tag_corrected_q;
   logic [COUNT_W-1:0] tag_uncorrectable_q;
+  logic [COUNT_W-1:0] stray_count_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -174,7 +212,9 @@ module bw_regs_errlog
       uncorrectable_q <= '0;
       tag_corrected_q <= '0;
       tag_uncorrectable_q <= '0;
+      stray_count_q <= '0;
     end else begin
+      stray_count_q <= count_next(stray_count_q, clear_stray, stray_inc_q);
       corrected_q <= count_next(corrected_q, clear_corrected, corrected_inc_q);
       uncorrectable_q <= count_next(uncorrectable_q, clear_uncorrectable, uncorrectable_inc_q);
       tag_corrected_q <= count_next(tag_corrected_q, clear_tag_corrected, tag_corrected_inc_q);
@@ -284,6 +324,35 @@ module bw_regs_errlog
     end
   end
 
+  // Log the first unexpected memory response
+  logic stray_valid_q;
+  logic stray_overflow_q;
+  logic stray_valid_kept;
+  logic [SLICE_W-1:0] stray_slice_q;
+  logic stray_channel_q;
+  logic [MEM_ID_W-1:0] stray_id_q;
+
+  assign stray_valid_kept = stray_valid_q && !stray_status_clear[STATUS_STRAY_VALID];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stray_valid_q <= 1'b0;
+      stray_overflow_q <= 1'b0;
+      stray_slice_q <= '0;
+      stray_channel_q <= 1'b0;
+      stray_id_q <= '0;
+    end else begin
+      stray_valid_q <= stray_valid_kept || stray_seen != '0;
+      stray_overflow_q <= (stray_overflow_q && !stray_status_clear[STATUS_STRAY_OVERFLOW]) ||
+          (stray_valid_kept && stray_seen != '0) || stray_seen > increment_t'(1);
+      if (!stray_valid_kept && stray_seen != '0) begin
+        stray_slice_q <= stray_slice;
+        stray_channel_q <= stray_channel;
+        stray_id_q <= stray_id;
+      end
+    end
+  end
+
   // Pack the register views
   logic [ADDR_W-1:0] wb_address;
 
@@ -296,6 +365,7 @@ module bw_regs_errlog
   assign tag_corrected_count = tag_corrected_q;
   assign tag_uncorrectable_count = tag_uncorrectable_q;
   assign tag_first_syndrome = 32'(tag_syndrome_q);
+  assign stray_count = stray_count_q;
 
   // Place the location fields, with zeros between them
   always_comb begin
@@ -309,6 +379,10 @@ module bw_regs_errlog
     tag_first_location[LOC_WAY+:WAY_W] = tag_way_q;
     tag_first_location[LOC_SLICE+:SLICE_W] = tag_slice_q;
     tag_first_location[LOC_DIRTY] = tag_dirty_q;
+    stray_first = '0;
+    stray_first[STRAY_ID+:MEM_ID_W] = stray_id_q;
+    stray_first[STRAY_CHANNEL] = stray_channel_q;
+    stray_first[STRAY_SLICE+:SLICE_W] = stray_slice_q;
   end
 
   always_comb begin
@@ -322,10 +396,14 @@ module bw_regs_errlog
     tag_status = '0;
     tag_status[STATUS_TAG_VALID] = tag_valid_q;
     tag_status[STATUS_TAG_OVERFLOW] = tag_overflow_q;
+    stray_status = '0;
+    stray_status[STATUS_STRAY_VALID] = stray_valid_q;
+    stray_status[STATUS_STRAY_OVERFLOW] = stray_overflow_q;
   end
 
   assign uncorrectable_event = uncorrectable_seen != '0;
   assign tag_event = tag_uncorrectable_seen != '0;
   assign wb_event = wb_seen != '0;
+  assign stray_event = stray_seen != '0;
 
 endmodule

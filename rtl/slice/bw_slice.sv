@@ -28,7 +28,8 @@ module bw_slice
     output slice_evt_t    evt,
     output tag_err_t      tag_err,
     output data_err_t     data_err,
-    output wb_err_t       wb_err
+    output wb_err_t       wb_err,
+    output mem_stray_t    stray
 );
 
   localparam int unsigned IN_DEPTH = 2;
@@ -251,6 +252,7 @@ module bw_slice
       .fb    (fb_wr),
       .mem   (mem),
       .wb_err(wb_err),
+      .stray (stray),
       .busy  (maint.wb_busy)
   );
 

@@ -11,6 +11,7 @@ module bw_writeback #(
     bw_fb_wr_if.src fb,
     bw_axi_mem_if.master mem,
     output bw_pkg::wb_err_t wb_err,
+    output bw_pkg::mem_stray_t stray,
     output logic [bw_pkg::WB_ENTRIES-1:0] busy
 );
 
@@ -144,11 +145,43 @@ module bw_writeback #(
   logic fetch_read;
   logic copy_starved;
 
-  assign b_fire = mem.bvalid;
   assign b_entry = mem.bid[WB_W-1:0];
   assign b_error = mem.bresp != RESP_OKAY;
   assign fetch_read = fetch.valid && fetch.fetch.src == SRC_MEM;
   assign fetch_copy = fetch.valid && fetch.fetch.src == SRC_WBUF;
+
+  // Take a B only for an entry whose AW and last W beat have both been accepted. An entry freed by
+  // an early B could be reused while it still sits in the write order queue.
+  logic [ENTRIES-1:0] aw_sent_q;
+  logic [ENTRIES-1:0] w_sent_q;
+  logic [WB_W-1:0] w_entry_q;
+  logic aw_fire;
+  logic w_last_fire;
+
+  assign aw_fire = mem.awvalid && mem.awready;
+  assign w_last_fire = mem.wvalid && mem.wready && mem.wlast;
+  assign b_fire = mem.bvalid && mem.bid < MEM_ID_W'(ENTRIES) &&
+      state_q[b_entry] == ENTRY_WRITING && aw_sent_q[b_entry] && w_sent_q[b_entry];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_sent_q <= '0;
+      w_sent_q  <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (b_fire && b_entry == WB_W'(entry)) begin
+          aw_sent_q[entry] <= 1'b0;
+          w_sent_q[entry]  <= 1'b0;
+        end
+        if (aw_fire && mem.awid == MEM_ID_W'(entry)) begin
+          aw_sent_q[entry] <= 1'b1;
+        end
+        if (w_last_fire && w_entry_q == WB_W'(entry)) begin
+          w_sent_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // Keep an entry findable for one cycle after its B. A miss held in D by stage O can commit after
   // that, and must then read memory.
@@ -446,6 +479,7 @@ module bw_writeback #(
 
   always_ff @(posedge clk) begin
     if (w_load) begin
+      w_entry_q <= write_head;
       wdata_q <= data_q[write_head][upper_beat_q*DATA_W+:DATA_W];
       for (int unsigned word = 0; word < HALF_WORDS; word++) begin
         wstrb_q[word*WORD_BYTES+:WORD_BYTES] <= {WORD_BYTES{!beat_poison[word]}};
@@ -481,34 +515,67 @@ module bw_writeback #(
   logic r_last_q;
   logic r_upper_q;
   count_t r_now_q;
+  logic [NUM_MSHRS-1:0] read_wait_q;
   logic [NUM_MSHRS-1:0] upper_next_q;
   logic [MSHR_INDEX_W-1:0] r_index;
+  logic [MSHR_INDEX_W-1:0] ar_index;
+  logic r_known;
+  logic r_take;
+  logic r_upper;
+  logic ar_fire;
 
   assign mem.rready = 1'b1;
   assign r_index = mem.rid[MSHR_INDEX_W-1:0];
+  assign ar_index = arid_q[MSHR_INDEX_W-1:0];
+  assign ar_fire = arvalid_q && mem.arready;
+
+  // Count the two beats of each read from its AR handshake. rlast is not used, so a beat that no
+  // read waits for, a third beat among them, is dropped before it reaches the fill buffers.
+  assign r_known = 32'(mem.rid) < NUM_MSHRS;
+  assign r_take = mem.rvalid && r_known &&
+      (32'(r_index) < NUM_MSHRS ? read_wait_q[r_index] : 1'b0);
+  assign r_upper = 32'(r_index) < NUM_MSHRS ? upper_next_q[r_index] : 1'b0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       r_valid_q <= 1'b0;
+      read_wait_q <= '0;
       upper_next_q <= '0;
     end else begin
-      r_valid_q <= mem.rvalid;
-      if (mem.rvalid) begin
-        if (32'(r_index) < NUM_MSHRS) begin
-          upper_next_q[r_index] <= !mem.rlast;
+      r_valid_q <= r_take;
+      for (int unsigned mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+        if (r_take && r_index == MSHR_INDEX_W'(mshr)) begin
+          read_wait_q[mshr]  <= !r_upper;
+          upper_next_q[mshr] <= !r_upper;
+        end
+        if (ar_fire && ar_index == MSHR_INDEX_W'(mshr)) begin
+          read_wait_q[mshr]  <= 1'b1;
+          upper_next_q[mshr] <= 1'b0;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (mem.rvalid) begin
+    if (r_take) begin
       r_mshr_q  <= MSHR_W'(mem.rid);
       r_data_q  <= mem.rdata;
       r_error_q <= mem.rresp != RESP_OKAY;
-      r_last_q  <= mem.rlast;
-      r_upper_q <= 32'(r_index) < NUM_MSHRS ? upper_next_q[r_index] : 1'b0;
+      r_last_q  <= r_upper;
+      r_upper_q <= r_upper;
       r_now_q   <= 32'(r_index) < NUM_MSHRS ? issued[requester_q[r_index]] : '0;
+    end
+  end
+
+  // Report dropped beats and Bs in the cycle after their handshake
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stray <= '0;
+    end else begin
+      stray.r_valid <= mem.rvalid && !r_take;
+      stray.r_id <= mem.rid;
+      stray.b_valid <= mem.bvalid && !b_fire;
+      stray.b_id <= mem.bid;
     end
   end
 
@@ -582,8 +649,7 @@ module bw_writeback #(
   logic unused_signals;
 
   assign unused_signals = ^{
-      mem.rid,
-      mem.bid,
+      mem.rlast,
       read_in_ready,
       read_count,
       write_count,

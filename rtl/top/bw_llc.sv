@@ -155,6 +155,7 @@ module bw_llc
   tag_err_t [NUM_SLICES-1:0] tag_err;
   data_err_t [NUM_SLICES-1:0] data_err;
   wb_err_t [NUM_SLICES-1:0] wb_err;
+  mem_stray_t [NUM_SLICES-1:0] stray;
 
   // Maintenance start and status
   logic maint_start;
@@ -192,6 +193,7 @@ module bw_llc
       .tag_err(tag_err),
       .data_err(data_err),
       .wb_err(wb_err),
+      .stray(stray),
       .init_done(init_done),
       .irq(irq),
       .maint_start(maint_start),
@@ -396,7 +398,8 @@ module bw_llc
         .evt(slice_evt[s]),
         .tag_err(tag_err[s]),
         .data_err(data_err[s]),
-        .wb_err(wb_err[s])
+        .wb_err(wb_err[s]),
+        .stray(stray[s])
     );
 
     // Flatten the memory port

@@ -81,6 +81,7 @@ module tb_maint
       .tag_err('0),
       .data_err('0),
       .wb_err('0),
+      .stray('0),
       .init_done(ports_enabled),
       .irq(irq),
       .maint_start(start),

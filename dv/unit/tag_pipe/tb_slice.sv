@@ -74,6 +74,7 @@ module tb_slice
     output logic [$clog2(NUM_SETS)-1:0] state_write_set,
     output logic [NUM_WAYS*9-1:0] state_write_row,
     output wb_err_t wb_err,
+    output mem_stray_t stray,
     output slice_evt_t evt,
     output logic [LFSR_W-1:0] lfsr,
     output tag_err_t tag_err,
@@ -144,7 +145,8 @@ module tb_slice
       .evt(evt),
       .tag_err(tag_err),
       .data_err(data_err),
-      .wb_err(wb_err)
+      .wb_err(wb_err),
+      .stray(stray)
   );
 
   // Memory port
