@@ -49,7 +49,14 @@ module bw_writeback_chk #(
     input logic read_in_ready,
     input logic copy_in_ready,
     input logic [bw_pkg::WB_ENTRIES-1:0] busy,
-    input logic [bw_pkg::WB_ENTRIES-1:0] findable
+    input logic [bw_pkg::WB_ENTRIES-1:0] findable,
+    // Fill buffer writes and reports
+    input logic fb_valid,
+    input bw_pkg::fill_src_e fb_source,
+    input logic [bw_pkg::MSHR_W-1:0] fb_idx,
+    input logic fb_last,
+    input logic wb_err_valid,
+    input bw_pkg::mem_stray_t stray
 );
 
   import bw_pkg::*;
@@ -76,12 +83,18 @@ module bw_writeback_chk #(
   logic r_fire;
   logic b_fire;
   logic [IDS-1:0] write_open_q;
+  logic [IDS-1:0] write_sent_q;
   logic [IDS-1:0] read_open_q;
+  logic [IDS-1:0] read_upper_q;
   line_addr_t write_line_q[IDS];
   logic upper_beat_q;
-  logic unused_requester;
+  logic unused_inputs;
+  logic w_last_fire;
+  logic [MEM_ID_W-1:0] w_id;
+  logic r_taken;
+  logic b_taken;
 
-  assign unused_requester = ^fetch.requester;
+  assign unused_inputs = ^{fetch.requester, rlast};
 
   assign aw_fire = awvalid && awready;
   assign w_fire = wvalid && wready;
@@ -89,24 +102,66 @@ module bw_writeback_chk #(
   assign r_fire = rvalid && rready;
   assign b_fire = bvalid && bready;
 
+  // Name the write of each W burst by AW order. Its last beat can come before its AW handshake,
+  // and then belongs to the AW on the channel.
+  localparam int unsigned ORDER_W = WB_W + 1;
+
+  logic [ORDER_W-1:0] aw_seq_q;
+  logic [ORDER_W-1:0] w_seq_q;
+  logic [MEM_ID_W-1:0] aw_ids_q[2**ORDER_W];
+
+  assign w_last_fire = w_fire && wlast;
+  assign w_id = w_seq_q != aw_seq_q ? aw_ids_q[w_seq_q] : awid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_seq_q <= '0;
+      w_seq_q  <= '0;
+    end else begin
+      aw_seq_q <= aw_seq_q + ORDER_W'(aw_fire);
+      w_seq_q  <= w_seq_q + ORDER_W'(w_last_fire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_fire) begin
+      aw_ids_q[aw_seq_q] <= awid;
+    end
+  end
+
+  // A response is taken only when its ID waits for one. Reads count two beats and ignore rlast.
+  logic r_second;
+
+  assign r_taken = r_fire && 32'(rid) < NUM_MSHRS && read_open_q[rid];
+  assign r_second = read_upper_q[rid];
+  assign b_taken = b_fire && 32'(bid) < WB_ENTRIES && write_open_q[bid] && write_sent_q[bid];
+
   // Track bursts in flight at the memory port
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_open_q <= '0;
+      write_sent_q <= '0;
       read_open_q  <= '0;
+      read_upper_q <= '0;
       upper_beat_q <= 1'b0;
     end else begin
+      if (b_taken) begin
+        write_open_q[bid] <= 1'b0;
+        write_sent_q[bid] <= 1'b0;
+      end
       if (aw_fire) begin
         write_open_q[awid] <= 1'b1;
       end
-      if (b_fire) begin
-        write_open_q[bid] <= 1'b0;
+      if (w_last_fire) begin
+        write_sent_q[w_id] <= 1'b1;
+      end
+      if (r_taken) begin
+        read_open_q[rid]  <= !read_upper_q[rid];
+        read_upper_q[rid] <= !read_upper_q[rid];
       end
       if (ar_fire) begin
-        read_open_q[arid] <= 1'b1;
-      end
-      if (r_fire && rlast) begin
-        read_open_q[rid] <= 1'b0;
+        read_open_q[arid]  <= 1'b1;
+        read_upper_q[arid] <= 1'b0;
       end
       if (w_fire) begin
         upper_beat_q <= !wlast;
@@ -172,12 +227,48 @@ module bw_writeback_chk #(
   a_ar_id_free :
   assert property (@(posedge clk) disable iff (checks_off) ar_fire |-> !read_open_q[arid]);
 
-  // Memory answers only what was asked
-  a_b_open :
-  assert property (@(posedge clk) disable iff (checks_off) b_fire |-> write_open_q[bid]);
+  // A W burst before its AW handshake belongs to the AW on the channel
+  a_w_ahead :
+  assert property (@(posedge clk) disable iff (checks_off)
+      w_last_fire && w_seq_q == aw_seq_q |-> awvalid);
 
-  a_r_open :
-  assert property (@(posedge clk) disable iff (checks_off) r_fire |-> read_open_q[rid]);
+  // Taken beats reach the fill buffers in the next cycle, and dropped ones never do
+  a_r_taken :
+  assert property (@(posedge clk) disable iff (checks_off)
+      r_taken |=> fb_valid && fb_source == SRC_MEM && fb_idx == MSHR_W'($past(
+      rid
+  )) && fb_last == $past(
+      r_second
+  ));
+
+  a_r_dropped :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !r_taken |=> !(fb_valid && fb_source == SRC_MEM));
+
+  // Dropped responses are reported with their ID in the next cycle, and nothing else is
+  a_r_report :
+  assert property (@(posedge clk) disable iff (checks_off)
+      r_fire && !r_taken |=> stray.r_valid && stray.r_id == $past(
+      rid
+  ));
+
+  a_r_no_report :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !(r_fire && !r_taken) |=> !stray.r_valid);
+
+  a_b_report :
+  assert property (@(posedge clk) disable iff (checks_off)
+      b_fire && !b_taken |=> stray.b_valid && stray.b_id == $past(
+      bid
+  ));
+
+  a_b_no_report :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !(b_fire && !b_taken) |=> !stray.b_valid);
+
+  // A dropped B logs no write-back error
+  a_b_dropped_no_error :
+  assert property (@(posedge clk) disable iff (checks_off) !b_taken |=> !wb_err_valid);
 
   // Never two writes of one line in flight
   always_comb begin
@@ -224,7 +315,7 @@ module bw_writeback_chk #(
     if (!rst_n) begin
       owed_q <= '0;
     end else begin
-      if (b_fire) begin
+      if (b_taken) begin
         owed_q[bid[WB_W-1:0]] <= 1'b0;
       end
       if (alloc) begin
@@ -248,7 +339,12 @@ module bw_writeback_chk #(
 
     a_busy_b :
     assert property (@(posedge clk) disable iff (checks_off)
-        b_fire && bid == MEM_ID_W'(e) |=> !busy[e]);
+        b_taken && bid == MEM_ID_W'(e) |=> !busy[e]);
+
+    // A written entry leaves its write only for a taken B, so a dropped one changes no entry
+    a_write_ends_at_b :
+    assert property (@(posedge clk) disable iff (checks_off)
+        matchable[e] && has_data[e] && !(b_taken && bid == MEM_ID_W'(e)) |=> matchable[e]);
   end
 
   // A line in the buffer is never read from memory, and has one newest entry
@@ -315,5 +411,11 @@ bind bw_writeback bw_writeback_chk #(
     .read_in_ready(read_in_ready),
     .copy_in_ready(copy_in_ready),
     .busy         (busy),
-    .findable     (pipe.findable)
+    .findable     (pipe.findable),
+    .fb_valid     (fb.valid),
+    .fb_source    (fb.source),
+    .fb_idx       (fb.idx),
+    .fb_last      (fb.last),
+    .wb_err_valid (wb_err.valid),
+    .stray        (stray)
 );
