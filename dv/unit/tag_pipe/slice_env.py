@@ -94,6 +94,16 @@ class MemoryModel:
         self.r_beat_count = 0
         self.writes = []
         self.error_lines = set()
+        self.ready_prob = 1.0
+        self.stray_r = []
+        self.stray_b = []
+        self.strays_sent = []
+        self.open_reads = {}
+        self.r_driven = None
+        self.b_driven = None
+        self.pick_stray_r = None
+        self.pick_stray_b = None
+        self.last_closed = None
 
     def line(self, line):
         if line not in self.lines:
@@ -101,11 +111,31 @@ class MemoryModel:
         return self.lines[line]
 
     def drive(self, dut, cycle):
-        dut.m_arready.value = 1
-        dut.m_awready.value = 1
-        dut.m_wready.value = 1
-        if self.r_beats and self.r_beats[0][0] <= cycle:
-            _, rid, data, last, resp = self.r_beats[0]
+        # Readies stay high unless a test lowers ready_prob, so that other tests draw no numbers here
+        if self.ready_prob < 1.0:
+            for ready in (dut.m_arready, dut.m_awready, dut.m_wready):
+                ready.value = int(self.env.rng.random() < self.ready_prob)
+        else:
+            dut.m_arready.value = 1
+            dut.m_awready.value = 1
+            dut.m_wready.value = 1
+
+        # Drive a stray beat or B ahead of a due answer, which then waits
+        if self.pick_stray_r and not self.stray_r:
+            beat = self.pick_stray_r(cycle)
+            if beat:
+                self.stray_r.append(beat)
+        if self.pick_stray_b and not self.stray_b:
+            answer = self.pick_stray_b(cycle)
+            if answer:
+                self.stray_b.append(answer)
+        self.r_driven = None
+        if self.stray_r and self.stray_r[0][0] <= cycle:
+            self.r_driven = self.stray_r
+        elif self.r_beats and self.r_beats[0][0] <= cycle:
+            self.r_driven = self.r_beats
+        if self.r_driven:
+            _, rid, data, last, resp = self.r_driven[0]
             dut.m_rvalid.value = 1
             dut.m_rid.value = rid
             dut.m_rdata.value = data
@@ -113,10 +143,15 @@ class MemoryModel:
             dut.m_rresp.value = resp
         else:
             dut.m_rvalid.value = 0
-        if self.b and self.b[0][0] <= cycle:
+        self.b_driven = None
+        if self.stray_b and self.stray_b[0][0] <= cycle:
+            self.b_driven = self.stray_b
+        elif self.b and self.b[0][0] <= cycle:
+            self.b_driven = self.b
+        if self.b_driven:
             dut.m_bvalid.value = 1
-            dut.m_bid.value = self.b[0][1]
-            dut.m_bresp.value = 0
+            dut.m_bid.value = self.b_driven[0][1]
+            dut.m_bresp.value = self.b_driven[0][2] if len(self.b_driven[0]) > 2 else 0
         else:
             dut.m_bvalid.value = 0
 
@@ -135,15 +170,25 @@ class MemoryModel:
             self.r_beats.append((start + 1, rid, value >> 256, 1, resp))
             self.r_beats.sort(key=lambda beat: beat[0])
             self.reads += 1
+            self.open_reads[rid] = 2
         if dut.m_rvalid.value and dut.m_rready.value:
-            self.r_beats.pop(0)
-            self.r_beat_count += 1
+            beat = self.r_driven.pop(0)
+            if self.r_driven is self.stray_r:
+                self.strays_sent.append((cycle, "R", beat[1]))
+            else:
+                self.r_beat_count += 1
+                self.open_reads[beat[1]] -= 1
+                if not self.open_reads[beat[1]]:
+                    del self.open_reads[beat[1]]
+                    self.last_closed = (cycle, beat[1])
         if dut.m_awvalid.value and dut.m_awready.value:
             self.aw.append((int(dut.m_awid.value), int(dut.m_awaddr.value) >> 6))
         if dut.m_wvalid.value and dut.m_wready.value:
             self.w.append((int(dut.m_wdata.value), int(dut.m_wstrb.value), int(dut.m_wlast.value)))
         if dut.m_bvalid.value and dut.m_bready.value:
-            self.b.pop(0)
+            answer = self.b_driven.pop(0)
+            if self.b_driven is self.stray_b:
+                self.strays_sent.append((cycle, "B", answer[1]))
         # Complete a write when its AW and both beats are in
         while self.aw and len(self.w) >= 2:
             awid, line = self.aw.pop(0)
@@ -220,6 +265,7 @@ class SliceEnv:
         self.tag_errs = []
         self.data_errs = []
         self.occ_drops = []
+        self.stray_reports = []
 
     # Reference line values
 
@@ -352,6 +398,7 @@ class SliceEnv:
         self.line_queue.clear()
         self.last_seq.clear()
         self.mem.r_beats.clear()
+        self.mem.open_reads.clear()
         self.mem.aw.clear()
         self.mem.w.clear()
         self.mem.b.clear()
@@ -436,6 +483,11 @@ class SliceEnv:
         if data_err["corrected"] or data_err["uncorrectable"]:
             data_err["cycle"] = self.cycle
             self.data_errs.append(data_err)
+        stray = int(dut.stray.value)
+        if stray >> 13 & 1:
+            self.stray_reports.append((self.cycle, "R", stray >> 7 & 0x3F))
+        if stray >> 6 & 1:
+            self.stray_reports.append((self.cycle, "B", stray & 0x3F))
         evt = unpack(EVT_FIELDS, int(dut.evt.value))
         if evt["occ_drop"]:
             self.occ_drops.append((self.cycle, evt["occ_drop_part"]))

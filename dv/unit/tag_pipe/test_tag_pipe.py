@@ -84,6 +84,15 @@ ERROR_TESTS = [
 ]
 
 
+STRAY_TESTS = ["stray_responses_while_idle", "stray_responses_under_traffic"]
+
+
+@pytest.mark.parametrize("name", ["small", "odd", "mshr16"])
+@pytest.mark.parametrize("testcase", STRAY_TESTS)
+def test_stray(name, testcase):
+    run(name, testcase, module="slice_stray_tests")
+
+
 @pytest.mark.parametrize("testcase", SMALL_TESTS)
 def test_small(testcase):
     run("small", testcase)
