@@ -344,3 +344,34 @@ design without the drop of a way whose correction did not hold.
      - The specification refers to the write-back window rule.
      - Not tested. The reference model applies the window rule to every
        miss.
+
+Release review
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Memory sends an R beat with ``rlast`` for a miss entry that does not
+       wait for one, such as a late answer to a read from before a reset. The
+       beat is written into the entry's fill buffer and queues a fill, so the
+       fill op writes that data into the way of a live miss, or fills a free
+       entry, and a second fill of one entry can overflow the fill-ready
+       queue. A B for a write-back entry that is not waiting frees it early,
+       releases the next write of its line and can log a write-back error for
+       an entry that has none.
+     - high
+     - Each slice tracks in registers which miss entries wait for read data
+       and which write-back entries wait for a B, from the handshakes of the
+       request to the second beat or the B. It counts two beats per read
+       without using ``rlast``, drops every other response with no change of
+       state, and logs it in ``STRAY_COUNT``, ``STRAY_FIRST`` and
+       ``IRQ_STATUS`` bit 4.
+     - ``tag_pipe::stray_responses_while_idle`` and
+       ``tag_pipe::stray_responses_under_traffic`` on the small, odd and
+       mshr16 slices, and the checker ``bw_writeback_chk``. A top-level test
+       that drives such responses into every slice is not in this tree.

@@ -576,6 +576,18 @@ its B. Ready entries load AW round-robin, and the W beats follow in AW order
 from a 16-entry order queue. A copy to a fill buffer waits for the victim
 data and for a cycle without a memory read beat.
 
+The memory side tracks which responses it waits for in registers, with no
+search. For each miss entry, ``read_wait_q`` is set at the AR handshake and
+``upper_next_q`` selects the half of the line that the next beat fills. The
+second beat clears both and queues the fill, whatever ``rlast`` says. An entry
+in ``ENTRY_WRITING`` takes its B only when ``aw_sent_q`` and ``w_sent_q``
+show that its AW and its second W beat have been accepted. This is needed
+because an entry freed by an earlier B could be allocated again while it still
+sits in the W order queue. Every other R beat and B is dropped before the R
+register and reported in the next cycle on the slice's ``stray`` output, which
+the error log counts and captures like the other error reports. The fill-ready
+queue and the three order queues therefore keep one event or order per entry.
+
 Hold from stage O
 ~~~~~~~~~~~~~~~~~
 
@@ -1088,12 +1100,10 @@ Known limitations
   not only at the fill that clears the last pending way, so it replays once
   for each fill of its set during its wait. A maintenance line op wakes at
   every fill of its slice, like a read.
-* A memory response that answers no outstanding request, such as a late R
-  of a request from before a reset, is written into the fill buffer of its
-  ID and its last beat queues a fill for an MSHR that may hold no miss. The
-  fill-ready and fetch-order queues rely on one event per MSHR and have no
-  overflow check outside the bound checkers. This was found by reading the
-  RTL and is not tested.
+* Unexpected memory responses are told apart by ID alone. A late response
+  whose ID waits again is taken as the answer, and the real answer is then
+  dropped and logged (interface specification, section "Unexpected memory
+  responses").
 * A range of line ops has one op in flight between the engine and the
   slices, so a slice that does not take its op holds the range for every
   slice. Line ops therefore run at most one per cycle for the whole block.

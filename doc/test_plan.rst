@@ -679,6 +679,26 @@ copy on the way to memory.
        (the design review's case).
    * - line_order_wait, reset_mid_traffic
      - Line-order replays and reset under traffic
+   * - stray_responses_while_idle
+     - On the small, odd and mshr16 slices, after writes that leave dirty lines
+       and used write-back entries, R beats with every ID from 0 to 63, with
+       and without ``rlast`` and with OKAY or SLVERR, and a B with every ID,
+       some in the same cycle as an R beat. The miss, fill buffer and
+       write-back registers are unchanged, no op commits, each response is
+       reported on ``stray`` in the cycle after its handshake with its channel
+       and ID, and the lines read back as written.
+   * - stray_responses_under_traffic
+     - On the same slices, random traffic with random ``arready``,
+       ``awready`` and ``wready`` while stray R beats (12% of cycles) and Bs
+       (8%) arrive with IDs that wait for nothing, chosen in the cycle that
+       drives them. Among them are third beats right after the second beat of
+       a read, and Bs for a write whose AW was accepted before its last W
+       beat. Read data, write-back data and the reports are checked, and no
+       MSHR, write-back entry or fill is left at the end. The checker
+       ``bw_writeback_chk`` tracks the same windows on its own and asserts in
+       every cycle that taken beats reach the fill buffers, dropped ones do not,
+       each drop is reported and a written entry leaves ``ENTRY_WRITING`` only
+       at a taken B.
    * - power_up_fill_of_a_way_past_the_last
      - On the mid (10 ways) and odd (12 ways) slices, stage D starts out
        holding a fill of each way number from the way count to 15, as its
