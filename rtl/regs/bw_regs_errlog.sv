@@ -71,14 +71,14 @@ module bw_regs_errlog
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      data_q  <= '0;
-      tag_q   <= '0;
-      wb_q    <= '0;
+      data_q <= '0;
+      tag_q  <= '0;
+      wb_q   <= '0;
       stray_q <= '0;
     end else begin
-      data_q  <= data_err;
-      tag_q   <= tag_err;
-      wb_q    <= wb_err;
+      data_q <= data_err;
+      tag_q  <= tag_err;
+      wb_q   <= wb_err;
       stray_q <= stray;
     end
   end
