@@ -613,6 +613,23 @@ not fixed. Stage C of slice 0 had +372.7 ps, its victim sort +405.0 ps and
 stage D +251.0 ps. The tail lookup of the read entries (``rob_lookup``) had
 +201.5 ps.
 
+``make synth-slice`` on the RTL that drops unexpected memory responses
+(commit ``f2ed64d``) gave 370,174 cells (324 macros), 978,964 um², a worst
+slack of +170.2 ps from ``u_pipe.u_lookup.d_op`` to ``u_pipe.u_mshr.targets_q``
+in stage D and an estimate of +408 ps. Stage C had +472.7 ps, its victim sort
++515.2 ps, the raw tag compare +981.3 ps and the syndromes +908.5 ps. The
+worst path does not pass the write-back buffer. Its nets of fan-out 18 to 29
+are driven by single ``INVx1`` cells, which take about 370 ps of it. The same
+target with ``SYNTH_RTL`` pointed at a copy of the RTL just before the change
+(commit ``0112ec4``, the RTL of release 1.0 in the slice) gave 371,085 cells,
+978,817 um², a worst slack of +235.5 ps from ``cfg_q`` to
+``u_cost.u_period.live_end_q`` and an estimate of +444 ps, with stage D at
++383.4 ps, stage C at +548.1 ps and its victim sort at +567.6 ps. The change
+adds no logic to the stage D path, so the drop is taken to come from the
+buffering of those nets in this run. No further run checked this. ``make synth-regs`` on the same RTL gave
+29,332 cells, 4,275 um², a worst slack of +421.0 ps in the occupancy counters
+and an estimate of +470 ps.
+
 Not run
 -------
 
