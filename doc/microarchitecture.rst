@@ -99,7 +99,8 @@ Units
      - ``regs/bw_regs.sv``, ``regs/bw_regs_counters.sv``,
        ``regs/bw_regs_errlog.sv``, ``regs/bw_regs_maint.sv``
      - APB4 ports, ``cfg_t``, ``slice_status_t``, ``slice_evt_t``,
-       ``tag_err_t``, ``data_err_t``, ``wb_err_t``, maintenance start and status
+       ``tag_err_t``, ``data_err_t``, ``wb_err_t``, ``mem_stray_t``,
+       maintenance start and status
    * - Maintenance engine
      - 1
      - ``maint/bw_maint.sv``, ``common/bw_fifo.sv``
