@@ -263,6 +263,14 @@ answered, at any time after that. AW, W, AR and R handshakes and read data are
 free. Lines are limited to 4 values, which lets two entries of one line and
 one of another line coexist.
 
+Of the Bs that no entry waits for (interface specification, section
+"Unexpected memory responses"), only one that arrives between the AW handshake
+and the last W beat of its entry is among the inputs of the proof. The others
+are covered by the checker and the slice tests alone. A version of the harness that let memory send a B
+with any of the 64 IDs in any cycle, and cleared the mark only for a B after
+the entry's AW handshake, reached the 900-second limit of ``make formal``
+undecided in its one run and was not kept.
+
 Tag pipeline
 ~~~~~~~~~~~~
 
