@@ -512,7 +512,6 @@ module bw_writeback #(
   logic [MSHR_W-1:0] r_mshr_q;
   logic [DATA_W-1:0] r_data_q;
   logic r_error_q;
-  logic r_last_q;
   logic r_upper_q;
   count_t r_now_q;
   logic [NUM_MSHRS-1:0] read_wait_q;
@@ -529,8 +528,8 @@ module bw_writeback #(
   assign ar_index = arid_q[MSHR_INDEX_W-1:0];
   assign ar_fire = arvalid_q && mem.arready;
 
-  // Count the two beats of each read from its AR handshake. rlast is not used, so a beat that no
-  // read waits for, a third beat among them, is dropped before it reaches the fill buffers.
+  // Count the two beats of each read from its AR handshake, without rlast. A beat that no read
+  // waits for, such as a third one, is dropped before the fill buffers.
   assign r_known = 32'(mem.rid) < NUM_MSHRS;
   assign r_take = mem.rvalid && r_known &&
       (32'(r_index) < NUM_MSHRS ? read_wait_q[r_index] : 1'b0);
@@ -561,7 +560,6 @@ module bw_writeback #(
       r_mshr_q  <= MSHR_W'(mem.rid);
       r_data_q  <= mem.rdata;
       r_error_q <= mem.rresp != RESP_OKAY;
-      r_last_q  <= r_upper;
       r_upper_q <= r_upper;
       r_now_q   <= 32'(r_index) < NUM_MSHRS ? issued[requester_q[r_index]] : '0;
     end
@@ -629,7 +627,7 @@ module bw_writeback #(
       fb.data = {r_data_q, r_data_q};
       fb.poison = !r_error_q ? '0 : r_upper_q ? {{HALF_WORDS{1'b1}}, {HALF_WORDS{1'b0}}} :
           {{HALF_WORDS{1'b0}}, {HALF_WORDS{1'b1}}};
-      fb.last = r_last_q;
+      fb.last = r_upper_q;
       fb.now = r_now_q;
       fb.err = r_error_q;
     end else begin
