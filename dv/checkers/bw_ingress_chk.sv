@@ -134,7 +134,7 @@ module bw_ingress_chk
   assert property (@(posedge clk) disable iff (checks_off)
       req_valid |-> req.tag.port == PORT_W'(PORT_INDEX) && req.tag.write == req.write);
   a_req_stash :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       req_valid |-> (req.stash ? req.write && req.io : req.stash_cost == '0));
 
 endmodule

@@ -104,7 +104,7 @@ module bw_mshr_chk
   // Stash fields of a live entry stay as its allocation wrote them
   for (genvar i = 0; i < NUM_MSHRS; i++) begin : g_entry
     a_stash_fixed :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         valid_q[i] |=> $stable({info_q[i].stash, info_q[i].stash_cost}));
   end
 
