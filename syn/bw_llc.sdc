@@ -3,19 +3,55 @@
 # Clock, 450 MHz (ASAP7 works in picoseconds)
 set clock_period 2222
 create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
 
-# Clock tree insertion delay
-# The neighbouring blocks are clocked by the same tree, so the port delays count from the virtual
-# clock clk_ports, whose source latency is the expected insertion delay of the tree, and clk takes
-# the same figure as ideal latency until the tree is built. The figure cannot follow the corner.
-# The tree of the 256 KiB slice reaches its registers about 400 ps after the port at the fast
-# corner and 620 to 700 ps after it at the slow one. The fast corner's figure keeps hold there
-# exact, and hold at the slow corner pads the inputs by the difference.
-set tree_latency 400
-set_clock_latency $tree_latency [get_clocks clk]
-create_clock -name clk_ports -period $clock_period
-set_clock_latency -source $tree_latency [get_clocks clk_ports]
-set_clock_uncertainty 50 [get_clocks {clk clk_ports}]
+# Pick the reference register of the port delays
+# The neighbouring blocks register both ends of every port on the same clock tree, so the port
+# delays count from the clock as it reaches this block's boundary registers, at whatever corner is
+# timed. The reference is the first register by name that drives an output port, directly or
+# through up to three single-input cells, because a register without such a load can be removed as
+# dead logic in the layout, which drops the reference from every port delay.
+set registers [dict create]
+foreach cell [all_registers -cells] {
+  if {![string match fake* [get_property $cell ref_name]]} {
+    dict set registers [get_full_name $cell] 1
+  }
+}
+set boundary_registers {}
+foreach port [all_outputs] {
+  set net [get_nets -quiet -of_objects $port]
+  for {set level 0} {$level < 4 && $net ne ""} {incr level} {
+    set driver [get_pins -quiet -of_objects $net -filter "direction == output"]
+    if {[llength $driver] != 1} {
+      break
+    }
+    set cell [get_cells -of_objects $driver]
+    if {[dict exists $registers [get_full_name $cell]]} {
+      lappend boundary_registers [get_full_name $cell]
+      break
+    }
+    set inputs [get_pins -of_objects $cell -filter "direction == input"]
+    if {[llength $inputs] != 1} {
+      break
+    }
+    set net [get_nets -quiet -of_objects $inputs]
+  }
+}
+if {[llength $boundary_registers] > 0} {
+  set reference_register [lindex [lsort -unique $boundary_registers] 0]
+} elseif {[dict size $registers] > 0} {
+  # Synthesis reads the design before mapping, where operators drive the outputs, and times the
+  # reference pin as the clock itself, so any register serves there
+  set reference_register [lindex [lsort [dict keys $registers]] 0]
+} else {
+  error "bw_llc.sdc: no register for the port delays to count from"
+}
+set reference_pin [get_pins -of_objects [get_cells $reference_register] -filter "is_clock"]
+if {[llength $reference_pin] != 1} {
+  error "bw_llc.sdc: $reference_register has no single clock pin"
+}
+puts "bw_llc.sdc: port delays count from the clock at [get_full_name $reference_pin]\
+  ([llength [lsort -unique $boundary_registers]] boundary registers)"
 
 # Port budgets: the neighbouring blocks register both ends
 set input_max [expr {0.30 * $clock_period}]
@@ -24,10 +60,10 @@ set output_max [expr {0.30 * $clock_period}]
 set output_min 20
 
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-set_input_delay -max $input_max -clock clk_ports $data_inputs
-set_input_delay -min $input_min -clock clk_ports $data_inputs
-set_output_delay -max $output_max -clock clk_ports [all_outputs]
-set_output_delay -min $output_min -clock clk_ports [all_outputs]
+set_input_delay -max $input_max -clock clk -reference_pin $reference_pin $data_inputs
+set_input_delay -min $input_min -clock clk -reference_pin $reference_pin $data_inputs
+set_output_delay -max $output_max -clock clk -reference_pin $reference_pin [all_outputs]
+set_output_delay -min $output_min -clock clk -reference_pin $reference_pin [all_outputs]
 
 # Reset is synchronous and timed like data
 set_max_fanout 32 [current_design]
