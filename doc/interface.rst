@@ -54,6 +54,12 @@ The capacity is ``NUM_SLICES * NUM_SETS * NUM_WAYS * 64`` bytes. Fixed sizes:
 four slave ports, 32 cores, 128 read and 64 write reorder entries per slave
 port, 16 write-back entries per slice and four read targets per miss.
 
+A build with ``BW_ASAP7_MACROS`` defined maps every RAM of more than 4,096
+bits onto ASAP7 macros. The two-port RAMs (state rows, history counters and
+read reorder data) are then built from ``fakeregfile_64x64`` macros only,
+because the router cannot connect every pin of ``fakeregfile_128x64``. The
+mapping changes no behaviour at any port.
+
 Ports
 -----
 

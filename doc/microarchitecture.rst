@@ -862,7 +862,7 @@ the default build.
      - ``u_pipe.u_state.u_ram``
      - 1R1W
      - 2,048 x 144 (16 ways x 9 bits)
-     - 48 ``fakeregfile_128x64`` (16 rows x 3 columns)
+     - 96 ``fakeregfile_64x64`` (32 rows x 3 columns)
    * - Data
      - ``u_data.u_ram``
      - 1RW, 8 write groups
@@ -872,7 +872,7 @@ the default build.
      - ``u_cost.u_history``
      - 1R1W
      - 512 x 64
-     - 4 ``fakeregfile_128x64``
+     - 8 ``fakeregfile_64x64``
 
 .. list-table:: Per slave port
    :header-rows: 1
@@ -887,7 +887,7 @@ the default build.
      - ``g_port[p].u_resp.u_rd_data``
      - 1R1W
      - 128 x 512
-     - 8 ``fakeregfile_128x64``
+     - 16 ``fakeregfile_64x64`` (2 rows x 8 columns)
 
 A state row holds, per way, valid, dirty, pending, a 2-bit cost and a 4-bit
 partition. The data line index is ``{set, way}`` when ``NUM_WAYS`` is a power
@@ -916,15 +916,20 @@ and the array holds more than 4,096 bits. A mapped ``bw_ram_1rw`` is tiled by
 write group gets a separate column of macros whose chip enable is the group's
 mask bit. Upper address bits select a row of macros, and the read multiplexer
 uses the row of the last read. A mapped ``bw_ram_1r1w`` is tiled by
-``bw_ram_1r1w_asap7`` on the fakeregfile macros, which have a bit write mask,
+``bw_ram_1r1w_asap7`` on ``fakeregfile_64x64``, which has a bit write mask,
 and narrow entries are folded side by side into one macro word when that
-saves area. ``rtl/asap7_macros.f`` lists the tiling and
+saves area. The package ``bw_asap7_pkg`` leaves ``fakeregfile_128x64`` out,
+because the router left spacing violations and a short at its pins even with
+one macro routed alone (layout guide, section "Register file macros"), and
+``fakeregfile_32x46``, which would split the state rows of the layout build
+into 32 macros. ``rtl/asap7_macros.f`` lists the tiling and
 ``rtl/asap7_models.f`` the simulation models of the macros, which are not
 given to synthesis. Both wrappers keep their read data until the next read,
 and a 1R1W read of an address written in the same cycle returns the old data.
 
 The layout build of one slice with 256 sets maps to 2 ``fakeram7_256x32`` per
-way for the 41-bit tags, 6 ``fakeregfile_128x64`` for the state and 32
+way for the 41-bit tags, 12 ``fakeregfile_64x64`` for the state (4 rows x 3
+columns), 8 ``fakeregfile_64x64`` for the history counters and 32
 ``fakeram7_2048x39`` for the data.
 
 Budgets
