@@ -18,6 +18,11 @@ package bw_asap7_pkg;
   localparam int unsigned REGFILE_WIDTH[REGFILE_KINDS] = '{64, 64, 46};
   localparam int unsigned REGFILE_AREA[REGFILE_KINDS] = '{276, 230, 83};
 
+  // Kinds open to the tiling. The router leaves spacing faults at the pins of fakeregfile_128x64
+  // even when it routes one macro alone, and fakeregfile_32x46 would split the state rows into
+  // many small macros, so only fakeregfile_64x64 is used.
+  localparam bit REGFILE_USABLE[REGFILE_KINDS] = '{1'b0, 1'b1, 1'b0};
+
   function automatic int unsigned ceil_div(int unsigned value, int unsigned divisor);
     return (value + divisor - 1) / divisor;
   endfunction
@@ -70,12 +75,12 @@ package bw_asap7_pkg;
     regfile_kind_t   best_kind;
     longint unsigned best_area;
     longint unsigned area;
-    best_kind = 0;
+    best_kind = 1;
     best_area = '1;
     for (int unsigned index = 0; index < REGFILE_KINDS; index++) begin
       area = longint'(regfile_rows(regfile_kind_t'(index), depth, width)) *
           regfile_columns(regfile_kind_t'(index), width) * REGFILE_AREA[index];
-      if (area < best_area) begin
+      if (REGFILE_USABLE[index] && area < best_area) begin
         best_area = area;
         best_kind = regfile_kind_t'(index);
       end
