@@ -71,7 +71,14 @@ module bw_rob_order
   logic [ENTRIES-1:0][INDEX_W-1:0] clear_prev;
 
   logic [ENTRIES-1:0] ready;
-  logic [ENTRIES-1:0] unused_grant;
+  logic [ENTRIES-1:0] priority_q;
+  logic [ENTRIES-1:0] ready_upper;
+  logic [ENTRIES-1:0] upper_first;
+  logic [ENTRIES-1:0] lower_first;
+  logic [ENTRIES-1:0] upper_through;
+  logic [ENTRIES-1:0] lower_through;
+  logic [ENTRIES-1:0] select_hot;
+  logic [ENTRIES-1:0] priority_next;
   logic [INDEX_W-1:0] select_index;
   logic select_leave;
   logic [INDEX_W-1:0] query_index;
@@ -262,10 +269,12 @@ module bw_rob_order
         busy_q[offer_q] <= 1'b1;
       end
 
-      if (select_leave) begin
-        busy_q[select_index]   <= 1'b0;
-        linked_q[select_index] <= 1'b0;
-        done_q[select_index]   <= 1'b0;
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (select_leave && select_hot[e]) begin
+          busy_q[e]   <= 1'b0;
+          linked_q[e] <= 1'b0;
+          done_q[e]   <= 1'b0;
+        end
       end
       if (bypass_leave) begin
         busy_q[query_index]   <= 1'b0;
@@ -295,16 +304,36 @@ module bw_rob_order
   // Pick among complete entries at the head of their ID
   assign ready = linked_q & done_q & ~wait_q;
 
-  bw_rr_arb #(
-      .N(ENTRIES)
-  ) u_select (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(ready),
-      .take(select_leave),
-      .grant(unused_grant),
-      .grant_idx(select_index)
-  );
+  // Select round robin from a priority mask of the entries at or after the start, one register per
+  // entry. The entry flags are cleared from the one-hot pick, because a start index decoded to every
+  // entry, and a pick encoded and then decoded again, both fanned out to every entry on one path.
+  assign ready_upper = ready & priority_q;
+  assign upper_first = ready_upper & (~ready_upper + 1'b1);
+  assign lower_first = ready & (~ready + 1'b1);
+  assign select_hot = (|ready_upper) ? upper_first : lower_first;
+
+  for (genvar b = 0; b < INDEX_W; b++) begin : g_encode
+    logic [ENTRIES-1:0] has_bit;
+    for (genvar i = 0; i < ENTRIES; i++) begin : g_index
+      assign has_bit[i] = ((i >> b) & 1) == 1;
+    end
+    assign select_index[b] = |(select_hot & has_bit);
+  end
+
+  // Start after the picked entry, or at entry 0 after the last one. The entries up to the pick are
+  // found from the requests beside the pick rather than from it.
+  assign upper_through = ready_upper ^ (ready_upper - 1'b1);
+  assign lower_through = ready ^ (ready - 1'b1);
+  assign priority_next = select_hot[ENTRIES-1] ? '1
+      : ~((|ready_upper) ? upper_through : lower_through);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      priority_q <= '1;
+    end else if (select_leave) begin
+      priority_q <= priority_next;
+    end
+  end
 
   assign select_valid = |ready;
   assign select_entry = ROB_W'(select_index);
