@@ -9,6 +9,7 @@ LINES = {
     "nets": re.compile(r"^nets routed (\d+) unrouted (\d+)$"),
     "drc": re.compile(r"^drc violations (\d+)$"),
     "ports": re.compile(r"^port delays (complete|incomplete)$"),
+    "references": re.compile(r"^port delays without reference pin (\d+)$"),
     "slack": re.compile(r"^(setup|hold) (\w+) slack (-?[\d.]+)$"),
 }
 CORNERS = ("WC", "BC")
@@ -42,6 +43,8 @@ def signoff(reports):
             figures["DRC violations after fill"] = int(match.group(1))
         elif kind == "ports":
             figures["port delays"] = match.group(1)
+        elif kind == "references":
+            figures["port delays without reference"] = int(match.group(1))
         else:
             figures[f"{match.group(1)} slack {match.group(2)} (ps)"] = float(match.group(3))
     return figures
@@ -81,7 +84,8 @@ def main():
         print(f"  {name:<28} {value}")
     failures = []
     expected = [f"{check} slack {corner} (ps)" for corner in CORNERS for check in ("setup", "hold")]
-    for name in expected + ["routed nets", "port delays", "DRC violations after fill"]:
+    for name in expected + ["routed nets", "port delays", "port delays without reference",
+                            "DRC violations after fill"]:
         if name not in figures:
             failures.append(f"no figure for {name}")
     for name in expected:
@@ -92,6 +96,8 @@ def main():
             failures.append(f"{figures[name]} {name}")
     if figures.get("port delays") != "complete":
         failures.append("some ports lack a minimum or maximum delay")
+    if figures.get("port delays without reference", 0):
+        failures.append("some port delays count from the clock port, not from the clock tree")
     if missing:
         failures.append(f"timing exceptions without a reason at SDC lines {missing}")
 

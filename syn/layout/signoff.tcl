@@ -36,9 +36,13 @@ set missing [string trim $missing]
 write_sdc $::env(REPORTS_DIR)/6_signoff.sdc
 set handle [open $::env(REPORTS_DIR)/6_signoff.sdc]
 set delays [dict create]
+set unreferenced 0
 foreach line [split [read $handle] \n] {
   if {[regexp {^set_(input|output)_delay .*\[get_ports (?:\{(.+)\}|(\S+))\]$} $line -> direction braced bare]} {
     set port "$braced$bare"
+    if {![string match "* -reference_pin *" $line]} {
+      incr unreferenced
+    }
     set limits [regexp -all -inline -- {-min|-max} $line]
     if {$limits eq {}} {
       set limits {-min -max}
@@ -69,6 +73,7 @@ foreach port [concat [all_inputs] [all_outputs]] {
 }
 set missing [string trim $missing]
 puts $report "port delays [expr {$missing eq {} ? {complete} : {incomplete}}]"
+puts $report "port delays without reference pin $unreferenced"
 if {$missing ne {}} {
   puts $paths "Ports without delays\n$missing\n"
 }
