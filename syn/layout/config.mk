@@ -48,5 +48,9 @@ export TNS_END_PERCENT = 5
 export SKIP_LAST_GASP = 1
 export HOLD_SLACK_MARGIN = 10
 
+# The platform has no GDS of its fakeram and fakeregfile macros and lets only the fakeram ones stay
+# empty, so the merge would stop on the fakeregfile macros. Both stay empty boxes in the GDS.
+export GDS_ALLOW_EMPTY = fake(ram|regfile).*
+
 # Sign-off figures
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/signoff.tcl
