@@ -21,9 +21,9 @@ so every array over 4,096 bits becomes platform macros:
    * - ``fakeram7_256x32``
      - 32
      - tags, two per way
-   * - ``fakeregfile_128x64``
-     - 10
-     - state rows and history counters
+   * - ``fakeregfile_64x64``
+     - 20
+     - state rows (12) and history counters (8)
 
 The full 16 MiB build and the flat top are not laid out. The tools that run
 each step are listed in ``tools/README.rst``.
@@ -103,37 +103,58 @@ Constraints
    * - Clock ``clk``
      - 2,222 ps (450 MHz)
    * - Clock uncertainty
-     - 50 ps, also on ``clk_ports``
-   * - Clock tree insertion delay
-     - 400 ps, as source latency of the virtual clock ``clk_ports`` and as
-       ideal latency of ``clk`` before the clock tree is built
+     - 50 ps
+   * - Reference of the port delays
+     - clock pin of one boundary register, the first by name of those that
+       drive an output port directly or through up to three single-input
+       cells (``u_cost.high_cost_fill_q`` in the seventh run)
    * - Maximum input and output delay
-     - 30% of the period (666.6 ps) after ``clk_ports``, every port but
-       ``clk``
+     - 30% of the period (666.6 ps) after the clock at the reference pin,
+       every port but ``clk``
    * - Minimum input and output delay
-     - 20 ps after ``clk_ports``, every port but ``clk``
+     - 20 ps after the clock at the reference pin, every port but ``clk``
    * - Maximum fan-out
      - 32
    * - Timing exceptions
      - none
 
 The port delays model neighbouring blocks that register both ends and are
-clocked by the same clock tree. They are therefore given against the virtual
-clock ``clk_ports``, which reaches those blocks 400 ps after the clock port.
-Before the tree is built, ``clk`` has the same 400 ps as ideal latency, so
-synthesis and placement see the budget that the routed layout is timed
-against. After the tree, ``clk`` is propagated and the source latency of
-``clk_ports`` stays. A latency without ``-source`` would be dropped at that
-point.
+clocked by the same clock tree. Every port delay is therefore given with
+``-reference_pin`` on the clock pin of a register of this block, so that it
+counts from the clock as it reaches that register at the corner being timed.
+Before the tree is built the clock is ideal and the reference pin sees the
+clock edge itself, as every register does. After the tree the timer takes
+the propagated arrival at the reference pin, at the slow corner from the
+slow corner's tree and at the fast corner from the fast one. Neither corner
+pads the inputs for a tree that it does not have, and setup at the ports is
+judged against the tree at each corner.
 
-One SDC serves both corners, so the figure cannot follow the tree from one
-corner to the other. In the third run the tree reached its registers about
-400 ps after the port at the fast corner (``BC``) and 620 to 700 ps after it
-at the slow corner (``WC``). The 400 ps are the fast corner's figure, so hold
-there is timed as against a neighbour on the same tree. At the slow corner
-the input paths are given the difference as extra hold delay that a real
-neighbour would not need, and input setup and output hold look better by the
-same amount than they would be.
+The constraints of the first to sixth runs gave the delays against a virtual
+clock whose 400 ps of source latency stood for the tree. One figure cannot
+follow the tree from one corner to the other. In the third run the tree
+reached its registers about 400 ps after the port at the fast corner
+(``BC``) and 620 to 700 ps after it at the slow corner (``WC``), so the slow
+corner gave every input path the difference as hold delay that a real
+neighbour would not need.
+
+The reference register must drive an output port, because a register whose
+output has no load can be removed as dead logic when the floorplan is made,
+and the port delays then lose their reference and count from the clock port.
+This happened in a first try of the seventh run, with the first register by
+name (``cfg_q[0]``). After the clock tree 73,589 endpoints missed hold, and
+that try was stopped during the hold repair. The
+constraints print the register that they take. Synthesis reads the design
+before mapping, where operators drive the outputs, so there the first
+register by name is taken instead. The synthesis timer reads a reference
+pin as the clock itself, so that choice has no effect on its timing.
+
+The timer of the flow was checked on a small netlist of two registers behind
+four clock buffers, timed with a propagated clock at both corners. The data
+of an input started 86.1 ps after the clock port at ``WC`` and 43.8 ps after
+it at ``BC``, which is the arrival at the reference pin at each corner, and
+the constraints that it wrote out kept the reference pin on every port
+delay. The sign-off hook counts the port delays in its written constraints
+that lack the reference pin, and ``make pnr-report`` fails on any.
 
 An exception added later must have a comment above it with its reason, or
 the report fails.
@@ -148,8 +169,9 @@ filled layout with parasitics extracted from the wires. It writes
 It counts the signal nets with two or more pins that have no wire, checks
 the design rules of the filled layout again, lists ports that lack a minimum
 or a maximum delay (in the timer's own check and in the constraints that it
-writes out as ``6_signoff.sdc``), and reports the worst setup and hold slack
-of each corner.
+writes out as ``6_signoff.sdc``), counts the port delays there that lack
+their reference pin, and reports the worst setup and hold slack of each
+corner.
 
 ``syn/layout/report.py`` reads that report and the router's own DRC report
 (``5_route_drc.rpt``), prints every figure and fails on any of the
@@ -157,7 +179,8 @@ following:
 
 * a missing report or a line that it cannot parse,
 * an unrouted net, or a DRC violation in either report,
-* a port without a minimum or maximum delay,
+* a port without a minimum or maximum delay, or a port delay without its
+  reference pin,
 * negative setup or hold slack at either corner,
 * a timing exception in the SDC without a comment above it.
 
@@ -471,6 +494,185 @@ insertion delay, and the slow corner's tree reached its registers 623 to
 794 ps after the port in these runs, so every path from an input was padded
 by about the difference at the slow corner.
 
+Register file macros
+~~~~~~~~~~~~~~~~~~~~
+
+Every router violation of the fourth to sixth runs lay at the
+``fakeregfile_128x64`` macros. To tell a fault of the macro's pin access from
+congestion, one such macro was routed alone in a scratch build outside the
+repository, with each of its 210 signal pins tied to a register (a shift
+chain of 144 registers drives the inputs and 64 registers capture the read
+data), on a die 80 um square, through the platform's stock flow with the
+router on 2 threads. The same test was run on ``fakeregfile_64x64`` and
+``fakeregfile_32x46``, and the ``fakeregfile_128x64`` test once more with
+the stock OpenROAD router in place of the router.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro and router
+     - Global routing
+     - Router violations at the end
+     - Extraction
+   * - ``fakeregfile_128x64``, the router
+     - no overflow, 0.43% of the capacity used
+     - 12, all on M4 at four pins (``rdata_out[18]``, ``wdata_in[27]``,
+       ``wmask_in[16]``, ``wmask_in[56]``): 7 metal spacing, 4 end-of-line
+       spacing, 1 short, against the macro's own ``VDD`` and ``VSS``
+     - refused (1 fault)
+   * - ``fakeregfile_128x64``, stock OpenROAD router
+     - no overflow
+     - 0 (14 after the first pass)
+     - passed
+   * - ``fakeregfile_64x64``, the router
+     - no overflow
+     - 0
+     - passed
+   * - ``fakeregfile_32x46``, the router
+     - no overflow
+     - 0
+     - passed
+
+The macro alone therefore does not route clean with the router, so the
+violations are a fault of its pin access and not of congestion. The
+geometry of the macro's LEF explains it. Its signal pins are 0.024 um squares
+on M4 at the left edge, 0.144 um (three tracks) apart, and its ``VDD`` and
+``VSS`` straps on M4 start 0.048 um from that edge, so a strap end lies 0.024
+um from the end of 52 pins that stand level with a strap and within one
+track of 53 more. The end-of-line rule of M4 asks for 0.04 um end to end. In
+``fakeregfile_64x64`` and ``fakeregfile_32x46`` the straps start 0.096 um
+from the edge. The ``fakeram7`` macros of the tag and data arrays start their
+straps 0.048 um from the edge too, but their pins are 0.528 um and more
+apart, and no violation named them in any run. The stock OpenROAD router
+cleared the same pins, so the router can be improved as well, but that lies
+outside the project.
+
+The two-port RAMs are now tiled on ``fakeregfile_64x64`` only, as the
+interface specification and the microarchitecture guide (section "RAMs")
+state. The change is in ``rtl/macros/bw_asap7_pkg.sv`` alone, and the
+wrappers keep their behaviour at their ports, because ``bw_ram_1r1w_asap7``
+already builds a deep array from rows of macros and selects the row of the
+last read. The state rows of the slice take 12 macros (4 rows of 3) and the
+history counters 8, where 6 and 4 ``fakeregfile_128x64`` stood before, for
+1,840 um\ :sup:`2` more macro area. ``fakeregfile_32x46`` is left out as
+well, because the state rows would take 32 of them. The RAM unit tests
+(``make test TESTS=dv/unit/common/test_ram.py``, 11 passed) run every
+two-port shape on the macro models after the change.
+
+Seventh run
+~~~~~~~~~~~
+
+The seventh run was ``make pnr`` on the RTL of commit ``bdc1b77``, with the
+port delays against the clock at a boundary register, the two-port RAMs on
+``fakeregfile_64x64`` and the settings of commit ``724b23c``, which are those
+of the fifth run. Synthesis ran with an earlier form of the constraints that
+raised an error where the current ones take the first register by name. The
+synthesis tool does not stop on such an error and timed the ports from the
+ideal clock, as the current constraints also do there. The reset
+distribution of the issue was not in this RTL. The flow took 27 minutes on 4
+threads after 5 minutes of synthesis, and ``make pnr`` passed. The figures
+come from the flow's stage reports and logs and from ``make pnr-report``, at
+the slow corner unless a row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Seventh run
+   * - Synthesis (``make synth-slice_256k``)
+     - 0 or more
+     - +266.2 ps, 385,432 cells, 176,302 um\ :sup:`2`
+   * - Core
+     - none
+     - 624.1 um square, 369,383 instances at the floorplan
+   * - Setup worst and total negative slack after detailed placement (ps)
+     - 0 or more, 0
+     - −644.6, −15,057 (stage O correction into the output queue of port 0)
+   * - Clock tree latency and skew
+     - none
+     - 688.8 to 706.8 ps, 18.0 ps, 5,845 buffers
+   * - Setup worst slack after the clock tree, before and after repair (ps)
+     - 0 or more
+     - −661.8 (375 endpoints), then +133.6, and +52.1 once hold was repaired
+   * - Hold after the clock tree, both corners
+     - 0 failing
+     - 72,023 endpoints under the 10 ps margin before repair (worst −61.9 ps,
+       total −289,848 ps), 0 after 75,474 hold buffers
+   * - Global routing
+     - no overflow
+     - 43,007 tracks over on 23,412 gcell edges at first, 21 on 21 edges
+       after the extra iterations and 17 on 17 after the repair, every one
+       with free tracks left, 0 antenna violations
+   * - Setup and hold after global routing (ps)
+     - 0 or more
+     - setup +200.7, hold +10.0 (``BC``) after the repair, which found 3,222
+       endpoints and added 9,387 hold buffers. Timed again per corner from
+       the saved layout: setup +196.9 (``WC``) and +498.8 (``BC``), hold
+       +58.0 (``WC``) and +9.9 (``BC``)
+   * - Router DRC violations
+     - 0
+     - 0 (30,096 after the first pass, 3,495 after the second, 373 after the
+       third)
+   * - Nets and DRC of the filled layout (sign-off hook)
+     - every net, 0
+     - 510,462 routed, 0 unrouted, 0 violations
+   * - Setup at sign-off, extracted wires (ps)
+     - 0 or more
+     - +238.8 (``WC``), +543.7 (``BC``)
+   * - Hold at sign-off, extracted wires (ps)
+     - 0 or more
+     - +55.1 (``WC``), +2.5 (``BC``)
+   * - Port delays
+     - every port, minimum and maximum
+     - complete, every one with its reference pin
+       (``u_cost.high_cost_fill_q``)
+
+Extraction and the sign-off hook ran for the first time on this design, and
+``make pnr-report`` passed. The merged GDS was written, with the macros as
+empty boxes, because the platform has no GDS of them. The worst setup path at
+sign-off runs from ``u_pipe.u_back.m_res`` into the write-back wait flags
+(``u_writeback.wait_q``). The worst hold path at the slow corner runs from
+the input ``req[3].req`` into the slice input FIFO, whose data starts 20 ps
+after the clock reaches the reference pin at 569.2 ps, and the worst at the
+fast corner from ``u_pipe.u_lookup.u_state.walk_set_q`` into a state macro.
+At the fast corner the reference pin sees the clock at 368.4 ps, so the
+port delays follow the tree at both corners.
+
+The hold repair still added 84,861 buffers, far above the few thousand that
+a block of this size should need. The clock uncertainty of 50 ps applies to
+hold as well as to setup, so every hold check asks for 60 ps of data path
+beyond the hold time and the skew, with the repair's 10 ps margin. A register
+that feeds back to itself through a multiplexer has less than that, and the
+worst hold path after the repair is such a loop (a slot of the output queue
+of port 2, through a hold buffer, an inverter and an AO32 cell). To measure
+it, the clock tree was built again by hand on the placed design of the run
+(``3_place.odb``, same command as the flow) and the endpoints under the
+10 ps margin were counted before any repair:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hold uncertainty
+     - Endpoints under 10 ps
+     - Of them from inputs
+     - Of them from ``rst_n``
+   * - 50 ps, as constrained
+     - 71,953 (71,952 at ``BC``, 2,744 at ``WC``)
+     - 4,859
+     - 0
+   * - 0 ps, setup keeping 50 ps
+     - 53
+     - 53
+     - 0
+
+The buffers therefore pad paths between registers for the uncertainty, and
+the reset input needs none now that the port delays follow the tree. A hold
+uncertainty of its own (``set_clock_uncertainty -hold``), sized for the
+jitter and variation that the propagated tree does not model, would remove
+most of them. It is a change to the clock constraints that no requirement
+gives a figure for, so it was not made.
+
 Equivalence
 -----------
 
@@ -593,6 +795,17 @@ the clock with +332.8 ps, and ``make equiv`` with ``EQUIV_JOBS=2`` proved all
 (``pipe_replay_q``) took 267 s, and no job passed 1.3 GB. The ``layout`` job
 did not run, because no layout of that netlist exists, so the target failed.
 The units that the split added stay inside the ``pipe`` job.
+
+``make equiv EQUIV_JOBS=2`` after the seventh run, on the RTL of commit
+``bdc1b77`` and the netlist of that run, passed with all 22 jobs proved: the
+20 unit jobs, ``flat`` (33 s, 1.3 GB) and, for the first time, ``layout``, the
+routed netlist against the flat one register by register (62 s, 1.5 GB). The
+longest unit job was ``pipe_replay_q`` (243 s). The job names now follow the
+kept units of that RTL (``pipe_lookup_state``, ``pipe_lookup_tags`` and their
+RAMs), and the two-port RAM jobs compare the ``fakeregfile_64x64`` tiling.
+Those jobs prove that the netlist of each wrapper equals its RTL, not that
+the tiling equals a behavioural RAM, which the RAM unit tests check in
+simulation. The table below is that of commit ``461d017``.
 
 .. list-table::
    :header-rows: 1
@@ -855,14 +1068,14 @@ The following were not run, and their results are not known:
 * A layout of the default slice (2,048 sets), of the full top or of any other
   build.
 * Simulation of the routed netlist, and of the synthesized 256 KiB slice.
-* The ``layout`` job of ``make equiv`` on a layout of the netlist with the
-  units kept, because no such layout has been run.
 * Any other top-level test on a netlist.
-* The final report hook on a real layout. Every run from the second to the
-  sixth stopped at extraction, so the hook was not run on this design, and
-  ``syn/layout/report.py`` failed on the missing report of each. The hook
-  and the report were run on a small test block outside the project, where
-  they passed with every port delay given and failed when the minimum output
-  delay was taken out. Before that, the report had been checked on
-  hand-written reports, where it failed on a negative slack and on a line it
-  could not parse.
+* A layout of the RTL with the registered reset distribution, which was not
+  committed when the seventh run started.
+* A second seed or a second run of the seventh run's settings, so how much
+  of its margin (+2.5 ps of hold at the fast corner) is luck is not known.
+* The report's failure on a port delay without its reference pin was shown
+  on hand-written reports and on constraints with the pin taken out, not on a
+  layout. The hook and the report had been run before on a small test block
+  outside the project, where they failed when the minimum output delay was
+  taken out, and on hand-written reports, where they failed on a negative
+  slack and on a line that they could not parse.
