@@ -5,11 +5,13 @@ Basswood-LLC is synthesized for ASAP7 with the RVT standard cells at the slow
 corner (SS). The clock and port budgets are those of ``syn/bw_llc.sdc``: one
 clock ``clk`` of 2222 ps (450 MHz), 50 ps of uncertainty, and 30% of the
 period as input and output delay on every port. The port delays count from
-the virtual clock ``clk_ports``, which has the expected insertion delay of
-the clock tree (400 ps) as source latency, and ``clk`` has the same 400 ps as
-ideal latency, so paths between registers are timed as before. The reason
-is given in the document "Layout and netlist checks", section
-"Constraints". RAM wrappers are built with ``BW_ASAP7_MACROS`` defined and ``rtl/asap7_macros.f`` added, so every array
+the clock at the clock pin of one register of the block (``-reference_pin``),
+which the synthesis timer reads as the ideal clock itself, so synthesis
+times the ports as against registers on the same ideal clock. The method and
+its reason are given in the document "Layout and netlist checks", section
+"Constraints". Runs before commit ``b3df633`` gave the delays against a
+virtual clock with 400 ps of source latency and gave ``clk`` the same 400 ps
+as ideal latency, which times every path of synthesis the same way. RAM wrappers are built with ``BW_ASAP7_MACROS`` defined and ``rtl/asap7_macros.f`` added, so every array
 over 4,096 bits becomes ``fakeram7`` or ``fakeregfile`` macros. The macros
 stay black boxes and are timed by their Liberty models from the ASAP7
 platform of OpenROAD-flow-scripts. The synthesis tool and its scripts are
@@ -612,6 +614,73 @@ from the synthesis of the whole top and not from a change in that unit. It is
 not fixed. Stage C of slice 0 had +372.7 ps, its victim sort +405.0 ps and
 stage D +251.0 ps. The tail lookup of the read entries (``rob_lookup``) had
 +201.5 ps.
+
+Reorder select
+--------------
+
+The flat top on the release RTL missed the clock in the write reorder unit
+of port 2, from the select priority register through the round-robin pick
+into ``linked_q``, ``done_q`` and ``busy_q``. The pick encoded the chosen
+entry to an index, and the entry flags decoded that index again, so one path
+held the decode of the priority index to every entry, the pick, the encode
+and the decode to every entry. ``bw_rob_order`` now keeps the priority as a
+mask with one register per entry (the entries at or after the start) and
+clears the flags of the leaving entry from the one-hot pick. The next mask is
+found from the requests beside the pick rather than from it. The index is
+still encoded for the outputs and the wait flags. The change is in commit
+``bdc1b77`` and applies to the read and the write reorder units, which share
+the module. Behaviour is unchanged. The reorder proofs of ``make formal``
+(2, 3 and 4 entries, and order at 4 entries to depth 16) passed on it, and
+so did ``top_basic`` and ``top_order`` on the min build (7 tests).
+
+``make synth-resp`` on commit ``bdc1b77`` gave 55,181 cells, 11,288 um²
+(with 16 ``fakeregfile_64x64`` macros), a worst slack of +354.3 ps from
+``u_wr_order.wait_q`` to ``bid_q`` and an estimate of +451 ps, whose latest
+path is the free-entry pick of the read unit. The same run on a copy of that
+RTL with the former ``bw_rob_order`` gave 54,470 cells, a worst slack of
++350.3 ps and an estimate of +474 ps, whose latest path started at the
+priority register of the write unit. The table gives the worst slack into
+each group of flags in both netlists, timed at the slow corner without wires
+by the layout timer from the same constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flags
+     - Write unit before (ps)
+     - Write unit after (ps)
+     - Read unit before (ps)
+     - Read unit after (ps)
+   * - ``linked_q``
+     - +826.9
+     - +937.3
+     - +693.1
+     - +735.1
+   * - ``done_q``
+     - +826.3
+     - +913.6
+     - +626.3
+     - +686.3
+   * - ``busy_q``
+     - +820.8
+     - +927.8
+     - +685.6
+     - +722.3
+   * - ``wait_q``
+     - +853.1
+     - +793.7
+     - +708.2
+     - +731.6
+   * - ``priority_q`` (new mask)
+     - none
+     - +727.9
+     - none
+     - +755.6
+
+The wait flags of the write unit came out 59.4 ps later than before, at
++793.7 ps. The response unit alone met the clock with a wide margin before
+the change as well, so these figures show the shorter paths but not the flat top's
+result. ``make synth-llc`` has not been run on this RTL.
 
 Not run
 -------
