@@ -344,3 +344,60 @@ design without the drop of a way whose correction did not hold.
      - The specification refers to the write-back window rule.
      - Not tested. The reference model applies the window rule to every
        miss.
+
+Release sign-off review
+-----------------------
+
+The layout and timing work for the release found the cases below. The
+layout guide gives the runs and their figures, and the timing guide the
+synthesis of the reorder change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The port delays counted from a virtual clock whose 400 ps of source
+       latency stood for the clock tree at both corners. The slow corner's
+       tree reaches the registers 620 to 700 ps after the clock port, so the
+       slow corner gave every input path up to 300 ps of hold delay that a
+       neighbour on the same tree would not need.
+     - medium
+     - Every port delay counts from the clock at the clock pin of a boundary
+       register (``-reference_pin``), which follows the tree at each corner.
+       The layout report fails on a port delay that has lost its reference
+       pin.
+     - ``make pnr`` and ``make pnr-report``, seventh run
+   * - The flat top missed 450 MHz by 164.7 ps in the write reorder unit of
+       port 2. The select decoded the priority index to every entry, encoded
+       the pick and decoded it again into ``linked_q``, ``done_q`` and
+       ``busy_q``, on nets of fan-out 25 to 31.
+     - medium
+     - The priority is a mask with one register per entry, and the entry flags
+       are cleared from the one-hot pick. The read reorder unit shares the
+       module and has the same change.
+     - ``make synth-resp``, the reorder proofs of ``make formal``,
+       ``top_basic`` and ``top_order`` on the min build. ``make synth-llc``
+       was not run on the change.
+   * - The router left violations and shorts at the ``fakeregfile_128x64``
+       macros in every layout, and extraction refused each layout. One such
+       macro routed alone still left 12, so the fault is in its pin access
+       and not in congestion.
+     - high
+     - The two-port RAMs are tiled on ``fakeregfile_64x64`` only, which
+       routed alone without a violation.
+     - The scratch route of each macro alone (layout guide, section
+       "Register file macros"), ``make pnr`` with 0 router violations in the
+       seventh run, and the RAM unit tests
+   * - The hold repair adds about 85,000 buffers. The 50 ps clock
+       uncertainty also applies to hold, and a register that feeds itself
+       through a multiplexer has less data path than that. Without it, 53
+       endpoints instead of 71,953 missed the repair's margin after the
+       clock tree.
+     - low
+     - None yet. A hold uncertainty of its own needs a figure that no
+       requirement gives.
+     - Not fixed. Hold is met at sign-off with the buffers.
