@@ -345,8 +345,8 @@ design without the drop of a way whose correction did not hold.
      - Not tested. The reference model applies the window rule to every
        miss.
 
-Release sign-off review
------------------------
+Release sign-off
+----------------
 
 The layout and timing work for the release found the cases below. The
 layout guide gives the runs and their figures, and the timing guide the
@@ -360,6 +360,22 @@ synthesis of the reorder change.
      - Severity
      - Fix
      - Covered by
+   * - ``rst_n`` reaches almost every register straight from the port. In
+       the third to sixth layout runs, 72,271 to 72,825 of the slice's
+       76,584 registers failed hold after the clock tree, because each reset
+       was an input path with 20 ps of minimum input delay against a clock
+       tree of 623 to 794 ps, and the repair added 86,236 to 91,200 hold
+       buffers in every run.
+     - high
+     - ``rst_n`` feeds one register at the block's edge, and every unit takes
+       a registered copy of it (``bw_reset_pipe``), so the other reset paths
+       run between registers. The specification gives the reset latency of
+       two cycles and what every port does in reset.
+     - ``make netlist-reset`` (``rst_n`` drives one register pin of the
+       ``llc_min`` netlist, and every control output is known after reset
+       from x). ``top_reset`` follows the former reset timing and fails until
+       it is brought to the specification. No layout has run on this RTL, so
+       the hold figures of the fix are not known.
    * - The port delays counted from a virtual clock whose 400 ps of source
        latency stood for the clock tree at both corners. The slow corner's
        tree reaches the registers 620 to 700 ps after the clock port, so the
@@ -396,7 +412,10 @@ synthesis of the reorder change.
        uncertainty also applies to hold, and a register that feeds itself
        through a multiplexer has less data path than that. Without it, 53
        endpoints instead of 71,953 missed the repair's margin after the
-       clock tree.
+       clock tree. The same count came from the RTL with ``rst_n`` still
+       reaching every register, and no endpoint behind ``rst_n`` was under
+       the margin once the port delays followed the tree, so most of the
+       buffers of the third to sixth runs were also for the uncertainty.
      - low
      - None yet. A hold uncertainty of its own needs a figure that no
        requirement gives.
