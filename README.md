@@ -50,13 +50,16 @@ Locality-Aware Cost-Sensitive Cache Replacement Algorithm", Section IV.
 This is release 1.0. Every unit that the requirements name is built, wired
 into the top level and exercised there by self-checking tests, and no data
 corruption or hang is known while the ports are used as the interface
-specification says. Two release checks are not met. After six runs the
-layout of the 256 KiB slice still does not pass sign-off, because the router
-leaves design-rule violations at the register file macros and extraction
-refuses the layout, so the routed netlist is also not proved equal to the RTL.
-The flat top, which met 450 MHz in synthesis on the RTL before the last
-changes, misses it by 164.7 ps on the release RTL, in the write reorder unit
-of one port, whose RTL did not change.
+specification says. The layout of the 256 KiB slice passes sign-off (`make
+pnr`, every net routed, no DRC violation, setup and hold met at both corners
+from extracted wires), its routed netlist is proved equal to the RTL (`make
+equiv`), and the netlist checks pass (`make netlist`), all three on the RTL of
+commit `bdc1b77`, before the registered reset distribution was merged. One
+release check is not met. The flat top missed 450 MHz by 164.7 ps on the RTL
+of commit `461d017`, in the write reorder unit of one port. The reorder select
+of commit `bdc1b77` takes the decode and encode of the entry index off that
+path, but `make synth-llc` has not been run on it, and `.ci/run` has not been
+run on that commit.
 The known issues below give the best figures and every other open point.
 
 ## Folders
@@ -198,14 +201,14 @@ and the layout guide (Layout and netlist checks).
 | Branch coverage of `rtl/`, whole suite | at least 90% | 96.2% (658 of 684 points) | `make test coverage-report` |
 | Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 6 of 6 | `make test coverage-report` |
 | Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | not met on the release RTL, worst slack -164.7 ps (RTL of commit `461d017`); met by +59.4 ps on the RTL of commit `db7846e` | `make synth-llc` |
-| Clock, ASAP7 slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +332.8 ps (RTL of commit `461d017`) | `make synth-slice_256k` |
-| Clock, 256 KiB slice layout, setup at the slow corner | 450 MHz (2,222 ps) | not signed off, as extraction refused every layout, worst slack +149.9 ps after global routing in the fifth of six runs (RTL of commit `db7846e`) | `make pnr-flow` |
-| Hold, 256 KiB slice layout | no negative slack at either corner | not signed off, +10.0 ps after global routing and its repair in the fourth to sixth runs | `make pnr-flow` |
-| Routed 256 KiB slice | every net routed, no DRC violation | not met, 179 router DRC violations at best (third run), all at the `fakeregfile_128x64` macros in the third to sixth runs | `make pnr` |
-| Synthesized 256 KiB slice equal to the RTL | proved | proved unit by unit, 20 jobs and the flat netlist against the units (RTL of commit `461d017`) | `make equiv` |
-| Routed netlist equal to the RTL | proved | not run, no layout of the proved netlist exists | `make equiv` |
-| Control outputs known after reset from x, min build netlist | every cycle | passed (RTL of commit `461d017`) | `make netlist-reset` |
-| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed in 129 s (RTL of commit `461d017`) | `make netlist-top` |
+| Clock, ASAP7 slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +266.2 ps (RTL of commit `bdc1b77`) | `make synth-slice_256k` |
+| Clock, 256 KiB slice layout, setup from extracted wires | 450 MHz (2,222 ps) at both corners | met, +238.8 ps at the slow corner and +543.7 ps at the fast one (RTL of commit `bdc1b77`) | `make pnr` |
+| Hold, 256 KiB slice layout, from extracted wires | no negative slack at either corner | met, +55.1 ps at the slow corner and +2.5 ps at the fast one, after 84,861 hold buffers (RTL of commit `bdc1b77`) | `make pnr` |
+| Routed 256 KiB slice | every net routed, no DRC violation | met, 510,462 nets routed, 0 router violations and 0 in the filled layout (RTL of commit `bdc1b77`) | `make pnr` |
+| Synthesized 256 KiB slice equal to the RTL | proved | proved unit by unit, 20 jobs and the flat netlist against the units (RTL of commit `bdc1b77`) | `make equiv` |
+| Routed netlist equal to the RTL | proved | proved, routed netlist against the flat one register by register (RTL of commit `bdc1b77`) | `make equiv` |
+| Control outputs known after reset from x, min build netlist | every cycle | passed (RTL of commit `bdc1b77`) | `make netlist-reset` |
+| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed in 97 s (RTL of commit `bdc1b77`) | `make netlist-top` |
 
 The layout of one slice reduced to 256 KiB (256 sets), its equivalence check
 and the netlist simulations are described in the layout guide.
@@ -218,12 +221,12 @@ weaknesses found by reasoning or review.
 
 | Issue | Reason |
 |---|---|
-| The 256 KiB slice layout does not pass sign-off | Six layout runs were made, all on the RTL of commit `db7846e` or older, before the data codeword register, the tag pipeline split and the replay fix, the last four with the data macros placed in facing pairs, the port delays against a virtual clock and, from the fourth on, hold repaired again after global routing. Setup and hold are met after global routing (best setup +149.9 ps at the slow corner in the fifth run, hold +10.0 ps at the fast corner), and global routing ends 2 tracks over its adjusted capacity at best. The router leaves violations at the ten `fakeregfile_128x64` macros (state rows and history counters), whose 210 pins sit three M4 tracks apart, wherever they are placed (best 179 with 28 shorts in the third run), so extraction refuses every layout and no sign-off slack from extracted wires is known. The hold repair still takes 86,236 to 91,200 buffers after the clock tree, because one port clock latency (400 ps, the fast corner's tree) sits 220 to 390 ps under the slow corner's tree. See the layout guide. |
-| The routed netlist is not proved equal to the RTL | `make equiv` proves the synthesized 256 KiB slice equal to its RTL unit by unit (20 jobs, one for each kept unit and one for their composition) and the flat netlist equal to the units, on the RTL of commit `461d017`. Its third step, the routed netlist against the flat one, needs a layout of that same netlist, and no layout has been made of it, because no layout has passed extraction and the last ones used the RTL of commit `db7846e`. The target therefore fails. The routed netlist of the second layout run was proved equal to its synthesized netlist, which was never proved equal to its RTL. |
+| The hold repair of the layout adds about 85,000 buffers | The seventh layout run added 75,474 hold buffers after the clock tree and 9,387 after global routing, against a few thousand expected. The 50 ps clock uncertainty applies to hold too, so a register that feeds itself through a multiplexer needs padding. With the tree built again by hand on the placed design, 71,953 endpoints missed the repair's 10 ps margin, and 53 did without uncertainty on hold. No requirement gives a hold uncertainty, so the constraint was not changed. See the layout guide. |
+| The fakeregfile_128x64 macro is not used | The router leaves spacing violations and a short at its pins even with one macro routed alone, because its supply straps end 0.024 um from pins three tracks apart. The two-port RAMs are tiled on `fakeregfile_64x64` instead, which costs 1,840 um² of macro area in the 256 KiB slice. The stock OpenROAD router routed the macro alone without a violation. |
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See the formal proof guide. |
 | Reads past the end of arrays whose size is not a power of two | Every index into an array whose size is not a power of two is now compared with that size, and `make elab` reports none left in any build and fails when one appears. Before the guards it found 16 such reads in the default build and 26 in `mid`, of which it printed 21, because the elaboration log shows at most 20 messages of one kind. No reachable state indexes past the end, but this rests on reasoning, not on a proof. The check of writes past the end relies on a list of forms that the simulator runs otherwise, which the elaboration tool does not claim to be complete, and the testbench checkers are not checked. |
-| The flat top misses 450 MHz on the release RTL | `make synth-llc` on the RTL of commit `461d017` missed the clock by 164.7 ps (total -7,058 ps), all failing endpoints in the write reorder unit of port 2 (`g_port[2].u_resp.u_wr_order`, from the select priority register into `linked_q`, `done_q` and `busy_q`), on nets of fan-out 25 to 31 left with weak drivers. The RTL of the response unit has not changed since the run on commit `db7846e`, which met the clock by 59.4 ps with +69.5 ps on the same kind of path, and the response unit alone meets it by 375.5 ps. Between the two runs the constraints gained the virtual port clock and the 400 ps clock latency, and the slices changed. The miss was found at the end of the release work and is not fixed. The 256 KiB slice on the release RTL meets the clock by 332.8 ps (`make synth-slice_256k`). |
+| The flat top misses 450 MHz on the release RTL | `make synth-llc` on the RTL of commit `461d017` missed the clock by 164.7 ps (total -7,058 ps), all failing endpoints in the write reorder unit of port 2 (`g_port[2].u_resp.u_wr_order`, from the select priority register into `linked_q`, `done_q` and `busy_q`), on nets of fan-out 25 to 31 left with weak drivers. Commit `bdc1b77` keeps the priority as a mask with one register per entry and clears the entry flags from the one-hot pick, in the read and write reorder units. In the netlists of `make synth-resp` the paths into those flags of the write unit have +913.6 ps or more (+820.8 ps before), and the unit meets the clock by 354.3 ps, but `make synth-llc` has not been run on it, so whether the flat top now meets the clock is not known. |
 | A stray memory response fills an MSHR | Found by review, not tested: the fill buffer queues a fill for any R beat with `rlast`, whether or not its MSHR waits for one, and the fill queue and the order FIFOs of the write-back buffer have no guard against overflow outside the checkers. A response that no request asked for, such as one from a memory that was not reset with the block, corrupts the slice. The specification requires the memory to be reset with the block. |
 | A maintenance range walk sends one line op at a time | Found by review: the engine loads the next line op of a range only when no slot is valid, so a range op keeps one op in flight for the whole block, and a busy slice holds up the range in every slice. No throughput is specified for maintenance. |
 | The split of the tag pipeline into units is not proved equal to the unsplit one | The pipeline was split into admission, lookup, correction queue and commit units, with no change meant. The unit, top-level, proof and mutant runs that touch it pass, but the equivalence checker and a Yosys equivalence run on the min build both ran out of time, so the claim that it behaves the same cycle for cycle rests on those runs. |
