@@ -107,7 +107,7 @@ Constraints
    * - Reference of the port delays
      - clock pin of one boundary register, the first by name of those that
        drive an output port directly or through up to three single-input
-       cells (``u_cost.high_cost_fill_q`` in the seventh run)
+       cells (``u_cost.high_cost_fill_q`` in the seventh and eighth runs)
    * - Maximum input and output delay
      - 30% of the period (666.6 ps) after the clock at the reference pin,
        every port but ``clk``
@@ -673,6 +673,80 @@ jitter and variation that the propagated tree does not model, would remove
 most of them. It is a change to the clock constraints that no requirement
 gives a figure for, so it was not made.
 
+Eighth run
+~~~~~~~~~~
+
+The eighth run was ``make pnr`` on the RTL of commit ``73ace10``, which adds
+the registered reset distribution (microarchitecture guide, section "Reset
+distribution") to the RTL of the seventh run, with the same constraints and
+settings. ``rst_n`` now drives one register. The flow took 19 minutes of
+stage time on 4 threads, and ``make pnr`` passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Eighth run
+   * - Synthesis (``make synth-slice_256k``)
+     - 0 or more
+     - +169.9 ps, 380,312 cells, 176,202 um\ :sup:`2`
+   * - Core
+     - none
+     - 624.0 um square, 364,523 instances at the floorplan
+   * - Setup worst and total negative slack after detailed placement (ps)
+     - 0 or more, 0
+     - −461.4, −11,616
+   * - Clock tree latency and skew
+     - none
+     - 710.9 to 734.5 ps, 23.5 ps, 4,728 buffers
+   * - Setup worst slack after the clock tree, before and after repair (ps)
+     - 0 or more
+     - −489.9 (221 endpoints), then +164.2, and +135.4 once hold was repaired
+   * - Hold after the clock tree, both corners
+     - 0 failing
+     - 71,411 endpoints under the 10 ps margin before repair (worst −62.5 ps
+       at ``u_pipe.u_lookup.maint_cfg_q``, total −309,667 ps), 0 after 74,382
+       hold buffers
+   * - Global routing
+     - no overflow
+     - 44,602 tracks over on 23,477 gcell edges at first, 13 on 13 edges
+       after the extra iterations and 11 on 11 after the repair, every one
+       with free tracks left, 0 antenna violations
+   * - Setup and hold after global routing (ps)
+     - 0 or more
+     - setup +163.0, hold +10.0 (``BC``) after the repair, which found 1,340
+       endpoints and added 5,051 hold buffers. Timed again per corner from
+       the saved layout: setup +160.8 (``WC``) and +507.8 (``BC``), hold
+       +44.8 (``WC``) and +10.0 (``BC``)
+   * - Router DRC violations
+     - 0
+     - 0 (30,946 after the first pass, 153 after the fifth)
+   * - Nets and DRC of the filled layout (sign-off hook)
+     - every net, 0
+     - 497,140 routed, 0 unrouted, 0 violations
+   * - Setup at sign-off, extracted wires (ps)
+     - 0 or more
+     - +209.2 (``WC``), +547.5 (``BC``)
+   * - Hold at sign-off, extracted wires (ps)
+     - 0 or more
+     - +31.7 (``WC``), +0.6 (``BC``)
+   * - Port delays
+     - every port, minimum and maximum
+     - complete, every one with its reference pin
+       (``u_cost.high_cost_fill_q``, clock at 598.0 ps at ``WC`` and 391.2
+       ps at ``BC`` on the worst paths)
+
+The eighth run needed 1,092 fewer hold buffers after the clock tree and
+4,336 fewer after global routing than the seventh, 79,433 in all. The two
+runs laid out different netlists, so the share of the reset change in that
+is not known. The count stays near 80,000 for the reason given under the
+seventh run. The
+worst setup path at sign-off again ends in the write-back wait flags, and
+the worst hold path at the fast corner runs from
+``u_pipe.u_back.m_row_q`` into a state macro with 0.6 ps to spare, so the
+fast corner's hold at the macro pins is the thinnest margin of the layout.
+
 Equivalence
 -----------
 
@@ -805,7 +879,10 @@ kept units of that RTL (``pipe_lookup_state``, ``pipe_lookup_tags`` and their
 RAMs), and the two-port RAM jobs compare the ``fakeregfile_64x64`` tiling.
 Those jobs prove that the netlist of each wrapper equals its RTL, not that
 the tiling equals a behavioural RAM, which the RAM unit tests check in
-simulation. The table below is that of commit ``461d017``.
+simulation. After the eighth run, on the RTL of commit ``73ace10``, the same
+target passed again with all 22 jobs proved, ``layout`` in 51 s and 1.6 GB,
+and no job took longer than 59 s (``fill_buf``). The table below is that of
+commit ``461d017``.
 
 .. list-table::
    :header-rows: 1
@@ -1028,6 +1105,13 @@ minutes and met the clock by 288.3 ps, the reset check passed with every
 control output known in all 400 cycles, and the top-level test passed in
 129 s.
 
+On the RTL of commit ``73ace10``, with the reorder select, the
+``fakeregfile_64x64`` tiling and the registered reset copies, ``make
+netlist`` passed again: ``make synth-llc_min`` met the clock by 182.8 ps, the
+reset check found every control output known in all 400 cycles, and the
+top-level test passed in 85 s. On commit ``bdc1b77`` it had passed with
++92.2 ps and 97 s.
+
 The same test took 790 s in the earlier run on the RTL of commit
 ``a6bb03f``, whose machine load was not recorded. The top-level check needs
 more than 6 GB while it compiles, so do not start it beside a large synthesis
@@ -1078,10 +1162,8 @@ The following were not run, and their results are not known:
   build.
 * Simulation of the routed netlist, and of the synthesized 256 KiB slice.
 * Any other top-level test on a netlist.
-* A layout of the RTL with the registered reset distribution, which was not
-  committed when the seventh run started.
-* A second seed or a second run of the seventh run's settings, so how much
-  of its margin (+2.5 ps of hold at the fast corner) is luck is not known.
+* A second seed of the eighth run's settings, so how much of its margin
+  (+0.6 ps of hold at the fast corner) is luck is not known.
 * The report's failure on a port delay without its reference pin was shown
   on hand-written reports and on constraints with the pin taken out, not on a
   layout. The hook and the report had been run before on a small test block
