@@ -54,7 +54,7 @@ specification says. The layout of the 256 KiB slice passes sign-off (`make
 pnr`, every net routed, no DRC violation, setup and hold met at both corners
 from extracted wires), its routed netlist is proved equal to the RTL (`make
 equiv`), and the netlist checks pass (`make netlist`), all three on the RTL of
-commit `bdc1b77`, before the registered reset distribution was merged. One
+commit `73ace10`, which includes the registered reset distribution. One
 release check is not met. The flat top missed 450 MHz by 164.7 ps on the RTL
 of commit `461d017`, in the write reorder unit of one port. The reorder select
 of commit `bdc1b77` takes the decode and encode of the entry index off that
@@ -201,14 +201,14 @@ and the layout guide (Layout and netlist checks).
 | Branch coverage of `rtl/`, whole suite | at least 90% | 96.2% (658 of 684 points) | `make test coverage-report` |
 | Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 6 of 6 | `make test coverage-report` |
 | Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | not met on the release RTL, worst slack -164.7 ps (RTL of commit `461d017`); met by +59.4 ps on the RTL of commit `db7846e` | `make synth-llc` |
-| Clock, ASAP7 slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +266.2 ps (RTL of commit `bdc1b77`) | `make synth-slice_256k` |
-| Clock, 256 KiB slice layout, setup from extracted wires | 450 MHz (2,222 ps) at both corners | met, +238.8 ps at the slow corner and +543.7 ps at the fast one (RTL of commit `bdc1b77`) | `make pnr` |
-| Hold, 256 KiB slice layout, from extracted wires | no negative slack at either corner | met, +55.1 ps at the slow corner and +2.5 ps at the fast one, after 84,861 hold buffers (RTL of commit `bdc1b77`) | `make pnr` |
-| Routed 256 KiB slice | every net routed, no DRC violation | met, 510,462 nets routed, 0 router violations and 0 in the filled layout (RTL of commit `bdc1b77`) | `make pnr` |
-| Synthesized 256 KiB slice equal to the RTL | proved | proved unit by unit, 20 jobs and the flat netlist against the units (RTL of commit `bdc1b77`) | `make equiv` |
-| Routed netlist equal to the RTL | proved | proved, routed netlist against the flat one register by register (RTL of commit `bdc1b77`) | `make equiv` |
-| Control outputs known after reset from x, min build netlist | every cycle | passed (RTL of commit `bdc1b77`) | `make netlist-reset` |
-| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed in 97 s (RTL of commit `bdc1b77`) | `make netlist-top` |
+| Clock, ASAP7 slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +169.9 ps (RTL of commit `73ace10`) | `make synth-slice_256k` |
+| Clock, 256 KiB slice layout, setup from extracted wires | 450 MHz (2,222 ps) at both corners | met, +209.2 ps at the slow corner and +547.5 ps at the fast one (RTL of commit `73ace10`) | `make pnr` |
+| Hold, 256 KiB slice layout, from extracted wires | no negative slack at either corner | met, +31.7 ps at the slow corner and +0.6 ps at the fast one, after 79,433 hold buffers (RTL of commit `73ace10`) | `make pnr` |
+| Routed 256 KiB slice | every net routed, no DRC violation | met, 497,140 nets routed, 0 router violations and 0 in the filled layout (RTL of commit `73ace10`) | `make pnr` |
+| Synthesized 256 KiB slice equal to the RTL | proved | proved unit by unit, 20 jobs and the flat netlist against the units (RTL of commit `73ace10`) | `make equiv` |
+| Routed netlist equal to the RTL | proved | proved, routed netlist against the flat one register by register (RTL of commit `73ace10`) | `make equiv` |
+| Control outputs known after reset from x, min build netlist | every cycle | passed (RTL of commit `73ace10`) | `make netlist-reset` |
+| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed in 85 s (RTL of commit `73ace10`) | `make netlist-top` |
 
 The layout of one slice reduced to 256 KiB (256 sets), its equivalence check
 and the netlist simulations are described in the layout guide.
@@ -221,7 +221,7 @@ weaknesses found by reasoning or review.
 
 | Issue | Reason |
 |---|---|
-| The hold repair of the layout adds about 85,000 buffers | The seventh layout run added 75,474 hold buffers after the clock tree and 9,387 after global routing, against a few thousand expected. The 50 ps clock uncertainty applies to hold too, so a register that feeds itself through a multiplexer needs padding. With the tree built again by hand on the placed design, 71,953 endpoints missed the repair's 10 ps margin, and 53 did without uncertainty on hold. No requirement gives a hold uncertainty, so the constraint was not changed. See the layout guide. |
+| The hold repair of the layout adds about 85,000 buffers | The eighth layout run added 74,382 hold buffers after the clock tree and 5,051 after global routing, against a few thousand expected. The 50 ps clock uncertainty applies to hold too, so a register that feeds itself through a multiplexer needs padding. With the tree built again by hand on the placed design of the seventh run, 71,953 endpoints missed the repair's 10 ps margin, and 53 did without uncertainty on hold. No requirement gives a hold uncertainty, so the constraint was not changed. See the layout guide. |
 | The fakeregfile_128x64 macro is not used | The router leaves spacing violations and a short at its pins even with one macro routed alone, because its supply straps end 0.024 um from pins three tracks apart. The two-port RAMs are tiled on `fakeregfile_64x64` instead, which costs 1,840 um² of macro area in the 256 KiB slice. The stock OpenROAD router routed the macro alone without a violation. |
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See the formal proof guide. |
