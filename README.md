@@ -223,7 +223,7 @@ weaknesses found by reasoning or review.
 |---|---|
 | The hold repair of the layout adds about 85,000 buffers | The eighth layout run added 74,382 hold buffers after the clock tree and 5,051 after global routing, against a few thousand expected. The 50 ps clock uncertainty applies to hold too, so a register that feeds itself through a multiplexer needs padding. With the tree built again by hand on the placed design of the seventh run, 71,953 endpoints missed the repair's 10 ps margin, and 53 did without uncertainty on hold. No requirement gives a hold uncertainty, so the constraint was not changed. See the layout guide. |
 | The fakeregfile_128x64 macro is not used | The router leaves spacing violations and a short at its pins even with one macro routed alone, because its supply straps end 0.024 um from pins three tracks apart. The two-port RAMs are tiled on `fakeregfile_64x64` instead, which costs 1,840 um² of macro area in the 256 KiB slice. The stock OpenROAD router routed the macro alone without a violation. |
-| The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
+| The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). The thinnest margin of the eighth layout run is hold at the fast corner into a state macro, +0.6 ps, timed with those single-corner macro tables. |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See the formal proof guide. |
 | Reads past the end of arrays whose size is not a power of two | Every index into an array whose size is not a power of two is now compared with that size, and `make elab` reports none left in any build and fails when one appears. Before the guards it found 16 such reads in the default build and 26 in `mid`, of which it printed 21, because the elaboration log shows at most 20 messages of one kind. No reachable state indexes past the end, but this rests on reasoning, not on a proof. The check of writes past the end relies on a list of forms that the simulator runs otherwise, which the elaboration tool does not claim to be complete, and the testbench checkers are not checked. |
 | The flat top misses 450 MHz on the release RTL | `make synth-llc` on the RTL of commit `461d017` missed the clock by 164.7 ps (total -7,058 ps), all failing endpoints in the write reorder unit of port 2 (`g_port[2].u_resp.u_wr_order`, from the select priority register into `linked_q`, `done_q` and `busy_q`), on nets of fan-out 25 to 31 left with weak drivers. Commit `bdc1b77` keeps the priority as a mask with one register per entry and clears the entry flags from the one-hot pick, in the read and write reorder units. In the netlists of `make synth-resp` the paths into those flags of the write unit have +913.6 ps or more (+820.8 ps before), and the unit meets the clock by 354.3 ps, but `make synth-llc` has not been run on it, so whether the flat top now meets the clock is not known. |
