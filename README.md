@@ -30,14 +30,17 @@ Locality-Aware Cost-Sensitive Cache Replacement Algorithm", Section IV.
 ## Features
 
 - Four AXI4 slave ports (48-bit address, 256-bit data, 8-bit ID, 6-bit
-  AxUSER) with INCR, WRAP and one-beat FIXED bursts inside a line, per-ID
-  response order across slices and SLVERR for unsupported bursts.
+  ARUSER, 9-bit AWUSER) with INCR, WRAP and one-beat FIXED bursts inside a
+  line, per-ID response order across slices and SLVERR for unsupported
+  bursts.
 - One AXI4 memory master per slice, two 32-byte beats per line.
 - Per-slice tag pipeline with one lookup per cycle, 48 MSHRs with up to four
   read targets and byte-mask write merging, full-line writes without a fetch,
   and a 16-entry write-back buffer that serves reads of lines still in it.
 - Cost-sensitive replacement with a per-slice history table, adaptive
   threshold and automatic on/off switch, and 16 partitions with way masks.
+- I/O stash writes: an I/O write that asks for a stash allocates its line at
+  the cost given in AWUSER, with an enable and per-partition stash counters.
 - SECDED on tags and on every 64-bit data word, with poison that is never
   re-encoded as good data, and separate tag and data error logs.
 - Memory responses that no request waits for are dropped, counted and
@@ -46,6 +49,8 @@ Locality-Aware Cost-Sensitive Cache Replacement Algorithm", Section IV.
   range, by partition or for the whole cache while the ports keep running,
   with a done status and interrupt.
 - APB4 register block with a C header (`sw/bw_llc_regs.h`).
+- Reset registered at the block's edge and sent to every unit as registered
+  copies, so reset paths are timed like data.
 
 ## Release
 
