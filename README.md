@@ -150,7 +150,9 @@ run the slice's unit tests and then the top-level tests of the min build that
 exercise the slice, including the tag-error, maintenance and hazard tests.
 Engine rows run the engine's unit tests and then the top-level maintenance
 tests. Register rows run the maintenance testbench first, which holds the
-register block, and cost-learning rows the slice's stash tests. The unmutated
+register block, and cost-learning rows the slice's stash tests. Ingress rows
+run the port tests (`top_basic`, `top_bursts` and `top_order`) and the
+stash tests (`top_stash`), and response rows the port tests alone. The unmutated
 tests of every unit run first in one shared copy, except the tests that the
 record of `make test` shows passed. The record is used only when the tree is
 still its commit with no change and the Python and Verilator versions match,
