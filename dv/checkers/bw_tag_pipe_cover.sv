@@ -11,6 +11,11 @@ module bw_tag_pipe_cover
     input op_kind_e                    commit_kind,
     input outcome_e                    commit_outcome,
     input logic         [   WAY_W-1:0] commit_way,
+    input fill_src_e                   commit_src,
+    input logic         [  MSHR_W-1:0] commit_mshr,
+    input logic                        commit_stash,
+    input logic                        commit_alloc,
+    input logic                        commit_io,
     input logic                        fetch_valid,
     input fill_src_e                   fetch_src,
     input logic                        repl_advance,
@@ -56,6 +61,45 @@ module bw_tag_pipe_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       repl_advance && |(repl_valid & ~repl_mask));
 
+  // Note the miss entries that a core's read allocated
+  logic [MAX_MSHRS-1:0] core_read_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      core_read_entry <= '0;
+    end else if (commit_valid && commit_alloc) begin
+      core_read_entry[commit_mshr] <= commit_kind == OP_READ && !commit_io;
+    end
+  end
+
+  // Sort the stashes that leave stage D
+  logic stash_write;
+  assign stash_write = commit_valid && commit_kind == OP_WRITE && commit_stash;
+
+  c_stash_full_line_miss :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stash_write && commit_outcome == OUT_MISS && commit_src == SRC_FULL);
+
+  c_stash_miss_from_memory :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stash_write && commit_outcome == OUT_MISS && commit_src == SRC_MEM);
+
+  c_stash_miss_from_write_back_buffer :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stash_write && commit_outcome == OUT_MISS && commit_src == SRC_WBUF);
+
+  c_stash_hit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stash_write && commit_outcome == OUT_HIT);
+
+  c_stash_self_fill :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stash_write && commit_outcome == OUT_SELF_FILL);
+
+  c_stash_merge :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stash_write && commit_outcome == OUT_MERGE && core_read_entry[commit_mshr]);
+
 endmodule
 
 bind bw_tag_pipe bw_tag_pipe_cover #(
@@ -67,6 +111,11 @@ bind bw_tag_pipe bw_tag_pipe_cover #(
     .commit_kind       (commit.kind),
     .commit_outcome    (commit.outcome),
     .commit_way        (d_res.way),
+    .commit_src        (commit.src),
+    .commit_mshr       (commit.mshr),
+    .commit_stash      (commit.stash),
+    .commit_alloc      (d_res.mshr_alloc),
+    .commit_io         (d_op.req.io),
     .fetch_valid       (fetch.valid),
     .fetch_src         (fetch.fetch.src),
     .repl_advance      (repl_advance),
