@@ -228,7 +228,6 @@ weaknesses found by reasoning or review.
 
 | Issue | Reason |
 |---|---|
-| A mutant row of stash writes survives | `python dv/mutants/run.py --ids M043 M044 M045 M046 M047 M048 M049 M050` killed six of the eight rows drawn from the lines that stash writes added. M043 survived that run and was killed when run again after the register test of the maintenance testbench gained a check that a refused write does not latch a counter's high half. M050, which drops the stash cost from the ingress request, survives. Its row runs only the port tests (`top_basic`, `top_bursts`, `top_order`), which send no stash, so a top-level stash test kills it only once the row names that test. The waivers are at their limit of two, so `make mutants` fails on M050 until a test covers it. |
 | The 256 KiB slice layout does not pass sign-off | Six layout runs were made, all on the RTL of commit `db7846e` or older, before the data codeword register, the tag pipeline split and the replay fix, the last four with the data macros placed in facing pairs, the port delays against a virtual clock and, from the fourth on, hold repaired again after global routing. Setup and hold are met after global routing (best setup +149.9 ps at the slow corner in the fifth run, hold +10.0 ps at the fast corner), and global routing ends 2 tracks over its adjusted capacity at best. The router leaves violations at the ten `fakeregfile_128x64` macros (state rows and history counters), whose 210 pins sit three M4 tracks apart, wherever they are placed (best 179 with 28 shorts in the third run), so extraction refuses every layout and no sign-off slack from extracted wires is known. The hold repair still takes 86,236 to 91,200 buffers after the clock tree, because one port clock latency (400 ps, the fast corner's tree) sits 220 to 390 ps under the slow corner's tree. See the layout guide. |
 | The routed netlist is not proved equal to the RTL | `make equiv` proves the synthesized 256 KiB slice equal to its RTL unit by unit (20 jobs, one for each kept unit and one for their composition) and the flat netlist equal to the units, on the RTL of commit `461d017`. Its third step, the routed netlist against the flat one, needs a layout of that same netlist, and no layout has been made of it, because no layout has passed extraction and the last ones used the RTL of commit `db7846e`. The target therefore fails. The routed netlist of the second layout run was proved equal to its synthesized netlist, which was never proved equal to its RTL. |
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
