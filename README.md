@@ -206,7 +206,7 @@ and the layout guide (Layout and netlist checks).
 | Streaming misses, every slice | 85% of the memory R peak | 87.0% | `make test` |
 | Line coverage of `rtl/`, whole suite | at least 90% | 96.8% (507 of 524 points) | `make test coverage-report` |
 | Branch coverage of `rtl/`, whole suite | at least 90% | 96.2% (658 of 684 points) | `make test coverage-report` |
-| Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 6 of 6 | `make test coverage-report` |
+| Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 6 of 6 in the last whole run, which came before the six stash points were listed. The six stash points are hit in their own tests on the default, min and odd builds, judged so far only in runs of `top_stash` narrowed to one build (`make test` with `TESTS`, `BW_TB_BUILDS` and `BW_TB_MODULES`, then `dv/coverage/report.py --partial`) | `make test coverage-report` |
 | Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | not met on the release RTL, worst slack -164.7 ps (RTL of commit `461d017`); met by +59.4 ps on the RTL of commit `db7846e` | `make synth-llc` |
 | Clock, ASAP7 slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +332.8 ps (RTL of commit `461d017`) | `make synth-slice_256k` |
 | Clock, 256 KiB slice layout, setup at the slow corner | 450 MHz (2,222 ps) | not signed off, as extraction refused every layout, worst slack +149.9 ps after global routing in the fifth of six runs (RTL of commit `db7846e`) | `make pnr-flow` |
