@@ -160,7 +160,9 @@ run the slice's unit tests and then the top-level tests of the min build that
 exercise the slice, including the tag-error, maintenance and hazard tests.
 Engine rows run the engine's unit tests and then the top-level maintenance
 tests. Register rows run the maintenance testbench first, which holds the
-register block, and cost-learning rows the slice's stash tests. The unmutated
+register block, and cost-learning rows the slice's stash tests. Ingress rows
+run the port tests (`top_basic`, `top_bursts` and `top_order`) and the
+stash tests (`top_stash`), and response rows the port tests alone. The unmutated
 tests of every unit run first in one shared copy, except the tests that the
 record of `make test` shows passed. The record is used only when the tree is
 still its commit with no change and the Python and Verilator versions match,
@@ -214,7 +216,7 @@ and the layout guide (Layout and netlist checks).
 | Streaming misses, every slice | 85% of the memory R peak | 87.0% | `make test` |
 | Line coverage of `rtl/`, whole suite | at least 90% | 96.8% (507 of 524 points) | `make test coverage-report` |
 | Branch coverage of `rtl/`, whole suite | at least 90% | 96.2% (658 of 684 points) | `make test coverage-report` |
-| Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 6 of 6 | `make test coverage-report` |
+| Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 6 of 6 in the last whole run, which came before the six stash points were listed. The six stash points are hit in their own tests on the default, min and odd builds, judged so far only in runs of `top_stash` narrowed to one build (`make test` with `TESTS`, `BW_TB_BUILDS` and `BW_TB_MODULES`, then `dv/coverage/report.py --partial`) | `make test coverage-report` |
 | Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | not met on the release RTL, worst slack -164.7 ps (RTL of commit `461d017`); met by +59.4 ps on the RTL of commit `db7846e` | `make synth-llc` |
 | Clock, ASAP7 slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +169.9 ps (RTL of commit `73ace10`) | `make synth-slice_256k` |
 | Clock, 256 KiB slice layout, setup from extracted wires | 450 MHz (2,222 ps) at both corners | met, +209.2 ps at the slow corner and +547.5 ps at the fast one (RTL of commit `73ace10`) | `make pnr` |
@@ -236,7 +238,6 @@ weaknesses found by reasoning or review.
 
 | Issue | Reason |
 |---|---|
-| A mutant row of stash writes survives | `python dv/mutants/run.py --ids M043 M044 M045 M046 M047 M048 M049 M050` killed six of the eight rows drawn from the lines that stash writes added. M043 survived that run and was killed when run again after the register test of the maintenance testbench gained a check that a refused write does not latch a counter's high half. M050, which drops the stash cost from the ingress request, survives. Its row runs only the port tests (`top_basic`, `top_bursts`, `top_order`), which send no stash, so a top-level stash test kills it only once the row names that test. The waivers are at their limit of two, so `make mutants` fails on M050 until a test covers it. |
 | The hold repair of the layout adds about 85,000 buffers | The eighth layout run added 74,382 hold buffers after the clock tree and 5,051 after global routing, against a few thousand expected. The 50 ps clock uncertainty applies to hold too, so a register that feeds itself through a multiplexer needs padding. With the tree built again by hand on the placed design of the seventh run, 71,953 endpoints missed the repair's 10 ps margin, and 53 did without uncertainty on hold. No requirement gives a hold uncertainty, so the constraint was not changed. See the layout guide. |
 | The fakeregfile_128x64 macro is not used | The router leaves spacing violations and a short at its pins even with one macro routed alone, because its supply straps end 0.024 um from pins three tracks apart. The two-port RAMs are tiled on `fakeregfile_64x64` instead, which costs 1,840 um² of macro area in the 256 KiB slice. The stock OpenROAD router routed the macro alone without a violation. |
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). The thinnest margin of the eighth layout run is hold at the fast corner into a state macro, +0.6 ps, timed with those single-corner macro tables. |
