@@ -108,6 +108,7 @@ class Mshr:
         "base_poison",
         "beats",
         "fetched",
+        "ar_cycle",
         "last_cycle",
         "now",
         "alloc_cycle",
@@ -131,6 +132,7 @@ class Mshr:
         self.base_poison = 0
         self.beats = {}
         self.fetched = False
+        self.ar_cycle = None
         self.last_cycle = None
         self.now = None
         self.alloc_cycle = cycle
@@ -157,7 +159,7 @@ class ReplayEntry:
 
 
 class WriteBack:
-    __slots__ = ("line", "data", "poison", "evict_cycle", "awid", "aw_cycle", "b_cycle", "written")
+    __slots__ = ("line", "data", "poison", "evict_cycle", "awid", "aw_cycle", "b_cycle", "written", "written_cycle")
 
     def __init__(self, line, data, poison, cycle):
         self.line = line
@@ -168,6 +170,7 @@ class WriteBack:
         self.aw_cycle = None
         self.b_cycle = None
         self.written = False
+        self.written_cycle = None
 
 
 @dataclass

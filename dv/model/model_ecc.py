@@ -7,11 +7,14 @@ from dataclasses import dataclass
 from functools import lru_cache
 
 from model_defs import LINE_ADDR_BITS, LINE_BYTES, WORDS
+from model_stray import IRQ_STRAY, STRAY_FIELDS, STRAY_OVERFLOW, STRAY_VALID, StrayLog
 from model_registers import (
     REG_ERR_CORR_COUNT,
     REG_ERR_STATUS,
     REG_ERR_UNCORR_COUNT,
     REG_IRQ_STATUS,
+    REG_STRAY_COUNT,
+    REG_STRAY_STATUS,
     REG_TAG_CORR_COUNT,
     REG_TAG_ERR_STATUS,
     REG_TAG_UNCORR_COUNT,
@@ -297,6 +300,7 @@ class EccModel:
         self.logs = {SOURCE_TAG: ErrorLog(SOURCE_TAG), SOURCE_DATA: ErrorLog(SOURCE_DATA)}
         self.irq_status = 0
         self.write_back_log = WriteBackLog()
+        self.stray_log = StrayLog()
         self.events = []
         self.stats = {"tag_corrected": 0, "tag_dropped": 0, "data_corrected": 0, "data_uncorrectable": 0,
                       "tag_window_replays": 0}
@@ -558,6 +562,7 @@ class EccModel:
         be ordered against it.
         """
         act = None if cycle is None else cycle + 1
+        self._stray_write(addr, value, act)
         near = act is None or self.write_back_log.recent(act, CAPTURE_DELAY)
         clears = []
         if addr == REG_ERR_STATUS:
@@ -584,6 +589,24 @@ class EccModel:
         elif addr == REG_IRQ_STATUS:
             self.irq_status &= ~value
 
+    def stray(self, response):
+        """Enter an unexpected memory response that a slice dropped."""
+        self.stray_log.add(response)
+
+    def _stray_write(self, addr, value, act):
+        log = self.stray_log
+        clears = []
+        if addr == REG_STRAY_STATUS:
+            clears += ["valid"] if value & STRAY_VALID else []
+            clears += ["overflow"] if value & STRAY_OVERFLOW else []
+        elif addr == REG_STRAY_COUNT:
+            clears.append("count")
+        elif addr == REG_IRQ_STATUS and value & IRQ_STRAY:
+            clears.append("irq")
+        for which in clears:
+            span = COUNT_DELAY if which == "count" else CAPTURE_DELAY
+            log.clear(which, act, act is None or log.recent(act, span))
+
     def expected_log(self, cycle=None):
         """Register values of the log once every report so far has arrived.
 
@@ -599,6 +622,11 @@ class EccModel:
         else:
             log.settle(None if cycle is None else cycle - CAPTURE_DELAY)
             values.update(log.values())
+        if cycle is not None and self.stray_log.recent(cycle, WB_READ_SPAN):
+            values.update(dict.fromkeys(STRAY_FIELDS))
+        else:
+            self.stray_log.settle(None if cycle is None else cycle - COUNT_DELAY)
+            values.update(self.stray_log.values())
         return values
 
     def expected_log_at(self, setup):
@@ -623,6 +651,19 @@ class EccModel:
             for name in TAG_FIELDS + ("irq_ecc",):
                 values[name] = None
         values.update(dict.fromkeys(WB_FIELDS))
+        values.update(self._stray_at(setup))
+        return values
+
+    def _stray_at(self, setup):
+        """Stray log fields that a read with its setup phase in ``setup`` returns."""
+        log = self.stray_log
+        log.settle(setup - COUNT_DELAY - LOG_READ_LAG)
+        counted = copy.deepcopy(log)
+        counted.settle(setup - COUNT_DELAY)
+        captured = copy.deepcopy(counted)
+        captured.settle(setup - CAPTURE_DELAY)
+        values = captured.values()
+        values["stray_count"] = counted.values()["stray_count"]
         return values
 
     @staticmethod

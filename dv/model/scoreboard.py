@@ -37,6 +37,7 @@ from model_defs import (
     make_build,
 )
 from model_ecc import LOG_READ_LAG, InjectionError
+from model_stray import CHANNEL_B, CHANNEL_R, StrayResponse
 from model_registers import PART_CNT_STRIDE, REG_INIT_STATUS, REG_PART_CNT_BASE, REG_SLICE_STATUS_BASE, RegisterFile
 
 BUS_MASK = (1 << 256) - 1
@@ -545,6 +546,10 @@ class Scoreboard:
         This is stimulus. The data fills MSHR ``id``; an error response
         poisons the four words of its beat. The cycle of the second beat sets
         the fill's current issued count and its place in the fill order.
+        A beat for an entry that does not wait for data (free, not fetched
+        from memory, AR in this cycle or later, both beats already taken) is
+        dropped and expected in the unexpected response log. RLAST is not
+        used.
         """
         self._enqueue(cycle, PRIORITY_MEM, self._on_mem_r, slice, id, data, resp, last)
 
@@ -570,7 +575,10 @@ class Scoreboard:
         """Record a B handshake on memory port ``slice``.
 
         It retires the write-back entry with AWID ``id``. The entry stays
-        visible to misses that commit up to one cycle after this cycle.
+        visible to misses that commit up to one cycle after this cycle. A B
+        for an entry that does not wait for one (free, or its AW or second
+        W beat in this cycle or later) is dropped and expected in the
+        unexpected response log.
         """
         self._enqueue(cycle, PRIORITY_MEM_B, self._on_mem_b, slice, id, resp)
 
@@ -1024,11 +1032,13 @@ class Scoreboard:
             self._error(cycle, "memory read fields", stimulus, f"addr {mshr.line * LINE_BYTES:#x} len 1 size 5 INCR", f"addr {addr:#x} len {length} size {size} burst {burst}")
         self._check_attributes(cycle, "AR", stimulus, attributes)
         mshr.fetched = True
+        mshr.ar_cycle = cycle
 
     def _on_mem_r(self, cycle, slice, id, data, resp, last):
+        # A miss entry waits for data from the cycle after its AR handshake until its second beat
         mshr = self.model.slices[slice].mshr_by_index.get(id) if slice < self.build.slices else None
-        if mshr is None or not mshr.fetched or len(mshr.beats) >= 2:
-            self._error(cycle, "memory R with no read waiting", f"slice {slice} R id {id}", "a fetched MSHR", "none")
+        if mshr is None or not mshr.fetched or mshr.ar_cycle >= cycle or len(mshr.beats) >= 2:
+            self._stray(cycle, slice, CHANNEL_R, id)
             return
         beat = len(mshr.beats)
         mshr.beats[beat] = (data & BUS_MASK, resp != RESP_OKAY)
@@ -1094,20 +1104,29 @@ class Scoreboard:
         write.beats += 1
         if write.beats == 2:
             entry.written = True
+            entry.written_cycle = cycle
             self.mem_write_queue[slice].popleft()
 
     def _on_mem_b(self, cycle, slice, id, resp):
-        entry = self.mem_in_flight[slice].pop(id, None) if slice < self.build.slices else None
-        if entry is None:
-            self._error(cycle, "memory B with no write-back waiting", f"slice {slice} B id {id}", "an issued write-back", "none")
+        # A write-back entry waits for its B from the cycle after its AW and second W beat
+        entry = self.mem_in_flight[slice].get(id) if slice < self.build.slices else None
+        if entry is None or not entry.written or entry.written_cycle >= cycle:
+            self._stray(cycle, slice, CHANNEL_B, id)
             return
-        if not entry.written:
-            self._error(cycle, "memory B before both W beats", f"slice {slice} line {entry.line:#x}", "two W beats first", "fewer")
+        del self.mem_in_flight[slice][id]
         entry.b_cycle = cycle
         self.model.slices[slice].live_write_backs -= 1
         if resp != RESP_OKAY:
             self.stats["mem_write_errors"] += 1
         self.model.ecc.write_back_done(slice, entry, resp != RESP_OKAY)
+
+    def _stray(self, cycle, slice, channel, id):
+        """Drop an unexpected R beat or B and expect it in the log."""
+        response = StrayResponse(slice, channel, id, cycle)
+        self.stats["stray_r" if channel == CHANNEL_R else "stray_b"] += 1
+        if self.log and self.stats["stray_r"] + self.stats["stray_b"] <= 4:
+            self.log(f"cycle {cycle}: unexpected memory response {response.describe()}, expected dropped and logged")
+        self.model.ecc.stray(response)
 
     def _write_back_state(self, entry):
         return f"awid {entry.awid} aw cycle {entry.aw_cycle} written {entry.written} b cycle {entry.b_cycle}"
