@@ -259,6 +259,7 @@ class LlcEnv:
         self.commits = []
         self.commit_hooks = []
         self.cycle_hooks = []
+        self.drive_hooks = []
         self.work_checks = []
         self.events = []
         self.record_events = True
@@ -415,6 +416,9 @@ class LlcEnv:
             mem.on_cycle(cycle, [(m_fire >> (channel * self.slices + index)) & 1 for channel in range(5)])
         self.apb.on_cycle(cycle)
         self.cores.drive(cycle + 1)
+        # Agents that use a channel only in cycles that the drivers above leave free
+        for hook in self.drive_hooks:
+            hook(cycle, m_fire)
 
     # Port monitors
 
