@@ -221,6 +221,8 @@ class Scoreboard:
         self.strict_replays = strict_replays
         self.trace = trace
         self.errors = []
+        # A test that sends unexpected memory responses on purpose sets this
+        self.expect_strays = False
         self._reset_state()
 
     def _reset_state(self):
@@ -1123,6 +1125,9 @@ class Scoreboard:
     def _stray(self, cycle, slice, channel, id):
         """Drop an unexpected R beat or B and expect it in the log."""
         response = StrayResponse(slice, channel, id, cycle)
+        if not self.expect_strays:
+            self._error(cycle, "memory response that no entry waits for", response.describe(),
+                        "responses only to requests of the port", "dropped and logged")
         self.stats["stray_r" if channel == CHANNEL_R else "stray_b"] += 1
         if self.log and self.stats["stray_r"] + self.stats["stray_b"] <= 4:
             self.log(f"cycle {cycle}: unexpected memory response {response.describe()}, expected dropped and logged")

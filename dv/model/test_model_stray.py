@@ -1,9 +1,11 @@
 """Unexpected memory responses: which are taken, which are dropped, and their log."""
 
+import pytest
+
 from model_defs import OP_FILL, OP_READ, OUT_FILL, OUT_MISS, SRC_MEM
 from model_stray import CHANNEL_B, CHANNEL_R, STRAY_OVERFLOW, STRAY_VALID, StrayLog, StrayResponse
 from model_testkit import commit_fields
-from scoreboard import Scoreboard
+from scoreboard import Scoreboard, ScoreboardError
 
 LINE = 0x4C5
 BASE = LINE << 6
@@ -22,12 +24,20 @@ def missed_line(scoreboard, ar_cycle=6):
     scoreboard.mem_ar(ar_cycle, 0, 0, BASE, 1, 5, 1, cache=0b0011)
 
 
+def test_response_that_the_test_did_not_send_on_purpose_is_an_error():
+    scoreboard = Scoreboard("min")
+    scoreboard.mem_r(10, 0, 3, 0, 0, 1)
+    with pytest.raises(ScoreboardError, match="memory response that no entry waits for"):
+        scoreboard.finish(20)
+
+
 def strays(scoreboard):
     return [(response.channel, response.id, response.cycle) for response in scoreboard.model.ecc.stray_log.seen]
 
 
 def test_beats_outside_the_wait_are_dropped_and_the_fill_keeps_its_data():
     scoreboard = Scoreboard("min")
+    scoreboard.expect_strays = True
     missed_line(scoreboard)
 
     # Same cycle as the AR, an ID with no miss and an ID beyond the entries
@@ -69,6 +79,7 @@ def write_back(scoreboard, aw_cycle=5, w_cycles=(6, 7)):
 
 def test_b_outside_the_wait_is_dropped_and_logs_no_write_back_error():
     scoreboard = Scoreboard("min")
+    scoreboard.expect_strays = True
 
     # Before the AW, in the cycle of the second W beat, with the error response
     scoreboard.mem_b(2, 0, 9, 2)
@@ -88,6 +99,7 @@ def test_b_outside_the_wait_is_dropped_and_logs_no_write_back_error():
 
 def test_b_waits_for_data_offered_before_its_aw():
     scoreboard = Scoreboard("min")
+    scoreboard.expect_strays = True
     write_back(scoreboard, aw_cycle=8, w_cycles=(5, 6))
     scoreboard.mem_b(8, 0, 9, 0)
     scoreboard.mem_b(9, 0, 9, 0)
@@ -141,6 +153,7 @@ def test_count_saturates():
 
 def test_register_writes_clear_the_log_and_interrupt_bit_four():
     scoreboard = Scoreboard("min")
+    scoreboard.expect_strays = True
     scoreboard.mem_r(10, 0, 3, 0, 0, 1)
     scoreboard.mem_b(10, 0, 4, 0)
     log = scoreboard.expected_error_log(60)
@@ -155,6 +168,7 @@ def test_register_writes_clear_the_log_and_interrupt_bit_four():
 
 def test_log_under_traffic_follows_the_register_delays():
     scoreboard = Scoreboard("min")
+    scoreboard.expect_strays = True
     scoreboard.mem_r(10, 0, 3, 0, 0, 1)
     # Reported in cycle 11: the capture shows from the access phase in 14 and the count from 15
     assert scoreboard.expected_error_log_at(13)["stray_status"] == 0
@@ -165,6 +179,7 @@ def test_log_under_traffic_follows_the_register_delays():
 
 def test_interrupt_enable_keeps_bit_four():
     scoreboard = Scoreboard("min")
+    scoreboard.expect_strays = True
     assert not scoreboard.reg_write(5, 0x34, 0x1F)
     assert scoreboard.reg_read(10, 0x34) == 0x1F
     assert scoreboard.reg_read_error(12, 0x178) is False

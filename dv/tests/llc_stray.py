@@ -21,6 +21,7 @@ B_DATA_WAIT = "B before the write data"
 B_SECOND = "second B"
 R_KINDS = (R_FREE, R_BEYOND, R_EXTRA, R_AR_PENDING)
 B_KINDS = (B_FREE, B_BEYOND, B_DATA_WAIT, B_SECOND)
+OPPORTUNITIES = (R_EXTRA, R_AR_PENDING, B_DATA_WAIT, B_SECOND)
 
 
 class Stray:
@@ -70,6 +71,8 @@ class StrayResponder:
         self.finished_reads = [set() for _ in range(self.slices)]
         self.finished_writes = [set() for _ in range(self.slices)]
         self.enabled = True
+        if env.scoreboard is not None:
+            env.scoreboard.expect_strays = True
         env.drive_hooks.append(self._on_cycle)
         env.work_checks.append(lambda: any(self.queue) or bool(self.presented))
 
@@ -162,7 +165,7 @@ class StrayResponder:
                 stray = queued
                 del queue[index]
                 break
-        if stray is None and self.rates[channel] and self.rng.random() < self.rates[channel]:
+        if stray is None and self.rates[channel]:
             stray = self._random(s, mem, channel)
         if stray is None:
             return
@@ -181,37 +184,47 @@ class StrayResponder:
 
     def _random(self, s, mem, channel):
         rng = self.rng
-        kind = rng.choice(self.kinds[channel])
+        rate = self.rates[channel]
+        choices = {kind: self._choices(s, mem, kind) for kind in self.kinds[channel]}
+
+        # Take a short-lived chance, such as the cycle right after a last beat, at least every other time
+        chances = [kind for kind in OPPORTUNITIES if choices.get(kind)]
+        if chances and rng.random() < max(rate, 0.5):
+            kind = rng.choice(chances)
+        elif rng.random() < rate:
+            kind = rng.choice(self.kinds[channel])
+        else:
+            return None
+        if not choices[kind]:
+            return None
+        ident = rng.choice(choices[kind])
         if channel == CHANNEL_R:
+            return Stray(s, CHANNEL_R, ident, kind, rng.getrandbits(256), rng.choice((RESP_OKAY, RESP_SLVERR)),
+                         rng.randrange(2))
+        return Stray(s, CHANNEL_B, ident, kind, resp=rng.choice((RESP_OKAY, RESP_SLVERR)))
+
+    def _choices(self, s, mem, kind):
+        """IDs of one kind that no request waits for in this cycle."""
+        if kind in R_KINDS:
             waiting = self._reads_waiting(mem)
-            if kind == R_BEYOND and self.mshrs < ID_LIMIT:
-                choices = list(range(self.mshrs, ID_LIMIT))
-            elif kind == R_EXTRA:
-                choices = sorted(self.finished_reads[s] - waiting)
-            elif kind == R_AR_PENDING:
+            if kind == R_BEYOND:
+                return list(range(self.mshrs, ID_LIMIT))
+            if kind == R_EXTRA:
+                return sorted(self.finished_reads[s] - waiting)
+            if kind == R_AR_PENDING:
                 # An AR still offered in this cycle: valid was high and no handshake at the last edge
                 pins = mem.pins
                 pending = pins.get("arvalid") and not (self.env._m_bits >> s) & 1
-                choices = [pins.get("arid")] if pending and pins.get("arid") not in waiting else []
-            else:
-                choices = [ident for ident in range(self.mshrs) if ident not in waiting]
-            if not choices:
-                return None
-            data = rng.getrandbits(256)
-            return Stray(s, CHANNEL_R, rng.choice(choices), kind, data, rng.choice((RESP_OKAY, RESP_SLVERR)),
-                         rng.randrange(2))
+                return [pins.get("arid")] if pending and pins.get("arid") not in waiting else []
+            return [ident for ident in range(self.mshrs) if ident not in waiting]
         waiting = self._writes_waiting(mem)
         if kind == B_BEYOND:
-            choices = list(range(WRITE_BACK_ENTRIES, ID_LIMIT))
-        elif kind == B_DATA_WAIT:
-            choices = sorted({write.id for write in mem.aws} - waiting)
-        elif kind == B_SECOND:
-            choices = sorted(self.finished_writes[s] - waiting)
-        else:
-            choices = [ident for ident in range(WRITE_BACK_ENTRIES) if ident not in waiting]
-        if not choices:
-            return None
-        return Stray(s, CHANNEL_B, rng.choice(choices), kind, resp=rng.choice((RESP_OKAY, RESP_SLVERR)))
+            return list(range(WRITE_BACK_ENTRIES, ID_LIMIT))
+        if kind == B_DATA_WAIT:
+            return sorted({write.id for write in mem.aws} - waiting)
+        if kind == B_SECOND:
+            return sorted(self.finished_writes[s] - waiting)
+        return [ident for ident in range(WRITE_BACK_ENTRIES) if ident not in waiting]
 
     def summary(self):
         kinds = ", ".join(f"{count} x {kind}" for kind, count in sorted(self.by_kind.items()))
