@@ -318,6 +318,8 @@ Model tests
      - Valid cleared keeps the occupancy and makes the line miss, dirty and pending set and cleared as written, a pending valid way still hits, and changes outside the table of the specification are refused
    * - ``test_model_ecc.py::test_a_held_tag_bit*``
      - A held tag bit is corrected once and then dropped by the next read of the set, and once let go while its way is invalid it leaves no error
+   * - ``test_model_stray.py::*``
+     - R beats outside a miss entry's wait (an ID with no miss or beyond the entries, in the cycle of the AR handshake, a third beat, after the fill) and Bs outside a write-back entry's wait (before the AW, in the cycle of the second W beat, an ID beyond the entries, a second B) are dropped with no fill data, poison or write-back error, and are logged: the count, saturation, the capture of the lowest slice and of R before B, overflow, the clears, a report in the cycle of a clear, the register delays and ``IRQ_ENABLE`` bit 4
    * - ``test_model_registers.py::*``
      - Reset values, the BUILD word, refused writes (PSLVERR), unmapped and unaligned offsets, byte strobes, the two-cycle effect delay, the partition lookup at acceptance, SLICE_STATUS two cycles after a limit write, and partition counters read after traffic has stopped
 
@@ -388,7 +390,8 @@ Not covered by these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 
-The tag and data error log is predicted by ``expected_error_log`` for reads made once the slices are idle, and by ``expected_error_log_at`` for reads made under traffic, with the register delays of the register guide. Under traffic the tag fields and the interrupt status are left open while an op behind a tag correction has left the next error of its set to a later op, because the model cannot tell whether that op read the tags before or after the correction was written. The write-back error log and interrupt bit 0 are predicted from the report in the cycle after each B that carried poisoned words or an error response, with the capture rules of the register guide. A clear that meets a report within two cycles leaves its field open until the next clear, and the write-back fields are not compared when a report falls within 32 cycles of the model's cycle, because a test reads the log registers one after another before it asks the model. A held tag bit is followed with the rule of the specification that the next op of the set to read the tags after a correction was written drops the way when it finds the error again. Which op that is may differ between the model and the design within the three commits after the correction, and the model then takes the design's handling as it does for other tag errors. Changed state bits follow the table of the specification, and a change that the table does not cover (valid or dirty set on an invalid way, pending cleared, a partition that the build lacks) stops the test with an injection error. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Another op of a set whose tag was corrected may replay without another cause when it is one of the three ops that the slice commits next after the op that handled the error and was accepted before that op committed, because the specification lets those ops replay and the model does not know which of them read the tags before the corrected tag was written. The op that handled the correction may not replay again for it, and no op may replay behind a dropped way. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
+The tag and data error log is predicted by ``expected_error_log`` for reads made once the slices are idle, and by ``expected_error_log_at`` for reads made under traffic, with the register delays of the register guide. Under traffic the tag fields and the interrupt status are left open while an op behind a tag correction has left the next error of its set to a later op, because the model cannot tell whether that op read the tags before or after the correction was written. The write-back error log and interrupt bit 0 are predicted from the report in the cycle after each B that carried poisoned words or an error response, with the capture rules of the register guide. A clear that meets a report within two cycles leaves its field open until the next clear, and the write-back fields are not compared when a report falls within 32 cycles of the model's cycle, because a test reads the log registers one after another before it asks the model. The unexpected response log and interrupt bit 4 are predicted in the same way, from a report in the cycle after each memory R beat or B that no entry waits for, with the waits of the specification: a miss entry from the cycle after its AR handshake to its second beat, a write-back entry from the cycle after the later of its AW and second W beat to its B. The capture, status and interrupt bit follow two cycles after the report and the count three. A held tag bit is followed with the rule of the specification that the next op of the set to read the tags after a correction was written drops the way when it finds the error again. Which op that is may differ between the model and the design within the three commits after the correction, and the model then takes the design's handling as it does for other tag errors. Changed state bits follow the table of the specification, and a change that the table does not cover (valid or dirty set on an invalid way, pending cleared, a partition that the build lacks) stops the test with an injection error. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Another op of a set whose tag was corrected may replay without another cause when it is one of the three ops that the slice commits next after the op that handled the error and was accepted before that op committed, because the specification lets those ops replay and the model does not know which of them read the tags before the corrected tag was written. The op that handled the correction may not replay again for it, and no op may replay behind a dropped way. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
+
 Error-path tests
 ----------------
 
@@ -425,6 +428,90 @@ memory ports.
      - A refill from the write-back buffer keeps the poison
    * - status_clear_meets_new_error
      - A status clear and a new error in the same cycle leave the bit set
+
+Unexpected memory response tests
+--------------------------------
+
+The module ``top_stray`` runs on the default, min and odd builds. Its
+responder (``dv/tests/llc_stray.py``) drives R beats and Bs on the memory
+ports that no request of the port waits for, beside the memory model. It uses
+a port's R or B channel only in a cycle that the memory model leaves free, and
+sends an ID only while the memory model holds no read whose AR it accepted and
+whose last beat is still to come (for R), or no write whose AW and data it
+accepted and whose B is still to come (for B). Every response it sends must
+therefore be dropped and logged, and the test counts them itself, apart from
+the reference model. The kinds are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Response
+   * - R for a free entry
+     - an ``rid`` below ``NUM_MSHRS`` with no read waiting
+   * - R for an ID beyond the miss entries
+     - an ``rid`` from ``NUM_MSHRS`` to 63
+   * - Third R beat
+     - the ID of a read whose second beat the memory sent in the cycle before
+   * - R before the AR handshake
+     - the ``arid`` of an AR that the memory port still offers, because memory
+       held ``arready`` low
+   * - B for a free entry
+     - a ``bid`` below 16 with no write waiting for its B
+   * - B for an ID beyond the write-back entries
+     - a ``bid`` from 16 to 63
+   * - B before the write data
+     - the ``awid`` of a write whose AW the memory took and whose second W beat
+       it has not taken
+   * - Second B
+     - the ID of a write whose B the memory sent in the cycle before
+
+Each response carries random data, ``rresp`` or ``bresp`` (OKAY or SLVERR)
+and ``rlast``, none of which may change the cache.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - stray_responses_under_traffic
+     - Random reads and writes into two sets of every slice, more lines than
+       ways, with random memory latency, interleaved R beats and AR, AW and W
+       backpressure. The responder sends an R beat in a fifth of the free R
+       cycles and a B in a fifth of the free B cycles of every slice, and
+       takes a chance that lasts one cycle (a third beat, a second B, an R
+       before the AR handshake, a B before the write data) at least every
+       other time. Data
+       (flat memory and scoreboard), no hang (watchdog 6,000 cycles), both
+       channels on every slice, every kind at least once, then
+       ``STRAY_COUNT``, ``STRAY_FIRST``, ``STRAY_STATUS``, ``IRQ_STATUS``,
+       ``irq`` and its first rise against the responses sent and against the
+       reference model, no data or write-back error logged, and the clears
+   * - stray_responses_one_by_one
+     - Single R beats, each followed by reads of ``STRAY_STATUS`` or
+       ``STRAY_COUNT`` three cycles apart, from three offsets to the
+       handshake, against the register delays of the model (the status
+       changes for a read whose access phase is four cycles after the
+       handshake, the count five), an R beat and a B of one slice in one
+       cycle (the capture takes the R), two slices in one cycle (the capture
+       takes the lower), IDs beyond every entry on every slice, and on every
+       slice an R before its AR handshake, a third beat and a B before the
+       write data, each followed by the request's own response, with the read
+       data and the written-back data checked
+
+The log is checked after a quiet spell of 40 cycles. ``irq`` must rise three
+cycles after the handshake of the first response after a clear, one cycle
+for the report and two for ``IRQ_STATUS``.
+
+The responder drives the memory ports' R and B pins itself instead of going
+through cocotbext-axi, because the responses it sends are ones that an AXI4
+memory must not send, which cocotbext-axi's memory models cannot produce.
+It is one of the allowed exceptions to driving memory with cocotbext-axi. It
+adds to the memory model and changes none of its state. It takes a cycle from
+the memory model through a hook that runs after the memory model has driven
+the cycle, and it reads the model's lists of open reads and writes. In every
+other test the scoreboard fails on a memory response that no entry waits for,
+because the memory model sends none.
 
 RAM error tests
 ---------------
