@@ -373,5 +373,8 @@ Release review
        ``IRQ_STATUS`` bit 4.
      - ``tag_pipe::stray_responses_while_idle`` and
        ``tag_pipe::stray_responses_under_traffic`` on the small, odd and
-       mshr16 slices, and the checker ``bw_writeback_chk``. A top-level test
-       that drives such responses into every slice is not in this tree.
+       mshr16 slices, the checker ``bw_writeback_chk``, and
+       ``top_stray.stray_responses_under_traffic`` and
+       ``top_stray.stray_responses_one_by_one`` on the default, min and odd
+       builds, which send such responses into every slice under traffic and
+       check the data and the log against the reference model.
