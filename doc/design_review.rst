@@ -378,3 +378,19 @@ Release review
        ``top_stray.stray_responses_one_by_one`` on the default, min and odd
        builds, which send such responses into every slice under traffic and
        check the data and the log against the reference model.
+   * - ``rst_n`` reaches almost every register straight from the port. In
+       the third to sixth layout runs, 72,271 to 72,825 of the slice's
+       76,584 registers failed hold after the clock tree, because each reset
+       was an input path with 20 ps of minimum input delay against a clock
+       tree of 623 to 794 ps, and the repair added 86,236 to 91,200 hold
+       buffers in every run.
+     - high
+     - ``rst_n`` feeds one register at the block's edge, and every unit takes
+       a registered copy of it (``bw_reset_pipe``), so the other reset paths
+       run between registers. The specification gives the reset latency of
+       two cycles and what every port does in reset.
+     - ``make netlist-reset`` (``rst_n`` drives one register pin of the
+       ``llc_min`` netlist, and every control output is known after reset
+       from x). ``top_reset`` follows the former reset timing and fails until
+       it is brought to the specification. No layout has run on this RTL, so
+       the hold figures of the fix are not known.

@@ -493,7 +493,7 @@ module bw_writeback #(
   assign mem.wlast  = wlast_q;
 
   // Write responses, logged when poisoned or refused
-  assign mem.bready = 1'b1;
+  assign mem.bready = rst_n;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -524,7 +524,7 @@ module bw_writeback #(
   logic r_upper;
   logic ar_fire;
 
-  assign mem.rready = 1'b1;
+  assign mem.rready = rst_n;
   assign r_index = mem.rid[MSHR_INDEX_W-1:0];
   assign ar_index = arid_q[MSHR_INDEX_W-1:0];
   assign ar_fire = arvalid_q && mem.arready;
