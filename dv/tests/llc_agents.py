@@ -35,6 +35,10 @@ class HoldCheck:
 
     def sample(self, cycle):
         """Call at the edge that ends cycle - 1, before the ready of the next cycle is driven."""
+        # A valid of cycle 0, which ends at the last reset edge, need not be held into cycle 1
+        if cycle <= 1:
+            self.held = None
+            return
         pins = self.pins
         ready = pins.last.get(self.ready, 1)
         if self.held is None and ready:

@@ -39,6 +39,8 @@ from llc_defs import (
 )
 
 CLOCK_PERIOD_NS = 2
+# Cycle that ends at the last edge at which the logic is reset
+LAST_RESET_CYCLE = 0
 
 # Commit record fields that every outcome sets
 COMMIT_KNOWN_FIELDS = {"kind", "outcome", "src", "line"}
@@ -364,6 +366,13 @@ class LlcEnv:
                 raise
 
     def _sample(self, cycle):
+        # The logic is reset two edges after rst_n, so cycles -1 and 0 may still run on the state from before
+        # the reset. Cycle 0 ends at the last reset edge, and no handshake or commit of those cycles counts.
+        if cycle <= LAST_RESET_CYCLE + 1:
+            self._s_bits = 0
+            self._m_bits = 0
+            self.last_progress = cycle
+            return
         s_fire = int(self._s_fire.value)
         m_fire = int(self._m_fire.value)
         self._s_bits = s_fire

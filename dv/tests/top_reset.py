@@ -1,11 +1,11 @@
-"""Reset alone, in mid-traffic, and the first cycle after it."""
+"""Reset alone, in mid-traffic, and the first cycles after it."""
 
 import random
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import Event, RisingEdge
 
-from llc_agents import TestbenchError, ready_pattern
+from llc_agents import ready_pattern
 from llc_defs import NUM_PORTS
 from llc_env import LlcEnv
 from llc_stimulus import Stimulus, scaled
@@ -16,12 +16,14 @@ INIT_STATUS = 0x0008
 POLICY_MODE = 0x0010
 IRQ_ENABLE = 0x0034
 
-# Transfers set up while rst_n is low: (write, offset, data)
-IN_RESET_TRANSFERS = [(True, POLICY_MODE, 1), (False, ID, 0), (True, ID, 0x1234)]
-# Transfers set up at the last low edge and completed in the cycle before cycle 0
-STRADDLING_TRANSFERS = [(True, IRQ_ENABLE, 0xF), (False, ID, 0)]
-# Reset lengths of the rounds in mid-traffic
-RESET_CYCLES = (8, 1, 3)
+# Edges from the first that samples rst_n low to the first at which the logic is reset
+RESET_LATENCY = 2
+
+# First APB transfers after reset: the cycle of their setup phase and of their completion
+FIRST_APB = {0: 2, 1: 2, 2: 3}
+# A transfer that meets a reset edge completes in cycle 2, and the next one set up after it in cycle 4
+MET_DONE = 2
+AFTER_MET_DONE = 4
 
 
 def level(signal):
@@ -30,32 +32,30 @@ def level(signal):
 
 def walk_cycle(build):
     """Cycle in which a request held valid from cycle 0 is accepted."""
-    return max(build.sets, build.hist_entries // 32) + 1
+    return max(build.sets, build.hist_entries // 32) + 1 + RESET_LATENCY
 
 
 class ResetMonitor:
-    """Checks the port levels around every reset and the APB transfers set up in reset."""
+    """Checks the port levels around every reset edge and records every APB completion."""
 
     def __init__(self, env):
         dut = env.dut
         self.dut = dut
-        self.slave_readies = [getattr(dut, f"s{p}_axi_{name}") for p in range(NUM_PORTS)
-                              for name in ("awready", "wready", "arready")]
-        self.slave_valids = [getattr(dut, f"s{p}_axi_{name}") for p in range(NUM_PORTS)
-                             for name in ("bvalid", "rvalid")]
-        self.memory_valids = [getattr(dut, f"m{s}_axi_{name}") for s in range(env.slices)
-                              for name in ("awvalid", "wvalid", "arvalid")]
-        self.memory_readies = [getattr(dut, f"m{s}_axi_{name}") for s in range(env.slices)
-                               for name in ("bready", "rready")]
+        slave = [(p, name) for p in range(NUM_PORTS) for name in ("aw", "w", "ar", "r", "b")]
+        memory = [(s, name) for s in range(env.slices) for name in ("aw", "w", "ar", "r", "b")]
+        self.slave_readies = [getattr(dut, f"s{p}_axi_{name}ready") for p, name in slave if name in ("aw", "w", "ar")]
+        self.slave_valids = [getattr(dut, f"s{p}_axi_{name}valid") for p, name in slave if name in ("r", "b")]
+        self.memory_valids = [getattr(dut, f"m{s}_axi_{name}valid") for s, name in memory if name in ("aw", "w", "ar")]
+        self.memory_readies = [getattr(dut, f"m{s}_axi_{name}ready") for s, name in memory if name in ("r", "b")]
         self.label = "power-on reset"
         self.edge = 0
-        self.started = False
-        self.setup_in_reset = None
-        self.setup_write = False
-        self.low_edges = 0
+        self.low = set()
+        self.first_reset_edge = None
+        self.round_reset_edge = None
         self.release_edge = None
+        self.reset_edges = 0
         self.first_accept = None
-        self.transfers = []
+        self.apb_done = []
         self.errors = []
         self.reported = 0
 
@@ -63,68 +63,72 @@ class ResetMonitor:
         seen = level(signal)
         wanted = format(value, f"0{len(seen)}b")
         if seen != wanted:
-            self.errors.append(f"{self.label}, edge {self.edge}: {signal._name} is {seen}, expected {wanted}")
+            self.errors.append(f"{self.label}, {self.where()}: {signal._name} is {seen}, expected {wanted}")
+
+    def where(self):
+        if self.release_edge is None or self.edge <= self.release_edge:
+            return f"edge {self.edge}"
+        return f"cycle {self.cycle_of(self.edge)}"
+
+    def cycle_of(self, edge):
+        """Number of the cycle that ends at ``edge``, counted from cycle 0 of the latest reset."""
+        return edge - self.release_edge - 1
 
     def mark(self, label):
         self.label = label
-        self.edge = 0
-        self.low_edges = 0
+        self.reset_edges = 0
+        self.round_reset_edge = None
         self.release_edge = None
         self.first_accept = None
 
     async def run(self):
         dut = self.dut
-        previous_low = False
         while True:
             await RisingEdge(dut.clk)
             self.edge += 1
-            low = level(dut.rst_n) == "0"
+            edge = self.edge
+            if level(dut.rst_n) == "0":
+                self.low.add(edge)
+            elif edge - 1 in self.low:
+                self.release_edge = edge
+            reset_edge = edge - RESET_LATENCY in self.low
+            after_reset_edge = edge - 1 - RESET_LATENCY in self.low
+            if reset_edge and self.first_reset_edge is None:
+                self.first_reset_edge = edge
+            if reset_edge and self.round_reset_edge is None:
+                self.round_reset_edge = edge
+            readies_known = self.first_reset_edge is not None
+            valids_known = readies_known and edge > self.first_reset_edge
+            self.reset_edges += reset_edge
 
-            # Check the levels of the cycle that this edge ends
-            if low:
-                self.low_edges += 1
-                for signal in self.slave_readies:
+            # Levels of the cycle that this edge ends
+            if reset_edge:
+                for signal in self.slave_readies + self.memory_readies + [dut.pready]:
                     self.expect(signal, 0)
-            if previous_low:
-                for signal in self.slave_valids + self.memory_valids + [dut.irq]:
-                    self.expect(signal, 0)
+            elif readies_known:
                 for signal in self.memory_readies:
                     self.expect(signal, 1)
-            # Count the first AR accept from the release edge on its own
-            if previous_low and not low:
-                self.release_edge = self.edge
-                self.first_accept = None
-            elif self.release_edge is not None and self.first_accept is None:
-                if level(dut.s0_axi_arvalid) == "1" and level(dut.s0_axi_arready) == "1":
-                    self.first_accept = self.edge - self.release_edge - 1
+                if not after_reset_edge:
+                    self.expect(dut.pready, 1)
+            if after_reset_edge and valids_known:
+                self.expect(dut.pready, 0)
+                for signal in self.slave_valids + self.memory_valids + [dut.irq]:
+                    self.expect(signal, 0)
 
-            if low or self.started:
-                self.expect(dut.pready, 1)
-                self.started = True
+            # First AR accept of port 0 after the latest release
+            if (self.release_edge is not None and self.first_accept is None and edge > self.release_edge
+                    and level(dut.s0_axi_arvalid) == "1" and level(dut.s0_axi_arready) == "1"):
+                self.first_accept = self.cycle_of(edge)
 
-            # Follow APB transfers whose setup phase an edge in reset sampled
-            select, enable = level(dut.psel), level(dut.penable)
-            if select == "1" and enable == "0":
-                self.setup_in_reset = low
-                self.setup_write = level(dut.pwrite) == "1"
-            elif select == "1" and enable == "1" and level(dut.pready) == "1":
-                if self.setup_in_reset:
-                    self.transfers.append(self.label)
-                    self.expect(dut.pslverr, 0)
-                    if not self.setup_write:
-                        self.expect(dut.prdata, 0)
-                self.setup_in_reset = None
-            previous_low = low
+            # APB completions
+            if level(dut.psel) == "1" and level(dut.penable) == "1" and level(dut.pready) == "1":
+                self.apb_done.append((self.label, edge, level(dut.pslverr), level(dut.prdata)))
 
-    def check(self, log, reset_cycles, in_reset_transfers):
-        """Log the mismatches of this reset; every transfer set up in it must have completed."""
-        if self.low_edges != reset_cycles:
-            self.errors.append(f"{self.label}: {self.low_edges} edges sampled rst_n low, expected {reset_cycles}")
+    def check(self, log, reset_cycles):
+        """Log the mismatches of this reset."""
+        if self.reset_edges != reset_cycles:
+            self.errors.append(f"{self.label}: {self.reset_edges} reset edges, expected {reset_cycles}")
         log.info("%s: the monitor counts the first AR accept of port 0 in cycle %s", self.label, self.first_accept)
-        seen = self.transfers.count(self.label)
-        if seen != in_reset_transfers:
-            self.errors.append(f"{self.label}: {seen} APB transfers set up in reset completed, "
-                               f"expected {in_reset_transfers}")
         for error in self.errors[self.reported:]:
             log.error("%s", error)
         self.reported = len(self.errors)
@@ -134,98 +138,249 @@ class ResetMonitor:
             raise AssertionError(f"{len(self.errors)} reset mismatches, first: " + "; ".join(self.errors[:4]))
 
 
-def drive_apb(dut, select, enable=0, write=False, addr=0, data=0):
-    dut.psel.value = select
-    dut.penable.value = enable
-    dut.pwrite.value = int(write)
-    dut.paddr.value = addr
-    dut.pwdata.value = data
-    dut.pstrb.value = 0xF if write else 0
+class Transfer:
+    """One APB transfer of a reset round and what it must return."""
+
+    def __init__(self, name, write, addr, data=0, pslverr=0, rdata=None, done=None):
+        self.name = name
+        self.write = write
+        self.addr = addr
+        self.data = data
+        self.pslverr = pslverr
+        self.rdata = rdata
+        self.done = done
+        self.request = None
+
+    def drive(self, dut, enable):
+        dut.psel.value = 1
+        dut.penable.value = enable
+        dut.pwrite.value = int(self.write)
+        dut.paddr.value = self.addr
+        dut.pwdata.value = self.data
+        dut.pstrb.value = 0xF if self.write else 0
+
+    def describe(self):
+        kind = f"write of {self.data:#x} to" if self.write else "read of"
+        return f"{self.name} ({kind} {self.addr:#06x})"
 
 
-def first_cycle_requests(env, stim, line):
-    """A read and a full-line write on every port, and an APB read of ID, all from cycle 0."""
-    requests = {"txns": []}
+class ResetApb:
+    """Drives APB in reset, where the testbench's own master is stopped, and hands the open transfer over."""
 
-    def present():
-        for port in range(NUM_PORTS):
-            requests["txns"].append(env.send(port, stim.full_line_read(line + 2 * port, ident=port)))
-            requests["txns"].append(env.send(port, stim.full_line_write(line + 2 * port + 1, ident=port)))
-        requests["apb"] = env.apb.submit(False, ID)
+    def __init__(self, env, monitor):
+        self.env = env
+        self.dut = env.dut
+        self.monitor = monitor
+        self.plan = []
+        self.current = None
+        self.phase = 0
+        self.finished = []
 
-    return requests, present
+    def start(self, plan):
+        self.plan = list(plan)
+        self.current = None
+        self.phase = 0
+        self.finished = []
+        self.step(first=True)
+
+    def step(self, first=False):
+        """Called after each edge: note a completion at that edge, then drive the next cycle."""
+        dut = self.dut
+        if not first and self.current is not None:
+            if self.phase == 2 and level(dut.pready) == "1":
+                self.finished.append((self.current, self.monitor.edge))
+                self.current = None
+            elif self.phase == 1:
+                self.phase = 2
+                self.current.drive(dut, 1)
+                return
+        if self.current is None and self.plan:
+            transfer = self.plan.pop(0)
+            if transfer is not None:
+                self.current = transfer
+                self.phase = 1
+                transfer.drive(dut, 0)
+                return
+        if self.current is None:
+            dut.psel.value = 0
+            dut.penable.value = 0
+
+    def hand_over(self):
+        """Give the open transfer to the testbench's master, which drives from cycle 0 on."""
+        apb = self.env.apb
+        if self.current is None:
+            return
+        transfer = self.current
+        request = {"write": transfer.write, "addr": transfer.addr, "data": transfer.data,
+                   "strb": 0xF if transfer.write else 0, "event": Event()}
+        scoreboard = self.env.scoreboard
+        if transfer.write and scoreboard is not None:
+            # Tell the model at completion, because a write acts two cycles after its access phase
+            request["on_done"] = lambda done: scoreboard.reg_write(done["cycle"], transfer.addr, transfer.data)
+        transfer.request = request
+        apb.current = request
+        apb.phase = self.phase
+        transfer.drive(self.dut, int(self.phase == 2))
+        self.current = None
 
 
-async def checked_reset(env, monitor, cycles, straddle, present, label):
-    """Hold reset for the given cycles with valids high and APB transfers set up in it."""
+def hold_ports_in_reset(env):
+    """Offer every transfer the block could take or give, so that the reset edges meet them."""
     dut = env.dut
-    monitor.mark(label)
-    env.log.info("%s: reset held for %d cycles", label, cycles)
+    for port in range(NUM_PORTS):
+        for name in ("arvalid", "awvalid", "wvalid", "rready", "bready"):
+            getattr(dut, f"s{port}_axi_{name}").value = 1
+    for s in range(env.slices):
+        for name in ("arready", "awready", "wready"):
+            getattr(dut, f"m{s}_axi_{name}").value = 1
+
+
+def offer_memory_responses(env, value):
+    for s in range(env.slices):
+        for name in ("rvalid", "bvalid"):
+            getattr(env.dut, f"m{s}_axi_{name}").value = value
+
+
+class Round:
+    """One reset: its length, the APB transfers around it and the first requests after it."""
+
+    def __init__(self, label, cycles, before=None, met=None, first_setup=None):
+        self.label = label
+        self.cycles = cycles
+        self.before = before
+        self.met = met
+        self.first_setup = first_setup
+        self.txns = []
+        self.first = None
+
+    def plan(self):
+        """APB transfers by cycle from the one in which rst_n falls: one done before the first reset edge,
+        then one whose access phase meets the reset edges."""
+        if self.before is not None:
+            return [self.before, self.met]
+        return [None, self.met]
+
+
+async def checked_reset(env, monitor, apb, stim, line, round_):
+    """Hold reset for the round's cycles with every port offered a transfer, and queue the first requests."""
+    dut = env.dut
+    monitor.mark(round_.label)
+    env.log.info("%s: reset held for %d cycles", round_.label, round_.cycles)
     env.in_reset = True
     dut.rst_n.value = 0
     env._abandon()
     env.shadow.bytes.clear()
     for mem in env.mems:
         mem.lines.clear()
-
-    # Hold the slave valids high, the readies must stay low
-    for port in range(NUM_PORTS):
-        for name in ("arvalid", "awvalid", "wvalid"):
-            getattr(dut, f"s{port}_axi_{name}").value = 1
-
-    # Plan the APB phases, the last one is set up at the last low edge
-    pairs = min(len(IN_RESET_TRANSFERS), (cycles - 1) // 2)
-    phases = []
-    for write, addr, data in IN_RESET_TRANSFERS[:pairs]:
-        phases += [(1, 0, write, addr, data), (1, 1, write, addr, data)]
-    phases += [(0, 0, False, 0, 0)] * (cycles - 1 - len(phases))
-    write, addr, data = straddle
-    phases.append((1, 0, write, addr, data))
-
-    for phase in phases:
-        drive_apb(dut, *phase)
+    hold_ports_in_reset(env)
+    apb.start(round_.plan())
+    for index in range(round_.cycles):
         await RisingEdge(dut.clk)
+        apb.step()
+        # Offer memory responses from the cycle that ends in the first reset edge
+        if index + 1 == RESET_LATENCY:
+            offer_memory_responses(env, 1)
 
     def release():
-        drive_apb(dut, 1, 1, write, addr, data)
-        present()
+        offer_memory_responses(env, 0)
+        apb.hand_over()
+        present(env, stim, line, round_)
 
     await env.reset(cycles=0, wait_init=False, on_release=release)
-    return pairs + 1
 
 
-async def check_first_cycle(env, monitor, requests, reset_cycles, in_reset_transfers):
-    """Accept cycles of the requests from cycle 0, then the data and the registers."""
-    label = monitor.label
-    expected = walk_cycle(env.build)
-    await env.cycles(expected + 4)
-    accepts = sorted({txn.accept_cycle for txn in requests["txns"]}, key=str)
-    env.log.info("%s: AR and AW held from cycle 0 accepted in cycles %s, expected %d", label, accepts, expected)
-    for txn in requests["txns"]:
-        if txn.accept_cycle != expected:
-            monitor.errors.append(f"{label}: {txn.describe()} held valid from cycle 0 accepted in cycle "
-                                  f"{txn.accept_cycle}, expected {expected}")
+def present(env, stim, line, round_):
+    """A read and a full-line write on every port from cycle 0, and the first APB read when the round asks."""
+    for port in range(NUM_PORTS):
+        round_.txns.append(env.send(port, stim.full_line_read(line + 2 * port, ident=port)))
+        round_.txns.append(env.send(port, stim.full_line_write(line + 2 * port + 1, ident=port)))
+    if round_.first_setup is None:
+        if round_.met is None:
+            return
+        round_.first = env.apb.submit(False, ID)
+        return
+    first = round_.first_setup
 
-    apb = requests["apb"]
-    env.log.info("%s: APB read set up in cycle 0 has its access phase in cycle %s", label, apb.get("cycle"))
-    if not apb["event"].is_set() or apb["cycle"] != 1:
-        monitor.errors.append(f"{label}: APB read set up in cycle 0 has its access phase in cycle "
-                              f"{apb.get('cycle')}, expected 1")
-    elif apb["pslverr"] or apb["rdata"] != ID_VALUE:
-        monitor.errors.append(f"{label}: APB read of ID from cycle 0 gave {apb['rdata']:#x} with PSLVERR "
-                              f"{apb['pslverr']}, expected {ID_VALUE:#x} without")
+    def setup(cycle):
+        if cycle == first and round_.first is None:
+            round_.first = env.apb.submit(False, ID)
 
+    env.cycle_hooks.append(setup)
+
+
+async def check_round(env, monitor, apb, round_):
+    """Completion cycles and results of the APB transfers, accept cycles, data and registers."""
+    label = round_.label
+    errors = monitor.errors
+    await env.cycles(AFTER_MET_DONE + 2)
+
+    # The transfer done before the first reset edge
+    if round_.before is not None:
+        done = [edge for transfer, edge in apb.finished if transfer is round_.before]
+        first_reset = monitor.round_reset_edge
+        if not done or first_reset is None or done[0] >= first_reset:
+            errors.append(f"{label}: {round_.before.describe()} not done before the first reset edge "
+                          f"(edge {first_reset}), done at {done}")
+        seen = [entry for entry in monitor.apb_done if entry[1] in done]
+        if seen and seen[0][2] != "0":
+            errors.append(f"{label}: {round_.before.describe()} answered PSLVERR {seen[0][2]}")
+
+    # The transfer that met the reset edges, decoded again after them
+    met = round_.met
+    if met is not None:
+        request = met.request
+        if request is None or not request["event"].is_set():
+            errors.append(f"{label}: {met.describe()} not completed after the reset")
+        else:
+            env.log.info("%s: %s completed in cycle %d with PSLVERR %d, PRDATA %#x", label, met.describe(),
+                         request["cycle"], request["pslverr"], request["rdata"])
+            if request["cycle"] != MET_DONE:
+                errors.append(f"{label}: {met.describe()} completed in cycle {request['cycle']}, expected {MET_DONE}")
+            if request["pslverr"] != met.pslverr:
+                errors.append(f"{label}: {met.describe()} answered PSLVERR {request['pslverr']}, "
+                              f"expected {met.pslverr}")
+            if met.rdata is not None and request["rdata"] != met.rdata:
+                errors.append(f"{label}: {met.describe()} read {request['rdata']:#x}, expected {met.rdata:#x}")
+
+    # The first APB read of the round
+    expected = FIRST_APB.get(round_.first_setup, AFTER_MET_DONE)
+    first = round_.first
+    if first is not None:
+        env.log.info("%s: APB read of ID set up in cycle %s completed in cycle %s", label,
+                     round_.first_setup if round_.first_setup is not None else MET_DONE + 1, first.get("cycle"))
+        if not first["event"].is_set() or first["cycle"] != expected:
+            errors.append(f"{label}: first APB read completed in cycle {first.get('cycle')}, expected {expected}")
+        elif first["pslverr"] or first["rdata"] != ID_VALUE:
+            errors.append(f"{label}: first APB read of ID gave {first['rdata']:#x} with PSLVERR "
+                          f"{first['pslverr']}, expected {ID_VALUE:#x} without")
+
+    # Requests held valid from cycle 0
+    accept = walk_cycle(env.build)
+    await env.cycles(accept)
+    accepts = sorted({txn.accept_cycle for txn in round_.txns}, key=str)
+    env.log.info("%s: AR and AW held from cycle 0 accepted in cycles %s, expected %d", label, accepts, accept)
+    for txn in round_.txns:
+        if txn.accept_cycle != accept:
+            errors.append(f"{label}: {txn.describe()} held valid from cycle 0 accepted in cycle "
+                          f"{txn.accept_cycle}, expected {accept}")
     await env.drain(limit=20000)
     status = await env.reg_read(INIT_STATUS)
     if not status & 1:
-        monitor.errors.append(f"{label}: INIT_STATUS {status:#x} after the first accept")
+        errors.append(f"{label}: INIT_STATUS {status:#x} after the first accept")
 
-    # Check that writes set up in reset changed nothing
-    for addr in (POLICY_MODE, IRQ_ENABLE):
+    # Registers written around the reset: the scoreboard knows the transfer that met the reset
+    policy = met.data if met is not None and met.write and met.addr == POLICY_MODE and not met.pslverr else 0
+    for addr, wanted in ((POLICY_MODE, policy), (IRQ_ENABLE, 0)):
         value = await env.reg_read(addr, check=False)
-        if value != 0:
-            monitor.errors.append(f"{label}: register {addr:#06x} reads {value:#x} after a write in reset")
-    monitor.check(env.log, reset_cycles, in_reset_transfers)
+        if value != wanted:
+            errors.append(f"{label}: register {addr:#06x} reads {value:#x} after the reset, expected {wanted:#x}")
+    if policy:
+        await env.reg_write(POLICY_MODE, 0)
+    monitor.check(env.log, round_.cycles)
+
+
+def write_irq_enable(value):
+    return Transfer("write in the cycle before the reset edges", True, IRQ_ENABLE, value)
 
 
 @cocotb.test()
@@ -233,26 +388,32 @@ async def reset_alone(dut):
     env = LlcEnv(dut)
     env.watchdog_cycles = 4000
     monitor = ResetMonitor(env)
+    apb = ResetApb(env, monitor)
     cocotb.start_soon(monitor.run())
     stim = Stimulus(env, random.Random(env.seed + 17))
 
-    # Power on with one reset cycle, a write set up in it and completed after it
-    write, addr, data = STRADDLING_TRANSFERS[0]
-    drive_apb(dut, 1, 0, write, addr, data)
-    requests, present = first_cycle_requests(env, stim, 0x700000)
+    # Power on with one reset cycle and an APB read set up in cycle 0
+    power_on = Round("power-on reset", 1, first_setup=0)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    await env.start(reset_cycles=1, wait_init=False,
+                    on_release=lambda: present(env, stim, 0x700000, power_on))
+    await check_round(env, monitor, apb, power_on)
 
-    def release():
-        drive_apb(dut, 1, 1, write, addr, data)
-        present()
-
-    await env.start(reset_cycles=1, wait_init=False, on_release=release)
-    await check_first_cycle(env, monitor, requests, 1, 1)
-
-    # Reset again while idle
-    for round_index, straddle in enumerate(STRADDLING_TRANSFERS):
-        requests, present = first_cycle_requests(env, stim, 0x710000 + 16 * round_index)
-        transfers = await checked_reset(env, monitor, 8, straddle, present, f"idle reset {round_index}")
-        await check_first_cycle(env, monitor, requests, 8, transfers)
+    # Reset again while idle, with each kind of APB transfer around the reset
+    rounds = [
+        Round("idle reset 0", 8, before=write_irq_enable(0x1F),
+              met=Transfer("write met by the reset", True, POLICY_MODE, 1)),
+        Round("idle reset 1", 8, met=Transfer("read met by the reset", False, IRQ_ENABLE, rdata=0)),
+        Round("idle reset 2", 2, first_setup=1),
+        Round("idle reset 3", 1, met=Transfer("refused write met by the reset", True, ID, 0x1234, pslverr=1)),
+        Round("idle reset 4", 3, first_setup=2),
+    ]
+    for index, round_ in enumerate(rounds):
+        if round_.met is not None and round_.met.addr == IRQ_ENABLE:
+            assert not await env.reg_write(IRQ_ENABLE, 0x1F)
+        await checked_reset(env, monitor, apb, stim, 0x710000 + 16 * index, round_)
+        await check_round(env, monitor, apb, round_)
     await env.end()
     monitor.finish()
 
@@ -262,9 +423,10 @@ async def reset_in_mid_traffic(dut):
     env = LlcEnv(dut)
     env.watchdog_cycles = 4000
     monitor = ResetMonitor(env)
+    apb = ResetApb(env, monitor)
     cocotb.start_soon(monitor.run())
     await env.start()
-    monitor.check(env.log, 8, 0)
+    monitor.check(env.log, 8)
     rng = random.Random(env.seed + 31)
     stim = Stimulus(env, rng)
     for mem in env.mems:
@@ -274,9 +436,15 @@ async def reset_in_mid_traffic(dut):
         mem.aw_ready_prob = 0.5
     for port in env.ports:
         port.rready_fn = ready_pattern(port.rng, 0.7)
+    shapes = [
+        dict(cycles=8, before=write_irq_enable(0xF), met=Transfer("read met by the reset", False, ID, rdata=ID_VALUE)),
+        dict(cycles=1, first_setup=2),
+        dict(cycles=3, met=Transfer("write met by the reset", True, POLICY_MODE, 2)),
+        dict(cycles=2, first_setup=0),
+    ]
 
-    for round_index in range(scaled(3)):
-        cycles = RESET_CYCLES[round_index % len(RESET_CYCLES)]
+    for round_index in range(scaled(4)):
+        shape = shapes[round_index % len(shapes)]
 
         # Start traffic and reset while it is in flight
         pool = [0x800000 + index * 5 for index in range(48)]
@@ -286,11 +454,10 @@ async def reset_in_mid_traffic(dut):
         in_flight = len(env.outstanding) + sum(len(p.ar_queue) + len(p.aw_queue) for p in env.ports)
         env.log.info("round %d: reset with %d requests in flight", round_index, in_flight)
 
-        # Check the first cycle after the reset on every port and on APB
+        # Check the first cycles after the reset on every port and on APB
         env.txns.clear()
-        requests, present = first_cycle_requests(env, stim, 0x900000 + 16 * round_index)
-        straddle = STRADDLING_TRANSFERS[round_index % len(STRADDLING_TRANSFERS)]
-        transfers = await checked_reset(env, monitor, cycles, straddle, present, f"mid-traffic reset {round_index}")
-        await check_first_cycle(env, monitor, requests, cycles, transfers)
+        round_ = Round(f"mid-traffic reset {round_index}", **shape)
+        await checked_reset(env, monitor, apb, stim, 0x900000 + 16 * round_index, round_)
+        await check_round(env, monitor, apb, round_)
     await env.end()
     monitor.finish()
