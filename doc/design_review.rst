@@ -391,6 +391,9 @@ Release review
        two cycles and what every port does in reset.
      - ``make netlist-reset`` (``rst_n`` drives one register pin of the
        ``llc_min`` netlist, and every control output is known after reset
-       from x). ``top_reset`` follows the former reset timing and fails until
-       it is brought to the specification. No layout has run on this RTL, so
-       the hold figures of the fix are not known.
+       from x), and ``top_reset.reset_alone`` and
+       ``top_reset.reset_in_mid_traffic`` on every build, which check the
+       port levels at and after each reset edge, the APB wait and decode
+       after reset, the first accept and resets of one to eight cycles in
+       mid-traffic. No layout has run on this RTL, so the hold figures of the
+       fix are not known.

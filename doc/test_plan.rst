@@ -83,11 +83,11 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - SLICE_STATUS threshold clamped at once in every slice
    * - top_reset.reset_alone
      - all
-     - a power-on reset of one cycle, then two resets of eight cycles while idle, with the reset traffic below
+     - a power-on reset of one cycle, then resets of 8, 8, 2, 1 and 3 cycles while idle, with the reset traffic below
      - the reset checks below
    * - top_reset.reset_in_mid_traffic
      - all
-     - resets of 8, 1 and 3 cycles, each with about 150 requests in flight, with the reset traffic below
+     - resets of 8, 1, 3 and 2 cycles, each with about 150 requests in flight, with the reset traffic below
      - the reset checks below, and data after every reset
    * - top_partition.victims_stay_inside_masks
      - default, min, odd, mid
@@ -203,29 +203,65 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - memory R beats at least 85% of one per cycle
 
 
-Both reset tests drive the same traffic around every reset. While ``rst_n`` is low, AR, AW and W are held valid on every slave port. APB transfers are set up in reset (a write of ``POLICY_MODE``, a read of ``ID`` and a refused write of ``ID``, as far as the reset is long), and one more is set up in the last reset cycle and completes in the cycle before cycle 0 (a write of ``IRQ_ENABLE`` or a read of ``ID``). In cycle 0 every slave port presents a full-line read and a full-line write, and APB sets up a read of ``ID``. The checks are listed below, where ``W`` is ``max(NUM_SETS, HIST_ENTRIES / 32) + 1``.
+Both reset tests drive the same traffic around every reset. A reset edge is
+an edge two cycles after one that samples ``rst_n`` low, and cycle 0 starts at
+the first edge that samples ``rst_n`` high, as the specification defines them.
+From the cycle in which ``rst_n`` falls, every slave port holds AR, AW and W
+valid and R and B ready, and every memory port holds AR, AW and W ready. In
+a reset of more than one cycle, every memory port also holds R and B valid
+from the cycle that ends in the first reset edge to the release. The APB port
+carries up to three transfers, with the results that the table gives:
+
+* a write of ``IRQ_ENABLE`` whose access phase ends at the second edge that
+  samples ``rst_n`` low, before the first reset edge,
+* a transfer whose access phase meets the reset edges: a write of
+  ``POLICY_MODE``, a read of ``IRQ_ENABLE`` after 0x1F was written to it, a
+  read of ``ID`` or a refused write of ``ID``,
+* a read of ``ID`` set up in cycle 0, 1 or 2, or as soon as the transfer that
+  met the reset has completed.
+
+In cycle 0 every slave port presents a full-line read and a full-line write.
+The resets of one cycle after power-on start from a block that has finished
+initialization, so the block still runs through cycle 0 with its state from
+before the reset.
+The checks are listed below, where ``W`` is ``max(NUM_SETS, HIST_ENTRIES /
+32) + 3``.
 
 .. list-table::
    :header-rows: 1
 
    * - When
      - Check
-   * - Every cycle with ``rst_n`` low
-     - ``awready``, ``wready`` and ``arready`` of every slave port are 0
-   * - Every cycle after an edge that samples ``rst_n`` low
-     - ``bvalid`` and ``rvalid`` of every slave port, ``awvalid``, ``wvalid`` and ``arvalid`` of every memory port and ``irq`` are 0, and ``bready`` and ``rready`` of every memory port are 1
-   * - Every cycle from the first reset edge on
-     - ``pready`` is 1
-   * - APB transfer set up in reset
-     - it completes, ``pslverr`` is 0, a read returns 0, and ``POLICY_MODE`` and ``IRQ_ENABLE`` read 0 after initialization
-   * - APB read set up in cycle 0
-     - access phase in cycle 1, ``ID`` value, no PSLVERR
+   * - Every cycle that ends in a reset edge
+     - ``awready``, ``wready`` and ``arready`` of every slave port, ``bready`` and ``rready`` of every memory port and ``pready`` are 0
+   * - Every cycle after a reset edge
+     - ``pready``, ``bvalid`` and ``rvalid`` of every slave port, ``awvalid``, ``wvalid`` and ``arvalid`` of every memory port and ``irq`` are 0
+   * - Every other cycle from the first reset edge on
+     - ``pready`` is 1, and ``bready`` and ``rready`` of every memory port are 1 in every cycle that does not end in a reset edge
+   * - APB write done before the first reset edge
+     - completes without PSLVERR at that edge, and ``IRQ_ENABLE`` reads 0 after initialization
+   * - APB transfer that meets the reset edges
+     - completes in cycle 2 with the contents after reset: the write of ``POLICY_MODE`` without PSLVERR and in effect afterwards, the read of ``IRQ_ENABLE`` returns 0, the read of ``ID`` its value, the write of ``ID`` PSLVERR
+   * - First APB read of ``ID``
+     - completes in cycle 2 when set up in cycle 0 or 1, in cycle 3 when set up in cycle 2, and in cycle 4 behind a transfer that met the reset, with the ``ID`` value and no PSLVERR
    * - AR and AW held valid from cycle 0
-     - each accepted in cycle ``W`` on every port (2,050 on default and max, 258 on odd, 130 on min and mid)
+     - each accepted in cycle ``W`` on every port (2,051 on default and max, 259 on odd, 131 on min and mid)
    * - After the first accept
      - ``INIT_STATUS`` bit 0 set and the data of the eight requests
 
-A level that reads as unknown on the four-state simulator counts as a mismatch. The cycle before the first edge of the power-on reset is checked like every other cycle with ``rst_n`` low.
+A level that reads as unknown on the four-state simulator counts as a
+mismatch from the cycle that ends in the first reset edge for the readys and
+``pready``, and from the cycle after it for the valids and ``irq``, because
+the specification leaves the levels before then open when the block starts
+from an unknown state. The first APB read and the requests of the power-on
+reset are checked like those of the other resets.
+
+Cycles -1 and 0 may still run on the state from before the reset, because
+the logic is reset two edges after ``rst_n``, and cycle 0 ends at the last
+reset edge. The testbench therefore takes no handshake and no commit record of
+those two cycles as an event, and does not require a valid of cycle 0 to be
+held into cycle 1. A transfer that the block offers in those cycles is not
+judged, apart from the levels in the table.
 
 Every test also checks, on every cycle, that a valid that met a low ready stays high with the same payload (slave R and B, memory AR, AW and W), that no slave port takes AR or AW during reset, and that the run makes progress: a test fails when no request, response or non-replay commit happens for its stated number of cycles while work is outstanding.
 
