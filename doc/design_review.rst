@@ -387,13 +387,16 @@ Release review
      - high
      - ``rst_n`` feeds one register at the block's edge, and every unit takes
        a registered copy of it (``bw_reset_pipe``), so the other reset paths
-       run between registers. The specification gives the reset latency of
-       two cycles and what every port does in reset.
+       run between registers. The top level closes every handshake output
+       in the two cycles after each low sample of ``rst_n``, while the logic
+       still runs. The specification gives the reset latency of two cycles
+       and what every port does in reset.
      - ``make netlist-reset`` (``rst_n`` drives one register pin of the
        ``llc_min`` netlist, and every control output is known after reset
-       from x), and ``top_reset.reset_alone`` and
+       from x), ``top_basic`` on the min build in ``make four-state`` with
+       every bound checker, and ``top_reset.reset_alone`` and
        ``top_reset.reset_in_mid_traffic`` on every build, which check the
-       port levels at and after each reset edge, the APB wait and decode
-       after reset, the first accept and resets of one to eight cycles in
-       mid-traffic. No layout has run on this RTL, so the hold figures of the
-       fix are not known.
+       closed ports after each low sample of ``rst_n``, the APB wait and
+       decode after reset, the first accept and resets of one to eight cycles
+       in mid-traffic. No layout has run on this RTL, so the hold figures of
+       the fix are not known.

@@ -640,6 +640,15 @@ buffering of those nets in this run. No further run checked this. ``make synth-r
 29,332 cells, 4,275 um², a worst slack of +421.0 ps in the occupancy counters
 and an estimate of +470 ps.
 
+``make synth-slice_256k`` on the RTL of commit ``e72ebb0``, with the
+registered reset copies, gave 174,466 um² and a worst slack of +277.3 ps,
+from ``u_cost.u_period.high_count_q`` into ``u_cost.u_period.threshold_q``.
+Synthesis joined the slice's six reset copies into one register
+(``u_reset.rst_n_copy[0]``), and its data pin is the only load of ``rst_n``.
+Every reset path of this run therefore starts at that register and has at
+least +277.3 ps. Stage C had +540.8 ps, its victim sort +540.8 ps and stage D
++391.9 ps. This netlist has not been laid out.
+
 Not run
 -------
 
