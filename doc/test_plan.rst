@@ -206,41 +206,41 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
 Both reset tests drive the same traffic around every reset. A reset edge is
 an edge two cycles after one that samples ``rst_n`` low, and cycle 0 starts at
 the first edge that samples ``rst_n`` high, as the specification defines them.
-From the cycle in which ``rst_n`` falls, every slave port holds AR, AW and W
-valid and R and B ready, and every memory port holds AR, AW and W ready. In
-a reset of more than one cycle, every memory port also holds R and B valid
-from the cycle that ends in the first reset edge to the release. The APB port
-carries up to three transfers, with the results that the table gives:
+A port is closed in the two cycles after every edge that samples ``rst_n``
+low. From the cycle in which ``rst_n`` falls, every slave port holds AR, AW
+and W valid and R and B ready, and every memory port holds AR, AW and W ready.
+In a reset of more than one cycle, every memory port also holds R and B valid
+from the first closed cycle to the release. The APB port carries up to three
+transfers, with the results that the table gives:
 
-* a write of ``IRQ_ENABLE`` whose access phase ends at the second edge that
-  samples ``rst_n`` low, before the first reset edge,
-* a transfer whose access phase meets the reset edges: a write of
-  ``POLICY_MODE``, a read of ``IRQ_ENABLE`` after 0x1F was written to it, a
-  read of ``ID`` or a refused write of ``ID``,
+* a write of ``IRQ_ENABLE`` set up in the cycle before ``rst_n`` falls, whose
+  access phase is the cycle in which it falls,
+* a transfer whose access phase meets the closed port and the reset edges: a
+  write of ``POLICY_MODE``, a read of ``IRQ_ENABLE`` after 0x1F was written to
+  it, a read of ``ID`` or a refused write of ``ID``,
 * a read of ``ID`` set up in cycle 0, 1 or 2, or as soon as the transfer that
   met the reset has completed.
 
 In cycle 0 every slave port presents a full-line read and a full-line write.
 The resets of one cycle after power-on start from a block that has finished
-initialization, so the block still runs through cycle 0 with its state from
-before the reset.
-The checks are listed below, where ``W`` is ``max(NUM_SETS, HIST_ENTRIES /
-32) + 3``.
+initialization, so the logic still runs through cycle 0 with its state from
+before the reset. The checks are listed below, where ``W`` is
+``max(NUM_SETS, HIST_ENTRIES / 32) + 3``.
 
 .. list-table::
    :header-rows: 1
 
    * - When
      - Check
-   * - Every cycle that ends in a reset edge
-     - ``awready``, ``wready`` and ``arready`` of every slave port, ``bready`` and ``rready`` of every memory port and ``pready`` are 0
-   * - Every cycle after a reset edge
-     - ``pready``, ``bvalid`` and ``rvalid`` of every slave port, ``awvalid``, ``wvalid`` and ``arvalid`` of every memory port and ``irq`` are 0
-   * - Every other cycle from the first reset edge on
-     - ``pready`` is 1, and ``bready`` and ``rready`` of every memory port are 1 in every cycle that does not end in a reset edge
-   * - APB write done before the first reset edge
-     - completes without PSLVERR at that edge, and ``IRQ_ENABLE`` reads 0 after initialization
-   * - APB transfer that meets the reset edges
+   * - The two cycles after every edge that samples ``rst_n`` low
+     - ``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid`` of every slave port, ``awvalid``, ``wvalid``, ``arvalid``, ``bready`` and ``rready`` of every memory port, ``pready`` and ``irq`` are 0
+   * - Cycle 1, which starts at the last reset edge
+     - the same outputs are 0, but for ``bready`` and ``rready`` of every memory port, which are 1
+   * - Every other cycle from the first edge that samples ``rst_n`` low on
+     - ``pready`` and ``bready`` and ``rready`` of every memory port are 1
+   * - APB write done as ``rst_n`` falls
+     - completes without PSLVERR at the first edge that samples ``rst_n`` low, and ``IRQ_ENABLE`` reads 0 after initialization
+   * - APB transfer that meets the reset
      - completes in cycle 2 with the contents after reset: the write of ``POLICY_MODE`` without PSLVERR and in effect afterwards, the read of ``IRQ_ENABLE`` returns 0, the read of ``ID`` its value, the write of ``ID`` PSLVERR
    * - First APB read of ``ID``
      - completes in cycle 2 when set up in cycle 0 or 1, in cycle 3 when set up in cycle 2, and in cycle 4 behind a transfer that met the reset, with the ``ID`` value and no PSLVERR
@@ -250,18 +250,17 @@ The checks are listed below, where ``W`` is ``max(NUM_SETS, HIST_ENTRIES /
      - ``INIT_STATUS`` bit 0 set and the data of the eight requests
 
 A level that reads as unknown on the four-state simulator counts as a
-mismatch from the cycle that ends in the first reset edge for the readys and
-``pready``, and from the cycle after it for the valids and ``irq``, because
-the specification leaves the levels before then open when the block starts
-from an unknown state. The first APB read and the requests of the power-on
-reset are checked like those of the other resets.
+mismatch from the first cycle in which the ports are closed, because the
+specification leaves the levels before then open when the block starts from
+an unknown state. The first APB read and the requests of the power-on reset
+are checked like those of the other resets.
 
 Cycles -1 and 0 may still run on the state from before the reset, because
 the logic is reset two edges after ``rst_n``, and cycle 0 ends at the last
-reset edge. The testbench therefore takes no handshake and no commit record of
-those two cycles as an event, and does not require a valid of cycle 0 to be
-held into cycle 1. A transfer that the block offers in those cycles is not
-judged, apart from the levels in the table.
+reset edge. Their ports are closed, and the commit record, which is no port,
+may still show that state. The testbench therefore takes no handshake and no
+commit record of those two cycles as an event, and does not require a valid
+of cycle 0 to be held into cycle 1.
 
 Every test also checks, on every cycle, that a valid that met a low ready stays high with the same payload (slave R and B, memory AR, AW and W), that no slave port takes AR or AW during reset, and that the run makes progress: a test fails when no request, response or non-replay commit happens for its stated number of cycles while work is outstanding.
 

@@ -50,8 +50,8 @@ class ResetMonitor:
         self.label = "power-on reset"
         self.edge = 0
         self.low = set()
-        self.first_reset_edge = None
-        self.round_reset_edge = None
+        self.first_low_edge = None
+        self.round_low_edge = None
         self.release_edge = None
         self.reset_edges = 0
         self.first_accept = None
@@ -77,43 +77,45 @@ class ResetMonitor:
     def mark(self, label):
         self.label = label
         self.reset_edges = 0
-        self.round_reset_edge = None
+        self.round_low_edge = None
         self.release_edge = None
         self.first_accept = None
 
     async def run(self):
         dut = self.dut
+        closed_outputs = (self.slave_readies + self.slave_valids + self.memory_valids + self.memory_readies
+                          + [dut.pready, dut.irq])
         while True:
             await RisingEdge(dut.clk)
             self.edge += 1
             edge = self.edge
             if level(dut.rst_n) == "0":
                 self.low.add(edge)
+                if self.first_low_edge is None:
+                    self.first_low_edge = edge
+                if self.round_low_edge is None:
+                    self.round_low_edge = edge
             elif edge - 1 in self.low:
                 self.release_edge = edge
-            reset_edge = edge - RESET_LATENCY in self.low
-            after_reset_edge = edge - 1 - RESET_LATENCY in self.low
-            if reset_edge and self.first_reset_edge is None:
-                self.first_reset_edge = edge
-            if reset_edge and self.round_reset_edge is None:
-                self.round_reset_edge = edge
-            readies_known = self.first_reset_edge is not None
-            valids_known = readies_known and edge > self.first_reset_edge
-            self.reset_edges += reset_edge
+            self.reset_edges += edge - RESET_LATENCY in self.low
 
-            # Levels of the cycle that this edge ends
-            if reset_edge:
-                for signal in self.slave_readies + self.memory_readies + [dut.pready]:
+            # Levels of the cycle that this edge ends, which started at the edge before
+            start = edge - 1
+            closed = start in self.low or start - 1 in self.low
+            reset_state = start - RESET_LATENCY in self.low and not closed
+            if self.first_low_edge is None or start < self.first_low_edge:
+                pass
+            elif closed:
+                for signal in closed_outputs:
                     self.expect(signal, 0)
-            elif readies_known:
+            elif reset_state:
+                for signal in self.slave_readies + self.slave_valids + self.memory_valids + [dut.pready, dut.irq]:
+                    self.expect(signal, 0)
                 for signal in self.memory_readies:
                     self.expect(signal, 1)
-                if not after_reset_edge:
-                    self.expect(dut.pready, 1)
-            if after_reset_edge and valids_known:
-                self.expect(dut.pready, 0)
-                for signal in self.slave_valids + self.memory_valids + [dut.irq]:
-                    self.expect(signal, 0)
+            else:
+                for signal in self.memory_readies + [dut.pready]:
+                    self.expect(signal, 1)
 
             # First AR accept of port 0 after the latest release
             if (self.release_edge is not None and self.first_accept is None and edge > self.release_edge
@@ -205,6 +207,11 @@ class ResetApb:
             dut.psel.value = 0
             dut.penable.value = 0
 
+    def redrive(self):
+        """Drive the open transfer again, after the testbench's master has cleared the pins."""
+        if self.current is not None:
+            self.current.drive(self.dut, int(self.phase == 2))
+
     def hand_over(self):
         """Give the open transfer to the testbench's master, which drives from cycle 0 on."""
         apb = self.env.apb
@@ -225,7 +232,7 @@ class ResetApb:
 
 
 def hold_ports_in_reset(env):
-    """Offer every transfer the block could take or give, so that the reset edges meet them."""
+    """Offer every transfer the block could take or give, so that the closed ports meet them."""
     dut = env.dut
     for port in range(NUM_PORTS):
         for name in ("arvalid", "awvalid", "wvalid", "rready", "bready"):
@@ -254,8 +261,8 @@ class Round:
         self.first = None
 
     def plan(self):
-        """APB transfers by cycle from the one in which rst_n falls: one done before the first reset edge,
-        then one whose access phase meets the reset edges."""
+        """APB transfers by cycle: one set up in the cycle before rst_n falls and done in the cycle in which
+        it falls, then one whose access phase meets the closed port and the reset edges."""
         if self.before is not None:
             return [self.before, self.met]
         return [None, self.met]
@@ -266,19 +273,26 @@ async def checked_reset(env, monitor, apb, stim, line, round_):
     dut = env.dut
     monitor.mark(round_.label)
     env.log.info("%s: reset held for %d cycles", round_.label, round_.cycles)
+
+    # Set up the transfer done before the reset one cycle ahead, so that its access phase is the cycle in
+    # which rst_n falls
+    apb.start(round_.plan())
+    if round_.before is not None:
+        await RisingEdge(dut.clk)
+        apb.step()
     env.in_reset = True
     dut.rst_n.value = 0
     env._abandon()
+    apb.redrive()
     env.shadow.bytes.clear()
     for mem in env.mems:
         mem.lines.clear()
     hold_ports_in_reset(env)
-    apb.start(round_.plan())
     for index in range(round_.cycles):
         await RisingEdge(dut.clk)
         apb.step()
-        # Offer memory responses from the cycle that ends in the first reset edge
-        if index + 1 == RESET_LATENCY:
+        # Offer memory responses from the first cycle in which the ports are closed
+        if index == 0:
             offer_memory_responses(env, 1)
 
     def release():
@@ -314,13 +328,13 @@ async def check_round(env, monitor, apb, round_):
     errors = monitor.errors
     await env.cycles(AFTER_MET_DONE + 2)
 
-    # The transfer done before the first reset edge
+    # The transfer done in the cycle in which rst_n falls
     if round_.before is not None:
         done = [edge for transfer, edge in apb.finished if transfer is round_.before]
-        first_reset = monitor.round_reset_edge
-        if not done or first_reset is None or done[0] >= first_reset:
-            errors.append(f"{label}: {round_.before.describe()} not done before the first reset edge "
-                          f"(edge {first_reset}), done at {done}")
+        first_low = monitor.round_low_edge
+        if not done or first_low is None or done[0] != first_low:
+            errors.append(f"{label}: {round_.before.describe()} not done at the first edge that samples rst_n low "
+                          f"(edge {first_low}), done at {done}")
         seen = [entry for entry in monitor.apb_done if entry[1] in done]
         if seen and seen[0][2] != "0":
             errors.append(f"{label}: {round_.before.describe()} answered PSLVERR {seen[0][2]}")
@@ -380,7 +394,7 @@ async def check_round(env, monitor, apb, round_):
 
 
 def write_irq_enable(value):
-    return Transfer("write in the cycle before the reset edges", True, IRQ_ENABLE, value)
+    return Transfer("write done as rst_n falls", True, IRQ_ENABLE, value)
 
 
 @cocotb.test()
