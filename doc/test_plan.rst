@@ -1037,7 +1037,7 @@ replays. In ``make test`` the scaled counts are those of the table.
    * - top_reset.reset_in_mid_traffic
      - all
      - reset with up to 160 requests in flight
-     - 3 rounds
+     - 4 rounds
    * - top_order.same_id_over_slices_keeps_order
      - all
      - one ID per port over every slice, memory latency up to 160 cycles
@@ -1059,6 +1059,11 @@ replays. In ``make test`` the scaled counts are those of the table.
      - all
      - read and write-back errors at the memory ports, backpressure
      - 800 requests
+   * - top_stray.stray_responses_under_traffic
+     - default, min, odd
+     - R beats and Bs that no request waits for at every memory port,
+       backpressure
+     - 600 requests
    * - top_ecc.random_traffic_with_ram_errors
      - default, min, odd
      - single and double errors in tag and data rows between rounds of

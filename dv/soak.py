@@ -28,6 +28,7 @@ SOAK_TESTS = [
     "top_partition.masks_change_under_random_traffic",
     "top_maint.operations_under_random_traffic",
     "top_errors.random_traffic_with_memory_errors",
+    "top_stray.stray_responses_under_traffic",
     "top_ecc.random_traffic_with_ram_errors",
     "top_ecc.error_log_read_under_traffic",
     "top_hazards.write_replayed_twice_keeps_its_place",
