@@ -70,7 +70,6 @@ class StrayResponder:
         self.last_writes = [set() for _ in range(self.slices)]
         self.finished_reads = [set() for _ in range(self.slices)]
         self.finished_writes = [set() for _ in range(self.slices)]
-        self.enabled = True
         if env.scoreboard is not None:
             env.scoreboard.expect_strays = True
         env.drive_hooks.append(self._on_cycle)
@@ -125,8 +124,6 @@ class StrayResponder:
         for s, mem in enumerate(self.env.mems):
             self._handshakes(cycle, s, mem, m_fire)
             self._follow(s, mem)
-            if not self.enabled:
-                continue
             if mem.r_cur is None and (s, CHANNEL_R) not in self.presented:
                 self._present(cycle, s, mem, CHANNEL_R)
             if mem.b_cur is None and (s, CHANNEL_B) not in self.presented:

@@ -36,7 +36,7 @@ def walk_cycle(build):
 
 
 class ResetMonitor:
-    """Checks the port levels around every reset edge and records every APB completion."""
+    """Checks the port levels around every reset and records every APB completion."""
 
     def __init__(self, env):
         dut = env.dut
@@ -143,14 +143,13 @@ class ResetMonitor:
 class Transfer:
     """One APB transfer of a reset round and what it must return."""
 
-    def __init__(self, name, write, addr, data=0, pslverr=0, rdata=None, done=None):
+    def __init__(self, name, write, addr, data=0, pslverr=0, rdata=None):
         self.name = name
         self.write = write
         self.addr = addr
         self.data = data
         self.pslverr = pslverr
         self.rdata = rdata
-        self.done = done
         self.request = None
 
     def drive(self, dut, enable):
