@@ -434,9 +434,11 @@ synthesis of the reorder change.
      - ``make netlist-reset`` (``rst_n`` drives one register pin of the
        ``llc_min`` netlist, and every control output is known after reset
        from x). ``top_basic`` passes on the min build in ``make four-state``
-       with every bound checker. ``top_reset`` follows the former reset
-       timing and fails until it is brought to the specification. No layout has run on this RTL, so
-       the hold figures of the fix are not known.
+       with every bound checker, and ``top_reset.reset_alone`` and
+       ``top_reset.reset_in_mid_traffic`` on every build, which check the
+       closed ports after each low sample of ``rst_n``, the APB wait and
+       decode after reset, the first accept and resets of one to eight cycles
+       in mid-traffic. The eighth layout run (layout guide) is on this RTL.
    * - The port delays counted from a virtual clock whose 400 ps of source
        latency stood for the clock tree at both corners. The slow corner's
        tree reaches the registers 620 to 700 ps after the clock port, so the
@@ -498,5 +500,8 @@ synthesis of the reorder change.
        ``IRQ_STATUS`` bit 4.
      - ``tag_pipe::stray_responses_while_idle`` and
        ``tag_pipe::stray_responses_under_traffic`` on the small, odd and
-       mshr16 slices, and the checker ``bw_writeback_chk``. A top-level test
-       that drives such responses into every slice is not in this tree.
+       mshr16 slices, the checker ``bw_writeback_chk``, and
+       ``top_stray.stray_responses_under_traffic`` and
+       ``top_stray.stray_responses_one_by_one`` on the default, min and odd
+       builds, which send such responses into every slice under traffic and
+       check the data and the log against the reference model.

@@ -115,6 +115,7 @@ class Mshr:
         "base_poison",
         "beats",
         "fetched",
+        "ar_cycle",
         "last_cycle",
         "now",
         "alloc_cycle",
@@ -140,6 +141,7 @@ class Mshr:
         self.base_poison = 0
         self.beats = {}
         self.fetched = False
+        self.ar_cycle = None
         self.last_cycle = None
         self.now = None
         self.alloc_cycle = cycle
@@ -166,7 +168,7 @@ class ReplayEntry:
 
 
 class WriteBack:
-    __slots__ = ("line", "data", "poison", "evict_cycle", "awid", "aw_cycle", "b_cycle", "written")
+    __slots__ = ("line", "data", "poison", "evict_cycle", "awid", "aw_cycle", "b_cycle", "written", "written_cycle")
 
     def __init__(self, line, data, poison, cycle):
         self.line = line
@@ -177,6 +179,7 @@ class WriteBack:
         self.aw_cycle = None
         self.b_cycle = None
         self.written = False
+        self.written_cycle = None
 
 
 @dataclass

@@ -40,6 +40,8 @@ from llc_defs import (
 )
 
 CLOCK_PERIOD_NS = 2
+# Cycle that ends at the last edge at which the logic is reset
+LAST_RESET_CYCLE = 0
 
 # Commit record fields that every outcome sets
 COMMIT_KNOWN_FIELDS = {"kind", "outcome", "src", "line"}
@@ -271,6 +273,7 @@ class LlcEnv:
         self.commits = []
         self.commit_hooks = []
         self.cycle_hooks = []
+        self.drive_hooks = []
         self.work_checks = []
         self.events = []
         self.record_events = True
@@ -401,6 +404,13 @@ class LlcEnv:
                 raise
 
     def _sample(self, cycle):
+        # The logic is reset two edges after rst_n, so cycles -1 and 0 may still run on the state from before
+        # the reset. Cycle 0 ends at the last reset edge, and no handshake or commit of those cycles counts.
+        if cycle <= LAST_RESET_CYCLE + 1:
+            self._s_bits = 0
+            self._m_bits = 0
+            self.last_progress = cycle
+            return
         s_fire = int(self._s_fire.value)
         m_fire = int(self._m_fire.value)
         self._s_bits = s_fire
@@ -453,6 +463,9 @@ class LlcEnv:
             mem.on_cycle(cycle, [(m_fire >> (channel * self.slices + index)) & 1 for channel in range(5)])
         self.apb.on_cycle(cycle)
         self.cores.drive(cycle + 1)
+        # Agents that use a channel only in cycles that the drivers above leave free
+        for hook in self.drive_hooks:
+            hook(cycle, m_fire)
 
     # Port monitors
 
