@@ -18,20 +18,20 @@ module bw_fifo_chk #(
 );
 
   // Stay silent until the first reset and at each edge that releases reset
-  // The reset copies start from random state and can pulse low for one cycle before the first
-  // reset reaches the unit, so a reset counts once it has been low at two edges.
+  // The reset copies and the testbench's reset start from random state and can read low for up to
+  // three edges before the first reset reaches the unit, so a reset counts once it was low at four.
   // Simulation may start from random state, and the unit's reset is a register that changes at the
   // release edge, where a simulator may evaluate disable iff on its new value.
   logic reset_seen = 1'b0;
-  logic reset_low_q = 1'b0;
+  logic [1:0] reset_lows_q = '0;
   logic running_q = 1'b0;
   logic checks_off;
 
   assign checks_off = !rst_n || !running_q;
 
   always_ff @(posedge clk) begin
-    reset_low_q <= !rst_n;
-    if (!rst_n && reset_low_q) begin
+    reset_lows_q <= rst_n ? '0 : reset_lows_q + 2'(reset_lows_q != '1);
+    if (!rst_n && reset_lows_q == '1) begin
       reset_seen <= 1'b1;
     end
     running_q <= reset_seen && rst_n;

@@ -9,5 +9,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/bw_pkg.sv" -match "*'STASH_CNT_STRIDE
 
 // Checkers start from random state and keep silent until the first reset or edge, through a testbench-only initial value.
 lint_off -rule PROCASSINIT -file "*dv/checkers/*" -match "*reset_seen*"
-lint_off -rule PROCASSINIT -file "*dv/checkers/*" -match "*reset_low_q*"
+lint_off -rule PROCASSINIT -file "*dv/checkers/*" -match "*reset_lows_q*"
 lint_off -rule PROCASSINIT -file "*dv/checkers/*" -match "*edge_seen*"
