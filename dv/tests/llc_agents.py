@@ -458,6 +458,9 @@ class MemorySlave:
     The slave models take AR, AW and W, read and write this object as their memory and hand their
     R beats and B responses to the stage, which sends them after the latency, interleaved when
     asked, through cocotbext-axi sources. Everything resets with rst_n, as the block does.
+
+    A guest agent in ``guest`` is offered at every falling edge the R and B sources that the stage
+    left empty, and it takes the handshakes of its own responses away from the monitor.
     """
 
     def __init__(self, dut, index, rng, env=None):
@@ -486,6 +489,7 @@ class MemorySlave:
         self.read_error_prob = 0.0
         self.hold_b_until = None
         self.stats = {"reads": 0, "writes": 0, "r_beats": 0, "first_ar": None, "last_r": None}
+        self.guest = None
 
         # Build the slave models and put the stage between them and their R and B sources
         bus = AxiBus.from_prefix(dut, f"m{index}_axi")
@@ -682,12 +686,18 @@ class MemorySlave:
                 response.bresp = write.resp
                 self.b_source.send_nowait(response)
 
+        # Offer the sources that stay empty to a guest agent
+        if self.guest is not None:
+            self.guest.offer(self, upcoming)
+
     # Monitor
 
     def on_cycle(self, cycle, fired):
         pins = self.pins
         hs = cycle - 1
         env = self.env
+        if self.guest is not None:
+            fired = self.guest.claim(self, cycle, fired)
         for hold in self.holds:
             hold.sample(cycle)
 
