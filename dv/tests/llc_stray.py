@@ -33,6 +33,7 @@ class Stray:
         self.data = data
         self.resp = resp
         self.last = last
+        self.planned = None
         self.cycle = None
 
     def first_value(self):
@@ -45,14 +46,16 @@ class Stray:
 
 
 class StrayResponder:
-    """Drives R beats and Bs on the memory ports that no request of the port waits for.
+    """Sends R beats and Bs on the memory ports that no request of the port waits for.
 
-    It uses a memory port's R or B channel only in a cycle that the memory model leaves free, and
-    sends an ID only while the memory model holds no request that waits for a response with it:
-    no read whose AR was accepted and whose last beat is still to come, no write whose AW and data
-    were accepted and whose B is still to come. Such a response must be dropped by the cache, so
-    every response sent here is one that the log must count. ``rready`` and ``bready`` are high
-    outside reset, so a response that is not taken in its cycle is an error.
+    It is the memory model's guest. At a falling edge it hands a response to an R or B source that
+    the latency stage left empty, so the response takes the next cycle, and it sends an ID only if
+    no request waits for a response with it in that cycle: no read whose AR handshake came before
+    and whose last beat is still to come, no write whose AW and last W handshakes came before and
+    whose B is still to come. It follows those requests from the pins. Such a response must be
+    dropped by the cache, so every response sent here is one that the log must count. ``rready``
+    and ``bready`` are high outside reset and ``r_gap`` and ``b_gap`` must stay 0, so a response
+    that is not taken in its cycle is an error.
     """
 
     def __init__(self, env, rng):
@@ -66,13 +69,16 @@ class StrayResponder:
         self.presented = {}
         self.sent = []
         self.by_kind = defaultdict(int)
-        self.last_reads = [set() for _ in range(self.slices)]
-        self.last_writes = [set() for _ in range(self.slices)]
+        self.open_reads = [[] for _ in range(self.slices)]
+        self.open_writes = [[] for _ in range(self.slices)]
+        self.data_done = [0] * self.slices
         self.finished_reads = [set() for _ in range(self.slices)]
         self.finished_writes = [set() for _ in range(self.slices)]
+        self.ar_pending = [None] * self.slices
         if env.scoreboard is not None:
             env.scoreboard.expect_strays = True
-        env.drive_hooks.append(self._on_cycle)
+        for mem in env.mems:
+            mem.guest = self
         env.work_checks.append(lambda: any(self.queue) or bool(self.presented))
 
     # Test interface
@@ -101,42 +107,94 @@ class StrayResponder:
             return None
         return min(candidates, key=lambda stray: (stray.cycle, stray.slice, stray.channel))
 
+    def writes_without_data(self, s):
+        """IDs of writes whose AW memory took and whose last W beat it has not."""
+        return [write["id"] for write in self.open_writes[s] if not write["data"]]
+
     @property
     def idle(self):
         return not any(self.queue) and not self.presented
 
-    # Memory model's view
+    # Requests of the port, followed from the pins
 
-    def _reads_waiting(self, mem):
-        return {read.id for read in mem.reads}
+    def _reads_waiting(self, s):
+        return set(self.open_reads[s])
 
-    def _writes_waiting(self, mem):
-        return {write.id for write in mem.bs}
+    def _writes_waiting(self, s):
+        return {write["id"] for write in self.open_writes[s] if write["data"]}
 
-    def _unexpected(self, mem, stray):
+    def _unexpected(self, s, stray):
         if stray.channel == CHANNEL_R:
-            return stray.id not in self._reads_waiting(mem)
-        return stray.id not in self._writes_waiting(mem)
+            return stray.id not in self._reads_waiting(s)
+        return stray.id not in self._writes_waiting(s)
 
-    # Clock loop
+    def _follow(self, s, mem, cycle):
+        """Take in the handshakes of this cycle, read from the pins at its falling edge."""
+        pins = mem.pins
+        reads = self.open_reads[s]
+        writes = self.open_writes[s]
+        self.finished_reads[s] = set()
+        self.finished_writes[s] = set()
 
-    def _on_cycle(self, cycle, m_fire):
-        for s, mem in enumerate(self.env.mems):
-            self._handshakes(cycle, s, mem, m_fire)
-            self._follow(s, mem)
-            if mem.r_cur is None and (s, CHANNEL_R) not in self.presented:
-                self._present(cycle, s, mem, CHANNEL_R)
-            if mem.b_cur is None and (s, CHANNEL_B) not in self.presented:
-                self._present(cycle, s, mem, CHANNEL_B)
+        # Reads, leaving out a beat of this agent
+        self.ar_pending[s] = None
+        if pins.get("arvalid"):
+            if pins.get("arready"):
+                reads.append(pins.get("arid"))
+            else:
+                self.ar_pending[s] = pins.get("arid")
+        ours = self.presented.get((s, CHANNEL_R))
+        if pins.get("rvalid") and pins.get("rready") and pins.get("rlast") and not (ours and ours.planned == cycle):
+            ident = pins.get("rid")
+            if ident not in reads:
+                raise TestbenchError(f"memory port {s}: last R beat with ID {ident:#x} and no read open")
+            reads.remove(ident)
+            self.finished_reads[s].add(ident)
 
-    def _handshakes(self, cycle, s, mem, m_fire):
+        # Writes, matched to their data in order, leaving out a B of this agent
+        if pins.get("awvalid") and pins.get("awready"):
+            writes.append({"id": pins.get("awid"), "data": False})
+        if pins.get("wvalid") and pins.get("wready") and pins.get("wlast"):
+            self.data_done[s] += 1
+        for write in writes:
+            if self.data_done[s] == 0:
+                break
+            if not write["data"]:
+                write["data"] = True
+                self.data_done[s] -= 1
+        ours = self.presented.get((s, CHANNEL_B))
+        if pins.get("bvalid") and pins.get("bready") and not (ours and ours.planned == cycle):
+            ident = pins.get("bid")
+            match = next((write for write in writes if write["id"] == ident and write["data"]), None)
+            if match is None:
+                raise TestbenchError(f"memory port {s}: B with ID {ident:#x} and no write waiting")
+            writes.remove(match)
+            self.finished_writes[s].add(ident)
+
+    # Memory model's guest
+
+    def offer(self, mem, upcoming):
+        s = mem.index
+        self._follow(s, mem, upcoming - 1)
+        if mem.r_source.empty() and (s, CHANNEL_R) not in self.presented:
+            self._present(upcoming, s, mem, CHANNEL_R)
+        if mem.b_source.empty() and (s, CHANNEL_B) not in self.presented:
+            self._present(upcoming, s, mem, CHANNEL_B)
+
+    def claim(self, mem, cycle, fired):
+        """Record the handshakes of this agent's responses and hide them from the memory's monitor."""
+        s = mem.index
+        fired = list(fired)
         for channel, bus in ((CHANNEL_R, R), (CHANNEL_B, B)):
-            stray = self.presented.pop((s, channel), None)
-            if stray is None:
+            stray = self.presented.get((s, channel))
+            if stray is None or stray.planned != cycle - 1:
                 continue
-            if not (m_fire >> (bus * self.slices + s)) & 1:
+            del self.presented[(s, channel)]
+            if not fired[bus]:
                 name = "rready" if channel == CHANNEL_R else "bready"
-                raise TestbenchError(f"memory port {s}: {name} low outside reset, {stray.describe()} not taken")
+                raise TestbenchError(f"memory port {s}: {name} low or a source gap, {stray.describe()} "
+                                     f"not taken in cycle {stray.planned}")
+            fired[bus] = 0
             stray.cycle = cycle - 1
             self.sent.append(stray)
             self.by_kind[stray.kind] += 1
@@ -144,45 +202,39 @@ class StrayResponder:
                 self.env.event("mem_r", stray.cycle, s, stray.id, stray.data, stray.resp, stray.last)
             else:
                 self.env.event("mem_b", stray.cycle, s, stray.id, stray.resp)
+        return fired
 
-    def _follow(self, s, mem):
-        """Note the reads and writes that the memory model finished at this edge."""
-        reads = self._reads_waiting(mem)
-        writes = self._writes_waiting(mem)
-        self.finished_reads[s] = self.last_reads[s] - reads
-        self.finished_writes[s] = self.last_writes[s] - writes
-        self.last_reads[s] = reads
-        self.last_writes[s] = writes
-
-    def _present(self, cycle, s, mem, channel):
+    def _present(self, upcoming, s, mem, channel):
         queue = self.queue[s]
         stray = None
         for index, queued in enumerate(queue):
-            if queued.channel == channel and self._unexpected(mem, queued):
+            if queued.channel == channel and self._unexpected(s, queued):
                 stray = queued
                 del queue[index]
                 break
         if stray is None and self.rates[channel]:
-            stray = self._random(s, mem, channel)
+            stray = self._random(s, channel)
         if stray is None:
             return
-        pins = mem.pins
         if channel == CHANNEL_R:
-            pins.set("rid", stray.id)
-            pins.set("rdata", stray.data)
-            pins.set("rresp", stray.resp)
-            pins.set("rlast", stray.last)
-            pins.set("rvalid", 1)
+            response = mem.r_source._transaction_obj()
+            response.rid = stray.id
+            response.rdata = stray.data
+            response.rresp = stray.resp
+            response.rlast = stray.last
+            mem.r_source.send_nowait(response)
         else:
-            pins.set("bid", stray.id)
-            pins.set("bresp", stray.resp)
-            pins.set("bvalid", 1)
+            response = mem.b_source._transaction_obj()
+            response.bid = stray.id
+            response.bresp = stray.resp
+            mem.b_source.send_nowait(response)
+        stray.planned = upcoming
         self.presented[(s, channel)] = stray
 
-    def _random(self, s, mem, channel):
+    def _random(self, s, channel):
         rng = self.rng
         rate = self.rates[channel]
-        choices = {kind: self._choices(s, mem, kind) for kind in self.kinds[channel]}
+        choices = {kind: self._choices(s, kind) for kind in self.kinds[channel]}
 
         # Take a short-lived chance, such as the cycle right after a last beat, at least every other time
         chances = [kind for kind in OPPORTUNITIES if choices.get(kind)]
@@ -200,25 +252,24 @@ class StrayResponder:
                          rng.randrange(2))
         return Stray(s, CHANNEL_B, ident, kind, resp=rng.choice((RESP_OKAY, RESP_SLVERR)))
 
-    def _choices(self, s, mem, kind):
-        """IDs of one kind that no request waits for in this cycle."""
+    def _choices(self, s, kind):
+        """IDs of one kind that no request waits for in the next cycle."""
         if kind in R_KINDS:
-            waiting = self._reads_waiting(mem)
+            waiting = self._reads_waiting(s)
             if kind == R_BEYOND:
                 return list(range(self.mshrs, ID_LIMIT))
             if kind == R_EXTRA:
                 return sorted(self.finished_reads[s] - waiting)
             if kind == R_AR_PENDING:
-                # An AR still offered in this cycle: valid was high and no handshake at the last edge
-                pins = mem.pins
-                pending = pins.get("arvalid") and not (self.env._m_bits >> s) & 1
-                return [pins.get("arid")] if pending and pins.get("arid") not in waiting else []
+                # An AR that met arready low in this cycle is still offered in the next
+                pending = self.ar_pending[s]
+                return [pending] if pending is not None and pending not in waiting else []
             return [ident for ident in range(self.mshrs) if ident not in waiting]
-        waiting = self._writes_waiting(mem)
+        waiting = self._writes_waiting(s)
         if kind == B_BEYOND:
             return list(range(WRITE_BACK_ENTRIES, ID_LIMIT))
         if kind == B_DATA_WAIT:
-            return sorted({write.id for write in mem.aws} - waiting)
+            return sorted(set(self.writes_without_data(s)) - waiting)
         if kind == B_SECOND:
             return sorted(self.finished_writes[s] - waiting)
         return [ident for ident in range(WRITE_BACK_ENTRIES) if ident not in waiting]

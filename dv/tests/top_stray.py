@@ -289,8 +289,9 @@ async def b_before_data(bench, s):
     # One more full-line write to the set evicts a dirty way
     mem.w_ready_prob = 0.0
     env.send(2, bench.stim.full_line_write(bench.line(s, set_index), ident=6))
-    await bench.until(lambda: mem.aws, f"slice {s}: write-back AW")
-    stray = bench.responder.send(Stray(s, CHANNEL_B, mem.aws[0].id, B_DATA_WAIT, resp=RESP_SLVERR))
+    responder = bench.responder
+    await bench.until(lambda: responder.writes_without_data(s), f"slice {s}: write-back AW")
+    stray = responder.send(Stray(s, CHANNEL_B, responder.writes_without_data(s)[0], B_DATA_WAIT, resp=RESP_SLVERR))
     await bench.sent([stray])
     mem.w_ready_prob = 1.0
     await env.drain_memory()
