@@ -303,6 +303,8 @@ The testbench drives the ports itself only where cocotbext-axi cannot give what 
      - Reason
    * - The latency stage in front of the memory's R and B sources
      - The slave models answer every burst at once and in order, one burst at a time. The stage gives the latency, the random spread, interleaved read data, B responses held and released in a chosen cycle, and the fixed 100-cycle latency of ``top_perf``.
+   * - R beats and Bs on the memory ports that no request waits for (``top_stray``)
+     - An AXI4 memory must not send them, so the slave models of cocotbext-axi cannot. The responder hands them to the memory's R and B sources in cycles that the latency stage leaves empty (see `Unexpected memory response tests`_).
    * - AR, AW and W held valid on every slave port while ``rst_n`` is low (``top_reset``)
      - This breaks the AXI rule that a master drives its valids low in reset, which no cocotbext-axi source does on purpose. The test writes the pins while the environment holds the sources in reset.
 
@@ -653,14 +655,15 @@ Unexpected memory response tests
 --------------------------------
 
 The module ``top_stray`` runs on the default, min and odd builds. Its
-responder (``dv/tests/llc_stray.py``) drives R beats and Bs on the memory
+responder (``dv/tests/llc_stray.py``) sends R beats and Bs on the memory
 ports that no request of the port waits for, beside the memory model. It uses
-a port's R or B channel only in a cycle that the memory model leaves free, and
-sends an ID only while the memory model holds no read whose AR it accepted and
-whose last beat is still to come (for R), or no write whose AW and data it
-accepted and whose B is still to come (for B). Every response it sends must
-therefore be dropped and logged, and the test counts them itself, apart from
-the reference model. The kinds are:
+a port's R or B channel only in a cycle that the latency stage leaves free,
+and it sends an ID only when, in the cycle of the response, no read waits
+whose AR handshake came before and whose last beat is still to come (for R),
+and no write waits whose AW and last W handshakes came before and whose B is
+still to come (for B). It follows these requests from the memory port's
+pins. Every response it sends must therefore be dropped and logged, and the
+test counts them itself, apart from the reference model. The kinds are:
 
 .. list-table::
    :header-rows: 1
@@ -723,15 +726,17 @@ The log is checked after a quiet spell of 40 cycles. ``irq`` must rise three
 cycles after the handshake of the first response after a clear, one cycle
 for the report and two for ``IRQ_STATUS``.
 
-The responder drives the memory ports' R and B pins itself instead of going
-through cocotbext-axi, because the responses it sends are ones that an AXI4
-memory must not send, which cocotbext-axi's memory models cannot produce.
-It is one of the allowed exceptions to driving memory with cocotbext-axi. It
-adds to the memory model and changes none of its state. It takes a cycle from
-the memory model through a hook that runs after the memory model has driven
-the cycle, and it reads the model's lists of open reads and writes. In every
-other test the scoreboard fails on a memory response that no entry waits for,
-because the memory model sends none.
+The responder is the memory model's guest (``MemorySlave.guest``). At every
+falling edge the latency stage first chooses its own R beat and B for the next
+cycle, and the responder may then hand a response to an R or B source of
+cocotbext-axi that the stage left empty. The source drives the pins, so a
+response of the responder can never share a cycle with one of the memory's.
+The memory's monitor passes the handshakes of the responder's responses to it
+and does not count them as its own, and no list of the stage changes for
+them. The responder needs ``r_gap`` and
+``b_gap`` at 0, and a response that is not taken in the cycle it was handed
+for stops the test. In every other test the scoreboard fails on a memory
+response that no entry waits for, because the memory model sends none.
 
 RAM error tests
 ---------------
