@@ -136,7 +136,7 @@ class StrayResponder:
         self.finished_reads[s] = set()
         self.finished_writes[s] = set()
 
-        # Reads, leaving out a beat of this agent
+        # Follow the reads, except for a beat of this agent
         self.ar_pending[s] = None
         if pins.get("arvalid"):
             if pins.get("arready"):
@@ -151,7 +151,7 @@ class StrayResponder:
             reads.remove(ident)
             self.finished_reads[s].add(ident)
 
-        # Writes, matched to their data in order, leaving out a B of this agent
+        # Follow the writes and match their data in order, except for a B of this agent
         if pins.get("awvalid") and pins.get("awready"):
             writes.append({"id": pins.get("awid"), "data": False})
         if pins.get("wvalid") and pins.get("wready") and pins.get("wlast"):
