@@ -1419,10 +1419,11 @@ hangs.
        fill the directed test sees the read hit five cycles after its fill
        and a write decided two cycles after that hit self-fill, as the
        specification says
-     - open, listed in ``dv/known_issues.txt`` as
-       ``top_soak.random_mix_seed_2_write_after_fifth_read`` (min) and as
-       the directed ``top_hazards.write_after_fifth_read_hits_behind_its_fill``,
-       which fails on the default, min and odd builds
+     - fixed in stage D: a line-order match lapses when its entry left
+       while the op waited. ``top_soak.random_mix_seed_2_write_after_fifth_read``
+       (min) and ``top_hazards.write_after_fifth_read_hits_behind_its_fill``
+       (default, min, odd) pass and are no longer listed in
+       ``dv/known_issues.txt``
 
 Not covered
 ~~~~~~~~~~~
