@@ -199,6 +199,7 @@ module bw_rob_order_fv
         a_select_answered : assert (32'(select_entry) < ENTRIES && live_q[select_index] &&
                                     answered_q[select_index]);
         a_select_err : assert (select_info.err == err_q[select_index]);
+        a_select_id : assert (select_info.id == AXI_ID_W'(id_q[select_index]));
       end
       if (held_q) begin
         a_held_err : assert (held_info.err == err_q[held_entry_q[INDEX_W-1:0]]);

@@ -80,6 +80,7 @@ module bw_rob_order
   logic [ENTRIES-1:0] select_hot;
   logic [ENTRIES-1:0] priority_next;
   logic [INDEX_W-1:0] select_index;
+  logic [$bits(rob_info_t)-1:0] select_bits;
   logic select_leave;
   logic [INDEX_W-1:0] query_index;
   logic bypass_leave;
@@ -335,9 +336,18 @@ module bw_rob_order
     end
   end
 
+  // Read the record of the pick straight from the one-hot vector. Indexing by the encoded pick put
+  // the encoder and a decode to every entry in front of the B register.
+  always_comb begin
+    select_bits = '0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      select_bits |= info_q[e] & {$bits(rob_info_t){select_hot[e]}};
+    end
+  end
+
   assign select_valid = |ready;
   assign select_entry = ROB_W'(select_index);
-  assign select_info  = info_q[select_index];
+  assign select_info  = rob_info_t'(select_bits);
   assign held_info    = info_q[held_index];
 
   // Report whether an arriving line may go straight out
