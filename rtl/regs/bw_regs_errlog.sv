@@ -193,10 +193,15 @@ module bw_regs_errlog
   end
 
   // Saturate the counts, a clear keeps the increment of its cycle
+  // The clear selects after the saturating adder, because it follows penable late in the cycle. An
+  // increment alone never saturates, so a cleared count takes it as it is.
   function automatic logic [COUNT_W-1:0] count_next(logic [COUNT_W-1:0] count, logic clear,
                                                     increment_t increment);
     logic [COUNT_W:0] sum;
-    sum = (COUNT_W + 1)'(clear ? '0 : count) + (COUNT_W + 1)'(increment);
+    sum = (COUNT_W + 1)'(count) + (COUNT_W + 1)'(increment);
+    if (clear) begin
+      return COUNT_W'(increment);
+    end
     return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
   endfunction
 
