@@ -453,14 +453,34 @@ synthesis of the reorder change.
    * - The flat top missed 450 MHz by 164.7 ps in the write reorder unit of
        port 2. The select decoded the priority index to every entry, encoded
        the pick and decoded it again into ``linked_q``, ``done_q`` and
-       ``busy_q``, on nets of fan-out 25 to 31.
+       ``busy_q``, on nets of fan-out 25 to 31. After that fix it still
+       missed by 264.7 ps (commit ``3bb12bb``), from ``wait_q`` through the
+       pick, its encode and the record read by the index into ``bid_q`` and
+       ``berr_q``, on nets of fan-out 23 to 32.
      - medium
      - The priority is a mask with one register per entry, and the entry flags
        are cleared from the one-hot pick. The read reorder unit shares the
-       module and has the same change.
-     - ``make synth-resp``, the reorder proofs of ``make formal``,
-       ``top_basic`` and ``top_order`` on the min build. ``make synth-llc``
-       was not run on the change.
+       module and has the same change. The B register now takes the ID and
+       error through an AND-OR of the one-hot pick, with no encode or decode
+       on the path. In ``make synth-resp`` the worst path from the write
+       unit into ``bid_q`` went from +354.3 ps (35 cells, largest fan-out
+       94) to +850.0 ps (28 cells, largest fan-out 12), and into ``berr_q``
+       from +424.0 ps to +860.1 ps.
+     - ``make synth-resp``, the reorder proofs of ``make formal`` (which
+       check the ID and error of every selected entry), ``top_basic``,
+       ``top_order``, ``top_bursts``, ``top_errors`` and ``top_stash`` on the
+       min and odd builds, and ``top_perf`` on the default build.
+       ``make synth-llc`` was not run on either change.
+   * - The flat top missed 450 MHz by 111.7 ps from ``penable`` into the
+       uncorrectable data count of the error log (29 failing endpoints),
+       because the clear of a count went through its adder and saturation.
+     - medium
+     - The clear selects the increment after the saturating adder. The
+       register timing is unchanged. In ``make synth-regs`` the path from
+       ``penable`` into that count went from +283.3 ps to +928.0 ps.
+     - ``make synth-regs``, and ``top_regs``, ``top_ecc_log`` and
+       ``top_errors`` on the min build. ``make synth-llc`` was not run on the
+       change.
    * - The router left violations and shorts at the ``fakeregfile_128x64``
        macros in every layout, and extraction refused each layout. One such
        macro routed alone still left 12, so the fault is in its pin access

@@ -206,6 +206,9 @@ following at every cycle:
 - The error flag in the record of a selected entry, and of the entry held in
   the RAM stage, is set exactly when the entry was allocated in error or an
   answer for it carried an error (``a_select_err``, ``a_held_err``).
+- The ID in the record of a selected entry is the ID it was allocated with
+  (``a_select_id``). The record is read through the one-hot pick, so this
+  checks that read for every entry.
 - An offered entry is never the entry held in the RAM stage of ``bw_resp``,
   whose record is still being read (``a_offer_not_held``).
 
@@ -382,6 +385,14 @@ formal``.
      - an error answer in the first link cycle is not carried into the join
      - ``rob_order2``
      - ``a_select_err``, at cycle 5
+   * - ``bw_rob_order``
+     - the record read drops entry 1 from the one-hot pick
+     - ``rob_order2``
+     - ``a_select_err``, at step 6 of the trace
+   * - ``bw_rob_order``
+     - the ID of the selected record is always that of entry 0
+     - ``rob_order2``
+     - ``a_select_id``, at step 6 of the trace
    * - ``bw_writeback``
      - an entry in flight drains without waiting for B
      - ``writeback``

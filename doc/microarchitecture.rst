@@ -941,7 +941,10 @@ read and a staging register, two cycles more than the bypass. The R register
 holds one burst until its last beat, so bursts do not interleave. It walks the
 burst's beat addresses inside the line and drives the 32-byte half that holds
 each one. A line in error is sent as SLVERR beats with zero data. Write
-entries carry no data, and a B register sends them in order per ID.
+entries carry no data, and a B register sends them in order per ID. It takes
+the ID and error of the selected entry through an AND-OR of the one-hot pick
+rather than by the encoded index, which keeps the encoder and a decode to
+every entry off its path.
 
 RAMs
 ----

@@ -745,6 +745,94 @@ The wait flags of the write unit came out 59.4 ps later than before, at
 the change as well, so these figures show the shorter paths but not the flat top's
 result. ``make synth-llc`` has not been run on this RTL.
 
+``make synth-llc`` on the RTL of commit ``3bb12bb``, which has the mask
+change, still missed the clock by 264.7 ps (total -4,663 ps). Its endpoint
+report lists 40 endpoints, and 38 of them fail. Nine are ``bid_q`` and
+``berr_q`` of port 2, from ``u_wr_order.wait_q[0]`` through the pick, the
+encode of the pick to an index and the read of the entry's record by that
+index, on nets of fan-out 23 to 32 driven by ``INVx1`` and ``BUFx3`` to
+``BUFx4`` cells. The other 29 are in the error log of the register block
+(see "Error count clear" below).
+
+``bw_rob_order`` now reads the selected record through an AND-OR of the
+one-hot pick. Each pick bit gates only the record fields that are used, so
+the path from the reorder state to the B register holds neither the encoder
+nor a decode of the index to all 64 entries. The index is still encoded for the
+read RAM address and the wait and live flags, which are off this path. The B
+register is loaded in the same cycle as before, so the write response
+latency and every port are unchanged. The read unit shares the module, but
+its R register loads the record of the staged entry or of the arriving entry,
+each read by an index from a register or a port, and its select output feeds
+only the RAM address, so the read side had no such path.
+
+Two stage lines (``b_id`` and ``b_error``) time every path from the write
+reorder unit into ``bid_q`` and ``berr_q`` in ``make synth-resp``. The table
+compares that target on commit ``44f05af``, before the change, with the stage
+lines applied to its netlist afterwards, and on the new RTL. Cells count the gates of the worst path with its start
+register, and fan-out is the largest on that path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack before (ps)
+     - Slack after (ps)
+     - Cells before
+     - Cells after
+     - Fan-out before
+     - Fan-out after
+   * - Write reorder unit to ``bid_q``
+     - +354.3
+     - +850.0
+     - 35
+     - 28
+     - 94
+     - 12
+   * - Write reorder unit to ``berr_q``
+     - +424.0
+     - +860.1
+     - 34
+     - 23
+     - 26
+     - 10
+
+The unit grew from 55,181 cells and 11,288 um² to 55,519 cells and
+11,319 um². Its worst slack went from +354.3 ps (into ``bid_q``) to +404.6 ps,
+from the input ``axi.bready`` into ``u_wr_order.priority_q``. The new worst
+path into ``bid_q`` also starts at ``axi.bready`` (+671.4 ps), through the
+load enable of the B register. ``make synth-llc`` has not been run on this
+RTL, so whether the flat top now meets the clock is not known.
+
+Error count clear
+-----------------
+
+The 29 other failing endpoints of that run were ``uncorrectable_q`` of the
+error log, from the input ``penable``, worst -111.7 ps. A write to a count
+clears it at the clock edge that ends the access phase, and the clear went
+through the count's adder and saturation. The decode of the target is already registered in the setup
+phase, so only ``penable`` arrives late. ``bw_regs_errlog`` now adds and
+saturates first and lets the clear select the increment alone at the end.
+The register timing is unchanged. ``make synth-regs`` on a copy of commit
+``44f05af`` and on the new RTL gave 33,596 and 34,956 cells (4,891 and
+4,956 um²) and the paths below. The ``penable`` paths were timed on those
+netlists with the same constraints by the synthesis timer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before (ps)
+     - After (ps)
+   * - ``penable`` to ``uncorrectable_q``
+     - +283.3 (25 cells)
+     - +928.0 (8 cells)
+   * - ``penable`` to any error log register
+     - +252.6 (``corrected_q``)
+     - +611.7 (``wb_resp_q``)
+   * - Worst slack of the unit
+     - +252.6
+     - +348.0 (``paddr`` to ``prdata_q``)
+
 Not run
 -------
 

@@ -63,10 +63,11 @@ from extracted wires), its routed netlist is proved equal to the RTL (`make
 equiv`), and the netlist checks pass (`make netlist`), all three on the RTL of
 commit `73ace10`, which includes the registered reset distribution. One
 release check is not met. The flat top missed 450 MHz by 164.7 ps on the RTL
-of commit `461d017`, in the write reorder unit of one port. The reorder select
-of commit `bdc1b77` takes the decode and encode of the entry index off that
-path, but `make synth-llc` has not been run on it, and `.ci/run` has not been
-run on that commit.
+of commit `461d017`, in the write reorder unit of one port, and by 264.7 ps
+on the RTL of commit `3bb12bb`, into the B register of that unit and into the
+error log's uncorrectable count. The B register now reads its record from the
+one-hot pick and the count clear acts after the adder, but `make synth-llc`
+and `.ci/run` have not been run on that RTL.
 The known issues below give the best figures and every other open point.
 
 ## Folders
@@ -217,7 +218,7 @@ and the layout guide (Layout and netlist checks).
 | Line coverage of `rtl/`, whole suite | at least 90% | 96.8% (507 of 524 points) | `make test coverage-report` |
 | Branch coverage of `rtl/`, whole suite | at least 90% | 96.2% (658 of 684 points) | `make test coverage-report` |
 | Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 6 of 6 in the last whole run, which came before the six stash points were listed. The six stash points are hit in their own tests on the default, min and odd builds, judged so far only in runs of `top_stash` narrowed to one build (`make test` with `TESTS`, `BW_TB_BUILDS` and `BW_TB_MODULES`, then `dv/coverage/report.py --partial`) | `make test coverage-report` |
-| Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | not met on the release RTL, worst slack -164.7 ps (RTL of commit `461d017`); met by +59.4 ps on the RTL of commit `db7846e` | `make synth-llc` |
+| Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | not met on the release RTL, worst slack -164.7 ps (RTL of commit `461d017`) and -264.7 ps (RTL of commit `3bb12bb`); met by +59.4 ps on the RTL of commit `db7846e`; not run since | `make synth-llc` |
 | Clock, ASAP7 slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +169.9 ps (RTL of commit `73ace10`) | `make synth-slice_256k` |
 | Clock, 256 KiB slice layout, setup from extracted wires | 450 MHz (2,222 ps) at both corners | met, +209.2 ps at the slow corner and +547.5 ps at the fast one (RTL of commit `73ace10`) | `make pnr` |
 | Hold, 256 KiB slice layout, from extracted wires | no negative slack at either corner | met, +31.7 ps at the slow corner and +0.6 ps at the fast one, after 79,433 hold buffers (RTL of commit `73ace10`) | `make pnr` |
@@ -243,7 +244,7 @@ weaknesses found by reasoning or review.
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). The thinnest margin of the eighth layout run is hold at the fast corner into a state macro, +0.6 ps, timed with those single-corner macro tables. |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See the formal proof guide. |
 | Reads past the end of arrays whose size is not a power of two | Every index into an array whose size is not a power of two is now compared with that size, and `make elab` reports none left in any build and fails when one appears. Before the guards it found 16 such reads in the default build and 26 in `mid`, of which it printed 21, because the elaboration log shows at most 20 messages of one kind. No reachable state indexes past the end, but this rests on reasoning, not on a proof. The check of writes past the end relies on a list of forms that the simulator runs otherwise, which the elaboration tool does not claim to be complete, and the testbench checkers are not checked. |
-| The flat top misses 450 MHz on the release RTL | `make synth-llc` on the RTL of commit `461d017` missed the clock by 164.7 ps (total -7,058 ps), all failing endpoints in the write reorder unit of port 2 (`g_port[2].u_resp.u_wr_order`, from the select priority register into `linked_q`, `done_q` and `busy_q`), on nets of fan-out 25 to 31 left with weak drivers. Commit `bdc1b77` keeps the priority as a mask with one register per entry and clears the entry flags from the one-hot pick, in the read and write reorder units. In the netlists of `make synth-resp` the paths into those flags of the write unit have +913.6 ps or more (+820.8 ps before), and the unit meets the clock by 354.3 ps, but `make synth-llc` has not been run on it, so whether the flat top now meets the clock is not known. |
+| The flat top misses 450 MHz on the release RTL | `make synth-llc` on the RTL of commit `461d017` missed the clock by 164.7 ps (total -7,058 ps), all failing endpoints in the write reorder unit of port 2 (`g_port[2].u_resp.u_wr_order`, from the select priority register into `linked_q`, `done_q` and `busy_q`), on nets of fan-out 25 to 31 left with weak drivers. Commit `bdc1b77` keeps the priority as a mask with one register per entry and clears the entry flags from the one-hot pick, in the read and write reorder units. In the netlists of `make synth-resp` the paths into those flags of the write unit have +913.6 ps or more (+820.8 ps before), and the unit meets the clock by 354.3 ps. `make synth-llc` on the RTL of commit `3bb12bb`, with that change, still missed by 264.7 ps (total -4,663 ps, 38 failing endpoints): 9 into `bid_q` and `berr_q` of port 2, from `wait_q` through the pick, its encode and the record read by the index on nets of fan-out 23 to 32, and 29 from `penable` into `u_regs.u_errlog.uncorrectable_q` (worst -111.7 ps). The B register now takes its record through an AND-OR of the one-hot pick, which in `make synth-resp` raised the worst path from the write unit into `bid_q` from +354.3 ps (35 cells, largest fan-out 94) to +850.0 ps (28 cells, fan-out 12). The count clear now selects after the saturating adder, which in `make synth-regs` raised `penable` into `uncorrectable_q` from +283.3 ps to +928.0 ps. `make synth-llc` has not been run on this RTL, so whether the flat top now meets the clock is not known. |
 | Bound checkers fire before the first reset on some simulator seeds | Found by a soak run, not fixed: with the registered reset, `make soak SOAK_SEEDS=1-20 SOAK_BUILDS=min SOAK_TESTS=top_basic.smoke_every_port_and_slice` fails seeds 4, 5, 6, 16 and 18 at 1 or 3 ns, before any edge has reset the logic, on `a_complete_live` and a wait check of `bw_rob_order_chk` in the reorder units of port 3 and on `a_reset_empty` of `bw_fifo_chk` in the AW queue of port 2. The reset copies start from the simulator's random initial state, so a unit may be out of reset for its checkers in the first cycles. The RTL of commit `0112ec4`, before the change, passes seeds 4 to 6 of `top_reset.reset_in_mid_traffic`. `make test` runs seed 1, which passes. |
 | A late memory response with a reused ID is taken as the answer | Found by reasoning, not tested: each slice drops and logs every R beat and B that no miss entry or write-back entry waits for (interface specification, section "Unexpected memory responses"), but it tells them apart by ID alone. A late response whose ID names an entry that waits again fills that entry's line with its data, or frees the write-back entry while its write is still in flight, and only the real answer that follows is logged. The memory must therefore still be reset with the block. Dropped responses are tested in the slice unit tests, by the write-back checker and in the top-level tests of `top_stray`, which the reference model checks, but no test sends a late response with a reused ID. The write-back proof lets memory send a B only after the AW handshake of its entry, because a version without that assumption did not finish in 900 seconds. |
 | A maintenance range walk sends one line op at a time | Found by review: the engine loads the next line op of a range only when no slot is valid, so a range op keeps one op in flight for the whole block, and a busy slice holds up the range in every slice. No throughput is specified for maintenance. |
