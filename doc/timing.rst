@@ -833,6 +833,48 @@ netlists with the same constraints by the synthesis timer.
      - +252.6
      - +348.0 (``paddr`` to ``prdata_q``)
 
+Flat top on the RTL with stash writes
+-------------------------------------
+
+``make synth-llc`` ran twice on the RTL with stash writes, the registered
+reset copies and the tracking of memory responses, each time with the flat
+default build and the constraints of ``syn/bw_llc.sdc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Worst slack (ps)
+     - Total (ps)
+     - Failing endpoints
+     - Run
+   * - Commit ``3bb12bb``, reorder priority as a mask
+     - -264.7
+     - -4,663
+     - 9 into ``bid_q`` and ``berr_q`` of port 2, 29 from ``penable`` into
+       the error log
+     - 14 minutes on 4 threads, 18.6 GB
+   * - Commit ``1682875``, B record from the one-hot pick and the count
+       clear after the adder
+     - -11.4
+     - -62.1
+     - 8, all into ``u_cost.queue_q`` of slice 3 from
+       ``u_writeback.r_valid_q``
+     - 10 minutes on 6 threads, 19.2 GB
+
+The second run misses the clock by 11.4 ps. Its worst path leaves the
+registered R beat valid of the write-back buffer, which now also decides
+whether a beat is taken (interface specification, section "Unexpected memory
+responses"), and reaches the fill classification queue of cost learning
+through two nets of fan-out 28 and 31, each driven by an ``INVx1`` cell. The
+same path in the 256 KiB slice meets the clock, and the layout of that slice
+meets setup (layout guide). No third change was made. The synthesis also
+gives an estimate with wires, whose worst path (-172.1 ps) runs from
+``m_valid`` of stage M into ``wait_q`` of the write-back buffer of slice 1.
+The slice layout on the same RTL has positive setup slack at both corners,
+so this estimate is taken as pessimistic, but the flat top has not been laid
+out.
+
 Not run
 -------
 

@@ -244,7 +244,7 @@ weaknesses found by reasoning or review.
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). The thinnest margin of the eighth layout run is hold at the fast corner into a state macro, +0.6 ps, timed with those single-corner macro tables. |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See the formal proof guide. |
 | Reads past the end of arrays whose size is not a power of two | Every index into an array whose size is not a power of two is now compared with that size, and `make elab` reports none left in any build and fails when one appears. Before the guards it found 16 such reads in the default build and 26 in `mid`, of which it printed 21, because the elaboration log shows at most 20 messages of one kind. No reachable state indexes past the end, but this rests on reasoning, not on a proof. The check of writes past the end relies on a list of forms that the simulator runs otherwise, which the elaboration tool does not claim to be complete, and the testbench checkers are not checked. |
-| The flat top misses 450 MHz on the release RTL | `make synth-llc` on the RTL of commit `461d017` missed the clock by 164.7 ps (total -7,058 ps), all failing endpoints in the write reorder unit of port 2 (`g_port[2].u_resp.u_wr_order`, from the select priority register into `linked_q`, `done_q` and `busy_q`), on nets of fan-out 25 to 31 left with weak drivers. Commit `bdc1b77` keeps the priority as a mask with one register per entry and clears the entry flags from the one-hot pick, in the read and write reorder units. In the netlists of `make synth-resp` the paths into those flags of the write unit have +913.6 ps or more (+820.8 ps before), and the unit meets the clock by 354.3 ps. `make synth-llc` on the RTL of commit `3bb12bb`, with that change, still missed by 264.7 ps (total -4,663 ps, 38 failing endpoints): 9 into `bid_q` and `berr_q` of port 2, from `wait_q` through the pick, its encode and the record read by the index on nets of fan-out 23 to 32, and 29 from `penable` into `u_regs.u_errlog.uncorrectable_q` (worst -111.7 ps). The B register now takes its record through an AND-OR of the one-hot pick, which in `make synth-resp` raised the worst path from the write unit into `bid_q` from +354.3 ps (35 cells, largest fan-out 94) to +850.0 ps (28 cells, fan-out 12). The count clear now selects after the saturating adder, which in `make synth-regs` raised `penable` into `uncorrectable_q` from +283.3 ps to +928.0 ps. `make synth-llc` has not been run on this RTL, so whether the flat top now meets the clock is not known. |
+| The flat top misses 450 MHz by 11.4 ps | Two changes were made for the flat top and each was followed by `make synth-llc`. On the RTL of commit `3bb12bb` it missed by 264.7 ps (total -4,663 ps) into the B register of port 2's write reorder unit and from `penable` into the error log. The B register now takes its record through an AND-OR of the one-hot pick and the count clear selects after the saturating adder, and on the RTL of commit `1682875` the flat top misses by 11.4 ps (total -62.1 ps, 8 endpoints), all from `u_writeback.r_valid_q` into `u_cost.queue_q` of slice 3, through two nets of fan-out 28 and 31 driven by `INVx1` cells. After these two attempts the miss is listed with its best figure and no third change was made. The units meet the clock alone, and the 256 KiB slice meets it in synthesis and in layout. See the timing guide, section "Flat top on the RTL with stash writes". |
 | Bound checkers counted a reset copy's power-on value as the first reset | Found by a soak run and fixed in the checkers: with the registered reset, the reset copies start from the simulator's random state, so on seeds 4, 5, 6, 16 and 18 of `top_basic.smoke_every_port_and_slice` on the min build a unit's reset read low for one to three edges before the first reset reached it, and `bw_rob_order_chk` and `bw_fifo_chk` fired at 1 or 3 ns. Each checker now counts its first reset only once its reset has been low at four edges in a row. `dv/soak.py --seeds 1-20 --builds min --tests top_basic.smoke_every_port_and_slice` then passed 20 of 20. The testbench holds the power-on reset for eight cycles, so a power-on reset shorter than four cycles is not checked by the checkers. |
 | A late memory response with a reused ID is taken as the answer | Found by reasoning, not tested: each slice drops and logs every R beat and B that no miss entry or write-back entry waits for (interface specification, section "Unexpected memory responses"), but it tells them apart by ID alone. A late response whose ID names an entry that waits again fills that entry's line with its data, or frees the write-back entry while its write is still in flight, and only the real answer that follows is logged. The memory must therefore still be reset with the block. Dropped responses are tested in the slice unit tests, by the write-back checker and in the top-level tests of `top_stray`, which the reference model checks, but no test sends a late response with a reused ID. The write-back proof lets memory send a B only after the AW handshake of its entry, because a version without that assumption did not finish in 900 seconds. |
 | A maintenance range walk sends one line op at a time | Found by review: the engine loads the next line op of a range only when no slot is valid, so a range op keeps one op in flight for the whole block, and a busy slice holds up the range in every slice. No throughput is specified for maintenance. |
