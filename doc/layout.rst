@@ -747,6 +747,57 @@ the worst hold path at the fast corner runs from
 ``u_pipe.u_back.m_row_q`` into a state macro with 0.6 ps to spare, so the
 fast corner's hold at the macro pins is the thinnest margin of the layout.
 
+Ninth and tenth runs
+~~~~~~~~~~~~~~~~~~~~
+
+Both runs were ``make pnr`` on the RTL with stash writes, the tracking of
+memory responses and the changes to the reorder select and the error count
+clear, which leave the slice's RTL the same in both. The ninth (commit
+``44f05af``) used the settings of the eighth run. It routed every net with no
+DRC violation, but sign-off found hold at the fast corner at -5.9 ps, from
+the input ``mem.rdata[137]`` into ``u_writeback.r_data_q[137]``, after a
+repair with 10 ps in hand, so ``make pnr-report`` failed. The tenth (commit
+``6c0c6fa``) repairs hold with 25 ps in hand (``HOLD_SLACK_MARGIN``) and
+passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Ninth run
+     - Tenth run
+   * - Synthesis (``make synth-slice_256k``)
+     - 0 or more
+     - +279.7 ps
+     - +279.7 ps
+   * - Hold buffers after the clock tree and after global routing
+     - a few thousand
+     - not read
+     - 79,053 and 7,571
+   * - Nets routed, router DRC, DRC of the filled layout
+     - every net, 0, 0
+     - 504,855, 0, 0
+     - 508,717, 0, 0
+   * - Setup at sign-off, extracted wires (ps)
+     - 0 or more
+     - +195.6 (``WC``), +532.8 (``BC``)
+     - +176.2 (``WC``), +527.1 (``BC``)
+   * - Hold at sign-off, extracted wires (ps)
+     - 0 or more
+     - +9.4 (``WC``), −5.9 (``BC``)
+     - +43.3 (``WC``), +10.7 (``BC``)
+   * - Port delays
+     - every port, with its reference pin
+     - complete
+     - complete
+
+On the tenth run's layout ``make equiv`` proved all 22 jobs, the routed
+netlist against the flat one included (29 s, 1.5 GB), and ``make netlist``
+passed: ``llc_min`` met the clock by 227.4 ps in synthesis, every control
+output was known in all 400 cycles after reset from x, and
+``top_basic.smoke_every_port_and_slice`` passed on the netlist in 66 s.
+
 Equivalence
 -----------
 

@@ -54,21 +54,18 @@ Locality-Aware Cost-Sensitive Cache Replacement Algorithm", Section IV.
 
 ## Release
 
-This is release 1.0. Every unit that the requirements name is built, wired
-into the top level and exercised there by self-checking tests, and no data
-corruption or hang is known while the ports are used as the interface
-specification says. The layout of the 256 KiB slice passes sign-off (`make
-pnr`, every net routed, no DRC violation, setup and hold met at both corners
-from extracted wires), its routed netlist is proved equal to the RTL (`make
-equiv`), and the netlist checks pass (`make netlist`), all three on the RTL of
-commit `73ace10`, which includes the registered reset distribution. One
-release check is not met. The flat top missed 450 MHz by 164.7 ps on the RTL
-of commit `461d017`, in the write reorder unit of one port, and by 264.7 ps
-on the RTL of commit `3bb12bb`, into the B register of that unit and into the
-error log's uncorrectable count. The B register now reads its record from the
-one-hot pick and the count clear acts after the adder, but `make synth-llc`
-and `.ci/run` have not been run on that RTL.
-The known issues below give the best figures and every other open point.
+This is release 1.1, which adds I/O stash writes, the registered reset
+distribution and the dropping of unexpected memory responses to release 1.0.
+Every unit that the requirements name is built, wired into the top level and
+exercised there by self-checking tests, and no data corruption or hang is
+known while the ports and the memory are used as the interface specification
+says. On the RTL of commit `6c0c6fa`, `.ci/run` passed on a clean clone with
+an empty HOME, `make pnr` laid out the 256 KiB slice with every net routed, no
+DRC violation and setup and hold met at both corners from extracted wires,
+`make equiv` proved the routed netlist equal to the RTL in 22 jobs, and
+`make netlist` passed. Later commits change documents only. The flat top
+misses 450 MHz by 11.4 ps in synthesis (`make synth-llc`), which is listed
+among the known issues below with every other open point.
 
 ## Folders
 
@@ -105,20 +102,19 @@ test workers, the simulation compiles, the mutant rows and the four-state tests
 take their job slots from make's job server, so `-j` bounds the jobs of all
 targets together. Without `-j`, each target runs `JOBS` jobs of its own.
 
-A run of `.ci/run` on a clean clone of commit `461d017` with an empty HOME
-took 24.4 minutes on 8 cores and passed, against the half-hour aim. The other
-work on the machine then was a synthesis, equivalence and netlist simulation
-run on 2 threads.
+A run of `.ci/run` on a clean clone of commit `6c0c6fa` with an empty HOME
+took 24.9 minutes on 8 cores and passed, against the half-hour aim. A layout
+of the 256 KiB slice on 4 threads ran beside it for its first 18 minutes.
 
 | Target | Minutes | Result |
 |---|---|---|
-| `lint` | 3.0 | passed |
+| `lint` | 1.9 | passed |
 | `elab` | 0.2 | passed |
-| `test` | 15.7 | 671 passed, 2 skipped |
+| `test` | 16.6 | 785 passed, 2 skipped |
 | `coverage-report` | 0.2 | passed |
-| `formal` | 3.8 | 12 proofs passed |
-| `four-state` | 6.3 | 101 of 101 runs as expected |
-| `mutants` | 8.6 | 33 killed, 5 proved equal, 2 waived |
+| `formal` | 2.4 | 14 proofs passed |
+| `four-state` | 4.7 | 118 of 118 runs as expected |
+| `mutants` | 8.1 | 40 killed, 5 proved equal, 2 waived |
 
 Lint, elaboration and the tests ran side by side from the start, and the
 other four targets started together when the tests ended. The two skipped
@@ -178,9 +174,9 @@ that were proved equal to the design are listed in `dv/mutants/equivalent.txt`,
 and their proofs are rerun in place of their tests. Survivors that no tool
 could decide are waived in `dv/mutants/waivers.txt`, at most two. A build
 error or a wall-clock time-out is not a kill, and the testbench's cycle
-watchdog is. In the CI run above, 33 rows were killed, 5 were proved equal (M017, M027,
-M030, M034 and M039) and 2 survived and are waived (M002 and M028). The
-unmutated tests were all taken from the record of `make test`.
+watchdog is. In the CI run above, 40 of the 47 rows were killed, 5 were proved
+equal (M017, M027, M030, M034 and M039) and 2 survived and are waived (M002
+and M028). The unmutated tests were all taken from the record of `make test`.
 
 `make formal` runs the SymbiYosys proofs described in the formal proof guide. `make four-state` runs the top-level tests on a
 four-state simulator from unknown register and RAM contents with every bound
@@ -204,8 +200,8 @@ the synthesis results in the timing guide and the layout in the layout guide.
 The performance figures below come from `make test`, whose `top_perf` tests
 run on the default build (8 slices, 16 ways, 2,048 sets, 48 MSHRs) against a
 memory model with a fixed 100-cycle read latency. They and the coverage
-figures (404 simulation runs on every build) come from the CI run described
-above, on the RTL of commit `461d017`. Timing figures come from `make synth`
+figures (468 simulation runs on every build) come from the CI run described
+above, on the RTL of commit `6c0c6fa`. Timing figures come from `make synth`
 and `make pnr` and are explained in the timing guide (Synthesis and timing)
 and the layout guide (Layout and netlist checks).
 
@@ -215,18 +211,18 @@ and the layout guide (Layout and netlist checks).
 | Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% | `make test` |
 | Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% | `make test` |
 | Streaming misses, every slice | 85% of the memory R peak | 87.0% | `make test` |
-| Line coverage of `rtl/`, whole suite | at least 90% | 96.8% (507 of 524 points) | `make test coverage-report` |
-| Branch coverage of `rtl/`, whole suite | at least 90% | 96.2% (658 of 684 points) | `make test coverage-report` |
-| Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 6 of 6 in the last whole run, which came before the six stash points were listed. The six stash points are hit in their own tests on the default, min and odd builds, judged so far only in runs of `top_stash` narrowed to one build (`make test` with `TESTS`, `BW_TB_BUILDS` and `BW_TB_MODULES`, then `dv/coverage/report.py --partial`) | `make test coverage-report` |
-| Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | not met on the release RTL, worst slack -164.7 ps (RTL of commit `461d017`) and -264.7 ps (RTL of commit `3bb12bb`); met by +59.4 ps on the RTL of commit `db7846e`; not run since | `make synth-llc` |
-| Clock, ASAP7 slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +169.9 ps (RTL of commit `73ace10`) | `make synth-slice_256k` |
-| Clock, 256 KiB slice layout, setup from extracted wires | 450 MHz (2,222 ps) at both corners | met, +209.2 ps at the slow corner and +547.5 ps at the fast one (RTL of commit `73ace10`) | `make pnr` |
-| Hold, 256 KiB slice layout, from extracted wires | no negative slack at either corner | met, +31.7 ps at the slow corner and +0.6 ps at the fast one, after 79,433 hold buffers (RTL of commit `73ace10`) | `make pnr` |
-| Routed 256 KiB slice | every net routed, no DRC violation | met, 497,140 nets routed, 0 router violations and 0 in the filled layout (RTL of commit `73ace10`) | `make pnr` |
-| Synthesized 256 KiB slice equal to the RTL | proved | proved unit by unit, 20 jobs and the flat netlist against the units (RTL of commit `73ace10`) | `make equiv` |
-| Routed netlist equal to the RTL | proved | proved, routed netlist against the flat one register by register (RTL of commit `73ace10`) | `make equiv` |
-| Control outputs known after reset from x, min build netlist | every cycle | passed (RTL of commit `73ace10`) | `make netlist-reset` |
-| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed in 85 s (RTL of commit `73ace10`) | `make netlist-top` |
+| Line coverage of `rtl/`, whole suite | at least 90% | 97.0% (526 of 542 points) | `make test coverage-report` |
+| Branch coverage of `rtl/`, whole suite | at least 90% | 96.1% (698 of 726 points) | `make test coverage-report` |
+| Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 12 of 12 | `make test coverage-report` |
+| Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | not met, worst slack -11.4 ps, total -62.1 ps over 8 endpoints (RTL of commit `1682875`, the same as `6c0c6fa`); -264.7 ps on the RTL of commit `3bb12bb` | `make synth-llc` |
+| Clock, ASAP7 slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +279.7 ps (RTL of commit `6c0c6fa`) | `make synth-slice_256k` |
+| Clock, 256 KiB slice layout, setup from extracted wires | 450 MHz (2,222 ps) at both corners | met, +176.2 ps at the slow corner and +527.1 ps at the fast one (RTL of commit `6c0c6fa`) | `make pnr` |
+| Hold, 256 KiB slice layout, from extracted wires | no negative slack at either corner | met, +43.3 ps at the slow corner and +10.7 ps at the fast one, after 86,624 hold buffers (RTL of commit `6c0c6fa`) | `make pnr` |
+| Routed 256 KiB slice | every net routed, no DRC violation | met, 508,717 nets routed, 0 router violations and 0 in the filled layout (RTL of commit `6c0c6fa`) | `make pnr` |
+| Synthesized 256 KiB slice equal to the RTL | proved | proved unit by unit, 20 jobs and the flat netlist against the units (RTL of commit `6c0c6fa`) | `make equiv` |
+| Routed netlist equal to the RTL | proved | proved, routed netlist against the flat one register by register (RTL of commit `6c0c6fa`) | `make equiv` |
+| Control outputs known after reset from x, min build netlist | every cycle | passed, 400 cycles (RTL of commit `6c0c6fa`) | `make netlist-reset` |
+| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed in 66 s (RTL of commit `6c0c6fa`) | `make netlist-top` |
 
 The layout of one slice reduced to 256 KiB (256 sets), its equivalence check
 and the netlist simulations are described in the layout guide.
@@ -239,9 +235,9 @@ weaknesses found by reasoning or review.
 
 | Issue | Reason |
 |---|---|
-| The hold repair of the layout adds about 85,000 buffers | The eighth layout run added 74,382 hold buffers after the clock tree and 5,051 after global routing, against a few thousand expected. The 50 ps clock uncertainty applies to hold too, so a register that feeds itself through a multiplexer needs padding. With the tree built again by hand on the placed design of the seventh run, 71,953 endpoints missed the repair's 10 ps margin, and 53 did without uncertainty on hold. No requirement gives a hold uncertainty, so the constraint was not changed. See the layout guide. |
+| The hold repair of the layout adds about 87,000 buffers | The layout of the RTL of commit `6c0c6fa` added 79,053 hold buffers after the clock tree and 7,571 after global routing, against a few thousand expected. The 50 ps clock uncertainty applies to hold too, so a register that feeds itself through a multiplexer needs padding. With the tree built again by hand on the placed design of an earlier run, 71,953 endpoints missed the repair's 10 ps margin, and 53 did without uncertainty on hold. No requirement gives a hold uncertainty, so the constraint was not changed. Hold is now repaired with 25 ps in hand, because with 10 ps a memory read data input ended at -5.9 ps at the fast corner after extraction. See the layout guide. |
 | The fakeregfile_128x64 macro is not used | The router leaves spacing violations and a short at its pins even with one macro routed alone, because its supply straps end 0.024 um from pins three tracks apart. The two-port RAMs are tiled on `fakeregfile_64x64` instead, which costs 1,840 um² of macro area in the 256 KiB slice. The stock OpenROAD router routed the macro alone without a violation. |
-| The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). The thinnest margin of the eighth layout run is hold at the fast corner into a state macro, +0.6 ps, timed with those single-corner macro tables. |
+| The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See the formal proof guide. |
 | Reads past the end of arrays whose size is not a power of two | Every index into an array whose size is not a power of two is now compared with that size, and `make elab` reports none left in any build and fails when one appears. Before the guards it found 16 such reads in the default build and 26 in `mid`, of which it printed 21, because the elaboration log shows at most 20 messages of one kind. No reachable state indexes past the end, but this rests on reasoning, not on a proof. The check of writes past the end relies on a list of forms that the simulator runs otherwise, which the elaboration tool does not claim to be complete, and the testbench checkers are not checked. |
 | The flat top misses 450 MHz by 11.4 ps | Two changes were made for the flat top and each was followed by `make synth-llc`. On the RTL of commit `3bb12bb` it missed by 264.7 ps (total -4,663 ps) into the B register of port 2's write reorder unit and from `penable` into the error log. The B register now takes its record through an AND-OR of the one-hot pick and the count clear selects after the saturating adder, and on the RTL of commit `1682875` the flat top misses by 11.4 ps (total -62.1 ps, 8 endpoints), all from `u_writeback.r_valid_q` into `u_cost.queue_q` of slice 3, through two nets of fan-out 28 and 31 driven by `INVx1` cells. After these two attempts the miss is listed with its best figure and no third change was made. The units meet the clock alone, and the 256 KiB slice meets it in synthesis and in layout. See the timing guide, section "Flat top on the RTL with stash writes". |
@@ -259,8 +255,8 @@ weaknesses found by reasoning or review.
 | The reference model leaves some outcomes open | It does not model a valid or dirty bit set on an invalid way, whose stored line it does not keep. It lets each of the three ops committed after a tag correction replay for it, because it cannot tell which of them read the tags before the write. For the same reason it may place the drop of a held tag bit, or the log entry of a second error of the set, a few commits away from the design, and then takes the design's handling, so reads of the log under traffic leave the tag fields and the interrupt status unchecked until the slices are idle again. Under traffic the log is predicted only while no write to the log is in progress, and the write-back fields are not predicted under traffic or within 32 cycles of a write-back error report. |
 | No test is known to catch the bounds fault of the maintenance review | With the bounds fix undone in a copy (`make undone-fixes`), `top_maint.start_uses_the_bounds_it_checked`, `top_maint.bounds_written_around_the_start`, `top_maint.bounds_written_while_busy` and `top_maint.bounds_written_just_before_the_start` all pass on min and odd, although between them they write every bound register in the transfer just before the start and in the four transfers after it. By the register timing of the specification a bound write can land between the refusal check and the start only if its access phase falls in the setup or access phase of the `MAINT_CMD` write, which one APB master cannot do, so the fault may not be visible at the ports at all. Catching it needs a checker inside the register block or a proof. The hot-writer and miss-stream tests fail on a copy with the start way, the fence and the replay slots undone, on the min, odd and default builds, which cannot tell the three fixes apart. |
 | One test of a second replay does not catch its fault | Rows U12 and U13 of `make undone-fixes` apply a patch (a deliberate test bug, in a copy) that puts an op that replays again behind every waiting op of the replay queue. `top_hazards.fifth_read_replayed_twice_keeps_its_place` catches it on the min, odd and default builds (missing replay). `top_hazards.write_replayed_twice_keeps_its_place` passes on all three, because in that test the younger write also replays after each replay of the older one, so it goes behind it again and the two still commit in order. No test was found that catches the fault with a write. |
-| Two mutants are waived and one is proved only at the smallest size | `make mutants` runs all 40 rows. M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M027 is proved at all five MSHR counts. |
-| The soak run is shallow | `make soak` ran seeds 1 to 10 of the random top-level tests on every build (478 runs, 722,019 transactions) before the line-order fix of stage D, and found that replay and a testbench fault, both fixed. It has not been run on the release RTL, and it leaves out RAM errors injected under traffic, reset during maintenance, and the maintenance and ECC tests on the mid and max builds, as the test plan's section "Soak run" says. |
+| Two mutants are waived and one is proved only at the smallest size | `make mutants` runs all 47 rows (M023 left the table when its line was replaced). M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M027 is proved at all five MSHR counts. |
+| The soak run is shallow | `make soak` ran seeds 1 to 10 of the random top-level tests on every build (478 runs, 722,019 transactions) before the line-order fix of stage D. On the RTL of commit `6c0c6fa` it ran only seeds 1 to 4 at scale 2 on the min, odd and default builds, for 18 minutes (test plan, section "Soak run"). It leaves out RAM errors injected under traffic, reset during maintenance, and the maintenance and ECC tests on the mid and max builds. |
 | Reused test results rest on the commit and two tool versions | `make mutants` skips an unmutated test that passed in `make test` when the tree is the same commit without changes and the Python and Verilator versions are the same. Other packages and the C++ compiler are not compared, which holds in CI, where both targets run in one environment, but not for a record left by an older environment. |
 | The job server needs GNU Make 4.4 | The test runners find make's job server through its named pipe. With an older make, or one that passes the job server as open file descriptors, they do not see it and each target runs `JOBS` jobs, so `make -j ci` can run more jobs than `-j`. A runner that is killed while it holds a slot does not give it back, so the rest of that make run has one slot less. |
 | A mutant row's time-out stops only its shell | Found by reading `dv/mutants/run.py`, not tested: a row that passes its wall-clock limit counts as a time-out, but only the shell that runs its test command is stopped, so the test run under it goes on until it ends and keeps its job slot until then. Under `make ci` the limit also counts the time that the row's extra workers and compiles wait for job slots. |
