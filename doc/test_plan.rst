@@ -1320,6 +1320,15 @@ replays. In ``make test`` the scaled counts are those of the table.
 Results
 ~~~~~~~
 
+On the RTL of commit ``6c0c6fa``, which has stash writes, the registered
+reset and the dropping of unexpected memory responses, ``make soak
+SOAK_SEEDS=1-4 SOAK_SCALE=2 SOAK_BUILDS=min,odd,default SOAK_HOURS=0.3
+SOAK_TIMEOUT=600 JOBS=6`` ran 168 runs (seeds 1 to 4 of every test below on
+the three builds) with 175,934 transactions in 9.8 minutes, and none failed.
+The mid and max builds were not run, and the soak list does not yet hold the
+random stash test (``top_stash.random_traffic_with_stashes``) or the core
+cost tests. The runs described below came before those changes.
+
 The soak run below was run with ``make soak JOBS=3 SOAK_SEEDS=1-500
 SOAK_SCALE=3 SOAK_HOURS=1.3 SOAK_TIMEOUT=1200`` on a shared machine whose
 load stayed between 40 and 60, so it reached only the first seeds. A shorter
