@@ -743,7 +743,7 @@ by the layout timer from the same constraints.
 The wait flags of the write unit came out 59.4 ps later than before, at
 +793.7 ps. The response unit alone met the clock with a wide margin before
 the change as well, so these figures show the shorter paths but not the flat top's
-result. ``make synth-llc`` has not been run on this RTL.
+result, which the next paragraph gives.
 
 ``make synth-llc`` on the RTL of commit ``3bb12bb``, which has the mask
 change, still missed the clock by 264.7 ps (total -4,663 ps). Its endpoint
@@ -800,8 +800,9 @@ The unit grew from 55,181 cells and 11,288 um² to 55,519 cells and
 11,319 um². Its worst slack went from +354.3 ps (into ``bid_q``) to +404.6 ps,
 from the input ``axi.bready`` into ``u_wr_order.priority_q``. The new worst
 path into ``bid_q`` also starts at ``axi.bready`` (+671.4 ps), through the
-load enable of the B register. ``make synth-llc`` has not been run on this
-RTL, so whether the flat top now meets the clock is not known.
+load enable of the B register. ``make synth-llc`` on this RTL missed the
+clock by 11.4 ps elsewhere (section "Flat top on the RTL with stash writes"),
+with no failing endpoint in the response unit or the error log.
 
 Error count clear
 -----------------
