@@ -63,7 +63,7 @@ mapping changes no behaviour at any port.
 Ports
 -----
 
-All ports are synchronous to ``clk``. Vector ports carry one element per slave
+All ports except ``way_power_ack`` are synchronous to ``clk``. Vector ports carry one element per slave
 port (index ``p``) or per slice (index ``s``).
 
 .. list-table:: Clock, reset, interrupt and sideband
@@ -91,6 +91,16 @@ port (index ``p``) or per slice (index ``s``).
      - out
      - 1
      - Level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero
+   * - ``way_power_req``
+     - out
+     - ``NUM_WAYS``
+     - Supply request of each way's RAMs in every slice, registered (see
+       `Way power-down`_)
+   * - ``way_power_ack``
+     - in
+     - ``NUM_WAYS``
+     - Power-good of each way's supply, asynchronous to ``clk``, passed
+       through a two-flop synchronizer
 
 .. list-table:: Slave ports ``s_axi_*`` (4 ports)
    :header-rows: 1
@@ -342,7 +352,7 @@ Replacement
 ~~~~~~~~~~~
 
 The eligible ways of a miss are the ways of the requester's partition mask
-(``WAY_MASK``) that are not pending. The candidates are the eligible invalid
+(``WAY_MASK``) that are on (see `Way power-down`_) and not pending. The candidates are the eligible invalid
 ways if there are any, otherwise the eligible ways of cost 0. When no
 eligible way is at cost 0, every eligible way is first decremented by the
 smallest eligible cost, in the same operation, and the ways now at 0 are the
@@ -684,9 +694,9 @@ testbench the arrays are public through its Verilator configuration file.
      - ``g_slice[s].u_slice.u_pipe.u_tags.g_way[w].u_ram.g_array.memory``
      - ``set``
      - ``TAG_W + TAG_C``
-   * - Data
-     - ``g_slice[s].u_slice.u_data.u_ram.g_array.memory``
-     - ``set * NUM_WAYS + way``
+   * - Data, way ``w``
+     - ``g_slice[s].u_slice.u_data.g_way[w].u_ram.g_array.memory``
+     - ``set``
      - 576
    * - State
      - ``g_slice[s].u_slice.u_pipe.u_state.u_ram.g_array.memory``
@@ -751,7 +761,9 @@ The outcome is specified for a change made while the slice is idle: every
 accepted request of the slice has its answer, every miss and self-fill of
 the slice has its fill in the commit record, and the slice has shown no
 commit record for the last four cycles. A change made while an op of the
-same set is in the slice's pipeline has no specified outcome.
+same set is in the slice's pipeline has no specified outcome. A change to a RAM of a way that
+is not on has no specified outcome, because the RAM loses its contents
+while shut down.
 
 A stuck tag bit is the exception. The testbench holds a bit of one tag row
 at a fixed value by writing the bit back in every cycle after the row has
@@ -926,6 +938,175 @@ commits after every op of the operation. After done of a clean or
 clean-invalidate, memory holds, for every line in scope that was dirty when
 its op committed, the data that line held at that commit.
 
+Way power-down
+~~~~~~~~~~~~~~
+
+You can power down ways of the cache, and power them up again, while the
+ports keep running. A way is powered down in every slice at once. A way that
+is off holds no line, takes no allocation, and its tag and data RAMs are shut
+down, so that the integration can switch off their supply. ``WAY_ENABLE``
+holds the ways that you want on. Every accepted write to it starts a
+transition from the ways that are on to the written set. Ways that the write
+clears are leaving ways, and ways that it sets are joining ways. A write
+may set and clear ways at once, and both halves then run in parallel.
+
+Each way is in one of four states, which ``WAY_STATE`` shows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Looked up
+     - Eligible as victim
+     - RAMs
+     - ``way_power_req``
+   * - On
+     - yes
+     - yes
+     - running
+     - high
+   * - Draining
+     - yes, until the drain is done
+     - no
+     - running until the drain is done, then shut down
+     - high until the drain is done, then low
+   * - Off
+     - no
+     - no
+     - shut down
+     - low
+   * - Waking
+     - no
+     - no
+     - shut down until power-good, then running
+     - high
+
+A way that is looked up takes part in the tag compare, so its lines still
+hit, take write hits and self-fills, and are acted on by maintenance ops.
+A way that is not looked up never hits, and its lines are invalid. The
+eligible ways of a miss (see `Replacement`_) are the ways of the requester's
+partition mask that are on and not pending. The decrement by the smallest
+eligible cost and the victim search take only those ways, and the search
+start ``(lfsr[7:0] * NUM_WAYS) >> 8`` still counts over every way of the
+build. Tags of ways that are not looked up are never checked, so a woken tag
+RAM with unknown contents raises no tag error.
+
+Cycles of a transition
+^^^^^^^^^^^^^^^^^^^^^^
+
+Cycle ``t`` below is the access phase of the accepted ``WAY_ENABLE`` write,
+the cycle whose closing edge samples ``psel``, ``penable`` and ``pready``
+high. The synchronized power-good of a way in cycle ``c`` is the value of
+its ``way_power_ack`` bit sampled at the edge that starts cycle ``c - 1``.
+An op that leaves the decision stage in cycle ``c`` (its commit record's
+cycle) uses the way states of cycle ``c - 1``, as it uses the way masks.
+
+* From cycle ``t + 1``, ``WAY_ENABLE`` reads the new value,
+  ``WAY_STATUS.BUSY`` is set, the leaving ways are draining and the joining
+  ways are waking. An op that commits in cycle ``t + 2`` or later therefore
+  never chooses a leaving way as its victim. ``way_power_req`` of a joining
+  way rises in cycle ``t + 2``.
+* The maintenance engine then runs a drain, a clean-invalidate set walk of
+  every slice that acts on the leaving ways only. Its ops are set ops as
+  section `Maintenance`_ describes them, with every rule given there: a set
+  op acts on a valid leaving way whose tag decodes without error, waits and
+  fences its set while any way of the set is pending, and re-enters a set
+  until no leaving way of it is valid. A leaving way that is pending when the
+  walk reaches its set is therefore written back, or dropped when clean,
+  after its fill. The drain's ops appear in the commit record like the ops
+  of a software set walk. The drain is done in cycle ``X``, the first cycle
+  in which every op of the drain has committed with outcome maintenance and
+  every write-back entry that held a line, in any slice, in the cycle after
+  the last of those commits has received its B, exactly as a software
+  operation's done is decided. No leaving way then holds a valid line.
+* From cycle ``X + 1`` the leaving ways are no longer looked up and their
+  RAMs are shut down in every slice. Their ``way_power_req`` falls in cycle
+  ``X + 2``. A leaving way is off from cycle ``c + 1``, where ``c`` is the
+  first cycle at or after ``X + 1`` in which its synchronized power-good is
+  low.
+* Let ``P`` be the first cycle at or after ``t + 1`` in which the
+  synchronized power-good of a joining way is high. Its RAMs leave shutdown
+  in cycle ``P + 1``, and the way is on, looked up and eligible, from cycle
+  ``P + 1 + WAKE``, where ``WAKE`` is the value of ``WAY_WAKE`` in cycle
+  ``P``. The first op that can choose it as a victim commits in cycle
+  ``P + 2 + WAKE`` or later. Its lines are invalid, because a drain leaves
+  every line of a way invalid and the reset walk clears every way.
+* The transition completes in cycle ``Q``, the first cycle at or after
+  ``t + 1`` in which no way is draining or waking. From cycle ``Q + 1``
+  ``WAY_STATUS.BUSY`` is clear, ``WAY_STATUS.DONE`` is set and
+  ``IRQ_STATUS`` bit 5 is set. A write that neither sets nor clears a way
+  completes in cycle ``t + 1``.
+
+A transition with no leaving way runs no drain. A transition waits for
+power-good without a limit, and ``WAY_STATE`` and ``WAY_POWER`` show which
+way it waits for. The drain sets neither ``MAINT_STATUS.BUSY`` nor
+``MAINT_STATUS.DONE`` nor ``IRQ_STATUS`` bit 2.
+
+No data is lost in a transition. A draining way takes no fill that it did
+not hold at cycle ``t + 1``, either as a victim chosen by an op that
+committed by then or as a self-fill of a line it held, and every dirty line
+it holds is written back through the write-back buffer before its RAMs are
+shut down. After the drain has passed a set, the leaving ways of that set
+are invalid and stay invalid.
+
+Refused writes
+^^^^^^^^^^^^^^
+
+The checks below use the register values of the setup phase, as for every
+register, so a check in the transfer right after an accepted ``WAY_ENABLE``
+write already sees the transition busy. ``ON`` is the value that
+``WAY_ENABLE`` held before the last accepted write, and ``NEW`` the value it
+holds now. While no transition is busy they are equal. A way that is on and
+not draining is a way of ``ON & NEW``.
+
+A write to ``WAY_ENABLE`` is refused with PSLVERR, and changes nothing,
+when:
+
+* a transition is busy (``WAY_STATUS.BUSY``),
+* a maintenance operation is busy (``MAINT_STATUS.BUSY``),
+* ``INIT_STATUS`` bit 0 is clear,
+* the merged value has no way of the build set,
+* some partition ``p`` below ``NUM_PARTS`` would keep no way that is on both
+  before and after the transition, that is ``WAY_MASK[p] & ON & value`` is
+  zero.
+
+A write to ``WAY_MASK[p]`` is refused when the merged value has no way of
+``ON & NEW``. A write to ``MAINT_CMD`` is refused while a transition is
+busy, as it is while another operation runs. Together these rules keep an
+eligible way in every partition's mask in every cycle, so a miss never waits
+for a way that only a later event could make eligible.
+
+Power ports
+^^^^^^^^^^^
+
+``way_power_req`` and ``way_power_ack`` have one bit per way of the build,
+each shared by that way's RAMs in every slice. ``way_power_req`` is
+registered. ``way_power_ack`` comes from the end of the integration's switch
+chain and is synchronized by two flops before any logic reads it, so it may
+change at any time. Its setup and hold are not timed. A way's RAMs may have
+their supply switched off only while its ``way_power_req`` is low, and
+``way_power_ack`` must rise only once the supply is good. ``WAY_WAKE`` must
+cover the time from power-good to a RAM that can be accessed. The block
+contains no supply switch and has one supply in its layout. The switches
+and their power intent belong to the integration.
+
+While its RAMs are shut down, a way's RAM wrappers hold the chip enable of
+the RAMs low and drive zero on their read data, so a switched-off RAM never
+reaches the way multiplexer or the tag compare. A RAM loses its contents
+while shut down.
+
+Reset
+^^^^^
+
+At every reset edge each way becomes waking, and ``way_power_req`` is high
+from the cycle after it. A reset in mid-transition abandons the transition
+with the traffic, and a way's RAMs stay shut down until its power-good is
+seen again. After reset every way wakes as a joining way does, with ``P``
+the first cycle at or after cycle 1 in which its synchronized power-good is
+high and ``WAKE`` the reset value 64. ``INIT_STATUS`` bit 1 is set from
+cycle ``W + 1``, where ``W`` is the first cycle in which every way is on.
+``WAY_STATUS.BUSY`` stays clear and no interrupt is raised for this wake.
+
 Registers
 ---------
 
@@ -991,10 +1172,13 @@ the memory ports are high. ``pready`` is high from cycle 2. An APB transfer
 whose setup phase is in cycle 0 or 1 therefore completes in cycle 2, the first
 cycle whose closing edge samples ``psel``, ``penable`` and ``pready`` high,
 and one whose setup phase is in cycle 2 completes in cycle 3. The slave ports
-accept nothing until every slice has finished (``INIT_STATUS``). An AR or AW
-held valid from cycle 0 is accepted in cycle ``max(NUM_SETS, HIST_ENTRIES /
-32) + 3``, the cycle whose closing edge samples both ``valid`` and ``ready``
-high. A maintenance start is refused until ``INIT_STATUS`` bit 0 is set, and a
+accept nothing until every slice has finished and every
+way is on (``INIT_STATUS`` bit 0, see `Way power-down`_). An AR or AW held
+valid from cycle 0 is accepted in cycle ``max(max(NUM_SETS, HIST_ENTRIES / 32)
++ 3, W + 2)``, the cycle whose closing edge samples both ``valid`` and
+``ready`` high, where ``W`` is the first cycle in which every way is on.
+When every ``way_power_ack`` bit is high through the reset, ``W`` is 66 and
+the first term decides in every build that the tests run. A maintenance start is refused until ``INIT_STATUS`` bit 0 is set, and a
 reset abandons a running maintenance operation.
 
 When ``rst_n`` is low at one edge only, that edge starts the cycle before

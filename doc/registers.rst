@@ -46,7 +46,8 @@ Register map
      - ``INIT_STATUS``
      - RO
      - 0
-     - Bit 0: every slice has finished its reset walk. Bits 8 + s: slice s
+     - Bit 0: every slice has finished its reset walk and every way is on
+       after reset. Bit 1: every way is on after reset. Bits 8 + s: slice s
        has finished. Bits of slices at or above ``NUM_SLICES`` read as zero.
    * - 0x010
      - ``POLICY_MODE``
@@ -110,8 +111,8 @@ Register map
      - RW
      - all ways
      - Bits ``NUM_WAYS``-1:0, ways that misses of partition p may take.
-       Higher bits read as zero. A mask without any implemented way is
-       refused. For p at or above ``NUM_PARTS`` the register reads as zero
+       Higher bits read as zero. A mask without a way that is on and not
+       draining is refused (see below). For p at or above ``NUM_PARTS`` the register reads as zero
        and every write is refused.
    * - 0x080 + 4r
      - ``PART_MAP[r]``
@@ -237,6 +238,39 @@ Register map
      - W1C
      - 0
      - Unexpected response log flags, see below
+   * - 0x180
+     - ``WAY_ENABLE``
+     - RW
+     - all ways
+     - Bits ``NUM_WAYS``-1:0, ways that you want on. An accepted write
+       starts a transition (see the interface specification, section "Way
+       power-down"). Higher bits read as zero. The refusals are listed
+       below.
+   * - 0x184
+     - ``WAY_STATUS``
+     - RW
+     - 0
+     - Bit 0 ``BUSY``: a transition is in progress (read-only). Bit 1
+       ``DONE``: the last transition has completed. Writing 1 to bit 1
+       clears it, and an accepted ``WAY_ENABLE`` write clears it too.
+   * - 0x188
+     - ``WAY_STATE``
+     - RO
+     - waking
+     - Bits 2w+1:2w, state of way w: 0 off, 1 waking, 2 draining, 3 on.
+       Ways at or above ``NUM_WAYS`` read as zero.
+   * - 0x18C
+     - ``WAY_POWER``
+     - RO
+     - by pins
+     - Bits 15:0 ``way_power_req``, bits 31:16 synchronized power-good, one
+       bit per way. Ways at or above ``NUM_WAYS`` read as zero.
+   * - 0x190
+     - ``WAY_WAKE``
+     - RW
+     - 64
+     - Bits 15:0, settle time in cycles between a way's RAMs leaving
+       shutdown and its first access
    * - 0x1000 + 32p
      - partition counters
      - RO
@@ -316,6 +350,8 @@ changes ``irq`` in the first cycle after the access phase.
      - An uncorrectable tag error was found
    * - 4
      - An unexpected memory response was dropped
+   * - 5
+     - A way power transition has completed
 
 Maintenance registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -340,7 +376,8 @@ section "Maintenance".
      - Partition, used by the partition scope
 
 A write to ``MAINT_CMD`` is refused with PSLVERR, and changes nothing, when
-``BUSY`` is set, when ``INIT_STATUS`` bit 0 is clear, when ``OP`` is 0, when
+``BUSY`` is set, when a way power transition is busy (``WAY_STATUS.BUSY``),
+when ``INIT_STATUS`` bit 0 is clear, when ``OP`` is 0, when
 ``SCOPE`` is 3, when the scope is partition and ``PART`` is at or above
 ``NUM_PARTS``, or when the scope is range and the end line is below the
 start line. The checks use the state of the setup phase, as a read in the
@@ -514,3 +551,26 @@ or above ``NUM_PARTS`` read as zero.
 
 An event that a slice reports in cycle ``t`` is included in reads whose setup
 phase is in cycle ``t + 3`` or later.
+
+Way power registers
+~~~~~~~~~~~~~~~~~~~
+
+``WAY_ENABLE``, ``WAY_STATUS``, ``WAY_STATE``, ``WAY_POWER`` and
+``WAY_WAKE`` control way power-down, which the interface specification
+describes in section "Way power-down" with the cycles of a transition. A
+write to ``WAY_ENABLE`` is refused with PSLVERR, and changes nothing, when
+a transition or a maintenance operation is busy, when ``INIT_STATUS`` bit 0
+is clear, when the merged value has no way of the build, or when some
+partition p below ``NUM_PARTS`` has no way in ``WAY_MASK[p]`` that is on
+both before and after the transition. A write to ``WAY_MASK[p]`` is refused
+when the merged value has no way that is on and not draining. The checks
+read the register values of the setup phase: the ways on before the last
+accepted ``WAY_ENABLE`` write and the value it holds now.
+
+``WAY_STATE`` and ``WAY_POWER`` return the values of the setup-phase cycle.
+``WAY_WAKE`` takes any value, and a value of zero lets a way be accessed in
+the cycle its RAMs leave shutdown. A write to ``WAY_WAKE`` acts on ways whose
+power-good is seen after it, never on a way that is already counting.
+``DONE`` stays set when the completion and a write of 1 to it meet in one
+cycle, as ``IRQ_STATUS`` does. A reset abandons a transition and returns
+every way power register to its reset value.

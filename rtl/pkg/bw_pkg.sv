@@ -320,7 +320,8 @@ package bw_pkg;
   typedef enum logic [1:0] {
     FILTER_ALL = 2'd0,
     FILTER_PART = 2'd1,
-    FILTER_RANGE = 2'd2
+    FILTER_RANGE = 2'd2,
+    FILTER_WAYS = 2'd3
   } maint_filter_e;
 
   // Operation settings, constant from start to done
@@ -328,9 +329,28 @@ package bw_pkg;
     maint_op_e op;
     maint_filter_e filter;
     logic [PART_W-1:0] part;
+    logic [MAX_WAYS-1:0] ways;
     line_addr_t first;
     line_addr_t last;
   } maint_cfg_t;
+
+  // Way power states, as WAY_STATE shows them
+  typedef enum logic [1:0] {
+    WAY_OFF = 2'd0,
+    WAY_WAKING = 2'd1,
+    WAY_DRAINING = 2'd2,
+    WAY_ON = 2'd3
+  } way_power_e;
+
+  // Way power vectors to one slice, each a registered copy in the way power controller
+  typedef struct packed {
+    logic [MAX_WAYS-1:0] lookup;
+    logic [MAX_WAYS-1:0] eligible;
+    logic [MAX_WAYS-1:0] shutdown;
+  } way_power_t;
+
+  localparam int unsigned WAKE_W = 16;
+  localparam logic [WAKE_W-1:0] WAY_WAKE_RESET = 16'd64;
 
   // One maintenance op: a line of a range, or a set of a walk (set in the low line bits)
   typedef struct packed {
@@ -376,6 +396,11 @@ package bw_pkg;
   localparam logic [15:0] REG_STRAY_COUNT = 16'h0174;
   localparam logic [15:0] REG_STRAY_FIRST = 16'h0178;
   localparam logic [15:0] REG_STRAY_STATUS = 16'h017C;
+  localparam logic [15:0] REG_WAY_ENABLE = 16'h0180;
+  localparam logic [15:0] REG_WAY_STATUS = 16'h0184;
+  localparam logic [15:0] REG_WAY_STATE = 16'h0188;
+  localparam logic [15:0] REG_WAY_POWER = 16'h018C;
+  localparam logic [15:0] REG_WAY_WAKE = 16'h0190;
   localparam logic [15:0] REG_PART_CNT_BASE = 16'h1000;
   localparam int unsigned PART_CNT_STRIDE = 32;
   localparam logic [15:0] REG_STASH_CNT_BASE = 16'h1200;
