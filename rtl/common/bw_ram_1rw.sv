@@ -6,6 +6,7 @@ module bw_ram_1rw #(
     parameter int unsigned GROUPS = 1
 ) (
     input  logic                     clk,
+    input  logic                     shutdown,
     input  logic                     req,
     input  logic                     we,
     input  logic [       GROUPS-1:0] wmask,
@@ -37,21 +38,37 @@ module bw_ram_1rw #(
         .WIDTH (WIDTH),
         .GROUPS(GROUPS)
     ) u_asap7 (
-        .clk  (clk),
-        .req  (req),
-        .we   (we),
-        .wmask(wmask),
-        .addr (addr),
-        .wdata(wdata),
-        .rdata(rdata)
+        .clk     (clk),
+        .shutdown(shutdown),
+        .req     (req),
+        .we      (we),
+        .wmask   (wmask),
+        .addr    (addr),
+        .wdata   (wdata),
+        .rdata   (rdata)
     );
 `endif
   end else begin : g_array
     logic [WIDTH-1:0] memory[DEPTH];
+    logic [WIDTH-1:0] read_q;
+    logic shutdown_q;
+    logic enable;
 
-    // Write enabled groups
+    // Hold the array off while shut down
+    assign enable = req && !shutdown;
+
     always_ff @(posedge clk) begin
-      if (req && we) begin
+      shutdown_q <= shutdown;
+    end
+
+    // Write enabled groups. The contents are lost when the supply is switched off, so the model
+    // fills the array with unknown values as shutdown rises.
+    always_ff @(posedge clk) begin
+      if (shutdown && !shutdown_q) begin
+        for (int unsigned row = 0; row < DEPTH; row++) begin
+          memory[row] <= 'x;
+        end
+      end else if (enable && we) begin
         for (int unsigned g = 0; g < GROUPS; g++) begin
           if (wmask[g]) begin
             memory[addr][g*GROUP_W+:GROUP_W] <= wdata[g*GROUP_W+:GROUP_W];
@@ -61,12 +78,15 @@ module bw_ram_1rw #(
     end
 
     // Read, held until the next read. The compare keeps a read inside a memory whose depth is not
-    // a power of two, such as a data array of 10 or 12 ways.
+    // a power of two.
     always_ff @(posedge clk) begin
-      if (req && !we) begin
-        rdata <= 32'(addr) < DEPTH ? memory[addr] : '0;
+      if (enable && !we) begin
+        read_q <= 32'(addr) < DEPTH ? memory[addr] : '0;
       end
     end
+
+    // Clamp the read data while shut down
+    assign rdata = shutdown ? '0 : read_q;
   end
 
 endmodule

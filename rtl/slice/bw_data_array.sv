@@ -6,15 +6,13 @@ module bw_data_array #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [NUM_WAYS-1:0] shutdown,
     bw_data_if.array data
 );
 
   import bw_pkg::*;
 
-  localparam int unsigned LINES = NUM_SETS * NUM_WAYS;
-  localparam int unsigned LINE_INDEX_W = $clog2(LINES);
   localparam int unsigned SET_W = $clog2(NUM_SETS);
-  localparam int unsigned WAY_BITS = $clog2(NUM_WAYS);
   localparam int unsigned ROW_W = WORDS * WORD_CODE_W;
 
   if (NUM_SETS < 2 || 2 ** SET_W != NUM_SETS || SET_W > 16) begin : g_bad_sets
@@ -25,21 +23,19 @@ module bw_data_array #(
   end
 
   logic [SET_W-1:0] set_index;
-  logic [LINE_INDEX_W-1:0] line_index;
   logic [ROW_W-1:0] write_row;
-  logic [ROW_W-1:0] read_row;
+  logic [NUM_WAYS-1:0] way_select;
+  logic [NUM_WAYS-1:0] read_way_q;
+  logic [NUM_WAYS-1:0][ROW_W-1:0] read_rows;
   logic unused_inputs;
 
   // The array keeps no control state, so reset is not used
-  assign unused_inputs = ^{rst_n, data.set, data.way};
+  assign unused_inputs = ^{rst_n, data.set};
   assign set_index = data.set[SET_W-1:0];
 
-  // Place the ways of a set next to each other
-  if (2 ** WAY_BITS == NUM_WAYS) begin : g_way_field
-    assign line_index = {set_index, data.way[WAY_BITS-1:0]};
-  end else begin : g_way_multiple
-    assign line_index = LINE_INDEX_W'(set_index) * LINE_INDEX_W'(NUM_WAYS) +
-        LINE_INDEX_W'(data.way);
+  // Decode the way
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_select
+    assign way_select[way] = data.way == WAY_W'(way);
   end
 
   // Encode each word, flipping check bits of poisoned words
@@ -58,22 +54,38 @@ module bw_data_array #(
     };
   end
 
-  bw_ram_1rw #(
-      .DEPTH (LINES),
-      .WIDTH (ROW_W),
-      .GROUPS(WORDS)
-  ) u_ram (
-      .clk  (clk),
-      .req  (data.req),
-      .we   (data.write),
-      .wmask(data.word_en),
-      .addr (line_index),
-      .wdata(write_row),
-      .rdata(read_row)
-  );
+  // One RAM per way, so that a way's RAM can be shut down alone
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
+    bw_ram_1rw #(
+        .DEPTH (NUM_SETS),
+        .WIDTH (ROW_W),
+        .GROUPS(WORDS)
+    ) u_ram (
+        .clk     (clk),
+        .shutdown(shutdown[way]),
+        .req     (data.req && way_select[way]),
+        .we      (data.write),
+        .wmask   (data.word_en),
+        .addr    (set_index),
+        .wdata   (write_row),
+        .rdata   (read_rows[way])
+    );
+  end
 
-  // Hand the held read over undecoded. Stage O corrects it, because after layout the read
-  // multiplexer of the macros takes the whole cycle.
-  assign data.rcode = read_row;
+  // Remember the way of the last read, as each RAM holds its own last read
+  always_ff @(posedge clk) begin
+    if (data.req && !data.write) begin
+      read_way_q <= way_select;
+    end
+  end
+
+  // Select the way with a one-hot AND-OR. Stage O corrects the held read, because after layout
+  // the read multiplexer takes the whole cycle.
+  always_comb begin
+    data.rcode = '0;
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      data.rcode |= read_rows[way] & {ROW_W{read_way_q[way]}};
+    end
+  end
 
 endmodule

@@ -251,9 +251,10 @@ module bw_slice
       .NUM_SETS(NUM_SETS),
       .NUM_WAYS(NUM_WAYS)
   ) u_data (
-      .clk  (clk),
-      .rst_n(own_rst_n),
-      .data (data)
+      .clk     (clk),
+      .rst_n   (own_rst_n),
+      .shutdown('0),
+      .data    (data)
   );
 
   bw_fill_buf #(

@@ -113,6 +113,8 @@ module bw_tag_pipe_lookup
       .NUM_SETS(NUM_SETS)
   ) u_tags (
       .clk             (clk),
+      .lookup          ('1),
+      .shutdown        ('0),
       .read            (tag_read),
       .write           (tag_write),
       .set             (fix_write ? fix_write_set : t_set),

@@ -10,6 +10,10 @@ module bw_tag_pipe_tags
 ) (
     input logic clk,
 
+    // Ways whose tags are read, and ways whose RAMs are shut down
+    input logic [NUM_WAYS-1:0] lookup,
+    input logic [NUM_WAYS-1:0] shutdown,
+
     // Stage T access
     input logic             read,
     input logic             write,
@@ -54,13 +58,14 @@ module bw_tag_pipe_tags
         .WIDTH (CODE_W),
         .GROUPS(1)
     ) u_ram (
-        .clk  (clk),
-        .req  (read || way_write),
-        .we   (way_write),
-        .wmask(1'b1),
-        .addr (set),
-        .wdata({write_check, write_tag}),
-        .rdata(code)
+        .clk     (clk),
+        .shutdown(shutdown[way]),
+        .req     ((read && lookup[way]) || way_write),
+        .we      (way_write),
+        .wmask   (1'b1),
+        .addr    (set),
+        .wdata   ({write_check, write_tag}),
+        .rdata   (code)
     );
 
     // Compare raw and decode alongside
