@@ -908,6 +908,71 @@ tokens and nothing is left to send. In that cycle it copies every slice's
 rises again after falling belongs to a newer write-back and does not hold
 done.
 
+Way power controller
+--------------------
+
+The way power controller (``bw_way_power``, in ``bw_llc``) holds the state of
+every way, drives ``way_power_req``, synchronizes ``way_power_ack`` through
+``bw_sync`` and sends three vectors to every slice. Each way has its own state
+flop, shutdown flop, settle counter and request flop, and all ways advance in
+parallel. The register block pulses ``way_start`` with the written value in
+the access phase of an accepted ``WAY_ENABLE`` write. The controller splits
+the value into leaving ways (on and not written) and joining ways (off and
+written) at that edge, so their states change at the edge that also updates
+the register, and a check in the next transfer sees the transition.
+
+.. list-table:: Vectors to each slice
+   :header-rows: 1
+
+   * - Vector
+     - High for a way that is
+     - Read by
+   * - ``lookup``
+     - on, or draining before its shutdown
+     - stage T, which reads the way's tag RAM only then
+   * - ``eligible``
+     - on
+     - stage C with the way masks, stage D's follow of a waiting op, and the
+       victim unit as its ``on`` input
+   * - ``shutdown``
+     - off, draining after the drain, or waking before power-good
+     - the tag and data RAM wrappers of the way
+
+Every slice gets its own copy of the three vectors (``slice_power[s]``).
+The copies are loaded from the next state, so they change at the same edge
+as the state flops, and the fan-out to eight slices starts from eight sets of
+flops. A slice reads ``eligible`` in stage C as it reads the way masks before
+its own configuration register, so an op in stage D always decides with the
+states of the cycle before.
+
+A write with leaving ways pulses ``drain_start`` one cycle after the access
+phase, with the leaving ways in ``drain_ways``. By then every op that could
+choose a victim under the old eligibility has left stage D, because stage C
+saw the new vector in the cycle after the access phase. A miss that chose a
+leaving way earlier left that way pending, and the drain's set op of its set
+waits for the fill, as every set op waits for a pending way. The engine takes
+the drain as a set walk with clean-invalidate, filter ``FILTER_WAYS`` and the
+leaving ways in ``cfg.ways``, and reports its done condition on ``drain_done``
+instead of ``done``. Its ``busy`` output, which feeds ``MAINT_STATUS`` and
+the register checks, covers software operations only, and the register block
+refuses a software start while a transition is busy.
+
+At ``drain_done`` the shutdown flops of the leaving ways rise, and their
+requests fall one edge later. A leaving way goes off once its synchronized
+power-good is low. A joining way keeps its RAMs shut down until its
+synchronized power-good is high, then loads ``WAY_WAKE`` into its settle
+counter, counts it down and becomes on. ``done`` is high in the first cycle
+of a transition in which no way drains or wakes, and the register block then
+clears ``WAY_STATUS.BUSY``, sets ``DONE`` and sets ``IRQ_STATUS`` bit 5.
+
+Reset puts every way in the waking state with its request high and its RAMs
+shut down, so the supplies are asked for again after a reset in
+mid-transition and no RAM is read before its power-good has been seen.
+``ready`` is set in the first cycle in which every way is on after reset, and
+the register block registers it once beside the slice walk status, so the
+ports open when both have finished. The synchronizer flops are not reset,
+so power-good passes through a reset of the block.
+
 Response path
 -------------
 
