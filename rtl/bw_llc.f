@@ -24,6 +24,7 @@ common/bw_rr_arb.sv
 common/bw_lfsr.sv
 common/bw_pick_from.sv
 common/bw_reset_pipe.sv
+common/bw_sync.sv
 ingress/bw_burst_decode.sv
 ingress/bw_wr_collect.sv
 ingress/bw_ingress.sv
@@ -56,4 +57,5 @@ slice/bw_tag_pipe_back.sv
 slice/bw_tag_pipe.sv
 slice/bw_slice.sv
 maint/bw_maint.sv
+top/bw_way_power.sv
 top/bw_llc.sv

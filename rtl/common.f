@@ -9,3 +9,4 @@ common/bw_rr_arb.sv
 common/bw_lfsr.sv
 common/bw_pick_from.sv
 common/bw_reset_pipe.sv
+common/bw_sync.sv
