@@ -15,5 +15,6 @@ checkers/bw_rob_order_chk.sv
 checkers/bw_rsp_xbar_chk.sv
 checkers/bw_tag_pipe_chk.sv
 checkers/bw_writeback_chk.sv
+checkers/bw_way_power_chk.sv
 checkers/bw_tag_pipe_cover.sv
 checkers/bw_cost_cover.sv
