@@ -65,6 +65,17 @@ set_input_delay -min $input_min -clock clk -reference_pin $reference_pin $data_i
 set_output_delay -max $output_max -clock clk -reference_pin $reference_pin [all_outputs]
 set_output_delay -min $output_min -clock clk -reference_pin $reference_pin [all_outputs]
 
+# Leave power-good untimed into its synchronizer
+# way_power_ack comes from the integration's switch chain, which clk does not time, and only the
+# first synchronizer flop reads it. The port keeps its input delays, so that every port has both
+# limits. way_power_req is a register output and takes the output delays above. Units without the
+# port skip the exception.
+set power_good_ports [get_ports -quiet way_power_ack*]
+if {[llength $power_good_ports] > 0} {
+  # Asynchronous input, sampled by the first flop of the two-flop synchronizer only
+  set_false_path -from $power_good_ports
+}
+
 # Reset is synchronous. rst_n feeds one register at the block's edge, and the registered copies that
 # reset the units are timed like data. The fan-out limit also gives their nets buffer trees.
 set_max_fanout 32 [current_design]
