@@ -16,6 +16,8 @@ module bw_tag_pipe_cover
     input logic                        commit_stash,
     input logic                        commit_alloc,
     input logic                        commit_io,
+    input logic                        commit_evict,
+    input maint_filter_e               maint_filter,
     input logic                        fetch_valid,
     input fill_src_e                   fetch_src,
     input logic                        repl_advance,
@@ -120,6 +122,12 @@ module bw_tag_pipe_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       stash_write && commit_outcome == OUT_MERGE && core_read_entry[commit_mshr]);
 
+  // Write back a dirty line of a leaving way in the drain of a way power transition
+  c_way_drain_with_dirty_line :
+  cover property (@(posedge clk) disable iff (checks_off)
+      commit_valid && commit_kind == OP_MAINT && commit_outcome == OUT_MAINT && commit_evict
+      && maint_filter == FILTER_WAYS);
+
 endmodule
 
 bind bw_tag_pipe bw_tag_pipe_cover #(
@@ -136,6 +144,8 @@ bind bw_tag_pipe bw_tag_pipe_cover #(
     .commit_stash      (commit.stash),
     .commit_alloc      (d_res.mshr_alloc),
     .commit_io         (d_op.req.io),
+    .commit_evict      (commit.evict),
+    .maint_filter      (maint_filter),
     .fetch_valid       (fetch.valid),
     .fetch_src         (fetch.fetch.src),
     .repl_advance      (repl_advance),
