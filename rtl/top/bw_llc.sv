@@ -112,7 +112,11 @@ module bw_llc
     // Issued-instruction counts, one per core
     input logic [NUM_CORES-1:0][CNT_W-1:0] core_issued_count,
 
-    output logic irq
+    output logic irq,
+
+    // Way power, one bit per way
+    output logic [NUM_WAYS-1:0] way_power_req,
+    input  logic [NUM_WAYS-1:0] way_power_ack
 );
 
   // Memory-side attributes: normal non-cacheable bufferable, unprivileged data
@@ -142,6 +146,7 @@ module bw_llc
   logic own_rst_n;
   logic regs_rst_n;
   logic maint_rst_n;
+  logic power_rst_n;
 
   bw_reset_pipe u_reset_edge (
       .clk       (clk),
@@ -151,11 +156,11 @@ module bw_llc
 
   // Copy it for the units at the top
   bw_reset_pipe #(
-      .COPIES(3)
+      .COPIES(4)
   ) u_reset_top (
       .clk       (clk),
       .rst_n     (edge_rst_n),
-      .rst_n_copy({maint_rst_n, regs_rst_n, own_rst_n})
+      .rst_n_copy({power_rst_n, maint_rst_n, regs_rst_n, own_rst_n})
   );
 
   // Close the ports in the two cycles after every low sample of the reset
@@ -199,6 +204,16 @@ module bw_llc
   logic maint_busy;
   logic maint_done;
 
+  // Way power start and status
+  logic way_start;
+  logic [MAX_WAYS-1:0] way_enable;
+  logic [WAKE_W-1:0] way_wake;
+  logic way_done;
+  way_power_e [MAX_WAYS-1:0] way_state;
+  logic [MAX_WAYS-1:0] way_power_good;
+  logic [MAX_WAYS-1:0] way_request;
+  logic ways_ready;
+
   bw_regs #(
       .NUM_SLICES(NUM_SLICES),
       .NUM_WAYS(NUM_WAYS),
@@ -235,7 +250,15 @@ module bw_llc
       .maint_first(maint_first),
       .maint_last(maint_last),
       .maint_busy(maint_busy),
-      .maint_done(maint_done)
+      .maint_done(maint_done),
+      .way_start(way_start),
+      .way_enable(way_enable),
+      .way_wake(way_wake),
+      .way_done(way_done),
+      .way_state(way_state),
+      .way_power_good(way_power_good),
+      .way_power_req(way_request),
+      .ways_ready(ways_ready)
   );
 
   // Maintenance engine
@@ -247,6 +270,9 @@ module bw_llc
   logic [NUM_SLICES-1:0] maint_again;
   line_addr_t [NUM_SLICES-1:0] maint_report_line;
   logic [NUM_SLICES-1:0][WB_ENTRIES-1:0] maint_wb_busy;
+  logic drain_start;
+  logic [MAX_WAYS-1:0] drain_ways;
+  logic drain_done;
 
   bw_maint #(
       .NUM_SLICES(NUM_SLICES),
@@ -270,7 +296,35 @@ module bw_llc
       .report     (maint_report),
       .again      (maint_again),
       .report_line(maint_report_line),
-      .wb_busy    (maint_wb_busy)
+      .wb_busy    (maint_wb_busy),
+      .drain_start(drain_start),
+      .drain_ways (drain_ways),
+      .drain_done (drain_done)
+  );
+
+  // Way power controller
+  way_power_t [NUM_SLICES-1:0] slice_power;
+
+  bw_way_power #(
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_WAYS  (NUM_WAYS)
+  ) u_way_power (
+      .clk          (clk),
+      .rst_n        (power_rst_n),
+      .start        (way_start),
+      .enable       (way_enable),
+      .wake         (way_wake),
+      .done         (way_done),
+      .state        (way_state),
+      .power_good   (way_power_good),
+      .power_req    (way_request),
+      .ready        (ways_ready),
+      .way_power_req(way_power_req),
+      .way_power_ack(way_power_ack),
+      .drain_start  (drain_start),
+      .drain_ways   (drain_ways),
+      .drain_done   (drain_done),
+      .slice_power  (slice_power)
   );
 
   // Register the requester map and the stash enable for the ports, as each slice registers its
@@ -451,7 +505,8 @@ module bw_llc
         .tag_err(tag_err[s]),
         .data_err(data_err[s]),
         .wb_err(wb_err[s]),
-        .stray(stray[s])
+        .stray(stray[s]),
+        .way_power(slice_power[s])
     );
 
     // Flatten the memory port
