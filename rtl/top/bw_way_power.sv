@@ -79,7 +79,7 @@ module bw_way_power
         shut_next = shut_q;
         settle_next = settle_q;
 
-        unique case (state_q)
+        case (state_q)
           WAY_ON: begin
             if (start && leaving[w]) begin
               next = WAY_DRAINING;
@@ -97,7 +97,8 @@ module bw_way_power
               next = WAY_WAKING;
             end
           end
-          WAY_WAKING: begin
+          // Waking
+          default: begin
             if (shut_q) begin
               if (good[w]) begin
                 shut_next   = 1'b0;
