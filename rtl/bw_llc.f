@@ -34,6 +34,7 @@ resp/bw_rsp_xbar.sv
 regs/bw_regs_counters.sv
 regs/bw_regs_errlog.sv
 regs/bw_regs_maint.sv
+regs/bw_regs_ways.sv
 regs/bw_regs.sv
 cost/bw_cost_period.sv
 cost/bw_cost.sv

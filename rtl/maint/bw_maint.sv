@@ -21,6 +21,11 @@ module bw_maint
     output logic busy,
     output logic done,
 
+    // Drain of leaving ways from the way power controller
+    input logic drain_start,
+    input logic [MAX_WAYS-1:0] drain_ways,
+    output logic drain_done,
+
     // Slices, one element per slice
     output maint_cfg_t cfg,
     output logic [NUM_SLICES-1:0] valid,
@@ -55,6 +60,7 @@ module bw_maint
 
   state_e state_q;
   maint_cfg_t cfg_q;
+  logic drain_q;
   logic line_mode_q;
   logic run;
   logic run_lines;
@@ -203,9 +209,10 @@ module bw_maint
   // Wait for every write-back that was busy at the last report
   logic [NUM_SLICES-1:0][WB_ENTRIES-1:0] wb_wait_q;
   logic [NUM_SLICES-1:0][WB_ENTRIES-1:0] wb_left;
+  logic complete;
 
   assign wb_left = wb_wait_q & wb_busy;
-  assign done = state_q == DRAIN && wb_left == '0;
+  assign complete = state_q == DRAIN && wb_left == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -224,25 +231,40 @@ module bw_maint
       line_mode_q <= 1'b0;
     end else begin
       case (state_q)
-        IDLE: if (start) state_q <= SETUP;
+        IDLE: if (start || drain_start) state_q <= SETUP;
         SETUP: begin
           state_q <= RUN;
           line_mode_q <= span_fits && cfg_q.filter == FILTER_RANGE;
         end
         RUN: if (finished) state_q <= DRAIN;
-        DRAIN: if (done) state_q <= IDLE;
+        DRAIN: if (complete) state_q <= IDLE;
         default: state_q <= IDLE;
       endcase
     end
   end
 
   // Latch the settings at the start
+  // The register block never lets a software start meet a drain start. Should both come, the drain
+  // wins, because a way power transition cannot end without it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cfg_q <= '0;
+      drain_q <= 1'b0;
+    end else if (state_q == IDLE && drain_start) begin
+      cfg_q <= '{
+          op: MAINT_CLEAN_INV,
+          filter: FILTER_WAYS,
+          part: '0,
+          ways: drain_ways,
+          first: '0,
+          last: '0
+      };
+      drain_q <= 1'b1;
     end else if (state_q == IDLE && start) begin
+      drain_q <= 1'b0;
       cfg_q.op <= start_op;
       cfg_q.part <= start_part;
+      cfg_q.ways <= '0;
       cfg_q.first <= start_first;
       cfg_q.last <= start_last;
       case (start_scope)
@@ -253,7 +275,10 @@ module bw_maint
     end
   end
 
-  assign busy = state_q != IDLE;
+  // Show software operations only, as the drain has no status of its own
+  assign busy = state_q != IDLE && !drain_q;
+  assign done = complete && !drain_q;
+  assign drain_done = complete && drain_q;
   assign cfg = cfg_q;
   assign valid = valid_q;
   assign req = req_q;

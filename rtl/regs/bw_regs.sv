@@ -38,17 +38,28 @@ module bw_regs #(
     output bw_pkg::line_addr_t maint_first,
     output bw_pkg::line_addr_t maint_last,
     input logic maint_busy,
-    input logic maint_done
+    input logic maint_done,
+
+    // Way power controller
+    output logic way_start,
+    output logic [bw_pkg::MAX_WAYS-1:0] way_enable,
+    output logic [bw_pkg::WAKE_W-1:0] way_wake,
+    input logic way_done,
+    input bw_pkg::way_power_e [bw_pkg::MAX_WAYS-1:0] way_state,
+    input logic [bw_pkg::MAX_WAYS-1:0] way_power_good,
+    input logic [bw_pkg::MAX_WAYS-1:0] way_power_req,
+    input logic ways_ready
 );
 
   import bw_pkg::*;
 
-  localparam int unsigned IRQ_BITS = 5;
+  localparam int unsigned IRQ_BITS = 6;
   localparam int unsigned IRQ_WB_ERR = 0;
   localparam int unsigned IRQ_ECC_UNCORR = 1;
   localparam int unsigned IRQ_MAINT_DONE = 2;
   localparam int unsigned IRQ_TAG_UNCORR = 3;
   localparam int unsigned IRQ_STRAY = 4;
+  localparam int unsigned IRQ_WAY_DONE = 5;
   localparam logic [NUM_WAYS-1:0] WAYS_ALL = '1;
   localparam logic [MAX_WAYS-1:0] WAYS_IMPLEMENTED = MAX_WAYS'(WAYS_ALL);
   localparam int unsigned MAP_FIELDS = 32 / PART_W;
@@ -90,7 +101,8 @@ module bw_regs #(
     TARGET_TAG_UNCORR,
     TARGET_TAG_STATUS,
     TARGET_STRAY_COUNT,
-    TARGET_STRAY_STATUS
+    TARGET_STRAY_STATUS,
+    TARGET_WAYS
   } target_e;
 
   // Hold the stored registers
@@ -110,13 +122,14 @@ module bw_regs #(
   logic [NUM_REQUESTERS-1:0][PART_W-1:0] part_map_q;
   logic thresh_load_q;
 
-  // Register slice status at the block edge
+  // Register slice status and way readiness at the block edge
   slice_status_t [NUM_SLICES-1:0] status_q;
+  logic ways_ready_q;
   logic all_done;
   logic init_done_q;
 
   always_comb begin
-    all_done = 1'b1;
+    all_done = ways_ready_q;
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
       all_done &= status_q[s].init_done;
     end
@@ -125,9 +138,11 @@ module bw_regs #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       status_q <= '0;
+      ways_ready_q <= 1'b0;
       init_done_q <= 1'b0;
     end else begin
       status_q <= slice_status;
+      ways_ready_q <= ways_ready;
       init_done_q <= all_done;
     end
   end
@@ -222,10 +237,16 @@ module bw_regs #(
       .stray_event            (stray_event)
   );
 
-  // Maintenance register decode
+  // Maintenance and way power register decode
   logic [31:0] maint_read;
   logic maint_refused;
   logic [31:0] maint_write;
+  logic [31:0] ways_read;
+  logic ways_refused;
+  logic [31:0] ways_write;
+  logic ways_busy;
+  logic [MAX_WAYS-1:0] ways_on;
+  logic [MAX_WAYS-1:0] ways_new;
 
   // Hold the access phase in reset and for one cycle after it
   logic ready_q;
@@ -301,7 +322,7 @@ module bw_regs #(
       if (32'(index) < NUM_PARTS) begin
         read_value = 32'(way_mask_q[index]);
         merged = merge(read_value, pwdata, byte_mask) & 32'(WAYS_IMPLEMENTED);
-        refused = merged == '0;
+        refused = (merged & 32'(ways_on & ways_new)) == '0;
       end else begin
         refused = 1'b1;
       end
@@ -323,6 +344,7 @@ module bw_regs #(
         REG_BUILD: read_value = BUILD_VALUE;
         REG_INIT_STATUS: begin
           read_value[0] = all_done;
+          read_value[1] = ways_ready_q;
           for (int unsigned s = 0; s < NUM_SLICES; s++) begin
             read_value[8+s] = status_q[s].init_done;
           end
@@ -422,6 +444,14 @@ module bw_regs #(
           refused = maint_refused;
           write_value = maint_write;
         end
+        REG_WAY_ENABLE, REG_WAY_STATUS, REG_WAY_WAKE: begin
+          writable = 1'b1;
+          target = TARGET_WAYS;
+          read_value = ways_read;
+          refused = ways_refused;
+          write_value = ways_write;
+        end
+        REG_WAY_STATE, REG_WAY_POWER: read_value = ways_read;
         REG_WB_ERR_ADDR_LO: read_value = err_wb_lo;
         REG_WB_ERR_ADDR_HI: read_value = err_wb_hi;
         REG_TAG_CORR_COUNT: begin
@@ -505,6 +535,7 @@ module bw_regs #(
       .wdata      (pwdata),
       .byte_mask  (byte_mask),
       .init_done  (all_done),
+      .way_busy   (ways_busy),
       .read_value (maint_read),
       .refused    (maint_refused),
       .write_value(maint_write),
@@ -519,6 +550,40 @@ module bw_regs #(
       .start_last (maint_last),
       .busy       (maint_busy),
       .done       (maint_done)
+  );
+
+  // Attach way power registers
+  logic way_complete;
+
+  bw_regs_ways #(
+      .NUM_WAYS (NUM_WAYS),
+      .NUM_PARTS(NUM_PARTS)
+  ) u_ways (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read_index (paddr[4:2]),
+      .wdata      (pwdata),
+      .byte_mask  (byte_mask),
+      .init_done  (all_done),
+      .maint_busy (maint_busy),
+      .way_mask   (way_mask_q),
+      .read_value (ways_read),
+      .refused    (ways_refused),
+      .write_value(ways_write),
+      .busy       (ways_busy),
+      .on_ways    (ways_on),
+      .new_ways   (ways_new),
+      .write      (write_done && target_q == TARGET_WAYS),
+      .write_index(index_q[2:0]),
+      .write_data (write_value_q),
+      .start      (way_start),
+      .enable     (way_enable),
+      .wake       (way_wake),
+      .done       (way_done),
+      .state      (way_state),
+      .power_good (way_power_good),
+      .power_req  (way_power_req),
+      .complete   (way_complete)
   );
 
   // Apply accepted writes
@@ -590,6 +655,7 @@ module bw_regs #(
     irq_set[IRQ_MAINT_DONE] = maint_done;
     irq_set[IRQ_TAG_UNCORR] = tag_event;
     irq_set[IRQ_STRAY] = stray_event;
+    irq_set[IRQ_WAY_DONE] = way_complete;
     irq_clear = write_done && target_q == TARGET_IRQ_STATUS ? write_value_q[IRQ_BITS-1:0] : '0;
   end
 

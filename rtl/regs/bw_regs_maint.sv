@@ -14,6 +14,7 @@ module bw_regs_maint
     input logic [31:0] wdata,
     input logic [31:0] byte_mask,
     input logic init_done,
+    input logic way_busy,
     output logic [31:0] read_value,
     output logic refused,
     output logic [31:0] write_value,
@@ -66,7 +67,8 @@ module bw_regs_maint
       CMD: begin
         read_value = cmd_q;
         write_value = merged & CMD_FIELDS;
-        refused = busy || !init_done || merged[1:0] == MAINT_NONE || merged[5:4] == SCOPE_RESERVED ||
+        refused = busy || way_busy || !init_done || merged[1:0] == MAINT_NONE ||
+            merged[5:4] == SCOPE_RESERVED ||
             (scope == SCOPE_PART && 32'(merged[11:8]) >= NUM_PARTS) ||
             (scope == SCOPE_RANGE && last_q < first_q);
       end
