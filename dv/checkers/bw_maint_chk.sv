@@ -12,6 +12,11 @@ module bw_maint_chk
     input logic start,
     input logic busy,
     input logic done,
+    input logic active,
+    input logic drain_start,
+    input logic [MAX_WAYS-1:0] drain_ways,
+    input logic drain_done,
+    input logic drain,
     input maint_cfg_t cfg,
     input logic [NUM_SLICES-1:0] valid,
     input logic [NUM_SLICES-1:0] ready,
@@ -59,7 +64,7 @@ module bw_maint_chk
 
   // Offer line ops one at a time, each to its home slice
   a_one_line_op :
-  assert property (@(posedge clk) disable iff (checks_off) busy && line_mode |-> $onehot0(valid));
+  assert property (@(posedge clk) disable iff (checks_off) active && line_mode |-> $onehot0(valid));
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_home
     a_line_home :
@@ -73,7 +78,8 @@ module bw_maint_chk
 
   // Done only with nothing outstanding
   a_done_idle :
-  assert property (@(posedge clk) disable iff (checks_off) done |-> valid == '0 && tokens == '0);
+  assert property (@(posedge clk) disable iff (checks_off)
+      done || drain_done |-> valid == '0 && tokens == '0);
 
   a_done_busy :
   assert property (@(posedge clk) disable iff (checks_off) done |-> busy);
@@ -84,19 +90,42 @@ module bw_maint_chk
   a_busy_after_start :
   assert property (@(posedge clk) disable iff (checks_off) start && !busy |=> busy);
 
-  // Keep the settings and the slots quiet outside an operation
+  // Keep the settings and the slots quiet outside an operation or a drain
   a_cfg_stable :
-  assert property (@(posedge clk) disable iff (checks_off) busy && $past(busy) |-> $stable(cfg));
+  assert property (@(posedge clk) disable iff (checks_off) active && $past(active) |-> $stable(cfg));
 
-  a_valid_busy :
-  assert property (@(posedge clk) disable iff (checks_off) valid != '0 |-> busy);
+  a_valid_active :
+  assert property (@(posedge clk) disable iff (checks_off) valid != '0 |-> active);
 
-  a_report_busy :
-  assert property (@(posedge clk) disable iff (checks_off) report != '0 |-> busy);
+  a_report_active :
+  assert property (@(posedge clk) disable iff (checks_off) report != '0 |-> active);
 
   a_reset_idle :
   assert property (@(posedge clk) disable iff (!reset_seen)
-      !$past(rst_n) && rst_n |-> !busy && valid == '0);
+      !$past(rst_n) && rst_n |-> !active && valid == '0);
+
+  // Never let a drain and a software operation overlap
+  a_drain_start_idle :
+  assert property (@(posedge clk) disable iff (checks_off) drain_start |-> !active && !start);
+
+  a_start_outside_drain :
+  assert property (@(posedge clk) disable iff (checks_off) start |-> !(active && drain));
+
+  a_drain_silent :
+  assert property (@(posedge clk) disable iff (checks_off) drain |-> !busy && !done);
+
+  a_drain_after_start :
+  assert property (@(posedge clk) disable iff (checks_off) drain_start |=> active && drain);
+
+  a_drain_done_ends :
+  assert property (@(posedge clk) disable iff (checks_off)
+      drain_done |-> active && drain ##1 !active);
+
+  // Walk the leaving ways with clean-invalidate while the controller holds them
+  a_drain_settings :
+  assert property (@(posedge clk) disable iff (checks_off)
+      active && drain |-> cfg.op == MAINT_CLEAN_INV && cfg.filter == FILTER_WAYS &&
+      cfg.ways == drain_ways && !line_mode);
 
 endmodule
 
@@ -105,17 +134,22 @@ bind bw_maint bw_maint_chk #(
     .CREDITS   (CREDITS),
     .COUNT_W   (COUNT_W)
 ) u_bw_maint_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .start    (start),
-    .busy     (busy),
-    .done     (done),
-    .cfg      (cfg_q),
-    .valid    (valid_q),
-    .ready    (ready),
-    .req      (req_q),
-    .report   (report),
-    .line_mode(line_mode_q),
-    .run_walk (run_walk),
-    .tokens   (tokens_q)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start      (start),
+    .busy       (busy),
+    .done       (done),
+    .active     (state_q != IDLE),
+    .drain_start(drain_start),
+    .drain_ways (drain_ways),
+    .drain_done (drain_done),
+    .drain      (drain_q),
+    .cfg        (cfg_q),
+    .valid      (valid_q),
+    .ready      (ready),
+    .req        (req_q),
+    .report     (report),
+    .line_mode  (line_mode_q),
+    .run_walk   (run_walk),
+    .tokens     (tokens_q)
 );

@@ -20,7 +20,19 @@ module bw_regs_chk
     input cfg_t                cfg,
     input logic                irq,
     input logic [IRQ_BITS-1:0] irq_status,
-    input logic [IRQ_BITS-1:0] irq_enable
+    input logic [IRQ_BITS-1:0] irq_enable,
+    input logic                init_ok,
+    input logic                maint_start,
+    input logic                maint_busy,
+    input logic                way_start,
+    input logic [MAX_WAYS-1:0] way_enable,
+    input logic                way_done,
+    input logic                way_busy,
+    input logic                way_flag,
+    input logic                way_irq,
+    input logic [MAX_WAYS-1:0] ways_on,
+    input logic [MAX_WAYS-1:0] ways_new,
+    input logic [  WAKE_W-1:0] way_wake
 );
 
   // Stay silent until the first reset and at each edge that releases reset
@@ -157,6 +169,134 @@ module bw_regs_chk
   a_irq_level :
   assert property (@(posedge clk) disable iff (checks_off) irq == |(irq_status & irq_enable));
 
+  // Work out the way power refusals from the register values
+  logic [MAX_WAYS-1:0] strobed_ways;
+  logic [MAX_WAYS-1:0] enable_value;
+  logic [MAX_WAYS-1:0] mask_value;
+  logic [MAX_WAYS-1:0] usable_ways;
+  logic enable_stranded;
+  logic enable_refusal;
+  logic mask_write;
+  logic command_formed;
+
+  assign strobed_ways = MAX_WAYS'({{8{pstrb[1]}}, {8{pstrb[0]}}});
+  assign enable_value = ((ways_new & ~strobed_ways) | (pwdata[MAX_WAYS-1:0] & strobed_ways)) &
+      WAYS_IMPLEMENTED;
+  assign mask_value = ((cfg.way_mask[paddr[5:2]] & ~strobed_ways) |
+      (pwdata[MAX_WAYS-1:0] & strobed_ways)) & WAYS_IMPLEMENTED;
+  assign usable_ways = ways_on & ways_new;
+  assign mask_write = paddr[15:6] == REG_WAY_MASK_BASE[15:6] && paddr[1:0] == 2'b00 &&
+      32'(paddr[5:2]) < NUM_PARTS;
+  assign command_formed = pstrb[0] && pwdata[1:0] != 2'd0 && pwdata[5:4] != 2'd3;
+
+  always_comb begin
+    enable_stranded = 1'b0;
+    for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+      enable_stranded |= (cfg.way_mask[p] & ways_on & enable_value) == '0;
+    end
+  end
+
+  assign enable_refusal = way_busy || maint_busy || !init_ok || enable_value == '0 ||
+      enable_stranded;
+
+  // Refuse exactly the writes that the way power rules forbid
+  a_way_enable_refusal :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (refused_write || accepted_write) && paddr == REG_WAY_ENABLE |->
+      pslverr == $past(enable_refusal));
+
+  a_way_mask_refusal :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (refused_write || accepted_write) && mask_write |->
+      pslverr == $past((mask_value & usable_ways) == '0));
+
+  a_maint_refused_in_transition :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (refused_write || accepted_write) && paddr == REG_MAINT_CMD && $past(way_busy) |-> pslverr);
+
+  // Start a transition on an accepted write only, with the merged value
+  a_way_start_on_accept :
+  assert property (@(posedge clk) disable iff (checks_off)
+      way_start == (accepted_write && paddr == REG_WAY_ENABLE));
+
+  a_way_start_value :
+  assert property (@(posedge clk) disable iff (checks_off)
+      way_start |-> way_enable == $past(enable_value));
+
+  a_way_busy_after_start :
+  assert property (@(posedge clk) disable iff (checks_off)
+      way_start |=> way_busy && !way_flag && ways_new == $past(way_enable) && $stable(ways_on));
+
+  // Change nothing on a refused write
+  a_refused_starts_nothing :
+  assert property (@(posedge clk) disable iff (checks_off)
+      refused_write |-> !way_start && !maint_start);
+
+  a_refused_keeps_ways :
+  assert property (@(posedge clk) disable iff (checks_off)
+      refused_write && !way_done |=> $stable({ways_new, ways_on, way_busy, way_flag, way_wake}));
+
+  // Hold the transition until the controller reports it complete
+  a_way_busy_holds :
+  assert property (@(posedge clk) disable iff (checks_off)
+      way_busy && !way_done |=> way_busy && $stable({ways_on, ways_new}));
+
+  a_way_busy_needs_start :
+  assert property (@(posedge clk) disable iff (checks_off) !way_busy && !way_start |=> !way_busy);
+
+  a_way_complete :
+  assert property (@(posedge clk) disable iff (checks_off)
+      way_busy && way_done |=> !way_busy && way_flag && way_irq && ways_on == $past(ways_new));
+
+  a_way_flag_needs_completion :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !way_flag && !(way_busy && way_done) |=> !way_flag);
+
+  a_ways_settled :
+  assert property (@(posedge clk) disable iff (checks_off) !way_busy |-> ways_on == ways_new);
+
+  // Keep a way that is on and not draining in every partition mask
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_usable
+    a_mask_has_usable_way :
+    assert property (@(posedge clk) disable iff (checks_off)
+        (cfg.way_mask[p] & usable_ways) != '0);
+  end
+
+  // Reach each refusal with no other rule refusing
+  c_way_enable_refused_busy :
+  cover property (@(posedge clk) disable iff (checks_off)
+      refused_write && paddr == REG_WAY_ENABLE &&
+      $past(way_busy && !maint_busy && init_ok && enable_value != '0 && !enable_stranded));
+
+  c_way_enable_refused_maint :
+  cover property (@(posedge clk) disable iff (checks_off)
+      refused_write && paddr == REG_WAY_ENABLE &&
+      $past(maint_busy && !way_busy && init_ok && enable_value != '0 && !enable_stranded));
+
+  c_way_enable_refused_init :
+  cover property (@(posedge clk) disable iff (checks_off)
+      refused_write && paddr == REG_WAY_ENABLE &&
+      $past(!init_ok && !way_busy && !maint_busy && enable_value != '0 && !enable_stranded));
+
+  c_way_enable_refused_no_way :
+  cover property (@(posedge clk) disable iff (checks_off)
+      refused_write && paddr == REG_WAY_ENABLE &&
+      $past(enable_value == '0 && !way_busy && !maint_busy && init_ok));
+
+  c_way_enable_refused_partition :
+  cover property (@(posedge clk) disable iff (checks_off)
+      refused_write && paddr == REG_WAY_ENABLE &&
+      $past(enable_stranded && enable_value != '0 && !way_busy && !maint_busy && init_ok));
+
+  c_way_mask_refused_not_on :
+  cover property (@(posedge clk) disable iff (checks_off)
+      refused_write && mask_write && $past(mask_value != '0 && (mask_value & usable_ways) == '0));
+
+  c_maint_refused_transition :
+  cover property (@(posedge clk) disable iff (checks_off)
+      refused_write && paddr == REG_MAINT_CMD &&
+      $past(way_busy && !maint_busy && init_ok && command_formed));
+
 endmodule
 
 bind bw_regs bw_regs_chk #(
@@ -164,18 +304,30 @@ bind bw_regs bw_regs_chk #(
     .NUM_PARTS(NUM_PARTS),
     .IRQ_BITS (IRQ_BITS)
 ) u_bw_regs_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .paddr     (paddr),
-    .psel      (psel),
-    .penable   (penable),
-    .pwrite    (pwrite),
-    .pwdata    (pwdata),
-    .pstrb     (pstrb),
-    .pready    (pready),
-    .pslverr   (pslverr),
-    .cfg       (cfg),
-    .irq       (irq),
-    .irq_status(irq_status_q),
-    .irq_enable(irq_enable_q)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .paddr      (paddr),
+    .psel       (psel),
+    .penable    (penable),
+    .pwrite     (pwrite),
+    .pwdata     (pwdata),
+    .pstrb      (pstrb),
+    .pready     (pready),
+    .pslverr    (pslverr),
+    .cfg        (cfg),
+    .irq        (irq),
+    .irq_status (irq_status_q),
+    .irq_enable (irq_enable_q),
+    .init_ok    (all_done),
+    .maint_start(maint_start),
+    .maint_busy (maint_busy),
+    .way_start  (way_start),
+    .way_enable (way_enable),
+    .way_done   (way_done),
+    .way_busy   (ways_busy),
+    .way_flag   (u_ways.done_q),
+    .way_irq    (irq_status_q[IRQ_WAY_DONE]),
+    .ways_on    (ways_on),
+    .ways_new   (ways_new),
+    .way_wake   (way_wake)
 );
