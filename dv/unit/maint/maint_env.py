@@ -19,9 +19,19 @@ MAINT_STATUS = 0x114
 IRQ_STATUS = 0x030
 IRQ_ENABLE = 0x034
 IRQ_MAINT_DONE = 0x4
+IRQ_WAY_DONE = 0x20
+INIT_STATUS = 0x008
+WAY_MASK_BASE = 0x040
+WAY_ENABLE = 0x180
+WAY_STATUS = 0x184
+WAY_STATE = 0x188
+WAY_POWER = 0x18C
+WAY_WAKE = 0x190
+MAX_WAYS = 16
 OPS = {"clean": 1, "inv": 2, "clean_inv": 3}
 SCOPE_RANGE, SCOPE_PART, SCOPE_ALL = 0, 1, 2
-FILTER_ALL, FILTER_PART, FILTER_RANGE = 0, 1, 2
+FILTER_ALL, FILTER_PART, FILTER_RANGE, FILTER_WAYS = 0, 1, 2, 3
+WAY_OFF, WAY_WAKING, WAY_DRAINING, WAY_ON = 0, 1, 2, 3
 
 
 class WatchdogError(Exception):
@@ -37,6 +47,17 @@ def home_slice(line, slices):
 
 def command(op, scope, part=0):
     return OPS[op] | scope << 4 | part << 8
+
+
+def read_cfg(dut):
+    """The engine's settings as the slices see them, field by field from the low end."""
+    value = int(dut.maint_cfg.value)
+    fields = {}
+    for name, width in (("last", LINE_ADDR_W), ("first", LINE_ADDR_W), ("ways", MAX_WAYS), ("part", 4),
+                        ("filter", 2), ("op", 2)):
+        fields[name] = value & ((1 << width) - 1)
+        value >>= width
+    return fields
 
 
 class SliceStandIn:
@@ -115,6 +136,119 @@ class SliceStandIn:
         return 1, again, line
 
 
+class WayControllerStandIn:
+    """The way power controller's side of the register block and the engine.
+
+    An accepted WAY_ENABLE write in cycle t starts a drain in cycle t + 1 when
+    it has leaving ways, and completes in cycle t + 1 when it changes no way.
+    Otherwise it completes a random number of cycles after the drain's done
+    cycle (at least two) or after t + 1 when only ways join. While held, it
+    completes only when the test releases it. Ways above the build's count
+    carry random states and power bits, which the registers must hide.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.rng = env.rng
+        self.implemented = (1 << env.ways) - 1
+        self.hold = False
+        self.override = None
+        self.reset()
+
+    def reset(self):
+        self.on = self.implemented
+        self.current = None
+        self.transitions = []
+        self.release_with = None
+        self.noise_state = self.rng.getrandbits(2 * MAX_WAYS) if self.env.ways < MAX_WAYS else 0
+        self.noise_power = self.rng.getrandbits(MAX_WAYS) & ~self.implemented
+
+    def states(self):
+        leaving = joining = 0
+        if self.current is not None:
+            leaving, joining = self.current["leaving"], self.current["joining"]
+        value = 0
+        for way in range(MAX_WAYS):
+            bit = 1 << way
+            if way >= self.env.ways:
+                state = self.noise_state >> (2 * way) & 3
+            elif leaving & bit:
+                state = WAY_DRAINING
+            elif joining & bit:
+                state = WAY_WAKING
+            else:
+                state = WAY_ON if self.on & bit else WAY_OFF
+            value |= state << (2 * way)
+        return value, leaving, joining
+
+    def drive(self, done=0, drain=0):
+        dut = self.dut
+        value, _, joining = self.states()
+        power_req = (self.on | joining) | self.noise_power
+        power_good = (self.on & ~joining) | self.noise_power
+        if self.override is not None:
+            value, power_req, power_good = self.override
+        dut.way_done.value = done
+        dut.drain_start.value = drain
+        if drain:
+            dut.drain_ways.value = self.current["leaving"]
+        dut.way_state.value = value
+        dut.way_power_req.value = power_req
+        dut.way_power_good.value = power_good
+
+    def complete(self, cycle):
+        self.current["done"] = cycle
+        self.on = self.current["value"]
+        self.current = None
+
+    def step(self, cycle):
+        """Drive this cycle from the block's outputs of the cycle before."""
+        dut = self.dut
+        done = drain = 0
+        if int(dut.way_start_last.value):
+            assert self.current is None, f"WAY_ENABLE write accepted in cycle {cycle - 1} during a transition"
+            value = int(dut.way_enable_last.value)
+            self.current = {"t": cycle - 1, "value": value, "leaving": self.on & ~value,
+                            "joining": value & ~self.on, "drain_done": [], "done": None, "due": None}
+            self.transitions.append(self.current)
+            if self.current["leaving"]:
+                drain = 1
+                self.current["drain_start"] = cycle
+            elif not self.current["joining"] and not self.hold:
+                self.current["due"] = cycle
+            elif not self.hold:
+                self.current["due"] = cycle + self.rng.randrange(0, 30)
+        if int(dut.drain_done_last.value):
+            finished = self.transitions[-1] if self.transitions else None
+            assert finished is not None, f"drain done in cycle {cycle - 1} with no transition"
+            finished["drain_done"].append(cycle - 1)
+            if self.current is finished and not self.hold:
+                self.current["due"] = cycle + 1 + self.rng.randrange(0, 6)
+        if self.current is not None and self.current["due"] == cycle:
+            done = 1
+        self.drive(done, drain)
+        if done:
+            self.complete(cycle)
+
+    def after_apb(self, cycle):
+        """Complete a held transition in the access cycle of a chosen transfer."""
+        request = self.release_with
+        if request is not None and request.get("cycle") == cycle and self.current is not None:
+            self.release_with = None
+            self.drive(done=1)
+            self.complete(cycle)
+
+    def release(self, cycle):
+        """Let a held transition complete, but never before its drain is done."""
+        if self.current is None:
+            return
+        if self.current["leaving"] and not self.current["drain_done"]:
+            self.current["due"] = None
+        else:
+            self.current["due"] = cycle
+
+
 DEFAULT_SETTINGS = {
     "ready": 0.7,
     "replay": 0.1,
@@ -139,6 +273,7 @@ class MaintEnv:
         self.stand_ins = [SliceStandIn(s, self.rng, self.settings) for s in range(self.slices)]
         for stand_in in self.stand_ins:
             stand_in.sets = self.sets
+        self.controller = WayControllerStandIn(self)
         self.cycle = 0
         self.in_reset = True
         self.apb_queue = []
@@ -150,7 +285,8 @@ class MaintEnv:
         self.clock.start()
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "maint_ready", "maint_done",
                      "maint_again", "maint_done_line", "maint_wb_busy", "init_done", "stash_evt",
-                     "stash_part"):
+                     "stash_part", "ways_ready", "way_done", "way_state", "way_power_good", "way_power_req",
+                     "drain_start", "drain_ways"):
             getattr(self.dut, name).value = 0
         self.dut.pstrb.value = 0xF
         self.dut.rst_n.value = 0
@@ -162,10 +298,14 @@ class MaintEnv:
         self.in_reset = True
         for stand_in in self.stand_ins:
             stand_in.reset()
+        self.controller.reset()
+        self.controller.drive()
+        self.dut.ways_ready.value = 0
         await self.cycles(cycles)
         self.dut.rst_n.value = 1
         self.in_reset = False
         self.dut.init_done.value = (1 << self.slices) - 1
+        self.dut.ways_ready.value = 1
         await self.cycles(3)
 
     async def cycles(self, count):
@@ -185,6 +325,9 @@ class MaintEnv:
             valid = int(self.dut.maint_valid.value)
             req = int(self.dut.maint_req.value)
             busy = int(self.dut.maint_busy.value)
+            active = int(self.dut.maint_active.value)
+            if not self.in_reset:
+                self.controller.step(cycle)
             ready = done = again = 0
             lines = 0
             wb_busy = 0
@@ -210,8 +353,11 @@ class MaintEnv:
             self.dut.maint_done_line.value = lines
             self.dut.maint_wb_busy.value = wb_busy
             self.history.append({"cycle": cycle, "busy": busy, "done": done, "wb_busy": wb_busy,
-                                 "valid": valid, "take": valid & ready})
+                                 "valid": valid, "take": valid & ready, "active": active,
+                                 "maint_done_before": int(self.dut.maint_done_last.value)})
             self._apb_step()
+            if not self.in_reset:
+                self.controller.after_apb(cycle)
 
     # APB, one transfer at a time, setup then access
     def _apb_step(self):
@@ -295,7 +441,7 @@ class MaintEnv:
     def reports_since(self, start_cycle):
         return {s.index: [report for report in s.reports if report[0] > start_cycle] for s in self.stand_ins}
 
-    def check_done_rule(self, start_cycle, done_cycle, slack=3):
+    def check_done_rule(self, start_cycle, done_cycle, slack=3, level="busy"):
         """Done follows the last report and the fall of every write-back busy at it."""
         reports = [r for reports in self.reports_since(start_cycle).values() for r in reports]
         assert reports, "no report during the operation"
@@ -314,9 +460,10 @@ class MaintEnv:
             f"captured then ({captured:#x}) fell by {release}")
         assert done_cycle <= release + slack, (
             f"done in cycle {done_cycle}, {done_cycle - release} cycles after its conditions held in {release}")
+        first = start_cycle + (2 if level == "active" else 1)
         for row in self.history:
-            if start_cycle < row["cycle"] < done_cycle:
-                assert row["busy"], f"BUSY low in cycle {row['cycle']} before done"
+            if first <= row["cycle"] < done_cycle:
+                assert row[level], f"{level} low in cycle {row['cycle']} before done"
         self.log.info("done in cycle %d: last report %d, captured write-backs %#x released by %d",
                       done_cycle, last, captured, release)
         return last, release

@@ -18,16 +18,8 @@ from maint_env import (
     SCOPE_RANGE,
     MaintEnv,
     command,
+    read_cfg,
 )
-
-def read_cfg(dut):
-    value = int(dut.maint_cfg.value)
-    last = value & ((1 << LINE_ADDR_W) - 1)
-    first = value >> LINE_ADDR_W & ((1 << LINE_ADDR_W) - 1)
-    part = value >> (2 * LINE_ADDR_W) & 0xF
-    filt = value >> (2 * LINE_ADDR_W + 4) & 0x3
-    op = value >> (2 * LINE_ADDR_W + 6) & 0x3
-    return {"op": op, "filter": filt, "part": part, "first": first, "last": last}
 
 
 async def run_range(env, op, first, last):

@@ -35,6 +35,21 @@ module tb_maint
     input logic [NUM_SLICES-1:0][WB_ENTRIES-1:0] maint_wb_busy,
     output logic maint_busy,
 
+    // Way power controller stand-in, with the block's outputs seen one cycle late
+    input logic ways_ready,
+    input logic way_done,
+    input logic [2*MAX_WAYS-1:0] way_state,
+    input logic [MAX_WAYS-1:0] way_power_good,
+    input logic [MAX_WAYS-1:0] way_power_req,
+    input logic drain_start,
+    input logic [MAX_WAYS-1:0] drain_ways,
+    output logic way_start_last,
+    output logic [MAX_WAYS-1:0] way_enable_last,
+    output logic [WAKE_W-1:0] way_wake,
+    output logic drain_done_last,
+    output logic maint_done_last,
+    output logic maint_active,
+
     // Stash allocation events and the stash enable
     input logic [NUM_SLICES-1:0] stash_evt,
     input logic [NUM_SLICES-1:0][PART_W-1:0] stash_part,
@@ -50,6 +65,14 @@ module tb_maint
   line_addr_t last;
   logic busy;
   logic done;
+  logic way_start;
+  logic [MAX_WAYS-1:0] way_enable;
+  logic drain_done;
+
+  typedef way_power_e [MAX_WAYS-1:0] way_states_t;
+  way_states_t states;
+
+  assign states = way_states_t'(way_state);
   cfg_t cfg;
   logic ports_enabled;
   maint_cfg_t engine_cfg;
@@ -107,7 +130,15 @@ module tb_maint
       .maint_first(first),
       .maint_last(last),
       .maint_busy(busy),
-      .maint_done(done)
+      .maint_done(done),
+      .way_start(way_start),
+      .way_enable(way_enable),
+      .way_wake(way_wake),
+      .way_done(way_done),
+      .way_state(states),
+      .way_power_good(way_power_good),
+      .way_power_req(way_power_req),
+      .ways_ready(ways_ready)
   );
 
   bw_maint #(
@@ -125,6 +156,9 @@ module tb_maint
       .start_last (last),
       .busy       (busy),
       .done       (done),
+      .drain_start(drain_start),
+      .drain_ways (drain_ways),
+      .drain_done (drain_done),
       .cfg        (engine_cfg),
       .valid      (maint_valid),
       .ready      (maint_ready),
@@ -138,6 +172,16 @@ module tb_maint
   assign maint_cfg = engine_cfg;
   assign maint_req = engine_req;
   assign maint_busy = busy;
+
+  // Show one-cycle pulses to the stand-ins at the next falling edge
+  always_ff @(posedge clk) begin
+    way_start_last <= way_start;
+    way_enable_last <= way_enable;
+    drain_done_last <= drain_done;
+    maint_done_last <= done;
+  end
+
+  assign maint_active = u_maint.state_q != '0;
   assign stash_en = cfg.stash_en;
 
   logic unused;

@@ -23,7 +23,7 @@ def sources():
     rtl = ROOT / "rtl"
     files = [rtl / "pkg" / "bw_pkg.sv", rtl / "common" / "bw_fifo.sv"]
     files += [rtl / "regs" / f"{name}.sv" for name in ("bw_regs_counters", "bw_regs_errlog", "bw_regs_maint",
-                                                       "bw_regs")]
+                                                       "bw_regs_ways", "bw_regs")]
     files += [rtl / "maint" / "bw_maint.sv"]
     checkers = ROOT / "dv" / "checkers"
     files += [checkers / f"{name}.sv" for name in ("bw_fifo_chk", "bw_regs_chk", "bw_maint_chk")]
@@ -39,7 +39,7 @@ def test_maint(name):
                                       "unique"])
     print(f"running the maintenance tests on {name}", flush=True)
     results = get_runner("verilator").test(
-        hdl_toplevel="tb_maint", hdl_toplevel_lang="verilog", test_module="maint_tests", build_dir=build_dir,
+        hdl_toplevel="tb_maint", hdl_toplevel_lang="verilog", test_module=["maint_tests", "way_tests"], build_dir=build_dir,
         test_dir=build_dir, extra_env={"BW_PARAMS": json.dumps(BUILDS[name])}, test_args=[],
         plusargs=sim_build.coverage_plusargs(f"maint-{name}"))
     tests, failed = get_results(results)
