@@ -23,6 +23,7 @@
 
 #define BW_LLC_INIT_STATUS                  0x0008u
 #define BW_LLC_INIT_STATUS_DONE             0x00000001u
+#define BW_LLC_INIT_STATUS_WAYS_ON          0x00000002u
 #define BW_LLC_INIT_STATUS_SLICE_DONE_SHIFT 8u
 #define BW_LLC_INIT_STATUS_SLICE_DONE_MASK  0x0000FF00u
 #define BW_LLC_INIT_STATUS_RESET            0x00000000u
@@ -79,6 +80,7 @@
 #define BW_LLC_IRQ_MAINT_DONE               0x00000004u
 #define BW_LLC_IRQ_TAG_UNCORR               0x00000008u
 #define BW_LLC_IRQ_STRAY                    0x00000010u
+#define BW_LLC_IRQ_WAY_DONE                 0x00000020u
 #define BW_LLC_IRQ_STATUS_RESET             0x00000000u
 #define BW_LLC_IRQ_ENABLE_RESET             0x00000000u
 
@@ -216,6 +218,33 @@
 #define BW_LLC_STRAY_STATUS_VALID           0x00000001u
 #define BW_LLC_STRAY_STATUS_OVERFLOW        0x00000002u
 #define BW_LLC_STRAY_STATUS_RESET           0x00000000u
+
+/* Way power */
+#define BW_LLC_WAY_ENABLE                   0x0180u
+#define BW_LLC_WAY_ENABLE_MASK              0x0000FFFFu
+
+#define BW_LLC_WAY_STATUS                   0x0184u
+#define BW_LLC_WAY_STATUS_BUSY              0x00000001u
+#define BW_LLC_WAY_STATUS_DONE              0x00000002u
+#define BW_LLC_WAY_STATUS_RESET             0x00000000u
+
+#define BW_LLC_WAY_STATE                    0x0188u
+#define BW_LLC_WAY_STATE_SHIFT(w)           (2u * (w))
+#define BW_LLC_WAY_STATE_FIELD_MASK         0x00000003u
+#define BW_LLC_WAY_STATE_OFF                0u
+#define BW_LLC_WAY_STATE_WAKING             1u
+#define BW_LLC_WAY_STATE_DRAINING           2u
+#define BW_LLC_WAY_STATE_ON                 3u
+
+#define BW_LLC_WAY_POWER                    0x018Cu
+#define BW_LLC_WAY_POWER_REQ_SHIFT          0u
+#define BW_LLC_WAY_POWER_REQ_MASK           0x0000FFFFu
+#define BW_LLC_WAY_POWER_GOOD_SHIFT         16u
+#define BW_LLC_WAY_POWER_GOOD_MASK          0xFFFF0000u
+
+#define BW_LLC_WAY_WAKE                     0x0190u
+#define BW_LLC_WAY_WAKE_MASK                0x0000FFFFu
+#define BW_LLC_WAY_WAKE_RESET               0x00000040u
 
 /* Per-partition counters; read LO before HI */
 #define BW_LLC_PART_CNT_BASE                0x1000u

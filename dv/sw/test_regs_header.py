@@ -120,6 +120,7 @@ def test_reset(name):
 # Fields given in the descriptions of the register map, each with the words that place it there
 DESCRIBED_FIELDS = [
     ("INIT_STATUS", "INIT_STATUS_DONE", 0, 0, "Bit 0: every slice"),
+    ("INIT_STATUS", "INIT_STATUS_WAYS_ON", 1, 1, "Bit 1: every way is on after reset"),
     ("INIT_STATUS", "INIT_STATUS_SLICE_DONE", 15, 8, "Bits 8 + s: slice s"),
     ("POLICY_MODE", "POLICY_MODE", 1, 0, "Bits 1:0:"),
     ("THRESH_INIT", "THRESH_INIT", 15, 0, "Bits 15:0."),
@@ -157,6 +158,13 @@ DESCRIBED_FIELDS = [
     ("STRAY_FIRST", "STRAY_FIRST_ID", 5, 0, "bits 5:0 ID"),
     ("STRAY_FIRST", "STRAY_FIRST_B", 8, 8, "bit 8 channel (0 R,"),
     ("STRAY_FIRST", "STRAY_FIRST_SLICE", 14, 12, "bits 14:12 slice"),
+    ("WAY_ENABLE", "WAY_ENABLE", 15, 0, "Bits ``NUM_WAYS``-1:0, ways that you want on"),
+    ("WAY_STATUS", "WAY_STATUS_BUSY", 0, 0, "Bit 0 ``BUSY``"),
+    ("WAY_STATUS", "WAY_STATUS_DONE", 1, 1, "Bit 1 ``DONE``"),
+    ("WAY_STATE", "WAY_STATE_FIELD", 1, 0, "Bits 2w+1:2w, state of way w"),
+    ("WAY_POWER", "WAY_POWER_REQ", 15, 0, "Bits 15:0 ``way_power_req``"),
+    ("WAY_POWER", "WAY_POWER_GOOD", 31, 16, "bits 31:16 synchronized power-good"),
+    ("WAY_WAKE", "WAY_WAKE", 15, 0, "Bits 15:0, settle time"),
 ]
 
 
@@ -186,6 +194,16 @@ BUILD_NAMES = {"``NUM_SLICES``": "SLICES", "``NUM_WAYS``": "WAYS", "log2(``NUM_S
                "``NUM_MSHRS``": "MSHRS", "``NUM_PARTS``": "PARTS", "log2(``HIST_ENTRIES``)": "HIST_LOG2"}
 
 
+def test_way_states():
+    description = REGISTERS["WAY_STATE"][2]
+    names = {"off": "OFF", "waking": "WAKING", "draining": "DRAINING", "on": "ON"}
+    found = re.findall(r"(\d+) (off|waking|draining|on)\b", description)
+    assert len(found) == 4, f"the guide no longer lists four way states: {description}"
+    for number, word in found:
+        assert header(PREFIX + "WAY_STATE_" + names[word]) == int(number), f"way state {word} differs"
+    assert REGISTERS["WAY_STATE"][1] == "waking", "WAY_STATE resets to waking in the guide"
+
+
 def test_build_fields():
     rows = table("``BUILD`` fields")
     assert {value for _, value in rows} == set(BUILD_NAMES)
@@ -195,7 +213,7 @@ def test_build_fields():
 
 IRQ_NAMES = {"write-back": "WB_ERR", "uncorrectable data error": "ECC_UNCORR",
              "maintenance operation is done": "MAINT_DONE", "uncorrectable tag error": "TAG_UNCORR",
-             "unexpected memory response": "STRAY"}
+             "unexpected memory response": "STRAY", "way power transition has completed": "WAY_DONE"}
 
 
 def test_irq_bits():
