@@ -1050,6 +1050,17 @@ up to three re-entries of a set, and holds write-back entries for random
 times from reports and from background traffic. The tests run on three
 sizes (8 slices and 64 sets, 1 slice and 16 sets, 3 slices and 32 sets).
 
+A second stand-in plays the way power controller. It starts a drain in the
+cycle after an accepted ``WAY_ENABLE`` write when the write has leaving ways,
+completes a write that changes no way in that same cycle, and otherwise
+completes a random number of cycles after the drain is done (at least two)
+or after the write when ways only join. A test can hold a transition and
+complete it in a chosen cycle. It drives random states and power bits for the
+ways above the build's count, which the registers must hide. The stand-in
+follows the cycle rules of the interface specification but is not the
+controller RTL, so these tests check the register block and the engine
+alone.
+
 .. list-table::
    :header-rows: 1
 
@@ -1086,6 +1097,39 @@ sizes (8 slices and 64 sets, 1 slice and 16 sets, 3 slices and 32 sets).
        half, which the test sets through the hierarchy, because a carry into
        it takes 2^32 events. The events come from the testbench, not from
        slices.
+   * - drain_walks_leaving_ways
+     - A drain is a clean-invalidate set walk with the ways filter and the
+       leaving ways, visits every set of every slice, and ends by the done
+       rule of a software operation. The engine runs from the second cycle
+       after the write to the drain's done cycle, while ``MAINT_STATUS``,
+       ``IRQ_STATUS`` bit 2 and the engine's ``done`` stay low. ``WAY_STATUS``
+       reads busy in the next transfer and done after completion, with
+       ``IRQ_STATUS`` bit 5 and ``irq``. Joining ways run no drain.
+   * - drains_under_traffic
+     - Shrinking, mixed, growing and unchanged transitions with re-entries,
+       replays and write-backs, each followed by a software walk
+   * - way_enable_refusals
+     - Each ``WAY_ENABLE`` refusal (no way of the build, also by merged
+       strobes, a partition without a way on before and after, a transition
+       busy in the next transfer and later, a maintenance operation busy, a
+       slice or the ways not ready) changes no register and starts nothing.
+       A write with no strobes repeats the value.
+   * - mask_and_maintenance_during_transition
+     - In the transfers right after an accepted write, a mask of a draining
+       way alone and a maintenance start are refused and a mask with a way
+       that stays on is accepted. A mask of an off way, and of a waking way
+       until its transition completes, is refused.
+   * - status_follows_the_transition
+     - Back-to-back reads of ``WAY_STATUS`` and ``IRQ_STATUS`` show busy from
+       the cycle after the write to the completion cycle and done from the
+       cycle after it. ``DONE`` stays set when a W1C meets the completion, a
+       write leaves ``BUSY`` alone, and an accepted ``WAY_ENABLE`` write
+       clears ``DONE``.
+   * - registers_read_back
+     - Reset values, ``WAY_STATE`` and ``WAY_POWER`` of the build's ways
+       only, read-only and unmapped offsets, ``WAY_WAKE`` with strobes and
+       its output, ``INIT_STATUS`` bits 0 and 1, and a reset in
+       mid-transition followed by a full drain
 
 Coverage
 --------
