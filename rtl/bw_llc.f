@@ -24,6 +24,7 @@ common/bw_rr_arb.sv
 common/bw_lfsr.sv
 common/bw_pick_from.sv
 common/bw_reset_pipe.sv
+common/bw_sync.sv
 ingress/bw_burst_decode.sv
 ingress/bw_wr_collect.sv
 ingress/bw_ingress.sv
@@ -34,6 +35,7 @@ resp/bw_rsp_xbar.sv
 regs/bw_regs_counters.sv
 regs/bw_regs_errlog.sv
 regs/bw_regs_maint.sv
+regs/bw_regs_ways.sv
 regs/bw_regs.sv
 cost/bw_cost_period.sv
 cost/bw_cost.sv
@@ -56,4 +58,5 @@ slice/bw_tag_pipe_back.sv
 slice/bw_tag_pipe.sv
 slice/bw_slice.sv
 maint/bw_maint.sv
+top/bw_way_power.sv
 top/bw_llc.sv
