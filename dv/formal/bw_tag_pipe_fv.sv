@@ -58,6 +58,7 @@ module bw_tag_pipe_fv
   logic [NUM_WAYS-1:0] repl_valid;
   logic [NUM_WAYS-1:0] repl_pending;
   logic [NUM_WAYS-1:0] repl_mask;
+  logic [NUM_WAYS-1:0] repl_on;
   cost_t [NUM_WAYS-1:0] repl_cost;
   logic repl_advance;
   logic repl_found;
@@ -113,6 +114,7 @@ module bw_tag_pipe_fv
       .clk            (clk),
       .rst_n          (rst_n),
       .next_way_mask  (next_way_mask),
+      .way_power      ('{lookup: '1, eligible: '1, shutdown: '0}),
       .cost_init_done (cost_init_done),
       .walk_done      (walk_done),
       .in_valid       (in_valid),
@@ -134,6 +136,7 @@ module bw_tag_pipe_fv
       .repl_valid     (repl_valid),
       .repl_pending   (repl_pending),
       .repl_mask      (repl_mask),
+      .repl_on        (repl_on),
       .repl_cost      (repl_cost),
       .repl_early_ok  (repl_early_ok),
       .repl_early_eligible(repl_early_eligible),
@@ -163,6 +166,7 @@ module bw_tag_pipe_fv
       .valid       (repl_valid),
       .pending     (repl_pending),
       .mask        (repl_mask),
+      .on          ('1),
       .cost        (repl_cost),
       .early_ok    (repl_early_ok),
       .early_eligible(repl_early_eligible),

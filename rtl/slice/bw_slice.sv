@@ -24,6 +24,8 @@ module bw_slice
 
     bw_maint_if.slice maint,
 
+    input way_power_t way_power,
+
     output slice_status_t status,
     output slice_evt_t    evt,
     output tag_err_t      tag_err,
@@ -64,6 +66,7 @@ module bw_slice
   logic [NUM_WAYS-1:0] repl_valid;
   logic [NUM_WAYS-1:0] repl_pending;
   logic [NUM_WAYS-1:0] repl_mask;
+  logic [NUM_WAYS-1:0] repl_on;
   cost_t [NUM_WAYS-1:0] repl_cost;
   logic repl_early_ok;
   logic [NUM_WAYS-1:0] repl_early_eligible;
@@ -167,6 +170,7 @@ module bw_slice
       .clk            (clk),
       .rst_n          (pipe_rst_n),
       .next_way_mask  (cfg.way_mask),
+      .way_power      (way_power),
       .cost_init_done (cost_init_done),
       .walk_done      (walk_done),
       .in_valid       (in_valid),
@@ -188,6 +192,7 @@ module bw_slice
       .repl_valid     (repl_valid),
       .repl_pending   (repl_pending),
       .repl_mask      (repl_mask),
+      .repl_on        (repl_on),
       .repl_cost      (repl_cost),
       .repl_early_ok  (repl_early_ok),
       .repl_early_eligible(repl_early_eligible),
@@ -232,6 +237,7 @@ module bw_slice
       .valid       (repl_valid),
       .pending     (repl_pending),
       .mask        (repl_mask),
+      .on          (repl_on),
       .cost        (repl_cost),
       .early_ok    (repl_early_ok),
       .early_eligible(repl_early_eligible),
@@ -253,7 +259,7 @@ module bw_slice
   ) u_data (
       .clk     (clk),
       .rst_n   (own_rst_n),
-      .shutdown('0),
+      .shutdown(way_power.shutdown[NUM_WAYS-1:0]),
       .data    (data)
   );
 

@@ -15,9 +15,10 @@ module bw_tag_pipe
     input logic rst_n,
 
     // Way masks that take effect in the next cycle, read in stage C for the op's next cycle in D
-    input  logic [MAX_PARTS-1:0][MAX_WAYS-1:0] next_way_mask,
-    input  logic                               cost_init_done,
-    output logic                               walk_done,
+    input  logic       [MAX_PARTS-1:0][MAX_WAYS-1:0] next_way_mask,
+    input  way_power_t                               way_power,
+    input  logic                                     cost_init_done,
+    output logic                                     walk_done,
 
     // Port input FIFOs
     input  logic [NUM_PORTS-1:0] in_valid,
@@ -44,6 +45,7 @@ module bw_tag_pipe
     output logic  [NUM_WAYS-1:0] repl_valid,
     output logic  [NUM_WAYS-1:0] repl_pending,
     output logic  [NUM_WAYS-1:0] repl_mask,
+    output logic  [NUM_WAYS-1:0] repl_on,
     output cost_t [NUM_WAYS-1:0] repl_cost,
     output logic                 repl_early_ok,
     output logic  [NUM_WAYS-1:0] repl_early_eligible,
@@ -88,6 +90,8 @@ module bw_tag_pipe
   logic [NUM_WAYS-1:0][WORD_CHECK_W-1:0] d_syndrome;
   way_state_t [NUM_WAYS-1:0] d_early_row;
   logic [NUM_WAYS-1:0] d_mask;
+  logic [NUM_WAYS-1:0] d_on;
+  logic [NUM_WAYS-1:0] d_lookup;
   logic d_mask_changed;
   logic [NUM_WAYS-1:0] d_early_eligible;
   logic [NUM_WAYS-1:0] d_early_invalid;
@@ -232,6 +236,7 @@ module bw_tag_pipe
       .rst_n             (rst_n),
       .advance           (advance),
       .next_way_mask     (next_way_mask),
+      .way_power         (way_power),
       .maint_cfg         (maint_cfg),
       .maint_op          (maint_op),
       .maint_filter      (maint_filter),
@@ -274,6 +279,8 @@ module bw_tag_pipe
       .d_syndrome        (d_syndrome),
       .d_early_row       (d_early_row),
       .d_mask            (d_mask),
+      .d_on              (d_on),
+      .d_lookup          (d_lookup),
       .d_mask_changed    (d_mask_changed),
       .d_early_eligible  (d_early_eligible),
       .d_early_invalid   (d_early_invalid),
@@ -322,6 +329,7 @@ module bw_tag_pipe
   ) u_decide (
       .d_op                   (d_op),
       .d_row                  (d_row),
+      .d_lookup               (d_lookup),
       .d_raw_match            (d_raw_match),
       .d_syndrome_nonzero     (d_syndrome_nonzero),
       .d_uncorrectable        (d_uncorrectable),
@@ -381,6 +389,7 @@ module bw_tag_pipe
       repl_valid[w] = valid_ways[w];
       repl_pending[w] = d_row[w].pending;
       repl_mask[w] = d_mask[w];
+      repl_on[w] = d_on[w];
       repl_cost[w] = d_row[w].cost;
     end
   end

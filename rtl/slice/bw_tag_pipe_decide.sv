@@ -10,6 +10,7 @@ module bw_tag_pipe_decide
     // Op in stage D with what stage C found
     input op_t                       d_op,
     input way_state_t [NUM_WAYS-1:0] d_row,
+    input logic       [NUM_WAYS-1:0] d_lookup,
     input logic       [NUM_WAYS-1:0] d_raw_match,
     input logic       [NUM_WAYS-1:0] d_syndrome_nonzero,
     input logic       [NUM_WAYS-1:0] d_uncorrectable,
@@ -109,11 +110,11 @@ module bw_tag_pipe_decide
   logic unused_fields;
   assign unused_fields = ^{d_op.rq_idx, ahead};
 
-  // Ways and hits
+  // Ways and hits. A way whose tags the op did not read holds no line for it.
   always_comb begin
     hit_way = '0;
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-      valid_ways[w] = d_row[w].valid && !d_uncorrectable[w];
+      valid_ways[w] = d_row[w].valid && d_lookup[w] && !d_uncorrectable[w];
       hit_ways[w]   = valid_ways[w] && d_raw_match[w] && !d_syndrome_nonzero[w];
       if (hit_ways[w]) begin
         hit_way = WAY_W'(w);

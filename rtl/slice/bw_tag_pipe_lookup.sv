@@ -14,6 +14,7 @@ module bw_tag_pipe_lookup
     input logic advance,
 
     input  logic          [MAX_PARTS-1:0][MAX_WAYS-1:0] next_way_mask,
+    input  way_power_t                                  way_power,
     input  maint_cfg_t                                  maint_cfg,
     output maint_op_e                                   maint_op,
     output maint_filter_e                               maint_filter,
@@ -69,6 +70,8 @@ module bw_tag_pipe_lookup
     output logic       [NUM_WAYS-1:0][WORD_CHECK_W-1:0] d_syndrome,
     output way_state_t [NUM_WAYS-1:0]                   d_early_row,
     output logic       [NUM_WAYS-1:0]                   d_mask,
+    output logic       [NUM_WAYS-1:0]                   d_on,
+    output logic       [NUM_WAYS-1:0]                   d_lookup,
     output logic                                        d_mask_changed,
     output logic       [NUM_WAYS-1:0]                   d_early_eligible,
     output logic       [NUM_WAYS-1:0]                   d_early_invalid,
@@ -113,8 +116,8 @@ module bw_tag_pipe_lookup
       .NUM_SETS(NUM_SETS)
   ) u_tags (
       .clk             (clk),
-      .lookup          ('1),
-      .shutdown        ('0),
+      .lookup          (way_power.lookup[NUM_WAYS-1:0]),
+      .shutdown        (way_power.shutdown[NUM_WAYS-1:0]),
       .read            (tag_read),
       .write           (tag_write),
       .set             (fix_write ? fix_write_set : t_set),
@@ -152,10 +155,14 @@ module bw_tag_pipe_lookup
     end
   end
 
-  // Compare sets with the ops that will be in M and E while this op is in C
+  // Compare sets with the ops that will be in M and E while this op is in C. Keep the ways whose
+  // tags the op read.
+  logic [NUM_WAYS-1:0] c_lookup;
+
   always_ff @(posedge clk) begin
     if (advance) begin
       c_op <= t_op;
+      c_lookup <= way_power.lookup[NUM_WAYS-1:0];
       c_same_set_m <= d_op.line[SET_W-1:0] == t_set;
       c_same_set_e <= m_set == t_set;
     end
@@ -166,6 +173,7 @@ module bw_tag_pipe_lookup
   logic [SET_W-1:0] c_set;
   way_state_t [NUM_WAYS-1:0] c_row;
   logic [NUM_WAYS-1:0] c_mask;
+  logic [NUM_WAYS-1:0] c_on;
   logic [NUM_WAYS-1:0] c_valid_ways;
   logic [NUM_WAYS-1:0] c_pending_ways;
   cost_t [NUM_WAYS-1:0] c_cost;
@@ -175,6 +183,7 @@ module bw_tag_pipe_lookup
   cost_t c_minimum;
   logic c_decrement;
   logic [NUM_WAYS-1:0] d_next_mask;
+  logic [NUM_WAYS-1:0] d_next_on;
 
 
   assign c_kind = c_op.kind;
@@ -195,8 +204,9 @@ module bw_tag_pipe_lookup
   assign maint_filter = maint_cfg_q.filter;
   assign maint_part = maint_cfg_q.part;
 
-  // Compare the stored line of each way with the range of a set walk, and drop the ways below its
-  // start way. D only reads the result, because these compares would not fit in D.
+  // Compare the stored line of each way with the range of a set walk, keep the ways that a way
+  // filter names, and drop the ways below the start way. D only reads the result, because these
+  // compares would not fit in D.
   line_addr_t [NUM_WAYS-1:0] c_way_line;
   logic [NUM_WAYS-1:0] c_maint_scope;
   logic [WAY_W-1:0] c_start_way;
@@ -207,7 +217,8 @@ module bw_tag_pipe_lookup
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
       c_way_line[w] = {tag_stored[w], c_line[SET_W-1:0]};
       c_maint_scope[w] = WAY_W'(w) >= c_start_way && (maint_cfg_q.filter != FILTER_RANGE ||
-          (c_way_line[w] >= maint_cfg_q.first && c_way_line[w] <= maint_cfg_q.last));
+          (c_way_line[w] >= maint_cfg_q.first && c_way_line[w] <= maint_cfg_q.last)) &&
+          (maint_cfg_q.filter != FILTER_WAYS || maint_cfg_q.ways[w]);
     end
   end
 
@@ -224,13 +235,15 @@ module bw_tag_pipe_lookup
     end
   end
 
-  // Sort the ways for victim choice ahead of stage D, with the mask that D will see. Stage D takes
-  // this sort unless the op ahead changes the row or the mask changes while the op waits in D.
+  // Sort the ways for victim choice ahead of stage D, with the mask and the ways on that D will
+  // see. Stage D takes this sort unless the op ahead changes the row or the mask or the ways on
+  // change while the op waits in D. A way whose tags were not read counts as invalid.
   assign c_mask = next_way_mask[c_op.req.part][NUM_WAYS-1:0];
+  assign c_on   = way_power.eligible[NUM_WAYS-1:0];
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-      c_valid_ways[w] = c_row[w].valid;
+      c_valid_ways[w] = c_row[w].valid && c_lookup[w];
       c_pending_ways[w] = c_row[w].pending;
       c_cost[w] = c_row[w].cost;
     end
@@ -242,6 +255,7 @@ module bw_tag_pipe_lookup
       .valid           (c_valid_ways),
       .pending         (c_pending_ways),
       .mask            (c_mask),
+      .on              (c_on),
       .cost            (c_cost),
       .eligible        (c_eligible),
       .eligible_invalid(c_eligible_invalid),
@@ -261,9 +275,10 @@ module bw_tag_pipe_lookup
   always_ff @(posedge clk) begin
     if (advance) begin
       d_op <= c_op;
-      d_raw_match <= tag_raw_match;
-      d_syndrome_nonzero <= tag_syndrome_nonzero;
-      d_uncorrectable <= tag_uncorrectable;
+      d_lookup <= c_lookup;
+      d_raw_match <= tag_raw_match & c_lookup;
+      d_syndrome_nonzero <= tag_syndrome_nonzero & c_lookup;
+      d_uncorrectable <= tag_uncorrectable & c_lookup;
       d_stored_tag <= tag_stored;
       d_corrected_tag <= tag_corrected;
       d_syndrome <= tag_syndrome;
@@ -297,14 +312,17 @@ module bw_tag_pipe_lookup
     end
   end
 
-  // Follow the mask of the op in D while it waits, and note a change
+  // Follow the mask and the ways on of the op in D while it waits, and note a change
   assign d_next_mask = next_way_mask[d_op.req.part][NUM_WAYS-1:0];
+  assign d_next_on   = way_power.eligible[NUM_WAYS-1:0];
 
   always_ff @(posedge clk) begin
     if (advance) begin
       d_mask <= c_mask;
+      d_on   <= c_on;
     end else begin
       d_mask <= d_next_mask;
+      d_on   <= d_next_on;
     end
   end
 
@@ -313,7 +331,7 @@ module bw_tag_pipe_lookup
       d_mask_changed <= 1'b0;
     end else if (advance) begin
       d_mask_changed <= 1'b0;
-    end else if (d_next_mask != d_mask) begin
+    end else if (d_next_mask != d_mask || d_next_on != d_on) begin
       d_mask_changed <= 1'b1;
     end
   end
