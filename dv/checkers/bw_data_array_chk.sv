@@ -10,7 +10,8 @@ module bw_data_array_chk #(
     input logic write,
     input logic [15:0] set,
     input logic [bw_pkg::WAY_W-1:0] way,
-    input bw_pkg::word_mask_t word_en
+    input bw_pkg::word_mask_t word_en,
+    input logic [NUM_WAYS-1:0] shutdown
 );
 
   import bw_pkg::*;
@@ -53,6 +54,16 @@ module bw_data_array_chk #(
   a_write_words :
   assert property (@(posedge clk) disable iff (checks_off) req && write |-> word_en != '0);
 
+  // Reach no way whose RAM is shut down
+  localparam int unsigned WAY_IDX_W = NUM_WAYS > 1 ? $clog2(NUM_WAYS) : 1;
+
+  logic [WAY_IDX_W-1:0] way_index;
+  assign way_index = way[WAY_IDX_W-1:0];
+
+  a_no_access_in_shutdown :
+  assert property (@(posedge clk) disable iff (checks_off)
+      req && 32'(way) < NUM_WAYS |-> !shutdown[way_index]);
+
 endmodule
 
 bind bw_data_array bw_data_array_chk #(
@@ -65,5 +76,6 @@ bind bw_data_array bw_data_array_chk #(
     .write        (data.write),
     .set          (data.set),
     .way          (data.way),
-    .word_en      (data.word_en)
+    .word_en      (data.word_en),
+    .shutdown     (shutdown)
 );

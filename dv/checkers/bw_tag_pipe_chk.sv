@@ -28,6 +28,7 @@ module bw_tag_pipe_chk
     input logic repl_found,
     input logic [WAY_W-1:0] repl_victim,
     input logic [NUM_WAYS-1:0] repl_mask,
+    input logic [NUM_WAYS-1:0] repl_on,
     input logic [NUM_WAYS-1:0] repl_pending,
     input logic mshr_alloc,
     input logic [MSHR_W:0] mshr_free,
@@ -60,7 +61,14 @@ module bw_tag_pipe_chk
     input logic tag_err_corrected,
     input logic tag_err_uncorrectable,
     input logic fix_push,
-    input logic fix_placed
+    input logic fix_placed,
+    input logic [NUM_WAYS-1:0] lookup,
+    input logic [NUM_WAYS-1:0] shutdown,
+    input logic tag_read,
+    input logic tag_write,
+    input logic [WAY_W-1:0] tag_write_way,
+    input logic data_req,
+    input logic [WAY_W-1:0] data_way
 );
 
   // Stay silent until the first reset and at each edge that releases reset
@@ -125,10 +133,30 @@ module bw_tag_pipe_chk
       hit_ways
   ));
 
-  // Victims inside the partition mask and never pending
+  // Victims inside the partition mask, on and never pending
   a_victim_legal :
   assert property (@(posedge clk) disable iff (checks_off)
-      repl_advance |-> repl_found && repl_mask[victim] && !repl_pending[victim]);
+      repl_advance |-> repl_found && repl_mask[victim] && repl_on[victim] && !repl_pending[victim]);
+
+  // Access the RAMs of looked-up ways only, and never a RAM that is shut down
+  logic [WAY_IDX_W-1:0] data_index;
+  assign data_index = data_way[WAY_IDX_W-1:0];
+
+  a_data_way_looked_up :
+  assert property (@(posedge clk) disable iff (checks_off)
+      data_req |-> 32'(data_way) < NUM_WAYS && lookup[data_index]);
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_tag_way
+    logic way_write;
+    assign way_write = tag_write && tag_write_way == WAY_W'(w);
+
+    a_tag_write_looked_up :
+    assert property (@(posedge clk) disable iff (checks_off) way_write |-> lookup[w]);
+
+    a_tag_no_access_in_shutdown :
+    assert property (@(posedge clk) disable iff (checks_off)
+        (tag_read && lookup[w]) || way_write |-> !shutdown[w]);
+  end
 
   a_fill_pending_way :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -271,6 +299,7 @@ bind bw_tag_pipe bw_tag_pipe_chk #(
     .repl_found(repl_found),
     .repl_victim(repl_victim),
     .repl_mask(repl_mask),
+    .repl_on(repl_on),
     .repl_pending(repl_pending),
     .mshr_alloc(mshr_alloc),
     .mshr_free(mshr_free),
@@ -303,5 +332,13 @@ bind bw_tag_pipe bw_tag_pipe_chk #(
     .tag_err_corrected(tag_err.corrected),
     .tag_err_uncorrectable(tag_err.uncorrectable),
     .fix_push(u_fix.fix_push),
-    .fix_placed(u_fix.fix_placed)
+    .fix_placed(u_fix.fix_placed),
+    .lookup(way_power.lookup[NUM_WAYS-1:0]),
+    .shutdown(way_power.shutdown[NUM_WAYS-1:0]),
+    .tag_read(u_lookup.tag_read),
+    .tag_write(u_lookup.tag_write),
+    .tag_write_way(u_lookup.u_tags.write_way),
+    .data_req(data.req),
+    .data_way(data.way)
 );
+

@@ -16,12 +16,16 @@ module bw_tag_pipe_cover
     input logic                        commit_stash,
     input logic                        commit_alloc,
     input logic                        commit_io,
+    input logic                        commit_set_walk,
+    input logic                        commit_evict,
+    input logic                        ways_filter,
     input logic                        fetch_valid,
     input fill_src_e                   fetch_src,
     input logic                        repl_advance,
     input logic         [NUM_WAYS-1:0] repl_valid,
     input logic         [NUM_WAYS-1:0] repl_pending,
     input logic         [NUM_WAYS-1:0] repl_mask,
+    input logic         [NUM_WAYS-1:0] repl_on,
     input cost_t        [NUM_WAYS-1:0] repl_cost,
     input logic                        hit_ahead_same_set
 );
@@ -50,7 +54,7 @@ module bw_tag_pipe_cover
   logic [NUM_WAYS-1:0] eligible;
   logic all_eligible_at_three;
 
-  assign eligible = repl_mask & ~repl_pending;
+  assign eligible = repl_mask & repl_on & ~repl_pending;
 
   always_comb begin
     all_eligible_at_three = |eligible && (eligible & ~repl_valid) == '0;
@@ -120,6 +124,12 @@ module bw_tag_pipe_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       stash_write && commit_outcome == OUT_MERGE && core_read_entry[commit_mshr]);
 
+  // Write back a dirty line of a leaving way in the drain
+  c_way_drain_with_dirty_line :
+  cover property (@(posedge clk) disable iff (checks_off)
+      commit_valid && commit_kind == OP_MAINT && commit_outcome == OUT_MAINT && commit_set_walk &&
+      commit_evict && ways_filter);
+
 endmodule
 
 bind bw_tag_pipe bw_tag_pipe_cover #(
@@ -136,12 +146,16 @@ bind bw_tag_pipe bw_tag_pipe_cover #(
     .commit_stash      (commit.stash),
     .commit_alloc      (d_res.mshr_alloc),
     .commit_io         (d_op.req.io),
+    .commit_set_walk   (d_op.set_walk),
+    .commit_evict      (d_res.evict_dirty),
+    .ways_filter       (maint_filter == FILTER_WAYS),
     .fetch_valid       (fetch.valid),
     .fetch_src         (fetch.fetch.src),
     .repl_advance      (repl_advance),
     .repl_valid        (repl_valid),
     .repl_pending      (repl_pending),
     .repl_mask         (repl_mask),
+    .repl_on           (repl_on),
     .repl_cost         (repl_cost),
     .hit_ahead_same_set(m_valid && m_res.state_we && m_res.outcome == OUT_HIT && d_same_set_ahead)
 );
