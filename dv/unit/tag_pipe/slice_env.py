@@ -14,7 +14,7 @@ LINE_ADDR_W = 42
 OUT_HIT, OUT_MERGE, OUT_MISS, OUT_SELF_FILL, OUT_REPLAY, OUT_FILL, OUT_MAINT = range(7)
 OP_READ, OP_WRITE, OP_FILL, OP_MAINT = 0, 1, 2, 3
 MAINT_CLEAN, MAINT_INV, MAINT_CLEAN_INV = 1, 2, 3
-FILTER_ALL, FILTER_PART, FILTER_RANGE = 0, 1, 2
+FILTER_ALL, FILTER_PART, FILTER_RANGE, FILTER_WAYS = 0, 1, 2, 3
 SRC_MEM, SRC_WBUF, SRC_SELF, SRC_FULL = range(4)
 OUTCOME_NAMES = ["HIT", "MERGE", "MISS", "SELF_FILL", "REPLAY", "FILL", "MAINT", "?"]
 
@@ -32,7 +32,8 @@ COMMIT_FIELDS = [
 STATE_FIELDS = [("valid", 1), ("dirty", 1), ("pending", 1), ("cost", 2), ("part", 4)]
 TAG_ERR_FIELDS = [("corrected", 1), ("uncorrectable", 1), ("dirty", 1), ("set", 16), ("way", 4), ("syndrome", 8)]
 DATA_ERR_FIELDS = [("corrected", 8), ("uncorrectable", 8), ("set", 16), ("way", 4), ("word", 3), ("syndrome", 8)]
-MAINT_CFG_FIELDS = [("op", 2), ("filter", 2), ("part", 4), ("first", 42), ("last", 42)]
+MAINT_CFG_FIELDS = [("op", 2), ("filter", 2), ("part", 4), ("ways", 16), ("first", 42), ("last", 42)]
+WAY_POWER_FIELDS = [("lookup", 16), ("eligible", 16), ("shutdown", 16)]
 MAINT_REQ_FIELDS = [("set_walk", 1), ("line", 42)]
 EVT_FIELDS = [
     ("hit", 1), ("miss", 1), ("access_part", 4), ("stash_alloc", 1), ("high_cost_fill", 1), ("fill_part", 4),
@@ -251,7 +252,7 @@ class SliceEnv:
         self.maint_driven = None
         self.occupant_part = {}
         self.mshr_part = {}
-        self.maint_cfg = {"op": 0, "filter": FILTER_ALL, "part": 0, "first": 0, "last": 0}
+        self.maint_cfg = {"op": 0, "filter": FILTER_ALL, "part": 0, "ways": 0, "first": 0, "last": 0}
         self.maint_queue = []
         self.maint_inflight = 0
         self.maint_resend = True
@@ -270,6 +271,13 @@ class SliceEnv:
         self.stash_allocs = 0
         self.stash_events = 0
         self.stray_reports = []
+        all_ways = (1 << self.num_ways) - 1
+        self.power = {"lookup": all_ways, "eligible": all_ways, "shutdown": 0}
+        self.recent = {}
+        self.check_victims = False
+        self.victims_checked = 0
+        self.victims_after_change = 0
+        self.watchers = []
 
     # Reference line values
 
@@ -284,10 +292,13 @@ class SliceEnv:
 
     # Setup
 
-    async def start(self, way_mask=None, part_map=None):
+    async def start(self, way_mask=None, part_map=None, way_power=None):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
+        if way_power is not None:
+            self.power.update(way_power)
+        dut.way_power.value = pack(WAY_POWER_FIELDS, self.power)
         dut.way_mask.value = way_mask if way_mask is not None else (1 << 256) - 1
         if way_mask is not None:
             self.way_mask = [(way_mask >> (16 * part)) & 0xFFFF for part in range(16)]
@@ -312,6 +323,30 @@ class SliceEnv:
             waited += 1
             assert waited < 200000, "state walk did not finish"
         self.log.info("init done after %d cycles", waited)
+
+    # Way power and masks, driven at once for the current cycle
+
+    def set_way_power(self, lookup=None, eligible=None, shutdown=None):
+        for name, value in (("lookup", lookup), ("eligible", eligible), ("shutdown", shutdown)):
+            if value is not None:
+                self.power[name] = value
+        self.dut.way_power.value = pack(WAY_POWER_FIELDS, self.power)
+
+    def set_way_masks(self, way_mask):
+        self.way_mask = [(way_mask >> (16 * part)) & 0xFFFF for part in range(16)]
+        self.dut.way_mask.value = way_mask
+
+    def forget_way(self, way):
+        """A way that is no longer looked up holds no line, and a dirty line's writes are lost."""
+        for (set_index, held_way), line in list(self.occupant.items()):
+            if held_way != way:
+                continue
+            del self.occupant[(set_index, way)]
+            self.occupant_part.pop((set_index, way), None)
+            if line in self.dirty:
+                self.dirty.discard(line)
+                pending = self.evicted.get(line)
+                self.ref[line] = bytearray(pending[-1] if pending else self.mem.line(line))
 
     # Requests
 
@@ -354,9 +389,10 @@ class SliceEnv:
 
     # Maintenance ops, sent like the engine does: an op that reports again is sent once more
 
-    def set_maint_cfg(self, op, filter_kind=FILTER_ALL, part=0, first=0, last=0):
+    def set_maint_cfg(self, op, filter_kind=FILTER_ALL, part=0, first=0, last=0, ways=0):
         assert not self.maint_queue and not self.maint_inflight, "settings change while ops flow"
-        self.maint_cfg = {"op": op, "filter": filter_kind, "part": part, "first": first, "last": last}
+        self.maint_cfg = {"op": op, "filter": filter_kind, "part": part, "ways": ways, "first": first,
+                          "last": last}
         self.dut.maint_cfg.value = pack(MAINT_CFG_FIELDS, self.maint_cfg)
 
     def maint_line(self, line):
@@ -471,6 +507,11 @@ class SliceEnv:
 
     def _sample(self):
         dut = self.dut
+        # Keep the way power, masks and hold of the last cycles, for the rules of decisions
+        power = unpack(WAY_POWER_FIELDS, int(dut.way_power.value))
+        self.recent[self.cycle] = {"power": power, "mask": int(dut.way_mask.value),
+                                   "hold": int(dut.hold.value)}
+        self.recent.pop(self.cycle - 8, None)
         req_ready = int(dut.req_ready.value)
         for port in range(NUM_PORTS):
             driven = self.queues[port] and self.driven[port] is self.queues[port][0]
@@ -508,6 +549,8 @@ class SliceEnv:
         self._check_maint_reports()
         if dut.commit_valid.value:
             self.last_commit = unpack(COMMIT_FIELDS, int(dut.commit.value))
+            if self.check_victims and self.last_commit["outcome"] == OUT_MISS:
+                self._check_victim(self.last_commit)
             self._on_commit(self.last_commit)
         else:
             self.last_commit = None
@@ -517,6 +560,8 @@ class SliceEnv:
         if dut.state_write.value:
             self._on_state_write(int(dut.state_write_set.value), int(dut.state_write_row.value))
         self.mem.sample(dut, self.cycle)
+        for watcher in self.watchers:
+            watcher()
 
     def _check_maint_reports(self):
         """Registered reports of the op that left D in the cycle before: done, again and events."""
@@ -560,12 +605,14 @@ class SliceEnv:
         if again and self.maint_resend:
             self.maint_queue.insert(0, {"set_walk": previous["src"], "line": line})
 
-    def _maint_in_scope(self, line, part):
+    def _maint_in_scope(self, line, part, way):
         cfg = self.maint_cfg
         if cfg["filter"] == FILTER_PART:
             return part == cfg["part"]
         if cfg["filter"] == FILTER_RANGE:
             return cfg["first"] <= line <= cfg["last"]
+        if cfg["filter"] == FILTER_WAYS:
+            return bool((cfg["ways"] >> way) & 1)
         return True
 
     def _on_maint_commit(self, commit):
@@ -593,7 +640,7 @@ class SliceEnv:
                 self.error(f"set walk of set {set_index} committed with pending ways {pending}")
             scope = [w for w in range(start, self.num_ways) if (set_index, w) in self.occupant
                      and self._maint_in_scope(self.occupant[(set_index, w)],
-                                              self.occupant_part.get((set_index, w), 0))]
+                                              self.occupant_part.get((set_index, w), 0), w)]
         else:
             line = commit["line"]
             set_index = line % self.num_sets
@@ -741,7 +788,14 @@ class SliceEnv:
         if outcome == OUT_MERGE and self.live_mshr.get(line) != commit["mshr"]:
             self.error(f"merge into MSHR {commit['mshr']} that does not hold line {line:#x}")
         if outcome == OUT_MISS:
-            if not (self.way_mask[request["part"]] >> commit["way"]) & 1:
+            # A decision uses the masks and the ways on of the cycle before
+            before = self.recent.get(self.cycle - 1)
+            mask = self.way_mask[request["part"]]
+            if before is not None:
+                mask = (before["mask"] >> (16 * request["part"])) & 0xFFFF
+                if not (before["power"]["eligible"] >> commit["way"]) & 1:
+                    self.error(f"victim way {commit['way']} was not on in the cycle before: {commit}")
+            if not (mask >> commit["way"]) & 1:
                 self.error(f"victim way {commit['way']} outside the mask of partition {request['part']}")
             victim = self.occupant.pop((set_index, commit["way"]), None)
             self.occupant_part.pop((set_index, commit["way"]), None)
@@ -766,6 +820,52 @@ class SliceEnv:
             self.mshr_reads.setdefault(commit["mshr"], []).append(key)
         else:
             self.error(f"unexpected read outcome {OUTCOME_NAMES[outcome]}")
+
+    def _check_victim(self, commit):
+        """Restate the victim rule from the row in stage D and the masks and ways on of the cycle before."""
+        dut = self.dut
+        before = self.recent.get(self.cycle - 1)
+        if before is None:
+            return
+        pipe = dut.u_slice.u_pipe
+        request = self.outstanding.get(self._commit_key(commit))
+        if request is None:
+            return
+        row = int(pipe.d_row.value)
+        new_row = int(pipe.d_new_row.value)
+        valid = int(pipe.valid_ways.value)
+        ways = range(self.num_ways)
+        state = [unpack(STATE_FIELDS, (row >> (9 * w)) & 0x1FF) for w in ways]
+        after = [unpack(STATE_FIELDS, (new_row >> (9 * w)) & 0x1FF)["cost"] for w in ways]
+        mask = (before["mask"] >> (16 * request["part"])) & 0xFFFF
+        on = before["power"]["eligible"]
+        eligible = [w for w in ways if (mask >> w) & 1 and (on >> w) & 1 and not state[w]["pending"]]
+        costs = [state[w]["cost"] for w in ways]
+        candidates = [w for w in eligible if not (valid >> w) & 1]
+        if not candidates:
+            lowest = min(costs[w] for w in eligible)
+            for w in eligible:
+                costs[w] -= lowest
+            candidates = [w for w in eligible if costs[w] == 0]
+        lfsr = int(dut.lfsr.value)
+        start = ((lfsr & 0xFF) * self.num_ways) >> 8
+        expected = next(w % self.num_ways for w in range(start, start + self.num_ways)
+                        if w % self.num_ways in candidates)
+        self.victims_checked += 1
+        older = self.recent.get(self.cycle - 2)
+        if before["hold"] and older is not None and (older["mask"] != before["mask"]
+                                                     or older["power"]["eligible"] != on):
+            self.victims_after_change += 1
+        if commit["way"] != expected:
+            self.error(f"victim way {commit['way']}, expected {expected} from eligible {eligible} "
+                       f"and candidates {candidates} at start {start}: {commit}")
+        if after != costs:
+            self.error(f"costs after the miss {after}, expected {costs} (eligible {eligible}): {commit}")
+
+    @staticmethod
+    def _commit_key(commit):
+        tag = unpack(TAG_FIELDS, commit["tag"])
+        return (tag["port"], tag["write"], tag["entry"])
 
     def _on_response(self, port, rsp):
         tag = unpack(TAG_FIELDS, rsp["tag"])

@@ -94,7 +94,7 @@ def check_scope_done(env, sets, op):
     for (set_index, way), line in env.occupant.items():
         if set_index not in sets:
             continue
-        if not env._maint_in_scope(line, env.occupant_part.get((set_index, way), 0)):
+        if not env._maint_in_scope(line, env.occupant_part.get((set_index, way), 0), way):
             continue
         if op == MAINT_CLEAN:
             assert line not in env.dirty, f"line {line:#x} still dirty after clean"
@@ -442,8 +442,7 @@ async def replay_live_mshr(dut):
 
 
 def flip_data_bits(dut, env, set_index, way, flips):
-    index = set_index * env.num_ways + way
-    memory = dut.u_slice.u_data.u_ram.g_array.memory[index]
+    memory = dut.u_slice.u_data.g_way[way].u_ram.g_array.memory[set_index]
     value = int(memory.value)
     for word, bits in flips:
         for bit in bits:

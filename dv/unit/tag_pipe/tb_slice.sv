@@ -16,6 +16,7 @@ module tb_slice
     input logic [NUM_REQUESTERS-1:0][PART_W-1:0] part_map,
     input logic [1:0] mode,
     input count_t [NUM_CORES-1:0] issued,
+    input way_power_t way_power,
 
     // Requests, one packed req_t per port
     input  logic [NUM_PORTS-1:0] req_valid,
@@ -141,6 +142,7 @@ module tb_slice
       .rsp(rsp),
       .mem(mem),
       .maint(maint),
+      .way_power(way_power),
       .status(status),
       .evt(evt),
       .tag_err(tag_err),

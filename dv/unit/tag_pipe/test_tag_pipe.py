@@ -157,3 +157,54 @@ def test_maint_odd(testcase):
 @pytest.mark.parametrize("testcase", ["line_ops", "miss_behind_clean_invalidate"])
 def test_maint_default(testcase):
     run("default", testcase, module="slice_maint_tests")
+
+
+POWER_TESTS = [
+    "victims_follow_the_ways_on", "woken_way_taken_first", "line_in_way_not_looked_up", "drain_of_leaving_ways",
+    "power_cycle_under_traffic",
+]
+
+
+@pytest.mark.parametrize("testcase", POWER_TESTS)
+def test_power(testcase):
+    run("small", testcase, module="slice_power_tests")
+
+
+@pytest.mark.parametrize("testcase", ["victims_follow_the_ways_on", "drain_of_leaving_ways",
+                                      "power_cycle_under_traffic"])
+def test_power_odd(testcase):
+    run("odd", testcase, module="slice_power_tests")
+
+
+@pytest.mark.parametrize("target,label", [("tag", "a_tag_no_access_in_shutdown"),
+                                          ("data", "a_no_access_in_shutdown")])
+def test_access_in_shutdown_is_flagged(target, label):
+    """The bound checkers stop the simulation at a RAM request to a way that is shut down."""
+    build_dir = build("small")
+    test_dir = build_dir / f"access_in_shutdown_{target}"
+    log = test_dir / "sim.log"
+    test_dir.mkdir(parents=True, exist_ok=True)
+    # The checker stops the simulator, which then exits with an error
+    results = test_dir / "results.xml"
+    try:
+        results = get_runner("verilator").test(
+            hdl_toplevel="tb_slice",
+            hdl_toplevel_lang="verilog",
+            test_module="slice_power_tests",
+            testcase="access_in_shutdown_is_flagged",
+            build_dir=build_dir,
+            test_dir=test_dir,
+            extra_env={"SHUTDOWN_TARGET": target},
+            test_args=[],
+            log_file=log,
+        )
+    except RuntimeError as error:
+        print(f"simulator exit: {error}", flush=True)
+    text = log.read_text(errors="replace")
+    flagged = [line for line in text.splitlines() if "Assertion failed" in line]
+    print(f"results in {results}, log in {log}", flush=True)
+    for line in flagged:
+        print(line, flush=True)
+    assert any(label in line for line in flagged), f"no {label} failure in {log}"
+    tests, failed = get_results(results) if results.exists() else (0, 0)
+    assert failed == tests, f"{tests} tests ran and {failed} failed, expected the run to fail"
