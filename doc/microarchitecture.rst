@@ -239,10 +239,10 @@ taken there. The stages are A, T, C, D, M, E and O.
        starts its history lookup.
      - history table read (fills)
    * - T
-     - Reads the tags of all ways and the state row. A fill reads no tags and
-       writes its tag into its way. A waiting tag correction uses an
-       empty T slot.
-     - tag RAMs (read all, or write one way), state RAM read
+     - Reads the tags of the ways that are looked up and the state row. A
+       fill reads no tags and writes its tag into its way. A waiting tag
+       correction uses an empty T slot.
+     - tag RAMs (read the ways looked up, or write one way), state RAM read
    * - C
      - Compares the stored tags raw with the op's tag while the SECDED
        syndromes are decoded alongside. Matches the line against the MSHR
@@ -739,9 +739,9 @@ The rules are in the interface specification, sections "Replacement" and
 Replacement
 ~~~~~~~~~~~
 
-A way is valid when its state says so and its tag is not uncorrectable, and
-eligible when it is in the requester's ``WAY_MASK``, below ``NUM_WAYS`` and
-not pending. ``bw_repl_eligible`` sorts the eligible valid ways into the four
+A way is valid when its state says so, its tag was read for the op and the
+tag is not uncorrectable. It is eligible when it is in the requester's
+``WAY_MASK``, on, below ``NUM_WAYS`` and not pending. ``bw_repl_eligible`` sorts the eligible valid ways into the four
 cost levels and finds the lowest level present. The candidates are the
 eligible invalid ways if any, otherwise the eligible ways at that lowest
 level, which are exactly the ways that reach zero after the decrement. The
@@ -749,17 +749,36 @@ pick therefore needs no subtraction. The decrement is applied to the row
 (``cost_after``) only when no eligible way is invalid or at zero.
 
 The sort is done in stage C, on the row forwarded there and with the mask
-that D will use, and registered with the op. Stage C does not know yet which
-tags are uncorrectable. ``bw_repl`` in D therefore adds every eligible way
-that has turned invalid to the invalid candidates, which then win. D sorts
-again from its own row in two cases: the op one ahead wrote the same set, or
-the op's mask changed while the op was held in D. The victim is the first
+and the ways on that D will use, and registered with the op. Stage C does not
+know yet which tags are uncorrectable. ``bw_repl`` in D therefore adds every
+eligible way that has turned invalid to the invalid candidates, which then
+win. D sorts again from its own row in two cases: the op one ahead wrote the
+same set, or the op's mask or the ways on changed while the op was held in
+D. The victim is the first
 candidate at or after the start way, found by ``bw_pick_from``. No candidate
 means the op replays.
 
 Each slice registers ``cfg_t`` at its edge. Stage C reads the way masks
 before that register, because a mask read in C applies to the op's next
-cycle in D. The register block drives its stored registers without a
+cycle in D.
+
+The slice's ``way_power`` input carries three vectors from the way power
+controller, each a register there. Stage C reads ``eligible`` as it reads the
+way masks. D keeps its own register of it, which follows the input while the
+op is held, like the mask, and which feeds ``bw_repl`` as ``on``, so the
+decrement and the pick use the same ways. Stage T reads the tag RAM of a way
+only while ``lookup`` is set for it, and the op carries that vector to C and
+D. A way that was not read counts as invalid there, with no match and no
+syndrome, so it never hits, raises no tag error and is never in the scope of
+a maintenance op, whatever its state row holds. ``shutdown`` goes to the tag
+and data RAM wrappers of each way. The fill and correction writes and the
+data RAM accesses are not gated. No op reaches them for a way that is not
+looked up, and the bound checkers assert it.
+
+A set walk with the way filter (the drain of the leaving ways) has a way in
+scope when ``maint_cfg.ways`` names it. The filter is applied in stage C with
+the start way and the range compare, and every other set walk rule applies
+unchanged. The register block drives its stored registers without a
 register of its own, so a write still reaches stage D in the second cycle
 after the access phase.
 

@@ -893,8 +893,9 @@ Slice testbench
 ``dv/unit/tag_pipe`` drives ``bw_slice`` through its request and answer
 channels with a Python memory model. Its own reference applies every write in
 commit order and checks read data, write-back data and strobes, error bits,
-one answer per request, one MSHR per line, victims inside the mask and the
-commit order per line. It also checks the stash flag of every commit record,
+one answer per request, one MSHR per line, victims inside the mask and
+among the ways on in the cycle before the miss commits, and the commit order
+per line. It also checks the stash flag of every commit record,
 the cost that the fill of a stash's MSHR writes into the state row and one
 stash allocation event per stash miss. ``dv/unit/mshr`` checks the MSHR file,
 stash fields included, against a Python model for 20,000 random cycles at 16,
@@ -1037,6 +1038,62 @@ copy on the way to memory.
        every set commit with no replay and no tag error report. On the RTL
        before the way guards it failed on 10 ways, where the reads replayed
        until the cycle limit, and passed on 12 ways.
+
+The way power tests (``slice_power_tests.py``) drive the slice's
+``way_power`` input as the controller does, every way on unless a test says
+otherwise. With the victim check on, the reference restates the victim rule
+at every miss from the row in stage D and the masks and ways on of the cycle
+before the commit, and compares the victim and the costs that the miss
+writes. A watcher notes every request that reaches the tag or data RAM
+wrapper of a way that is shut down or not looked up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - victims_follow_the_ways_on
+     - On the small and odd builds, random traffic of three partitions while
+       the ways on change every 1 to 5 cycles and the masks now and then,
+       with answers refused 75% of the time so that misses wait in stage D.
+       Every miss follows the victim rule with the values of the cycle
+       before its commit, and at least one miss waited in D across a change.
+   * - woken_way_taken_first
+     - Two ways are off from reset. After four sets are full, one way wakes
+       with a correct tag of the next line of each set and an uncorrectable
+       row in its tag RAM. The next miss of each full set takes the woken way
+       without an eviction, and no tag error is reported. In a set with
+       invalid ways the misses take every invalid way, the second woken one
+       included, before any eviction.
+   * - line_in_way_not_looked_up
+     - A way that holds lines of two full sets stops being looked up while
+       its RAMs stay on. A read and a partial write of its lines miss and
+       take other ways, a one-bit and a two-bit error in its tags are never
+       reported, a clean set walk writes none of its lines back, and its RAM
+       wrappers see no request.
+   * - drain_of_leaving_ways
+     - On the small and odd builds, every set holds dirty and clean lines of
+       three partitions, four ways leave and a clean-invalidate set walk with
+       the way filter covers every set. It waits for a 400-cycle write miss
+       into a leaving way and for a self-fill, meets writes to lines of
+       leaving ways, and takes one op per further dirty way and partition
+       group. Afterwards the leaving ways hold no line, every dirty line of
+       them was written back with its data, and the other ways keep their
+       lines and dirty state.
+   * - power_cycle_under_traffic
+     - On the small and odd builds, six transitions in the controller's order
+       under random traffic: the ways on drop, the drain runs, the leaving
+       ways stop being looked up and shut down after the drain's write-backs,
+       and the joining ways are looked up and on 12 cycles after their RAMs
+       leave shutdown. No RAM request reaches a way that is shut down or not
+       looked up.
+   * - access_in_shutdown_is_flagged
+     - A way is shut down while it is still looked up, which the controller
+       never drives, and a read of its line reaches its tag RAM, or its data
+       RAM in stage M. The checker assertion (``a_tag_no_access_in_shutdown``
+       in ``bw_tag_pipe_chk``, ``a_no_access_in_shutdown`` in
+       ``bw_data_array_chk``) stops the simulator, and the test passes only
+       on that failure.
 
 Maintenance engine testbench
 ----------------------------
