@@ -163,6 +163,7 @@ module bw_tag_pipe_fv
       .valid       (repl_valid),
       .pending     (repl_pending),
       .mask        (repl_mask),
+      .on          ('1),
       .cost        (repl_cost),
       .early_ok    (repl_early_ok),
       .early_eligible(repl_early_eligible),

@@ -3,15 +3,16 @@
 module bw_repl_eligible #(
     parameter int unsigned NUM_WAYS = 16
 ) (
-    input  logic                 [NUM_WAYS-1:0] valid,
-    input  logic                 [NUM_WAYS-1:0] pending,
-    input  logic                 [NUM_WAYS-1:0] mask,
-    input  bw_pkg::cost_t        [NUM_WAYS-1:0] cost,
-    output logic                 [NUM_WAYS-1:0] eligible,
-    output logic                 [NUM_WAYS-1:0] eligible_invalid,
-    output logic                 [NUM_WAYS-1:0] candidates,
-    output bw_pkg::cost_t                       minimum,
-    output logic                                decrement
+    input  logic          [NUM_WAYS-1:0] valid,
+    input  logic          [NUM_WAYS-1:0] pending,
+    input  logic          [NUM_WAYS-1:0] mask,
+    input  logic          [NUM_WAYS-1:0] on,
+    input  bw_pkg::cost_t [NUM_WAYS-1:0] cost,
+    output logic          [NUM_WAYS-1:0] eligible,
+    output logic          [NUM_WAYS-1:0] eligible_invalid,
+    output logic          [NUM_WAYS-1:0] candidates,
+    output bw_pkg::cost_t                minimum,
+    output logic                         decrement
 );
 
   import bw_pkg::*;
@@ -23,7 +24,7 @@ module bw_repl_eligible #(
   logic use_invalid;
 
   // Sort eligible ways by state and cost
-  assign eligible = mask & ~pending;
+  assign eligible = mask & on & ~pending;
   assign eligible_invalid = eligible & ~valid;
   assign use_invalid = |eligible_invalid;
 

@@ -240,6 +240,7 @@ module bw_tag_pipe_lookup
       .valid           (c_valid_ways),
       .pending         (c_pending_ways),
       .mask            (c_mask),
+      .on              ('1),
       .cost            (c_cost),
       .eligible        (c_eligible),
       .eligible_invalid(c_eligible_invalid),
