@@ -48,8 +48,8 @@ Results
      - Bound
      - Result
      - Processor time (wall)
-   * - Victim inside the way mask and never pending, victim found whenever
-       an eligible way exists, same choice from the stage C sort
+   * - Victim inside the way mask, on and never pending, victim found
+       whenever an eligible way exists, same choice from the stage C sort
      - ``bw_repl`` (``repl_ways*``)
      - 8, 10, 12 and 16 ways
      - abc pdr
@@ -155,11 +155,20 @@ Properties and assumptions
 Victim choice
 ~~~~~~~~~~~~~
 
-The harness drives the row (valid, pending and cost vectors), the way mask
-and the ways with uncorrectable tags freely every cycle. Whenever a way is in
-the mask and not pending, ``found`` is set and the victim is such a way, below
-``NUM_WAYS``. The victim reports valid exactly when its way is valid. The LFSR
-runs from its reset seed, and the proof holds for every state it can reach.
+The harness drives the row (valid, pending and cost vectors), the way mask,
+the ways that are on (``on``) and the ways with uncorrectable tags freely
+every cycle. Whenever a way is in the mask, on and not pending, ``found`` is
+set and the victim is such a way, below ``NUM_WAYS`` (``a_victim_legal``,
+``a_victim_on``). The victim reports valid exactly when its way is valid. The
+LFSR runs from its reset seed, and the proof holds for every state it can
+reach.
+
+The harness assumes that at least one way of the mask is on. The register
+block refuses every write that would leave a partition's mask without a way
+that is on (interface specification, section "Way power-down", "Refused
+writes"). The properties do not depend on it: a copy of the harness without
+this assumption passed ``repl_ways8`` and ``repl_ways16`` in one run outside
+``make formal``.
 
 Stage C of the tag pipeline sorts the row one cycle ahead and passes the sort
 to ``bw_repl`` on the ``early_*`` inputs, with ``early_ok`` high when stage D
@@ -167,10 +176,11 @@ may use it. The harness drives these inputs as the pipeline does, which gives
 the following assumptions:
 
 - While ``early_ok`` is high, the sort is that of ``bw_repl_eligible`` over the
-  same pending bits, costs and mask that ``bw_repl`` sees, and over the valid
-  bits before the ways with uncorrectable tags are removed. The pipeline
-  lowers ``early_ok`` when the op one stage ahead writes the row of the set
-  (``d_forward``) and when the mask changes while the op waits in D
+  same pending bits, costs, mask and ways on that ``bw_repl`` sees, and over
+  the valid bits before the ways with uncorrectable tags are removed. The
+  pipeline lowers ``early_ok`` when the op one stage ahead writes the row of
+  the set (``d_forward``) and when the mask, which the slice takes together
+  with the ways that are on, changes while the op waits in D
   (``d_mask_changed``). In every other cycle the row and mask of D are the
   registered copies of those that stage C sorted, and stage D only clears
   valid bits of ways whose tags are uncorrectable.
@@ -310,7 +320,7 @@ Tag pipeline
 
 The harness runs ``bw_tag_pipe`` with its MSHR file, replay queue, tag and
 state arrays (behavioural, 2 sets) and ``bw_repl``, which takes the stage C
-sort from the pipeline as in the slice. It rebuilds the MSHR file
+sort from the pipeline as in the slice, with every way on. It rebuilds the MSHR file
 from the commit record: an outcome of miss or self-fill allocates the
 recorded MSHR for the recorded line, and a fill commit frees it. It checks
 that no two live MSHRs hold one line, that the fill buffer allocation and the
@@ -366,6 +376,14 @@ formal``.
    * - ``bw_repl``
      - an eligible way that turned invalid is not moved to the invalid
        candidates (``lost_valid`` tied to zero)
+     - ``repl_ways8``
+     - ``a_early_same``, at cycle 1
+   * - ``bw_repl_eligible``
+     - ways that are not on stay eligible
+     - ``repl_ways8``
+     - ``a_found`` and ``a_victim_on``, at cycle 1
+   * - ``bw_repl``
+     - the sort of stage D takes every way as on
      - ``repl_ways8``
      - ``a_early_same``, at cycle 1
    * - ``bw_rob_order``
@@ -424,8 +442,8 @@ Checkers in simulation
        ``a_release_live``
    * - Stash fields of a live MSHR unchanged after allocation
      - ``bw_mshr_chk``: ``a_stash_fixed``
-   * - Victim legality
-     - ``bw_repl_chk``: ``a_found``, ``a_victim_legal``, and
+   * - Victim legality, victim never a way that is not on
+     - ``bw_repl_chk``: ``a_found``, ``a_victim_legal``, ``a_victim_on``, and
        ``bw_tag_pipe_chk``: ``a_victim_legal``
    * - Same choice from the stage C sort as from the row of stage D
      - ``bw_repl_chk``: ``a_victim_rule`` and ``a_cost_after``, which restate

@@ -9,6 +9,7 @@ module bw_repl_chk #(
     input logic [NUM_WAYS-1:0] valid,
     input logic [NUM_WAYS-1:0] pending,
     input logic [NUM_WAYS-1:0] mask,
+    input logic [NUM_WAYS-1:0] on,
     input bw_pkg::cost_t [NUM_WAYS-1:0] cost,
     input logic advance,
     input logic found,
@@ -51,7 +52,7 @@ module bw_repl_chk #(
   logic [PICK_W-1:0] victim_index;
   logic unused_victim;
 
-  assign eligible = mask & ~pending;
+  assign eligible = mask & on & ~pending;
   assign start = lfsr_start_way(lfsr, NUM_WAYS);
   assign victim_index = victim[PICK_W-1:0];
   assign unused_victim = ^victim;
@@ -93,7 +94,7 @@ module bw_repl_chk #(
   // no miss, and on a four-state simulator such a row may be unknown. A miss decided from an
   // unknown row shows as an unknown outcome in the commit record, which the testbench refuses.
   logic row_known;
-  assign row_known = !$isunknown({valid, pending, mask, cost});
+  assign row_known = !$isunknown({valid, pending, mask, on, cost});
 
   // Victim rule
   a_found :
@@ -102,6 +103,9 @@ module bw_repl_chk #(
   a_victim_legal :
   assert property (@(posedge clk) disable iff (checks_off)
       row_known && found |-> 32'(victim) < NUM_WAYS && mask[victim_index] && !pending[victim_index]);
+
+  a_victim_on :
+  assert property (@(posedge clk) disable iff (checks_off) row_known && found |-> on[victim_index]);
 
   a_victim_rule :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -147,6 +151,7 @@ bind bw_repl bw_repl_chk #(
     .valid       (valid),
     .pending     (pending),
     .mask        (mask),
+    .on          (on),
     .cost        (cost),
     .advance     (advance),
     .found       (found),

@@ -11,6 +11,7 @@ module bw_repl_fv
     input logic [NUM_WAYS-1:0] uncorrectable,
     input logic [NUM_WAYS-1:0] pending,
     input logic [NUM_WAYS-1:0] mask,
+    input logic [NUM_WAYS-1:0] on,
     input cost_t [NUM_WAYS-1:0] cost,
     input logic early_ok,
     input logic [NUM_WAYS-1:0] stale_eligible,
@@ -46,13 +47,14 @@ module bw_repl_fv
   assign valid = row_valid & ~uncorrectable;
 
   // Sort the row as stage C does. When the pipeline reports the sort usable, stage C saw the
-  // same row and mask, before the tag check removed any way.
+  // same row, mask and ways on, before the tag check removed any way.
   bw_repl_eligible #(
       .NUM_WAYS(NUM_WAYS)
   ) u_stage_c (
       .valid           (row_valid),
       .pending         (pending),
       .mask            (mask),
+      .on              (on),
       .cost            (cost),
       .eligible        (sort_eligible),
       .eligible_invalid(sort_invalid),
@@ -76,6 +78,7 @@ module bw_repl_fv
       .valid           (valid),
       .pending         (pending),
       .mask            (mask),
+      .on              (on),
       .cost            (cost),
       .early_ok        (early_ok),
       .early_eligible  (early_eligible),
@@ -108,6 +111,7 @@ module bw_repl_fv
       .valid           (valid),
       .pending         (pending),
       .mask            (mask),
+      .on              (on),
       .cost            (cost),
       .early_ok        (1'b0),
       .early_eligible  (stale_eligible),
@@ -130,19 +134,22 @@ module bw_repl_fv
     started_q <= 1'b1;
   end
 
+  // Keep a way that is on in the mask, as the register block's refusals do
   always_comb begin
     if (!started_q) begin
       assume (!rst_n);
     end
+    assume ((mask & on) != '0);
   end
 
   // Properties
   always_comb begin
     if (started_q && rst_n) begin
-      a_found : assert (found == |(mask & ~pending));
+      a_found : assert (found == |(mask & on & ~pending));
       if (found) begin
         a_victim_legal : assert (32'(victim) < NUM_WAYS && mask[victim_index] &&
                                  !pending[victim_index]);
+        a_victim_on : assert (on[victim_index]);
         a_victim_valid : assert (victim_valid == valid[victim_index]);
       end
       a_early_same : assert (found == late_found && victim == late_victim &&
