@@ -31,6 +31,12 @@ module bw_ram_1rw #(
 `endif
   localparam bit MAPPED = USE_MACROS && DEPTH * WIDTH > MACRO_MIN_BITS;
 
+  logic enable;
+  logic [WIDTH-1:0] read_data;
+
+  // Hold the chip enable low while shut down
+  assign enable = req && !shutdown;
+
   if (MAPPED) begin : g_macro
 `ifdef BW_ASAP7_MACROS
     bw_ram_1rw_asap7 #(
@@ -38,31 +44,26 @@ module bw_ram_1rw #(
         .WIDTH (WIDTH),
         .GROUPS(GROUPS)
     ) u_asap7 (
-        .clk     (clk),
-        .shutdown(shutdown),
-        .req     (req),
-        .we      (we),
-        .wmask   (wmask),
-        .addr    (addr),
-        .wdata   (wdata),
-        .rdata   (rdata)
+        .clk  (clk),
+        .req  (enable),
+        .we   (we),
+        .wmask(wmask),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(read_data)
     );
 `endif
   end else begin : g_array
     logic [WIDTH-1:0] memory[DEPTH];
     logic [WIDTH-1:0] read_q;
     logic shutdown_q;
-    logic enable;
-
-    // Hold the array off while shut down
-    assign enable = req && !shutdown;
 
     always_ff @(posedge clk) begin
       shutdown_q <= shutdown;
     end
 
-    // Write enabled groups. The contents are lost when the supply is switched off, so the model
-    // fills the array with unknown values as shutdown rises.
+    // Write enabled groups. A switched-off RAM loses its contents, so the array is filled with
+    // unknown values as shutdown rises.
     always_ff @(posedge clk) begin
       if (shutdown && !shutdown_q) begin
         for (int unsigned row = 0; row < DEPTH; row++) begin
@@ -78,15 +79,20 @@ module bw_ram_1rw #(
     end
 
     // Read, held until the next read. The compare keeps a read inside a memory whose depth is not
-    // a power of two.
+    // a power of two. The held read is lost with the supply as well.
     always_ff @(posedge clk) begin
-      if (enable && !we) begin
+      if (shutdown && !shutdown_q) begin
+        read_q <= 'x;
+      end else if (enable && !we) begin
         read_q <= 32'(addr) < DEPTH ? memory[addr] : '0;
       end
     end
-
-    // Clamp the read data while shut down
-    assign rdata = shutdown ? '0 : read_q;
+    assign read_data = read_q;
   end
+
+  // Clamp the read data while shut down. The clamp stays out of the macro tiling, which synthesis
+  // keeps whole in the layout build, so that it merges with the parent's way select and adds no
+  // gate to the read path.
+  assign rdata = shutdown ? '0 : read_data;
 
 endmodule

@@ -6,7 +6,6 @@ module bw_ram_1rw_asap7 #(
     parameter int unsigned GROUPS = 1
 ) (
     input  logic                     clk,
-    input  logic                     shutdown,
     input  logic                     req,
     input  logic                     we,
     input  logic [       GROUPS-1:0] wmask,
@@ -30,11 +29,6 @@ module bw_ram_1rw_asap7 #(
   logic [ROWS-1:0] row_select;
   logic [ROWS-1:0][GROUPS-1:0][PADDED_W-1:0] read_words;
   logic [ROW_W-1:0] read_row;
-  logic [WIDTH-1:0] read_data;
-  logic enable_all;
-
-  // Hold every chip enable low while shut down
-  assign enable_all = req && !shutdown;
 
   // Split the address into macro row and macro address
   if (ROWS > 1) begin : g_rows
@@ -49,7 +43,7 @@ module bw_ram_1rw_asap7 #(
 
     // Remember which row the last read used
     always_ff @(posedge clk) begin
-      if (enable_all && !we) begin
+      if (req && !we) begin
         read_row_q <= row;
       end
     end
@@ -67,7 +61,7 @@ module bw_ram_1rw_asap7 #(
       logic enable;
 
       assign write_word = PADDED_W'(wdata[g*GROUP_W+:GROUP_W]);
-      assign enable = enable_all && row_select[r] && (!we || wmask[g]);
+      assign enable = req && row_select[r] && (!we || wmask[g]);
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
         bw_asap7_ram_tile #(
@@ -86,11 +80,7 @@ module bw_ram_1rw_asap7 #(
 
   // Select the row of the last read
   for (genvar g = 0; g < GROUPS; g++) begin : g_read
-    assign read_data[g*GROUP_W+:GROUP_W] = 32'(read_row) < ROWS ?
-        read_words[read_row][g][GROUP_W-1:0] : '0;
+    assign rdata[g*GROUP_W+:GROUP_W] = 32'(read_row) < ROWS ? read_words[read_row][g][GROUP_W-1:0] : '0;
   end
-
-  // Clamp the macro outputs while shut down, because a switched-off macro drives no level
-  assign rdata = shutdown ? '0 : read_data;
 
 endmodule
