@@ -7,6 +7,7 @@ checkers/bw_fill_buf_chk.sv
 checkers/bw_ingress_chk.sv
 checkers/bw_maint_chk.sv
 checkers/bw_mshr_chk.sv
+checkers/bw_ram_1rw_chk.sv
 checkers/bw_regs_chk.sv
 checkers/bw_repl_chk.sv
 checkers/bw_replay_q_chk.sv

@@ -6,6 +6,7 @@ module bw_data_array_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [NUM_WAYS-1:0] shutdown,
     input logic req,
     input logic write,
     input logic [15:0] set,
@@ -53,17 +54,25 @@ module bw_data_array_chk #(
   a_write_words :
   assert property (@(posedge clk) disable iff (checks_off) req && write |-> word_en != '0);
 
+  // A way whose RAM is shut down takes no access
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
+    a_no_access_in_shutdown :
+    assert property (@(posedge clk) disable iff (checks_off)
+        req && way == WAY_W'(w) |-> !shutdown[w]);
+  end
+
 endmodule
 
 bind bw_data_array bw_data_array_chk #(
     .NUM_SETS(NUM_SETS),
     .NUM_WAYS(NUM_WAYS)
 ) u_bw_data_array_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .req          (data.req),
-    .write        (data.write),
-    .set          (data.set),
-    .way          (data.way),
-    .word_en      (data.word_en)
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .shutdown(shutdown),
+    .req     (data.req),
+    .write   (data.write),
+    .set     (data.set),
+    .way     (data.way),
+    .word_en (data.word_en)
 );
