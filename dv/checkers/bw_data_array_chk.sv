@@ -6,12 +6,12 @@ module bw_data_array_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [NUM_WAYS-1:0] shutdown,
     input logic req,
     input logic write,
     input logic [15:0] set,
     input logic [bw_pkg::WAY_W-1:0] way,
-    input bw_pkg::word_mask_t word_en,
-    input logic [NUM_WAYS-1:0] shutdown
+    input bw_pkg::word_mask_t word_en
 );
 
   import bw_pkg::*;
@@ -54,15 +54,12 @@ module bw_data_array_chk #(
   a_write_words :
   assert property (@(posedge clk) disable iff (checks_off) req && write |-> word_en != '0);
 
-  // Reach no way whose RAM is shut down
-  localparam int unsigned WAY_IDX_W = NUM_WAYS > 1 ? $clog2(NUM_WAYS) : 1;
-
-  logic [WAY_IDX_W-1:0] way_index;
-  assign way_index = way[WAY_IDX_W-1:0];
-
-  a_no_access_in_shutdown :
-  assert property (@(posedge clk) disable iff (checks_off)
-      req && 32'(way) < NUM_WAYS |-> !shutdown[way_index]);
+  // A way whose RAM is shut down takes no access
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
+    a_no_access_in_shutdown :
+    assert property (@(posedge clk) disable iff (checks_off)
+        req && way == WAY_W'(w) |-> !shutdown[w]);
+  end
 
 endmodule
 
@@ -70,12 +67,12 @@ bind bw_data_array bw_data_array_chk #(
     .NUM_SETS(NUM_SETS),
     .NUM_WAYS(NUM_WAYS)
 ) u_bw_data_array_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .req          (data.req),
-    .write        (data.write),
-    .set          (data.set),
-    .way          (data.way),
-    .word_en      (data.word_en),
-    .shutdown     (shutdown)
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .shutdown(shutdown),
+    .req     (data.req),
+    .write   (data.write),
+    .set     (data.set),
+    .way     (data.way),
+    .word_en (data.word_en)
 );
