@@ -243,7 +243,10 @@ module bw_llc_tb
 
     input logic [NUM_CORES-1:0][CNT_W-1:0] core_issued_count,
 
-    output logic irq
+    output logic irq,
+
+    output logic [NUM_WAYS-1:0] way_power_req,
+    input  logic [NUM_WAYS-1:0] way_power_ack
 );
 
   // Slave port vectors
@@ -491,7 +494,9 @@ module bw_llc_tb
       .pready(pready),
       .pslverr(pslverr),
       .core_issued_count(core_issued_count),
-      .irq(irq)
+      .irq(irq),
+      .way_power_req(way_power_req),
+      .way_power_ack(way_power_ack)
   );
 
 endmodule
