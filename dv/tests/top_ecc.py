@@ -99,7 +99,7 @@ class Injector:
         return self._lookup(s).u_tags.g_way[way].u_ram.g_array.memory[set_index]
 
     def data_row(self, s, set_index, way):
-        return self._slice(s).u_data.u_ram.g_array.memory[set_index * self.build.ways + way]
+        return self._slice(s).u_data.g_way[way].u_ram.g_array.memory[set_index]
 
     def tag_syndrome(self, bits):
         width = self.tag_code.data_width

@@ -68,8 +68,7 @@ class RamInjector:
         return syndrome
 
     def flip_data(self, slice_index, set_index, way, flips):
-        row = set_index * self.env.build.ways + way
-        memory = self.slice_unit(slice_index).u_data.u_ram.g_array.memory[row]
+        memory = self.slice_unit(slice_index).u_data.g_way[way].u_ram.g_array.memory[set_index]
         self.flip(memory, [WORD_CODE_W * word + bit for word, bits in flips for bit in bits])
 
 

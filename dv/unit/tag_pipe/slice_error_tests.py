@@ -71,7 +71,7 @@ def flip_tag_bits(dut, set_index, way, bits):
 
 
 def data_row(dut, env, set_index, way):
-    return dut.u_slice.u_data.u_ram.g_array.memory[set_index * env.num_ways + way]
+    return dut.u_slice.u_data.g_way[way].u_ram.g_array.memory[set_index]
 
 
 def flip_data_bits(dut, env, set_index, way, flips):

@@ -442,8 +442,7 @@ async def replay_live_mshr(dut):
 
 
 def flip_data_bits(dut, env, set_index, way, flips):
-    index = set_index * env.num_ways + way
-    memory = dut.u_slice.u_data.u_ram.g_array.memory[index]
+    memory = dut.u_slice.u_data.g_way[way].u_ram.g_array.memory[set_index]
     value = int(memory.value)
     for word, bits in flips:
         for bit in bits:
