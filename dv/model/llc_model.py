@@ -48,6 +48,7 @@ from model_defs import (
     words_touched,
 )
 from model_ecc import EccModel
+from model_power import WayPowerModel
 
 
 class ModelError(AssertionError):
@@ -205,6 +206,7 @@ class Decision:
     victim_line: int = None
     decrement: int = 0
     wb_entry: WriteBack = None
+    eligible: list = None
 
 
 class LineLives:
@@ -414,8 +416,9 @@ class SliceModel:
                 return Decision(OUT_SELF_FILL, src=SRC_SELF, way=hit)
             return Decision(OUT_HIT, way=hit)
 
-        # Find the eligible ways
+        # Find the eligible ways, among those on in the cycle before the commit
         mask = self.config.way_mask[request.part] if request.part < len(self.config.way_mask) else 0
+        mask &= self.model.power.eligible(cycle - 1)
         eligible = [number for number in range(self.build.ways) if mask >> number & 1 and not ways[number].pending]
         if not eligible:
             return Decision(OUT_REPLAY, reason="no eligible way")
@@ -451,6 +454,7 @@ class SliceModel:
             victim_line=victim_way.line if victim_way.valid else None,
             decrement=decrement,
             wb_entry=entry,
+            eligible=eligible,
         )
 
     # Apply a decision
@@ -512,10 +516,8 @@ class SliceModel:
 
         # Age the eligible ways, evict and allocate
         if decision.decrement:
-            mask = self.config.way_mask[request.part]
-            for number, way in enumerate(ways):
-                if mask >> number & 1 and not way.pending:
-                    way.cost -= decision.decrement
+            for number in decision.eligible:
+                ways[number].cost -= decision.decrement
         victim = ways[decision.way]
         set_index = self.set_of(request.line)
         self.set_allocations[set_index] += 1
@@ -724,6 +726,7 @@ class LlcModel:
         self.evictions = [[] for _ in range(self.build.slices)]
         self.slices = [SliceModel(index, self) for index in range(self.build.slices)]
         self.ecc = EccModel(self)
+        self.power = WayPowerModel(self)
 
     def home(self, line):
         return home_slice(line, self.build.slices)

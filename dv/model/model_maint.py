@@ -25,7 +25,9 @@ OP_NAMES = {OP_CLEAN: "clean", OP_INVALIDATE: "invalidate", OP_CLEAN_INVALIDATE:
 SCOPE_RANGE = 0
 SCOPE_PART = 1
 SCOPE_ALL = 2
-SCOPE_NAMES = {SCOPE_RANGE: "range", SCOPE_PART: "partition", SCOPE_ALL: "all"}
+# The drain of a way power transition, which software cannot start
+SCOPE_WAYS = 3
+SCOPE_NAMES = {SCOPE_RANGE: "range", SCOPE_PART: "partition", SCOPE_ALL: "all", SCOPE_WAYS: "leaving ways"}
 
 SRC_LINE_OP = 0
 SRC_SET_OP = 1
@@ -93,10 +95,11 @@ class MaintDecision:
 
 
 class Operation:
-    def __init__(self, build, home, op, scope, part, first, last, cycle):
+    def __init__(self, build, home, op, scope, part, first, last, cycle, ways=0):
         self.op = op
         self.scope = scope
         self.part = part
+        self.ways = ways
         self.first = first
         self.last = last
         self.start_cycle = cycle
@@ -116,6 +119,8 @@ class Operation:
         text = f"{OP_NAMES.get(self.op, self.op)} of {SCOPE_NAMES.get(self.scope, self.scope)}"
         if self.scope == SCOPE_PART:
             text += f" {self.part}"
+        if self.scope == SCOPE_WAYS:
+            text += f" {[way for way in range(self.ways.bit_length()) if self.ways >> way & 1]}"
         if self.scope == SCOPE_RANGE:
             text += f" lines {self.first:#x}..{self.last:#x}"
         text += " as line ops" if self.line_ops else " as a set walk"
@@ -134,17 +139,19 @@ class Operation:
             return []
         return sorted(self.expected_keys() - self.closed)
 
-    def in_scope(self, way):
+    def in_scope(self, way, number=None):
         if not way.valid:
             return False
         if self.scope == SCOPE_ALL:
             return True
         if self.scope == SCOPE_PART:
             return way.part == self.part
+        if self.scope == SCOPE_WAYS:
+            return bool(self.ways >> number & 1)
         return self.first <= way.line <= self.last
 
-    def to_act(self, way):
-        return self.in_scope(way) and (self.op != OP_CLEAN or way.dirty)
+    def to_act(self, way, number=None):
+        return self.in_scope(way, number) and (self.op != OP_CLEAN or way.dirty)
 
 
 class MaintModel:
@@ -161,6 +168,8 @@ class MaintModel:
         self.values = {REG_MAINT_CMD: 0, REG_MAINT_ADDR_LO: 0, REG_MAINT_ADDR_HI: 0, REG_MAINT_END_LO: 0,
                        REG_MAINT_END_HI: 0}
         self.operation = None
+        self.drain = None
+        self.drains = []
         self.history = []
         self.done_bit = False
         self.done_clear_cycle = None
@@ -229,6 +238,7 @@ class MaintModel:
         first, last = self._bounds()
         refused = op == 0 or scope == 3 or (scope == SCOPE_PART and part >= self.build.parts)
         refused = refused or (scope == SCOPE_RANGE and last < first)
+        refused = refused or self.model.power.busy(cycle - 1)
         if not refused:
             walk = max(self.build.sets, self.build.hist_entries // 32)
             if cycle - self.board.release_cycle < walk:
@@ -260,6 +270,22 @@ class MaintModel:
                 self.board.log(f"maintenance: {self.operation.describe()}")
         return refused
 
+    def start_drain(self, ways, cycle):
+        """Start the drain of a way power transition: a clean-invalidate set walk of ``ways``."""
+        drain = Operation(self.build, self.model.home, OP_CLEAN_INVALIDATE, SCOPE_WAYS, 0, 0, 0, cycle, ways)
+        self.drain = drain
+        self.drains.append(drain)
+        self.board.stats["drains_started"] += 1
+        if self.board.log:
+            self.board.log(f"drain: {drain.describe()}")
+        return drain
+
+    def running(self):
+        """The operation that owns maintenance commits now: a drain that is not done, else the software one."""
+        if self.drain is not None and self.drain.done_cycle is None:
+            return self.drain
+        return self.operation
+
     def _bounds(self):
         mask = (1 << LINE_ADDR_BITS) - 1
         first = (self.values[REG_MAINT_ADDR_LO] | self.values[REG_MAINT_ADDR_HI] << 32) >> 6
@@ -288,7 +314,7 @@ class MaintModel:
     def commit(self, cycle, slice_index, record):
         board = self.board
         board.stats["commit_maint_" + OUTCOME_NAMES.get(record.outcome, "other")] += 1
-        operation = self.operation
+        operation = self.running()
         where = f"slice {slice_index} maintenance op {record.describe()}"
         if record.outcome not in (OUT_MAINT, OUT_REPLAY) or record.kind != 3:
             board._error(cycle, "maintenance commit with the wrong kind or outcome", where,
@@ -434,7 +460,7 @@ class MaintModel:
             return MaintDecision(True, f"pending ways {pending}")
         decision = MaintDecision()
         decision.ways = ways
-        acting = [number for number, way in enumerate(ways) if number >= start_way and operation.to_act(way)]
+        acting = [number for number, way in enumerate(ways) if number >= start_way and operation.to_act(way, number)]
         if not acting:
             return decision
         lead = acting[0]
@@ -454,7 +480,7 @@ class MaintModel:
             decision.way = decision.write_back
             decision.evict = 1
         changed = set(decision.clean) | set(decision.invalidate)
-        decision.again = any(operation.to_act(way) for number, way in enumerate(ways)
+        decision.again = any(operation.to_act(way, number) for number, way in enumerate(ways)
                              if number > lead and number not in changed)
         return decision
 
@@ -506,6 +532,10 @@ class MaintModel:
                       f"replays, {len(operation.write_backs)} write-backs, last op in cycle {operation.last_commit}")
 
     def finish(self, cycle):
+        drain = self.drain
+        if drain is not None and drain.done_cycle is None and drain.missing():
+            self.board._error(cycle, "drain never done", drain.describe(), "every op of the drain",
+                              f"{len(drain.missing())} ops not finished")
         operation = self.operation
         if operation is not None and operation.done_cycle is None:
             missing = operation.missing()

@@ -63,7 +63,7 @@ REG_STASH_CNT_BASE = 0x1200
 STASH_CNT_STRIDE = 8
 ID_VALUE = 0x42574C43
 PART_MAP_PER_REG = 8
-IRQ_BITS = 0x1F
+IRQ_BITS = 0x3F
 MAINT_CMD_FIELDS = 0x0F33
 MAINT_LO_FIELDS = 0xFFFF_FFC0
 MAINT_HI_FIELDS = 0x0000_FFFF
@@ -175,12 +175,14 @@ class RegisterFile:
     def read_error(self, addr):
         return self.block(addr) == "unmapped"
 
-    def write(self, addr, data, strb=0xF):
+    def write(self, addr, data, strb=0xF, stable_ways=None):
         """Return (refused, changes) for an APB write.
 
         changes maps Config field names to their new values, for the model
         to apply when the write takes effect. Writes to status registers are
-        accepted and not modelled.
+        accepted and not modelled. stable_ways is the set of ways that are on
+        and not draining in the setup phase (every way when None), which a
+        way mask must meet.
         """
         block = self.block(addr)
         if block in ("read-only", "slice", "counter", "unmapped"):
@@ -233,7 +235,8 @@ class RegisterFile:
         elif REG_WAY_MASK_BASE <= addr < REG_PART_MAP_BASE:
             part = (addr - REG_WAY_MASK_BASE) // 4
             value &= (1 << self.build.ways) - 1
-            if part >= self.build.parts or value == 0:
+            stable = (1 << self.build.ways) - 1 if stable_ways is None else stable_ways
+            if part >= self.build.parts or not value & stable:
                 return True, {}
             changes["way_mask"] = (part, value)
         else:

@@ -7,6 +7,14 @@ from collections import defaultdict, deque
 from llc_model import LlcModel, ModelError
 from model_bursts import burst_shape
 from model_maint import MaintModel
+from model_power import (
+    ALL_BITS,
+    INIT_WAYS_ON,
+    REG_IRQ_ENABLE,
+    REG_IRQ_STATUS,
+    REG_WAY_ENABLE,
+    REG_WAY_MASK_BASE,
+)
 from model_defs import (
     BURST_INCR,
     FK_TRAIN,
@@ -236,6 +244,7 @@ class Scoreboard:
         self.errors = []
         # A test that sends unexpected memory responses on purpose sets this
         self.expect_strays = False
+        self.last_ack = None
         self._reset_state()
 
     def _reset_state(self):
@@ -265,6 +274,7 @@ class Scoreboard:
         self.init_seen = False
         self.release_cycle = -(1 << 62)
         self.maint = MaintModel(self)
+        self.model.power.report = self._error
 
     # Error reporting
 
@@ -291,6 +301,8 @@ class Scoreboard:
             return
         cycle = self.cycle
         self.model.advance(cycle)
+        # Commits of this cycle see the way states of the cycle before
+        self.model.power.advance(cycle - 1)
         queue = sorted(self.queue, key=lambda item: (item[0], item[1]))
         self.queue = []
         for _, _, handler, arguments in queue:
@@ -330,7 +342,31 @@ class Scoreboard:
         self.queue = []
         self._reset_state()
         self.release_cycle = cycle
+        self.model.power.start_reset(self.last_ack, start=cycle + 1)
         self.stats["resets"] += 1
+
+    @property
+    def power(self):
+        """The way power model of the current reset (see model_power.WayPowerModel)."""
+        return self.model.power
+
+    def pins(self, cycle, way_power_req=None, way_power_ack=None, irq=None):
+        """Give the way power pins and irq of ``cycle``.
+
+        way_power_ack is the value the testbench drove in ``cycle``, which the
+        model takes as stimulus (the synchronized power-good of cycle
+        ``c`` is the value driven in cycle ``c - 2``). way_power_req and irq
+        are the values the design showed in ``cycle``, and the scoreboard
+        compares them once it has reached that cycle: the request in every
+        cycle from cycle 1 after reset, irq in cycles whose IRQ_ENABLE has no
+        bit but bit 5. Call it once per cycle, from cycle -1 (the last cycle
+        of reset) on, before the model needs the acks of that cycle, that is
+        within one cycle. A test without these pins leaves the acks high,
+        as they are through a reset with every way on.
+        """
+        if way_power_ack is not None:
+            self.last_ack = way_power_ack
+        self.model.power.record_pins(cycle, way_power_req, way_power_ack, irq)
 
     def issued(self, cycle, counts):
         """Give the issued counts registered in ``cycle``.
@@ -373,16 +409,82 @@ class Scoreboard:
         if self.maint.owns(addr):
             self.stats["reg_writes"] += 1
             return self.maint.reg_write(cycle, addr, data, strb, pslverr)
-        refused, changes = self.registers.write(addr, data, strb)
+        power = self.model.power
+        if power.owns(addr):
+            self.stats["reg_writes"] += 1
+            return self._power_write(cycle, addr, data, strb, pslverr)
+        stable = power.stable_ways(cycle - 1) if REG_WAY_MASK_BASE <= addr < REG_WAY_MASK_BASE + 64 else None
+        refused, changes = self.registers.write(addr, data, strb, stable_ways=stable)
         if not refused:
             self.model.ecc.flush(cycle + 1)
             self.model.ecc.register_write(addr, data & byte_mask_bits(strb), cycle)
+            if addr == REG_IRQ_STATUS:
+                power.irq_status_write(cycle, data, strb)
+            elif addr == REG_IRQ_ENABLE:
+                power.irq_enable_write(cycle, self.registers.values[REG_IRQ_ENABLE])
         if changes:
             self.model.schedule(cycle + 2, 1, self.model.set_config, changes)
         self.stats["reg_writes"] += 1
         return refused
 
+    def _power_write(self, cycle, addr, data, strb, pslverr):
+        power = self.model.power
+        masks = [self.registers.values[REG_WAY_MASK_BASE + 4 * part] for part in range(self.build.parts)]
+        count = len(power.transitions)
+        refused = power.write(cycle, addr, data, strb, maint_busy=self.maint.busy_state(cycle - 1),
+                              init_done=self._init_done(cycle - 1), masks=masks, pslverr=pslverr)
+        if addr == REG_WAY_ENABLE and refused:
+            self.stats["way_enable_refused"] += 1
+        if len(power.transitions) > count:
+            transition = power.transitions[-1]
+            self.stats["way_transitions"] += 1
+            if self.log:
+                self.log(f"way power: {transition.describe()}")
+            if transition.leaving:
+                transition.drain = self.maint.start_drain(transition.leaving, transition.start)
+        return refused
+
+    def _init_done(self, cycle):
+        """INIT_STATUS bit 0 in ``cycle``: True, False, or None when the model cannot tell."""
+        walk = max(self.build.sets, self.build.hist_entries // 32)
+        if cycle - self.release_cycle < walk:
+            return False
+        self.model.power.advance(cycle)
+        ways_on = self.model.power.all_on_cycle
+        if ways_on is None or cycle <= ways_on:
+            return False
+        return True if self.init_seen else None
+
     def reg_read(self, cycle, addr):
+        """Return the expected PRDATA of an APB read, or None.
+
+        Same as ``reg_read_bits`` for a register whose every bit the model
+        predicts, None otherwise.
+        """
+        value, mask = self.reg_read_bits(cycle, addr)
+        return value if mask == ALL_BITS else None
+
+    def reg_read_bits(self, cycle, addr):
+        """Return the expected PRDATA of an APB read as (value, mask of the predicted bits).
+
+        IRQ_STATUS is predicted in bit 5 alone, and INIT_STATUS in bit 1
+        until the first request was accepted or bit 0 was seen. The way power
+        registers return the values of the setup-phase cycle. Other registers
+        are predicted whole or not at all, as ``reg_read_value`` says.
+        """
+        power = self.model.power
+        if power.owns(addr) or addr == REG_IRQ_STATUS:
+            self._catch_up(cycle)
+            self.stats["reg_reads"] += 1
+            return power.read(cycle, addr)
+        if addr == REG_INIT_STATUS and not self.init_seen:
+            self._catch_up(cycle)
+            self.stats["reg_reads"] += 1
+            return power.read(cycle, addr)
+        value = self.reg_read_value(cycle, addr)
+        return (0, 0) if value is None else (value, ALL_BITS)
+
+    def reg_read_value(self, cycle, addr):
         """Return the expected PRDATA of an APB read, or None.
 
         cycle: the access-phase cycle. None means the value is not
@@ -419,7 +521,7 @@ class Scoreboard:
         if not self.init_seen:
             return None
         if addr == REG_INIT_STATUS:
-            return 1 | ((1 << self.build.slices) - 1) << 8
+            return 1 | INIT_WAYS_ON | ((1 << self.build.slices) - 1) << 8
         slice_index = (addr - REG_SLICE_STATUS_BASE) // 4
         if slice_index >= self.build.slices:
             return 0
@@ -433,7 +535,7 @@ class Scoreboard:
         Unmapped and unaligned offsets answer PSLVERR.
         """
         self._catch_up(cycle)
-        if self.maint.owns(addr):
+        if self.maint.owns(addr) or self.model.power.owns(addr):
             return False
         return self.registers.read_error(addr)
 
@@ -704,11 +806,55 @@ class Scoreboard:
             if self.mem_early_w[slice_model.index]:
                 self._error(cycle, "memory W beats without AW", f"slice {slice_model.index}", "none", f"{len(self.mem_early_w[slice_model.index])} beats")
         self.maint.finish(cycle)
+        self._finish_power(cycle)
         if self.log:
             self.log(self.report())
         if self.errors:
             raise ScoreboardError(f"{len(self.errors)} scoreboard errors, first:\n{self.errors[0]}")
         return self.stats
+
+    def _finish_power(self, cycle):
+        power = self.model.power
+        last = max((entry[0] for entry in power.pins), default=cycle)
+        power.advance(max(cycle, last))
+        transition = power.current
+        if transition is not None and self.log:
+            waiting = [way for way, state in enumerate(power.now.states) if state in (1, 2)]
+            self.log(f"way power: transition still busy at the end, ways {waiting} waiting: {transition.describe()}")
+
+    def drained_lines(self):
+        """Lines that a drain wrote back since the last reset."""
+        return sorted({line for drain in self.maint.drains for _, line, _, _, _ in drain.write_backs})
+
+    def check_memory(self, read_line, lines=None):
+        """Compare memory with the model's newest write-back of each line and return the lines compared.
+
+        read_line(line) returns the 64 bytes that memory holds. Poisoned
+        words, which memory keeps as they were, are skipped, and so is a
+        line that is dirty in the cache now, whose data a read returns.
+        Call it only while no write-back is in flight.
+        """
+        expected = self.maint.expected_memory()
+        compared = []
+        for line in expected if lines is None else lines:
+            if line not in expected:
+                continue
+            slice_model = self.model.slices[self.model.home(line)]
+            number = slice_model.find_way(line)
+            if number is not None and slice_model.set_ways(line)[number].dirty:
+                continue
+            data, poison = expected[line]
+            want = data.to_bytes(LINE_BYTES, "little")
+            seen = bytes(read_line(line))
+            for word in range(8):
+                if poison >> word & 1:
+                    continue
+                if seen[8 * word:8 * word + 8] != want[8 * word:8 * word + 8]:
+                    self._error(self.cycle, "memory lost a written-back line", f"line {line:#x} word {word}",
+                                want[8 * word:8 * word + 8].hex(), seen[8 * word:8 * word + 8].hex())
+                    break
+            compared.append(line)
+        return compared
 
     def report(self):
         """Return a short multi-line summary of counts and errors."""
@@ -723,10 +869,18 @@ class Scoreboard:
     # Handlers for slave ports
 
     def _on_accept(self, cycle, write, port, id, addr, length, size, burst, user):
-        walk = max(self.build.sets, self.build.hist_entries // 32)
-        if cycle - self.release_cycle < walk:
+        # The ports open once the reset walk is done and every way has woken
+        first = self.release_cycle + max(self.build.sets, self.build.hist_entries // 32) + 3
+        power = self.model.power
+        power.advance(cycle - 1)
+        ways_on = power.all_on_cycle
+        if ways_on is not None:
+            first = max(first, ways_on + 2)
+        if cycle < first or ways_on is None:
             channel = "AW" if write else "AR"
-            self._error(cycle, f"{channel} accepted during initialization", f"port {port} addr {addr:#x}", f"no acceptance before cycle {self.release_cycle + walk}", "accepted")
+            wake = f"every way on in cycle {ways_on}" if ways_on is not None else "a way still waking"
+            self._error(cycle, f"{channel} accepted during initialization", f"port {port} addr {addr:#x}, {wake}",
+                        f"no acceptance before cycle {first}", "accepted")
         self.init_seen = True
         counter = self.write_seq if write else self.read_seq
         request = Request(port, write, counter[port], id, addr, length, size, burst, user, cycle)

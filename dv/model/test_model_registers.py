@@ -105,7 +105,7 @@ def test_status_readback_after_initialization():
     scoreboard.issued(5, [0] * 32)
     scoreboard.ar_accepted(5, 0, 1, 0x1000, 0, 5, 1, 0)
     scoreboard.reg_write(6, REG_THRESH_LIMITS, 16 | 100 << 16)
-    assert scoreboard.reg_read(9, REG_INIT_STATUS) == 1 | 0x7 << 8
+    assert scoreboard.reg_read(9, REG_INIT_STATUS) == 0x3 | 0x7 << 8
     assert scoreboard.reg_read(9, REG_SLICE_STATUS_BASE + 4) == 128 | 1 << 16 | 1 << 17
     assert scoreboard.reg_read(10, REG_SLICE_STATUS_BASE + 4) == 100 | 1 << 16 | 1 << 17
     assert scoreboard.reg_read(11, REG_SLICE_STATUS_BASE + 4 * 5) == 0

@@ -1,0 +1,385 @@
+"""Way power-down in the model and the scoreboard."""
+
+import pytest
+
+from model_defs import OP_MAINT, OUT_MAINT, OUT_REPLAY, lfsr_start_way
+from model_maint import OP_CLEAN_INVALIDATE, REG_MAINT_CMD, SCOPE_ALL, command
+from model_power import (
+    INIT_WAYS_ON,
+    IRQ_WAY_POWER,
+    REG_INIT_STATUS,
+    REG_IRQ_ENABLE,
+    REG_IRQ_STATUS,
+    REG_WAY_ENABLE,
+    REG_WAY_MASK_BASE,
+    REG_WAY_POWER,
+    REG_WAY_STATE,
+    REG_WAY_STATUS,
+    REG_WAY_WAKE,
+    STATE_DRAINING,
+    STATE_OFF,
+    STATE_ON,
+    STATE_WAKING,
+    STATUS_BUSY,
+    STATUS_DONE,
+)
+from model_testkit import commit, commit_fields, install, one_slice_model, read
+from scoreboard import Scoreboard, ScoreboardError
+
+SETS = 16
+ALL = 0xFF
+BUILD = {"slices": 1, "ways": 8, "sets": SETS, "mshrs": 16, "parts": 4, "hist_entries": 4096}
+REG_ID = 0x0000
+
+
+def board():
+    scoreboard = Scoreboard(BUILD)
+    scoreboard.reset(0)
+    scoreboard.init_seen = True
+    return scoreboard
+
+
+def feed(scoreboard, first, last, ack=ALL, request=None, irq=None):
+    """Give the pins of cycles first..last; ack and request may be functions of the cycle."""
+    for cycle in range(first, last + 1):
+        scoreboard.pins(cycle, request(cycle) if callable(request) else request,
+                        ack(cycle) if callable(ack) else ack, irq(cycle) if callable(irq) else irq)
+
+
+def set_op(scoreboard, cycle, set_index, start=0, outcome=OUT_MAINT, evict=0, way=0):
+    scoreboard.commit(cycle, 0, **commit_fields(OP_MAINT, outcome, set_index | start << 4, src=1, evict=evict,
+                                                way=way))
+
+
+def empty_walk(scoreboard, cycle, sets):
+    for set_index in sets:
+        set_op(scoreboard, cycle, set_index)
+        cycle += 1
+    return cycle
+
+
+def write_back(scoreboard, cycle, line, awid, b_delay=6):
+    scoreboard.mem_aw(cycle, 0, awid, line * 64, 1, 5, 1)
+    entry = next(entry for entry in scoreboard.model.evictions[0] if entry.line == line)
+    scoreboard.mem_w(cycle + 1, 0, entry.data & ((1 << 256) - 1), 0xFFFFFFFF, 0)
+    scoreboard.mem_w(cycle + 2, 0, entry.data >> 256, 0xFFFFFFFF, 1)
+    scoreboard.mem_b(cycle + 2 + b_delay, 0, awid, 0)
+    return cycle + 2 + b_delay
+
+
+# Reset
+
+
+def test_reset_wakes_every_way_and_sets_init_bit_one_after_w():
+    scoreboard = Scoreboard(BUILD)
+    scoreboard.reset(0)
+    feed(scoreboard, -1, 90, request=lambda cycle: ALL if cycle >= 1 else 0, irq=0)
+    power = scoreboard.power
+    assert scoreboard.reg_read(60, REG_WAY_STATE) == 0x5555
+    assert power.state(0, 65) == STATE_WAKING and power.state(7, 66) == STATE_ON
+    assert power.all_on_cycle == 66
+    assert scoreboard.reg_read_bits(67, REG_INIT_STATUS) == (0, INIT_WAYS_ON)
+    assert scoreboard.reg_read_bits(68, REG_INIT_STATUS) == (INIT_WAYS_ON, INIT_WAYS_ON)
+    assert scoreboard.reg_read(70, REG_WAY_STATE) == 0xFFFF
+    assert scoreboard.reg_read(71, REG_WAY_POWER) == ALL | ALL << 16
+    assert scoreboard.reg_read(72, REG_WAY_STATUS) == 0
+    assert scoreboard.reg_read(73, REG_WAY_WAKE) == 64
+    assert scoreboard.reg_read_bits(74, REG_IRQ_STATUS) == (0, IRQ_WAY_POWER)
+
+
+def test_late_power_good_at_reset_delays_the_first_accept():
+    walk = max(BUILD["sets"], BUILD["hist_entries"] // 32) + 3
+    late = 100
+
+    # Way 3 sees power-good in cycle 102, so W is 102 + 1 + 64
+    for accept, fails in ((walk, True), (late + 2 + 65 + 2, False)):
+        scoreboard = Scoreboard(BUILD)
+        scoreboard.reset(0)
+        feed(scoreboard, -1, accept + 4, ack=lambda cycle: ALL if cycle >= late else ALL & ~0x08)
+        scoreboard.issued(accept, [0] * 32)
+        scoreboard.ar_accepted(accept, 0, 1, 0x1000, 0, 5, 1, 0)
+        if fails:
+            with pytest.raises(ScoreboardError, match="accepted during initialization"):
+                scoreboard.reg_read(accept + 2, REG_ID)
+        else:
+            scoreboard.reg_read(accept + 2, REG_ID)
+            assert scoreboard.power.all_on_cycle == late + 2 + 65
+            assert scoreboard.power.transitions[0].power_good[3] == late + 2
+
+
+# Leaving ways
+
+
+def leave_way_seven(scoreboard, ack_low=330, request_fall=323):
+    """Clear way 7 in cycle 300 with an empty drain whose last op commits in cycle 320."""
+    feed(scoreboard, -1, 299)
+    assert scoreboard.reg_write(300, REG_WAY_ENABLE, 0x7F, pslverr=False) is False
+    feed(scoreboard, 300, 400, ack=lambda cycle: ALL if cycle < ack_low else 0x7F,
+         request=lambda cycle: ALL if cycle < request_fall else 0x7F)
+    assert scoreboard.reg_read(302, REG_WAY_STATUS) == STATUS_BUSY
+    return empty_walk(scoreboard, 305, range(SETS))
+
+
+def test_leaving_way_timeline_follows_the_drain_and_power_good():
+    scoreboard = board()
+    leave_way_seven(scoreboard)
+    power = scoreboard.power
+    assert power.state(7, 300) == STATE_ON and power.state(7, 301) == STATE_DRAINING
+    assert power.eligible(300) == ALL and power.eligible(301) == 0x7F
+
+    # The drain is done in cycle 321, power-good seen low from 332
+    assert scoreboard.reg_read(334, REG_WAY_STATUS) == STATUS_BUSY
+    transition = power.transitions[-1]
+    assert transition.drain_done == 321
+    assert power.lookup(321) == ALL and power.lookup(322) == 0x7F
+    assert transition.power_low[7] == 332 and transition.off[7] == 333 and transition.complete == 333
+    assert power.state(7, 332) == STATE_DRAINING and power.state(7, 333) == STATE_OFF
+    assert scoreboard.reg_read(335, REG_WAY_STATUS) == STATUS_DONE
+    assert scoreboard.reg_read_bits(336, REG_IRQ_STATUS) == (IRQ_WAY_POWER, IRQ_WAY_POWER)
+    assert scoreboard.reg_read(337, REG_WAY_STATE) == 0x3FFF
+    assert scoreboard.reg_read(338, REG_WAY_POWER) == 0x7F | 0x7F << 16
+    assert scoreboard.reg_read(339, REG_WAY_ENABLE) == 0x7F
+    scoreboard.finish(400)
+
+
+def test_request_that_falls_before_the_drain_is_done_is_an_error():
+    scoreboard = board()
+    leave_way_seven(scoreboard, request_fall=322)
+    with pytest.raises(ScoreboardError, match="way_power_req mismatch"):
+        scoreboard.finish(400)
+
+
+def test_drain_waits_for_the_b_of_every_write_back_after_its_last_op():
+    scoreboard = board()
+    model = scoreboard.model
+    dirty, clean, other = 3 * SETS + 3, 4 * SETS + 3, 5 * SETS + 3
+    install(model, 0, 3, 7, dirty, dirty=True, data=0x77)
+    install(model, 0, 3, 6, clean, data=0x66)
+    install(model, 0, 3, 2, other, dirty=True, data=0x22)
+    feed(scoreboard, -1, 299)
+    assert scoreboard.reg_write(300, REG_WAY_ENABLE, 0x3F, pslverr=False) is False
+    feed(scoreboard, 300, 500, ack=lambda cycle: ALL if cycle < 420 else 0x3F,
+         request=lambda cycle: ALL if cycle < 363 else 0x3F)
+
+    # Set 3 drops the clean way 6 and writes back way 7, and way 2 stays
+    cycle = empty_walk(scoreboard, 305, range(3))
+    set_op(scoreboard, cycle, 3, evict=1, way=7)
+    cycle = empty_walk(scoreboard, cycle + 1, range(4, SETS))
+    assert cycle - 1 == 320
+    b_cycle = write_back(scoreboard, 330, dirty, 0, b_delay=28)
+    assert b_cycle == 360
+    scoreboard.reg_read(364, REG_WAY_STATUS)
+    transition = scoreboard.power.transitions[-1]
+    assert transition.drain_done == b_cycle + 1
+    ways = model.slices[0].set_ways(3)
+    assert not ways[6].valid and not ways[7].valid and ways[2].valid and ways[2].dirty
+    assert scoreboard.drained_lines() == [dirty]
+    memory = {dirty: (0x77).to_bytes(64, "little")}
+    assert scoreboard.check_memory(memory.__getitem__, [dirty]) == [dirty]
+    memory[dirty] = bytes(64)
+    with pytest.raises(ScoreboardError, match="memory lost a written-back line"):
+        scoreboard.check_memory(memory.__getitem__, [dirty])
+
+
+def test_drain_set_op_waits_for_a_pending_leaving_way():
+    scoreboard = board()
+    install(scoreboard.model, 0, 5, 7, 2 * SETS + 5, dirty=True)
+    scoreboard.model.slices[0].set_ways(5)[7].pending = True
+    feed(scoreboard, -1, 299)
+    assert scoreboard.reg_write(300, REG_WAY_ENABLE, 0x7F, pslverr=False) is False
+    feed(scoreboard, 300, 330)
+    cycle = empty_walk(scoreboard, 305, range(5))
+    set_op(scoreboard, cycle, 5, outcome=OUT_REPLAY)
+    set_op(scoreboard, cycle + 1, 5, evict=1, way=7)
+    with pytest.raises(ScoreboardError, match="missing maintenance replay"):
+        scoreboard.reg_read(cycle + 3, REG_WAY_STATUS)
+
+
+def test_transition_without_leaving_way_runs_no_drain():
+    scoreboard = board()
+    feed(scoreboard, -1, 320)
+    assert scoreboard.reg_write(300, REG_WAY_ENABLE, ALL, pslverr=False) is False
+    assert scoreboard.maint.drain is None
+    assert scoreboard.reg_read(302, REG_WAY_STATUS) == STATUS_BUSY
+    assert scoreboard.reg_read(303, REG_WAY_STATUS) == STATUS_DONE
+    assert scoreboard.power.transitions[-1].complete == 301
+
+
+# Refusals
+
+
+def test_refusals_use_the_register_values_of_the_setup_phase():
+    scoreboard = board()
+    feed(scoreboard, -1, 330)
+    mask = REG_WAY_MASK_BASE + 4 * 2
+    assert scoreboard.reg_write(200, mask, 0x18) is False
+
+    # Partition 2 would keep no way on both before and after
+    assert scoreboard.reg_write(300, REG_WAY_ENABLE, 0xE7, pslverr=True) is True
+    assert scoreboard.reg_write(302, REG_WAY_ENABLE, 0x100, pslverr=True) is True
+    assert scoreboard.reg_write(304, REG_WAY_ENABLE, 0xF7, pslverr=False) is False
+
+    # The transfers right after it already see way 3 draining and the transition busy
+    assert scoreboard.reg_write(306, mask, 0x08, pslverr=True) is True
+    assert scoreboard.reg_write(308, REG_MAINT_CMD, command(OP_CLEAN_INVALIDATE, SCOPE_ALL), pslverr=True) is True
+    assert scoreboard.reg_write(310, REG_WAY_ENABLE, ALL, pslverr=True) is True
+    assert scoreboard.reg_write(312, mask, 0x10, pslverr=False) is False
+    assert scoreboard.stats["way_enable_refused"] == 3
+
+
+def test_way_enable_is_refused_during_maintenance_and_initialization():
+    scoreboard = Scoreboard(BUILD)
+    scoreboard.reset(0)
+    feed(scoreboard, -1, 330)
+    assert scoreboard.reg_write(100, REG_WAY_ENABLE, 0x7F, pslverr=True) is True
+    scoreboard.init_seen = True
+    assert scoreboard.reg_write(300, REG_MAINT_CMD, command(OP_CLEAN_INVALIDATE, SCOPE_ALL), pslverr=False) is False
+    assert scoreboard.reg_write(303, REG_WAY_ENABLE, 0x7F, pslverr=True) is True
+    assert scoreboard.power.transitions[-1].reset
+
+
+def test_write_that_cannot_be_predicted_follows_the_pslverr_seen():
+    scoreboard = board()
+    feed(scoreboard, -1, 330)
+    scoreboard.init_seen = False
+    assert scoreboard.reg_write(300, REG_WAY_ENABLE, 0x7F, pslverr=False) is None
+    assert scoreboard.power.transitions[-1].leaving == 0x80
+    scoreboard = board()
+    scoreboard.init_seen = False
+    feed(scoreboard, -1, 330)
+    with pytest.raises(ScoreboardError, match="cannot follow"):
+        scoreboard.reg_write(300, REG_WAY_ENABLE, 0x7F)
+
+
+# Eligibility and lookup in the model
+
+
+def test_a_miss_committing_in_t_plus_one_may_still_take_a_leaving_way():
+    start = lfsr_start_way(0xACE1, 8)
+    for cycle, victim in ((101, start), (102, (start + 1) % 8)):
+        model = one_slice_model()
+        model.power.write(100, REG_WAY_ENABLE, ALL & ~(1 << start))
+        decision = commit(model, read(0x40), cycle, mshr_index=0)
+        assert decision.way == victim, cycle
+
+
+def test_ageing_takes_the_smallest_cost_of_the_eligible_ways_only():
+    model = one_slice_model()
+    for way in range(8):
+        install(model, 0, 0, way, (way + 1) * SETS, cost=1 if way == 7 else 2)
+    model.power.write(100, REG_WAY_ENABLE, 0x7F)
+    decision = commit(model, read(40 * SETS), 102, mshr_index=0)
+    assert decision.decrement == 2 and decision.way == 0
+    ways = model.slices[0].set_ways(0)
+    assert [way.cost for way in ways] == [0, 0, 0, 0, 0, 0, 0, 1]
+
+
+def test_joining_way_is_eligible_from_p_plus_two_plus_wake():
+    model = one_slice_model()
+    power = model.power
+    power.record_pins(99, ack=ALL)
+    power.record_pins(160, ack=0x7F)
+    power.record_pins(210, ack=ALL)
+    power.write(100, REG_WAY_ENABLE, 0x7F)
+    power.advance(101)
+    power.set_drain_done(power.transitions[-1], 150)
+    assert power.request(152) == 0x7F and power.state(7, 162) == STATE_DRAINING and power.state(7, 163) == STATE_OFF
+    assert not power.busy(164)
+
+    # WAKE of 5 from cycle 191 acts on power-good seen in cycle 212
+    power.write(190, REG_WAY_WAKE, 5)
+    power.write(200, REG_WAY_ENABLE, ALL)
+    assert power.request(201) == 0x7F and power.request(202) == ALL
+    power.write(214, REG_WAY_WAKE, 0)
+    transition = power.transitions[-1]
+    assert power.state(7, 217) == STATE_WAKING and power.state(7, 218) == STATE_ON
+    assert transition.power_good[7] == 212 and transition.wake[7] == 5 and transition.complete == 218
+    start = lfsr_start_way(0xACE1, 8)
+    assert start == 7
+    assert commit(model, read(0x40), 218, mshr_index=0).way == 0
+    model.slices[0].lfsr = 0xACE1
+    assert commit(model, read(0x41), 219, mshr_index=1).way == 7
+
+
+def test_zero_wake_and_a_write_that_sets_and_clears_at_once():
+    model = one_slice_model()
+    power = model.power
+    power.record_pins(70, ack=0x7F)
+    power.record_pins(105, ack=ALL)
+    power.record_pins(125, ack=0xBF)
+    power.write(50, REG_WAY_ENABLE, 0x7F)
+    power.advance(51)
+    power.set_drain_done(power.transitions[-1], 60)
+    assert power.state(7, 73) == STATE_OFF and not power.busy(75)
+    power.write(90, REG_WAY_WAKE, 0)
+    power.write(100, REG_WAY_ENABLE, 0xBF)
+    transition = power.transitions[-1]
+    assert transition.leaving == 0x40 and transition.joining == 0x80
+
+    # Way 7 is on the cycle after its power-good, way 6 drains until cycle 110 and is off once power-good falls
+    assert power.states(101)[6:] == [STATE_DRAINING, STATE_WAKING]
+    assert power.state(7, 107) == STATE_WAKING and power.state(7, 108) == STATE_ON
+    assert transition.power_good[7] == 107
+    power.set_drain_done(transition, 110)
+    assert power.request(111) == ALL and power.request(112) == 0xBF
+    assert power.lookup(110) == 0xFF and power.lookup(111) == 0xBF
+    assert power.state(6, 127) == STATE_DRAINING and power.state(6, 128) == STATE_OFF
+    assert transition.complete == 128 and not power.busy(129)
+
+
+# Status, interrupt and irq pin
+
+
+def test_done_and_irq_bit_five_clear_by_write_and_stay_set_when_they_meet():
+    scoreboard = board()
+    feed(scoreboard, -1, 400, irq=lambda cycle: int(301 <= cycle <= 305 or cycle >= 311),
+         request=ALL)
+    assert scoreboard.reg_write(290, REG_IRQ_ENABLE, IRQ_WAY_POWER) is False
+    assert scoreboard.reg_write(299, REG_WAY_ENABLE, ALL, pslverr=False) is False
+    assert scoreboard.reg_read(302, REG_WAY_STATUS) == STATUS_DONE
+    assert scoreboard.reg_write(305, REG_IRQ_STATUS, IRQ_WAY_POWER) is False
+    assert scoreboard.reg_read_bits(307, REG_IRQ_STATUS) == (0, IRQ_WAY_POWER)
+
+    # Completion in cycle 310 and a clear in its access phase leave the bit set
+    assert scoreboard.reg_write(309, REG_WAY_ENABLE, ALL, pslverr=False) is False
+    assert scoreboard.reg_write(310, REG_IRQ_STATUS, IRQ_WAY_POWER) is False
+    assert scoreboard.reg_read_bits(313, REG_IRQ_STATUS) == (IRQ_WAY_POWER, IRQ_WAY_POWER)
+    assert scoreboard.reg_write(320, REG_WAY_STATUS, STATUS_DONE) is False
+    assert scoreboard.reg_read(322, REG_WAY_STATUS) == 0
+    scoreboard.finish(400)
+
+
+def test_irq_pin_that_rises_early_is_an_error():
+    scoreboard = board()
+    feed(scoreboard, -1, 340, irq=lambda cycle: int(cycle >= 300))
+    assert scoreboard.reg_write(290, REG_IRQ_ENABLE, IRQ_WAY_POWER) is False
+    assert scoreboard.reg_write(299, REG_WAY_ENABLE, ALL, pslverr=False) is False
+    with pytest.raises(ScoreboardError, match="irq mismatch"):
+        scoreboard.finish(340)
+
+
+def test_an_accepted_way_enable_write_clears_done():
+    scoreboard = board()
+    feed(scoreboard, -1, 330)
+    assert scoreboard.reg_write(299, REG_WAY_ENABLE, ALL, pslverr=False) is False
+    assert scoreboard.reg_read(303, REG_WAY_STATUS) == STATUS_DONE
+    assert scoreboard.reg_write(305, REG_WAY_ENABLE, 0x7F, pslverr=False) is False
+    assert scoreboard.reg_read(307, REG_WAY_STATUS) == STATUS_BUSY
+
+
+# Reset in mid-transition
+
+
+def test_reset_in_mid_transition_waits_for_power_good_again():
+    scoreboard = board()
+    leave_way_seven(scoreboard)
+    scoreboard.reg_read(340, REG_WAY_STATUS)
+    assert scoreboard.power.state(7, 334) == STATE_OFF
+
+    # The switch of way 7 is off at the reset and sees the request from cycle 20
+    scoreboard.reset(0)
+    feed(scoreboard, -1, 150, ack=lambda cycle: ALL if cycle >= 20 else 0x7F,
+         request=lambda cycle: ALL if cycle >= 1 else None)
+    assert scoreboard.reg_read(30, REG_WAY_STATE) == 0x5555
+    assert scoreboard.reg_read(120, REG_WAY_ENABLE) == ALL
+    assert scoreboard.power.all_on_cycle == 22 + 65
