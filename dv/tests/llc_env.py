@@ -20,6 +20,7 @@ from llc_agents import (
     TestbenchError,
     Txn,
 )
+from llc_power import PowerSwitches
 from llc_defs import (
     DATA_BYTES,
     LINE_BYTES,
@@ -254,6 +255,7 @@ class LlcEnv:
                       for port in range(NUM_PORTS)]
         self.mems = [MemorySlave(dut, s, random.Random(self.seed * 977 + s), self) for s in range(self.slices)]
         self.apb = ApbMaster(dut)
+        self.power = PowerSwitches(dut, self.build.ways, random.Random(self.seed * 613 + 5), self.log)
         self.cores = CoreModel(self, random.Random(self.seed * 31 + 7))
         self.shadow = ShadowMemory()
         self.scoreboard = make_scoreboard(self.build, self.cores.at, self.log) if scoreboard else None
@@ -283,6 +285,7 @@ class LlcEnv:
         self.progress_every = 0
         self.done_event = Event()
         self._tick_task = None
+        self._power_request = 0
         self._commit_valid = dut.tb_commit_valid
         self._commit = dut.tb_commit
         width = len(self._commit)
@@ -297,6 +300,7 @@ class LlcEnv:
     async def start(self, reset_cycles=8, wait_init=True, on_release=None):
         self.dut.rst_n.value = 0
         self.dut.core_issued_count.value = self.cores.packed()
+        self.power.start()
         cocotb.start_soon(Clock(self.dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False))
         self._tick_task = cocotb.start_soon(self._tick())
         cocotb.start_soon(self._fall())
@@ -319,6 +323,7 @@ class LlcEnv:
         if on_release is not None:
             on_release()
         self.dut.rst_n.value = 1
+        self.power.released()
         for port in self.ports:
             port.release()
         self.cycle0_time = get_sim_time(unit="ps") + CLOCK_PERIOD_NS * 500
@@ -389,11 +394,13 @@ class LlcEnv:
         while True:
             await RisingEdge(clk)
             if self.in_reset:
+                self.power.step(None, self.power.read_request(), in_reset=True)
                 continue
             self.cycle += 1
             cycle = self.cycle
             try:
                 self._sample(cycle)
+                self._sample_power(cycle)
                 for hook in self.cycle_hooks:
                     hook(cycle)
                 self._drive(cycle)
@@ -452,6 +459,13 @@ class LlcEnv:
             self.log.info("cycle %d: %d reads and %d writes done, %d outstanding", cycle,
                           self.counts["reads_done"], self.counts["writes_done"], len(self.outstanding))
 
+    def _sample_power(self, cycle):
+        # The pins of the cycle just ended, with the power-good that the switches drove in it
+        self._power_request = self.power.read_request()
+        if self.scoreboard is not None:
+            irq, unknown = resolve_bits(str(self.dut.irq.value))
+            self.scoreboard.pins(cycle - 1, self._power_request, self.power.ack, None if unknown else irq)
+
     def _drive(self, cycle):
         s_fire = self._s_bits
         m_fire = self._m_bits
@@ -462,6 +476,7 @@ class LlcEnv:
             index = mem.index
             mem.on_cycle(cycle, [(m_fire >> (channel * self.slices + index)) & 1 for channel in range(5)])
         self.apb.on_cycle(cycle)
+        self.power.step(cycle, self._power_request)
         self.cores.drive(cycle + 1)
         # Agents that use a channel only in cycles that the drivers above leave free
         for hook in self.drive_hooks:
@@ -722,17 +737,29 @@ class LlcEnv:
                 raise WatchdogError(f"memory not idle after {limit} cycles")
 
     async def reg_write(self, addr, data, strb=0xF, settle=4):
-        """APB write; waits until a following read of slice status shows its effect."""
+        """APB write; waits until a following read of slice status shows its effect.
+
+        The scoreboard takes the write in the cycle after its access phase,
+        before any op that the write starts can commit, and the PSLVERR seen
+        decides a refusal that the model cannot predict.
+        """
         request = self.apb.submit(True, addr, data, strb)
+        if self.scoreboard is not None:
+            request["on_done"] = self._write_done
         await self._apb_wait(request)
+        if request.get("mismatch"):
+            raise TestbenchError(request["mismatch"])
         if settle:
             await self.cycles(settle)
-        if self.scoreboard is not None:
-            expected = self.scoreboard.reg_write(request["cycle"], addr, data, strb)
-            if expected is not None and bool(expected) != bool(request["pslverr"]):
-                raise TestbenchError(f"APB write {addr:#06x} = {data:#x}: PSLVERR {request['pslverr']}, "
-                                     f"expected {int(bool(expected))}")
         return request["pslverr"]
+
+    def _write_done(self, request):
+        refused = bool(request["pslverr"])
+        expected = self.scoreboard.reg_write(request["cycle"], request["addr"], request["data"], request["strb"],
+                                             pslverr=refused)
+        if expected is not None and bool(expected) != refused:
+            request["mismatch"] = (f"APB write {request['addr']:#06x} = {request['data']:#x} in cycle "
+                                   f"{request['cycle']}: PSLVERR {int(refused)}, expected {int(bool(expected))}")
 
     async def reg_read(self, addr, check=True):
         request = self.apb.submit(False, addr)
@@ -740,9 +767,10 @@ class LlcEnv:
         if request["pslverr"] and check:
             raise TestbenchError(f"APB read {addr:#06x} answered PSLVERR")
         if self.scoreboard is not None:
-            expected = self.scoreboard.reg_read(request["cycle"], addr)
-            if expected is not None and expected != request["rdata"]:
-                raise TestbenchError(f"APB read {addr:#06x}: {request['rdata']:#x}, expected {expected:#x}")
+            expected, mask = self.scoreboard.reg_read_bits(request["cycle"], addr)
+            if (expected ^ request["rdata"]) & mask:
+                raise TestbenchError(f"APB read {addr:#06x} in cycle {request['cycle']}: {request['rdata']:#x}, "
+                                     f"expected {expected:#x} in the bits {mask:#x}")
         return request["rdata"]
 
     async def _apb_wait(self, request, limit=64):
@@ -777,7 +805,24 @@ class LlcEnv:
                 raise WatchdogError(f"{len(self.pending_fills)} misses not filled after {limit} cycles: "
                                     f"{sorted(self.pending_fills)[:8]}")
         await self.drain_memory()
+        self.check_drained_memory()
         self.finish()
+
+    def check_drained_memory(self):
+        """Check that memory holds every line that a drain wrote back, unless the cache holds it dirty again.
+
+        Call it while the memory ports are idle. Returns the number of lines compared.
+        """
+        if self.scoreboard is None:
+            return 0
+        lines = self.scoreboard.drained_lines()
+        if not lines:
+            return 0
+        compared = self.scoreboard.check_memory(
+            lambda line: self.mems[home_slice(line, self.slices)].line_data(line), lines)
+        self.log.info("memory holds %d of %d lines written back by drains, the rest are dirty in the cache",
+                      len(compared), len(lines))
+        return len(compared)
 
     def finish(self):
         """End-of-test checks."""

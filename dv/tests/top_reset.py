@@ -5,7 +5,7 @@ import random
 import cocotb
 from cocotb.triggers import Event, RisingEdge
 
-from llc_agents import ready_pattern
+from llc_agents import TestbenchError, ready_pattern
 from llc_defs import NUM_PORTS
 from llc_env import LlcEnv
 from llc_stimulus import Stimulus, scaled
@@ -30,9 +30,14 @@ def level(signal):
     return str(signal.value).lower()
 
 
-def walk_cycle(build):
-    """Cycle in which a request held valid from cycle 0 is accepted."""
-    return max(build.sets, build.hist_entries // 32) + 1 + RESET_LATENCY
+def walk_cycle(env):
+    """Cycle in which a request held valid from cycle 0 is accepted: the reset walk or the wake of every way."""
+    build = env.build
+    walk = max(build.sets, build.hist_entries // 32) + 1 + RESET_LATENCY
+    ways_on = env.power.first_all_on()
+    if ways_on is None:
+        raise TestbenchError("a way has not seen power-good after the reset")
+    return max(walk, ways_on + 2)
 
 
 class ResetMonitor:
@@ -368,7 +373,7 @@ async def check_round(env, monitor, apb, round_):
                           f"{first['pslverr']}, expected {ID_VALUE:#x} without")
 
     # Requests held valid from cycle 0
-    accept = walk_cycle(env.build)
+    accept = walk_cycle(env)
     await env.cycles(accept)
     accepts = sorted({txn.accept_cycle for txn in round_.txns}, key=str)
     env.log.info("%s: AR and AW held from cycle 0 accepted in cycles %s, expected %d", label, accepts, accept)
