@@ -193,6 +193,33 @@ class MaintModel:
             return True
         return None
 
+    def busy_at(self, cycle):
+        """MAINT_STATUS.BUSY in ``cycle`` from the done rule: True, False, or None in the cycle of done itself
+        and after a start that was not followed."""
+        operation = self.operation
+        if self.unknown_start is not None:
+            return None
+        if operation is None or cycle <= operation.start_cycle:
+            return False
+        if operation.done_cycle is not None and cycle > operation.done_cycle:
+            return False
+        if self._must_wait(operation, cycle) is not None:
+            return True
+        done = self._done_cycle(operation)
+        if cycle == done:
+            return None
+        return cycle < done
+
+    def _done_cycle(self, operation):
+        """The cycle of done of an operation whose ops have all committed and whose write-backs have had their B."""
+        last = operation.last_commit if operation.last_commit is not None else operation.start_cycle
+        done = last + 1
+        for entries in self.model.evictions:
+            for entry in entries:
+                if entry.evict_cycle <= last and entry.b_cycle is not None and entry.b_cycle > last:
+                    done = max(done, entry.b_cycle + 1)
+        return done
+
     def _must_wait(self, operation, cycle):
         """What keeps the operation from being done in ``cycle``, or None."""
         missing = operation.missing()

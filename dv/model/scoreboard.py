@@ -431,7 +431,7 @@ class Scoreboard:
         power = self.model.power
         masks = [self.registers.values[REG_WAY_MASK_BASE + 4 * part] for part in range(self.build.parts)]
         count = len(power.transitions)
-        refused = power.write(cycle, addr, data, strb, maint_busy=self.maint.busy_state(cycle - 1),
+        refused = power.write(cycle, addr, data, strb, maint_busy=self.maint.busy_at(cycle - 1),
                               init_done=self._init_done(cycle - 1), masks=masks, pslverr=pslverr)
         if addr == REG_WAY_ENABLE and refused:
             self.stats["way_enable_refused"] += 1
@@ -728,6 +728,9 @@ class Scoreboard:
 
     def _on_ram_error(self, cycle, slice, target, set, way, word, flip):
         self.stats[f"ram_errors_{target}"] += 1
+        if target != "state" and not self.model.power.eligible(cycle) >> way & 1:
+            raise InjectionError(f"slice {slice} set {set} way {way}: the way is not on in cycle {cycle}, so a change "
+                                 f"to its {target} RAM has no specified outcome")
         if target == "tag":
             self.model.ecc.inject_tag(slice, set, way, flip)
         elif target == "state":

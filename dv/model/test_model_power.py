@@ -383,3 +383,29 @@ def test_reset_in_mid_transition_waits_for_power_good_again():
     assert scoreboard.reg_read(30, REG_WAY_STATE) == 0x5555
     assert scoreboard.reg_read(120, REG_WAY_ENABLE) == ALL
     assert scoreboard.power.all_on_cycle == 22 + 65
+
+
+def test_way_enable_after_maintenance_uses_the_done_cycle_of_the_model():
+    scoreboard = board()
+    model = scoreboard.model
+    line = 3 * SETS + 2
+    install(model, 0, 2, 1, line, dirty=True, data=0x55)
+    feed(scoreboard, -1, 400)
+    assert scoreboard.reg_write(300, REG_MAINT_CMD, command(OP_CLEAN_INVALIDATE, SCOPE_ALL), pslverr=False) is False
+    cycle = empty_walk(scoreboard, 304, range(2))
+    set_op(scoreboard, cycle, 2, evict=1, way=1)
+    cycle = empty_walk(scoreboard, cycle + 1, range(3, SETS))
+    b_cycle = write_back(scoreboard, cycle, line, 0)
+
+    # Done in the cycle after the B: refused before, not predicted in it, accepted after
+    assert scoreboard.reg_write(b_cycle, REG_WAY_ENABLE, 0x7F, pslverr=True) is True
+    assert scoreboard.reg_write(b_cycle + 2, REG_WAY_ENABLE, 0x7F, pslverr=True) is None
+    assert scoreboard.reg_write(b_cycle + 4, REG_WAY_ENABLE, 0x7F, pslverr=False) is False
+
+
+def test_ram_error_in_a_way_that_is_not_on_is_refused():
+    scoreboard = board()
+    leave_way_seven(scoreboard)
+    scoreboard.ram_error(340, 0, "data", 3, 7, 1)
+    with pytest.raises(ScoreboardError, match="has no specified outcome"):
+        scoreboard.reg_read(342, REG_WAY_STATUS)
