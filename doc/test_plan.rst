@@ -310,6 +310,10 @@ The testbench drives the ports itself only where cocotbext-axi cannot give what 
 
 The APB requester and the issued-instruction counts of the cores are drivers of the testbench, because they are not AXI ports.
 
+The supply switches of the ways are a driver of the testbench too (``dv/tests/llc_power.py``, ``env.power``). One switch per way turns its supply on when it sees ``way_power_req`` high and raises ``way_power_ack`` a rise delay later, and it drops power-good a fall delay after it sees the request low. Each change of a request draws its own delay from the range that the test sets, or, with the probability the test sets, from a range of late delays. A delay of zero changes the pin in the cycle after the request. A request that returns before power-good has followed cancels the change. Power-good is driven right after the clock edge like every other input, and a test can hold it at a value for one way to give a late or a missing power-good. The switches start on, and during reset they follow a rising request only, so a reset with every way on keeps power-good high and the reset figures of the specification hold. A hold that would raise power-good while the request is low and the supply is off fails the test.
+
+The environment passes the pins of every cycle to the scoreboard: the request and ``irq`` as sampled, and power-good as driven. The scoreboard checks the request in every cycle from cycle 1 after reset, and ``irq`` in the cycles in which ``IRQ_ENABLE`` holds no bit but bit 5.
+
 Cost learning with core models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1753,6 +1757,79 @@ the ops behind the first correction.
      - A set op replays once for each bad tag of its set, drops a dirty way
        with a two-bit error without writing it back, corrects a one-bit
        error, and a further replay without a tag error is caught
+
+.. list-table:: Model tests of way power-down (``dv/model/test_model_power.py``)
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``test_reset_wakes_every_way_and_sets_init_bit_one_after_w``
+     - Every way waking from cycle 1 and on from cycle 66 with power-good
+       high through the reset, ``INIT_STATUS`` bit 1 from W + 1, and the reset
+       values of the way power registers
+   * - ``test_late_power_good_at_reset_delays_the_first_accept``
+     - A way whose power-good is late at reset moves W, and an accept before
+       W + 2 is caught
+   * - ``test_leaving_way_timeline_follows_the_drain_and_power_good``
+     - A leaving way drains from t + 1, leaves eligibility for ops that
+       commit from t + 2, leaves the lookup at X + 1, is off the cycle after
+       power-good is seen low, and the transition's busy, done, interrupt,
+       ``WAY_STATE`` and ``WAY_POWER`` follow
+   * - ``test_request_that_falls_before_the_drain_is_done_is_an_error``
+     - A request that falls in X + 1 instead of X + 2 is caught
+   * - ``test_drain_waits_for_the_b_of_every_write_back_after_its_last_op``
+     - The drain writes back the dirty leaving way and drops the clean one,
+       keeps a dirty way that stays, is done the cycle after the B of its
+       write-back, and a memory that lost the line is caught
+   * - ``test_drain_set_op_waits_for_a_pending_leaving_way``
+     - A drain op of a set with a pending leaving way must replay
+   * - ``test_transition_without_leaving_way_runs_no_drain``
+     - A write that sets and clears no way starts no drain and completes in
+       cycle t + 1
+   * - ``test_refusals_use_the_register_values_of_the_setup_phase``
+     - A partition that would keep no way, a value without a way of the
+       build, and in the transfers right after an accepted write a way mask
+       without a stable way, a maintenance start and another ``WAY_ENABLE``
+       write are refused
+   * - ``test_way_enable_is_refused_during_maintenance_and_initialization``
+     - Refusals during the reset walk and while a maintenance operation runs
+   * - ``test_write_that_cannot_be_predicted_follows_the_pslverr_seen``
+     - A write that the model cannot decide follows the PSLVERR seen, and
+       without it the scoreboard reports it
+   * - ``test_a_miss_committing_in_t_plus_one_may_still_take_a_leaving_way``
+     - A miss that commits in t + 1 still takes the leaving way at the LFSR
+       start, and one in t + 2 does not
+   * - ``test_ageing_takes_the_smallest_cost_of_the_eligible_ways_only``
+     - The decrement and the victim search ignore a leaving way with a lower
+       cost
+   * - ``test_joining_way_is_eligible_from_p_plus_two_plus_wake``
+     - A joining way is on from P + 1 + WAKE with the ``WAY_WAKE`` value of
+       cycle P, a later ``WAY_WAKE`` write leaves it alone, and the first miss
+       that takes it commits in P + 2 + WAKE
+   * - ``test_zero_wake_and_a_write_that_sets_and_clears_at_once``
+     - A wake of zero, and both halves of one write running in parallel
+   * - ``test_done_and_irq_bit_five_clear_by_write_and_stay_set_when_they_meet``
+     - ``DONE`` and ``IRQ_STATUS`` bit 5 cleared by writes, kept when a clear
+       meets the completion, and the ``irq`` pin followed
+   * - ``test_irq_pin_that_rises_early_is_an_error``
+     - An ``irq`` that rises before Q + 1 is caught
+   * - ``test_an_accepted_way_enable_write_clears_done``
+     - An accepted write clears ``DONE``
+   * - ``test_reset_in_mid_transition_waits_for_power_good_again``
+     - A reset abandons the transition, and a way whose supply was off wakes
+       once power-good is seen again
+   * - ``test_way_enable_after_maintenance_uses_the_done_cycle_of_the_model``
+     - A ``WAY_ENABLE`` write is refused up to the setup phase before the
+       maintenance done cycle, left to the PSLVERR seen in that cycle, and
+       accepted after it
+   * - ``test_ram_error_in_a_way_that_is_not_on_is_refused``
+     - An error injected into a way that is not on is refused, because its
+       outcome is not specified
+
+``dv/tests/test_power_switches.py`` runs the supply switches against a stand-in
+for the design: a zero delay, the delay ranges, a cancelled fall, late delays
+and settings per way, power-good kept through a reset, W from a held
+power-good, and a hold refused while the supply is off.
 
 Stash writes
 ------------

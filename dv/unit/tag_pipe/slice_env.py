@@ -32,7 +32,7 @@ COMMIT_FIELDS = [
 STATE_FIELDS = [("valid", 1), ("dirty", 1), ("pending", 1), ("cost", 2), ("part", 4)]
 TAG_ERR_FIELDS = [("corrected", 1), ("uncorrectable", 1), ("dirty", 1), ("set", 16), ("way", 4), ("syndrome", 8)]
 DATA_ERR_FIELDS = [("corrected", 8), ("uncorrectable", 8), ("set", 16), ("way", 4), ("word", 3), ("syndrome", 8)]
-MAINT_CFG_FIELDS = [("op", 2), ("filter", 2), ("part", 4), ("first", 42), ("last", 42)]
+MAINT_CFG_FIELDS = [("op", 2), ("filter", 2), ("part", 4), ("ways", 16), ("first", 42), ("last", 42)]
 MAINT_REQ_FIELDS = [("set_walk", 1), ("line", 42)]
 EVT_FIELDS = [
     ("hit", 1), ("miss", 1), ("access_part", 4), ("stash_alloc", 1), ("high_cost_fill", 1), ("fill_part", 4),
@@ -356,7 +356,7 @@ class SliceEnv:
 
     def set_maint_cfg(self, op, filter_kind=FILTER_ALL, part=0, first=0, last=0):
         assert not self.maint_queue and not self.maint_inflight, "settings change while ops flow"
-        self.maint_cfg = {"op": op, "filter": filter_kind, "part": part, "first": first, "last": last}
+        self.maint_cfg = {"op": op, "filter": filter_kind, "part": part, "ways": 0, "first": first, "last": last}
         self.dut.maint_cfg.value = pack(MAINT_CFG_FIELDS, self.maint_cfg)
 
     def maint_line(self, line):
