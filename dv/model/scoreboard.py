@@ -403,7 +403,8 @@ class Scoreboard:
         cycle after the access phase, before any op of that operation can
         commit. Its result is None while BUSY may or may not have fallen,
         and then ``pslverr`` (the PSLVERR seen) decides whether the
-        operation started.
+        operation started. A WAY_ENABLE write is judged the same way, and an
+        accepted one starts the transition and its drain.
         """
         self._catch_up(cycle)
         if self.maint.owns(addr):
