@@ -116,7 +116,8 @@ Constraints
    * - Maximum fan-out
      - 32
    * - Timing exceptions
-     - none
+     - a false path from the power-good inputs ``way_power_ack`` in the
+       units that have them, none in the slice
 
 The port delays model neighbouring blocks that register both ends and are
 clocked by the same clock tree. Every port delay is therefore given with

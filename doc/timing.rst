@@ -27,6 +27,13 @@ between registers. Runs on RTL before that change, such as the
 ``slice_256k`` run whose worst path started at ``rst_n``, timed every reset
 as an input path.
 
+The power-good inputs ``way_power_ack`` keep the input delays of the data
+inputs and are also a false path. They are asynchronous to ``clk`` and pass a
+two-flop synchronizer before any logic reads them (interface specification,
+section "Way power-down"), so the first synchronizer flop has no setup or hold
+check from the port. The request outputs ``way_power_req`` are register
+outputs and have the output delays of every other port.
+
 Running synthesis
 -----------------
 
