@@ -165,15 +165,21 @@ module bw_way_power
   end
 
   // Register one copy for each slice
+  // Mark the copies keep, because synthesis merges equal registers and each copy is meant to be
+  // placed near its slice.
+  (* keep *) way_power_t [NUM_SLICES-1:0] copies_q;
+
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        slice_power[s] <= '{lookup: '0, eligible: '0, shutdown: BUILT_WAYS};
+        copies_q[s] <= '{lookup: '0, eligible: '0, shutdown: BUILT_WAYS};
       end else begin
-        slice_power[s] <= power_next;
+        copies_q[s] <= power_next;
       end
     end
   end
+
+  assign slice_power = copies_q;
 
   // Hand the leaving ways to the engine
   always_ff @(posedge clk) begin
