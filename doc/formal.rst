@@ -186,11 +186,11 @@ the following assumptions:
   same pending bits, costs, mask and ways on that ``bw_repl`` sees, and over
   the valid bits before the ways with uncorrectable tags are removed. The
   pipeline lowers ``early_ok`` when the op one stage ahead writes the row of
-  the set (``d_forward``) and when the mask, which the slice takes together
-  with the ways that are on, changes while the op waits in D
-  (``d_mask_changed``). In every other cycle the row and mask of D are the
-  registered copies of those that stage C sorted, and stage D only clears
-  valid bits of ways whose tags are uncorrectable.
+  the set (``d_forward``) and when the mask or the ways that are on change
+  while the op waits in D (``d_mask_changed``). In every other cycle the
+  row, mask and ways on of D are the registered copies of those that stage C
+  sorted, and stage D only clears valid bits of ways whose tags are
+  uncorrectable.
 - While ``early_ok`` is low, the sort inputs are free, because they hold the
   sort of an older row.
 
