@@ -55,7 +55,7 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - 1 to 3 s each (4 to 6 s)
+     - 1 to 3 s each (5 to 10 s)
    * - Same-ID order, every entry answered once, no starving or stalled
        entry, error flags, no offer of a held entry
      - ``bw_rob_order`` (``rob_order2``)
@@ -149,12 +149,12 @@ in 658 seconds of wall time while the load average of the shared machine stood
 near 40. ``tag_pipe`` used 89 s of processor time (426 s wall) and
 ``tag_pipe_reach`` 157 s (576 s). The ``bw_mshr`` row comes from that run.
 
-On the RTL that takes the ways that are on into victim eligibility, with
-every way tied on in the slice, ``make formal FORMAL_JOBS=2`` passed all 14
-jobs. Ten of them ran in one call of 364 seconds of wall time, while the load
-average of the shared machine stood near 13. The four ``repl_ways*`` jobs,
-which had passed on the same files just before, were then run again alone in
-11 seconds, and the victim row of the table comes from that run.
+On the RTL with way power-down, in which each slice gives the victim unit
+the ways that are on, ``make formal FORMAL_JOBS=2`` passed all 14 jobs in one
+run of 622 seconds of wall time, while the load average of the shared machine
+stood near 25. ``tag_pipe`` used 132 s of processor time (246 s wall) and
+``tag_pipe_reach`` 276 s (499 s). The victim row of the table comes from that
+run.
 
 Properties and assumptions
 --------------------------
