@@ -962,20 +962,20 @@ the default build.
      - Words x bits
      - Macros (mapped build)
    * - Tag, one per way
-     - ``u_pipe.u_tags.g_way[w].u_ram``
+     - ``u_pipe.u_lookup.u_tags.g_way[w].u_ram``
      - 1RW
      - 2,048 x 38 (31-bit tag, 7 check bits)
      - 1 ``fakeram7_2048x39`` per way, 16 per slice
    * - State
-     - ``u_pipe.u_state.u_ram``
+     - ``u_pipe.u_lookup.u_state.u_ram``
      - 1R1W
      - 2,048 x 144 (16 ways x 9 bits)
      - 96 ``fakeregfile_64x64`` (32 rows x 3 columns)
-   * - Data
-     - ``u_data.u_ram``
+   * - Data, one per way
+     - ``u_data.g_way[w].u_ram``
      - 1RW, 8 write groups
-     - 32,768 x 576 (8 words x 72 bits)
-     - 256 ``fakeram7_2048x39`` (16 rows x 8 groups x 2 columns)
+     - 2,048 x 576 (8 words x 72 bits)
+     - 16 ``fakeram7_2048x39`` per way (8 groups x 2 columns), 256 per slice
    * - History table
      - ``u_cost.u_history``
      - 1R1W
@@ -998,16 +998,15 @@ the default build.
      - 16 ``fakeregfile_64x64`` (2 rows x 8 columns)
 
 A state row holds, per way, valid, dirty, pending, a 2-bit cost and a 4-bit
-partition. The data line index is ``{set, way}`` when ``NUM_WAYS`` is a power
-of two and ``set * NUM_WAYS + way`` otherwise. The other storage is in flops:
+partition. The other storage is in flops:
 48 fill buffers (512 data bits, 64-bit merge mask, 8 poison bits and an error
 bit each), 16 write-back entries (line address, 512 data bits, 8 poison bits),
 the MSHR file, the replay queue, the fill-ready queue, the output queues
 (four lines per port) and the slice input FIFOs (two requests per port).
 
 An index into an array or a packed vector whose size is not a power of two
-(ways of a 10- or 12-way slice, 48 MSHRs and fill buffers, FIFO entries, the
-data lines of a 10-way slice) is compared with that size at every read and
+(ways of a 10- or 12-way slice, 48 MSHRs and fill buffers, FIFO entries) is
+compared with that size at every read and
 write, and a read past the end gives zero. No reachable state indexes past
 the end, so the compare only settles what the language leaves open. It folds
 away where the size is a power of two, and in the default slice it slowed no
@@ -1037,8 +1036,149 @@ and a 1R1W read of an address written in the same cycle returns the old data.
 
 The layout build of one slice with 256 sets maps to 2 ``fakeram7_256x32`` per
 way for the 41-bit tags, 12 ``fakeregfile_64x64`` for the state (4 rows x 3
-columns), 8 ``fakeregfile_64x64`` for the history counters and 32
-``fakeram7_2048x39`` for the data.
+columns), 8 ``fakeregfile_64x64`` for the history counters and 24
+``fakeram7_256x32`` per way for the data (see "Data RAM tiling" below).
+
+Data array
+~~~~~~~~~~
+
+The data array holds one ``bw_ram_1rw`` per way, so that the RAMs of a way
+can be shut down alone (interface specification, section "Way power-down").
+Each way's RAM has ``NUM_SETS`` lines of 576 bits, in eight write groups of
+one 72-bit codeword each. The RAMs share the set address, the encoded write
+row and the word enables, and the way decode of an access raises the request
+of one RAM only. The array registers the one-hot way of the last read, and a
+one-hot AND-OR of that register with the held read of every RAM gives the
+codewords that stage E registers. A RAM holds its last read through writes
+and through accesses to other ways, so the codewords stay valid until the
+next read.
+
+Shutdown
+~~~~~~~~
+
+``bw_ram_1rw`` has a ``shutdown`` input, which the slice drives from the
+way's bit of the shutdown vector for the tag RAM and the data RAM of that
+way. While it is high the wrapper holds the chip enable low and drives zero
+on its read data:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - While shutdown is high
+   * - Chip enable
+     - The request is gated with shutdown before the macro tiling, so no
+       macro of the RAM sees a read or a write and the row register of a
+       tiled RAM keeps its value.
+   * - Read data
+     - Zero, so the unknown output of a switched-off macro never reaches the
+       way multiplexer or the tag compare.
+   * - Behavioural array
+     - At the first edge that samples shutdown high, every word and the held
+       read are filled with unknown values (random in the Verilator tests,
+       x in the four-state simulator), so a read after the wake returns
+       unknown data until the word is written again.
+   * - Macro models
+     - Keep their contents, because the fakeram macros have no supply pin.
+
+The clamp and the gated request are written in ``bw_ram_1rw`` and not in the
+tiling module ``bw_ram_1rw_asap7``, because the layout build keeps the
+tiling as a module of its own (layout guide, section "Equivalence") and
+synthesis moves no logic across it. In the data array, synthesis merges the
+clamp into the AND of the way select, so it adds no gate to the read path.
+In the netlist of ``make synth-slice_256k`` the path from a data macro
+output to the codeword register of stage E passes one ``AO332x1`` (clamp and
+way select), one ``OR5x1`` and the ``AO32x1`` of the stage E hold, with
+1,768.5 ps of slack at the slow corner. With the clamp inside the tiling, as
+first written, each data macro output passed an extra ``AND2x2`` of 27.6 ps
+before the way select. In the tag array the clamp comes before the compare
+and the decoder, where it is one gate.
+
+The bound checker ``bw_ram_1rw_chk`` fails on a request to any 1RW RAM while
+its shutdown is high. The RAM has no reset, so the checker starts at the
+eighth clock edge of the simulation, after the first reset has reached the
+units that drive it. ``bw_data_array_chk`` makes the same check for each way
+from the slice's reset. Neither knows the settle time of a waking way
+(``WAY_WAKE``), so an access between the fall of shutdown and the cycle in
+which the way is on is not flagged by them. The RAM unit tests
+(``dv/unit/common/test_ram.py``) run traffic between random shutdown
+windows on the behavioural and the mapped builds, and show that the checker
+stops a request to a shut-down RAM after the chip enables stayed low.
+
+Data RAM tiling
+~~~~~~~~~~~~~~~
+
+The package tiles each way's data RAM alone, on the kind with the least total
+macro area. The table compares the tiling of one RAM for all ways, as the
+array had it before, with the tiling per way. Areas are the macros' Liberty
+areas for the whole array.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - One RAM for all ways
+     - One RAM per way
+   * - Default slice (2,048 sets)
+     - 256 ``fakeram7_2048x39`` (16 rows x 8 groups x 2 columns),
+       858,587 um\ :sup:`2`
+     - 256 ``fakeram7_2048x39`` (16 per way, 8 groups x 2 columns),
+       858,587 um\ :sup:`2`
+   * - Layout slice (256 sets)
+     - 32 ``fakeram7_2048x39`` (2 rows x 8 groups x 2 columns),
+       107,323 um\ :sup:`2`
+     - 384 ``fakeram7_256x32`` (24 per way, 8 groups x 3 columns),
+       132,090 um\ :sup:`2`
+
+The default slice keeps its macros and area. The layout slice takes 12 times
+as many macros and 23% more macro area, because a way of 256 lines fills
+only an eighth of a ``fakeram7_2048x39``, and the third column of each
+group uses 8 of its 32 bits. The kinds that give a 256-line way fewer macros
+cost far more area:
+
+.. list-table:: Data macros of the layout slice by kind
+   :header-rows: 1
+
+   * - Macro
+     - Per way
+     - Per slice
+     - Area (um\ :sup:`2`)
+     - Signal pin pitch (um)
+   * - ``fakeram7_256x32``
+     - 24
+     - 384
+     - 132,090
+     - 0.528
+   * - ``fakeram7_256x34``
+     - 24
+     - 384
+     - 140,346
+     - 0.528
+   * - ``fakeram7_128x64``
+     - 32
+     - 512
+     - 176,120
+     - 0.144
+   * - ``fakeram7_256x256``
+     - 8
+     - 128
+     - 352,241
+     - 0.144
+   * - ``fakeram7_2048x39``
+     - 16
+     - 256
+     - 858,587
+     - 1.776
+
+The tiling rule is kept. The only kind with fewer macros at a bearable area
+is ``fakeram7_256x256``, at 2.7 times the area, and its pins stand 0.144 um
+apart with the supply straps 0.048 um from the pin edge, the geometry of
+``fakeregfile_128x64`` that the router could not clear. ``fakeram7_256x32``
+is the macro of the tag RAMs, which routed without a violation in every
+layout run, and the layout places the 384 data macros by hand in a regular
+array (layout guide, section "Running the layout"). Note that the same rule
+picks ``fakeram7_128x64`` for a way of 128 lines (the ``max`` build), whose
+pins have the same dense geometry. That build is not laid out.
 
 Budgets
 -------
