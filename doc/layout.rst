@@ -15,15 +15,29 @@ so every array over 4,096 bits becomes platform macros:
    * - Macro
      - Count
      - Array
-   * - ``fakeram7_2048x39``
-     - 32
-     - data
+   * - ``fakeram7_256x32``
+     - 384
+     - data, 24 per way (8 groups x 3 columns)
    * - ``fakeram7_256x32``
      - 32
      - tags, two per way
    * - ``fakeregfile_64x64``
      - 20
      - state rows (12) and history counters (8)
+
+Up to the tenth run the data array was one RAM for all ways, on 32
+``fakeram7_2048x39``. Each way now has a data RAM of its own, which the
+microarchitecture guide (section "Data RAM tiling") compares with the
+single RAM.
+
+The layout has one supply. Every cell and macro connects to ``VDD`` and
+``VSS``, because the ASAP7 platform has no supply switch cell. The switches
+that power down a way's tag and data RAMs, their control by
+``way_power_req`` and ``way_power_ack``, and the power intent that describes
+them are the integration's (interface specification, section "Way
+power-down"). In the layout, a way that is shut down differs only in its
+logic: its chip enables are held low and its read data is clamped to zero,
+while its macros stay powered.
 
 The full 16 MiB build and the flat top are not laid out. The tools that run
 each step are listed in ``tools/README.rst``.
@@ -53,16 +67,18 @@ macro LEF and Liberty files are listed in ``ADDITIONAL_LEFS`` and
      - Value
    * - Corners
      - ``WC`` (SS, 0.63 V, 100 C) and ``BC`` (FF, 0.77 V, 25 C)
-   * - Core utilization
-     - 45%, square die
+   * - Core
+     - 709.9 um square in a die of 712 um, set in the settings
+       (``CORE_AREA``, ``DIE_AREA``), 40% used after synthesis
    * - Placement density
      - 0.45
    * - Data macros
-     - two tiers of eight facing pairs, centred on the bottom edge of the
-       core (``syn/layout/macros.tcl``)
+     - an array of 16 pair columns by 12 levels, centred on the bottom edge
+       of the core (``syn/layout/macros.tcl``)
    * - Other macros
      - macro placer, 4 um halo on each side, within a fence 30 um off the
-       left, top and right edges of the core
+       left, top and right edges of the core and 12 um above the data
+       macros
    * - Pins
      - left, top and right edges, 4 tracks apart, none on the bottom edge
    * - Cells kept out
@@ -75,14 +91,25 @@ macro LEF and Liberty files are listed in ``ADDITIONAL_LEFS`` and
    * - Final report hook
      - ``syn/layout/signoff.tcl``
 
-Each data macro of row 0 is mirrored (``MY``) and faces the macro of row 1
-in the same group and column across an 18 um channel, where the row
-multiplexer of those 39 bits is placed. The channel leaves rows of 14 um
-between the 2 um row halos, wide enough for well taps. Pairs stand back to
-back 4 um apart, and the two tiers are 4 um apart. Groups 0 to 3 form the
-bottom tier and groups 4 to 7 the top one. The script stops the flow if it
-does not find exactly 32 data macros. These settings are those of the fifth
-run. The stack of state and history macros that the sixth run tried is
+The data macros stand in pairs whose pins face an 18 um channel, where the
+way select of their bits is placed. The left macro of each pair is mirrored
+(``MY``). The channel leaves rows of 14 um between the 2 um row halos, wide
+enough for well taps. Pairs stand back to back 4 um apart, and the macros of
+a pair column are stacked 4 um apart. Each group of 72 bits takes two pair
+columns, one for ways 0 to 7 and one for ways 8 to 15, and a pair column
+stacks the three columns of its group, with four ways on each side of the
+channel. The 16 macros that hold one bit therefore lie along two
+neighbouring channels, within 184 um of height. The array is 615.5 by 548 um,
+which is why the core is set rather than sized from the utilization. The
+script stops the flow unless it finds exactly 384 data macros, all of one
+kind and in one row per way.
+
+The ten runs before this RTL placed 32 ``fakeram7_2048x39`` in two tiers of
+eight facing pairs, each macro of row 0 facing the macro of row 1 in the
+same group and column across the channel, where the row multiplexer of
+those 39 bits was placed. Those runs used a core sized at 45% utilization
+(about 624 um square) and a fence for the other macros from the bottom edge
+up. The stack of state and history macros that the sixth run tried is
 described under Results.
 
 The macro Liberty files of the platform have a single corner, so the macros
