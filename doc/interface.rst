@@ -895,7 +895,9 @@ an op invalidates leaves the occupancy of its recorded partition.
 
 The operation is done when every op has committed with outcome maintenance
 and every write-back entry that held a line, in any slice, in the cycle
-after the last of those commits has received its B. Done therefore also
+after the last of those commits has received its B. The cycle of done is
+the second cycle after the last commit or, when later, the cycle after the
+last of those B handshakes. Done therefore also
 covers dirty lines of the scope that traffic evicted during the walk. In the
 cycle of done, ``MAINT_STATUS.BUSY`` falls, ``MAINT_STATUS.DONE`` is set and
 ``IRQ_STATUS`` bit 2 is set. A write-back that receives an error response,
@@ -1014,11 +1016,12 @@ cycle) uses the way states of cycle ``c - 1``, as it uses the way masks.
   until no leaving way of it is valid. A leaving way that is pending when the
   walk reaches its set is therefore written back, or dropped when clean,
   after its fill. The drain's ops appear in the commit record like the ops
-  of a software set walk. The drain is done in cycle ``X``, the first cycle
-  in which every op of the drain has committed with outcome maintenance and
-  every write-back entry that held a line, in any slice, in the cycle after
-  the last of those commits has received its B, exactly as a software
-  operation's done is decided. No leaving way then holds a valid line.
+  of a software set walk. The drain is done in cycle ``X``, which is
+  ``C + 2`` or, when later, the cycle after the last B handshake of the
+  write-back entries that held a line, in any slice, in cycle ``C + 1``.
+  ``C`` is the cycle in which the last op of the drain commits with outcome
+  maintenance. A software operation's done is decided by the same rule. No
+  leaving way then holds a valid line.
 * From cycle ``X + 1`` the leaving ways are no longer looked up and their
   RAMs are shut down in every slice. Their ``way_power_req`` falls in cycle
   ``X + 2``. A leaving way is off from cycle ``c + 1``, where ``c`` is the

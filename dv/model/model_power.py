@@ -353,15 +353,15 @@ class WayPowerModel:
         self.now = snapshot
 
     def _drain_finished(self, transition, cycle):
-        """True when the drain is done in ``cycle``: every op committed, and every write-back entry busy
-        in the cycle after the last commit has had its B."""
+        """True when the drain is done in ``cycle``: at least two cycles after its last commit, and every
+        write-back entry busy in the cycle after the last commit has had its B."""
         operation = transition.drain
         if operation is None:
             return False
         if operation.open or len(operation.closed) < self.build.slices * self.build.sets:
             return False
         last = operation.last_commit
-        if last is None or last >= cycle:
+        if last is None or cycle < last + 2:
             return False
         if transition.drain_entries is None:
             transition.drain_entries = [entry for entries in self.model.evictions for entry in entries

@@ -110,7 +110,7 @@ def test_late_power_good_at_reset_delays_the_first_accept():
 # Leaving ways
 
 
-def leave_way_seven(scoreboard, ack_low=330, request_fall=323):
+def leave_way_seven(scoreboard, ack_low=330, request_fall=324):
     """Clear way 7 in cycle 300 with an empty drain whose last op commits in cycle 320."""
     feed(scoreboard, -1, 299)
     assert scoreboard.reg_write(300, REG_WAY_ENABLE, 0x7F, pslverr=False) is False
@@ -127,11 +127,11 @@ def test_leaving_way_timeline_follows_the_drain_and_power_good():
     assert power.state(7, 300) == STATE_ON and power.state(7, 301) == STATE_DRAINING
     assert power.eligible(300) == ALL and power.eligible(301) == 0x7F
 
-    # The drain is done in cycle 321, power-good seen low from 332
+    # The drain is done in cycle 322, power-good seen low from 332
     assert scoreboard.reg_read(334, REG_WAY_STATUS) == STATUS_BUSY
     transition = power.transitions[-1]
-    assert transition.drain_done == 321
-    assert power.lookup(321) == ALL and power.lookup(322) == 0x7F
+    assert transition.drain_done == 322
+    assert power.lookup(322) == ALL and power.lookup(323) == 0x7F
     assert transition.power_low[7] == 332 and transition.off[7] == 333 and transition.complete == 333
     assert power.state(7, 332) == STATE_DRAINING and power.state(7, 333) == STATE_OFF
     assert scoreboard.reg_read(335, REG_WAY_STATUS) == STATUS_DONE
@@ -144,7 +144,7 @@ def test_leaving_way_timeline_follows_the_drain_and_power_good():
 
 def test_request_that_falls_before_the_drain_is_done_is_an_error():
     scoreboard = board()
-    leave_way_seven(scoreboard, request_fall=322)
+    leave_way_seven(scoreboard, request_fall=323)
     with pytest.raises(ScoreboardError, match="way_power_req mismatch"):
         scoreboard.finish(400)
 
