@@ -1253,10 +1253,13 @@ and test, and ``build/soak/results.jsonl`` one line per run.
      - all cores
      - runs at a time
 
-The tests below are run. The random mix, partition, maintenance and error
-tests confine their addresses to two or three sets per slice with more lines
-than ways, so that lines are evicted and requests meet pending ways and
-replays. In ``make test`` the scaled counts are those of the table.
+The tests below are run. The random mix, partition, maintenance, error and
+stash tests confine their addresses to two or three sets per slice with more
+lines than ways, so that lines are evicted and requests meet pending ways and
+replays. In ``make test`` the scaled counts are those of the table. The core
+cost tests take their core models' choices from the seed, so each seed gives
+other traffic, but their length is fixed by the period count and
+``SOAK_SCALE`` does not change it.
 
 .. list-table:: Tests of the soak run
    :header-rows: 1
@@ -1316,6 +1319,17 @@ replays. In ``make test`` the scaled counts are those of the table.
      - default, min, odd
      - directed replay and write-back cases, random data
      - none
+   * - top_stash.random_traffic_with_stashes
+     - default, min, odd
+     - reads, partial and full writes and stashes at random costs, random
+       ``POLICY_MODE`` and ``STASH_ENABLE`` writes, memory latency and
+       backpressure
+     - 800 requests
+   * - top_cost_cores (both tests)
+     - default, min, odd
+     - six core models in three phases of two periods, periods of 256 and
+       512 misses
+     - none
 
 Results
 ~~~~~~~
@@ -1323,11 +1337,12 @@ Results
 On the RTL of commit ``6c0c6fa``, which has stash writes, the registered
 reset and the dropping of unexpected memory responses, ``make soak
 SOAK_SEEDS=1-4 SOAK_SCALE=2 SOAK_BUILDS=min,odd,default SOAK_HOURS=0.3
-SOAK_TIMEOUT=600 JOBS=6`` ran 168 runs (seeds 1 to 4 of every test below on
-the three builds) with 175,934 transactions in 9.8 minutes, and none failed.
-The mid and max builds were not run, and the soak list does not yet hold the
-random stash test (``top_stash.random_traffic_with_stashes``) or the core
-cost tests. The runs described below came before those changes.
+SOAK_TIMEOUT=600 JOBS=6`` ran 168 runs (seeds 1 to 4 of every test then in
+the list on the three builds) with 175,934 transactions in 9.8 minutes, and none failed.
+The mid and max builds were not run. The list then held neither the random
+stash test nor the two core cost tests, which were added to it afterwards
+and have not yet run in a soak. The runs described below came before those
+changes.
 
 The soak run below was run with ``make soak JOBS=3 SOAK_SEEDS=1-500
 SOAK_SCALE=3 SOAK_HOURS=1.3 SOAK_TIMEOUT=1200`` on a shared machine whose

@@ -34,6 +34,9 @@ SOAK_TESTS = [
     "top_hazards.write_replayed_twice_keeps_its_place",
     "top_hazards.fifth_read_replayed_twice_keeps_its_place",
     "top_hazards.drained_write_backs_take_a_full_burst",
+    "top_stash.random_traffic_with_stashes",
+    "top_cost_cores.stalling_and_covering_cores_period_256",
+    "top_cost_cores.stalling_and_covering_cores_period_512",
 ]
 BUILD_ORDER = ["min", "odd", "mid", "max", "default"]
 CHILD = """
