@@ -68,11 +68,29 @@ module bw_cost #(
 
   assign init_done = walk_done_q;
 
+  // Register each lookup and read its word while the fill is in T. The lookup comes from the fill
+  // pick of stage A, behind the registered read beat and the fill-ready queue, and the fill commits
+  // in D two cycles later, so the word is still resolved in time.
+  logic lookup_valid_q;
+  line_addr_t lookup_line_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_valid_q <= 1'b0;
+    end else begin
+      lookup_valid_q <= cls.lookup_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lookup_line_q <= cls.lookup_line;
+  end
+
   // Index the history table
   logic [INDEX_W-1:0] lookup_index;
   logic [WORD_ADDR_W-1:0] lookup_word_addr;
 
-  assign lookup_index = INDEX_W'(hist_index(cls.lookup_line, INDEX_W));
+  assign lookup_index = INDEX_W'(hist_index(lookup_line_q, INDEX_W));
   assign lookup_word_addr = lookup_index[INDEX_W-1:LANE_W];
 
   // Read at lookup, write one cycle after the commit
@@ -85,7 +103,7 @@ module bw_cost #(
   logic [WORD_ADDR_W-1:0] write_addr_q;
   logic [HIST_WORD_W-1:0] write_word_q;
 
-  assign rd_en   = cls.lookup_valid;
+  assign rd_en   = lookup_valid_q;
   assign wr_en   = !walk_done_q || write_valid_q;
   assign wr_addr = walk_done_q ? write_addr_q : walk_addr_q;
   assign wr_data = walk_done_q ? write_word_q : RESET_WORD;
@@ -165,7 +183,7 @@ module bw_cost #(
   entry_t [QUEUE_DEPTH-1:0] queue_next;
 
   assign pop = cls.commit_valid;
-  assign push = cls.lookup_valid;
+  assign push = lookup_valid_q;
   assign push_slot = queue_count_q - QUEUE_COUNT_W'(pop);
   assign queue_shifted = pop ? {entry_t'('0), queue_q[QUEUE_DEPTH-1:1]} : queue_q;
 

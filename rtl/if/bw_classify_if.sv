@@ -3,7 +3,7 @@
 interface bw_classify_if;
   import bw_pkg::*;
 
-  // History read, issued when a fill op enters stage T
+  // History lookup, in the cycle stage A picks a fill
   logic lookup_valid;
   line_addr_t lookup_line;
 
