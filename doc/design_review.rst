@@ -500,9 +500,11 @@ synthesis of the reorder change.
        the margin once the port delays followed the tree, so most of the
        buffers of the third to sixth runs were also for the uncertainty.
      - low
-     - None yet. A hold uncertainty of its own needs a figure that no
-       requirement gives.
-     - Not fixed. Hold is met at sign-off with the buffers.
+     - Hold has an uncertainty of its own, 20 ps for the variation of the
+       clock tree that the timer does not model, and setup keeps 50 ps
+       (layout guide, section "Constraints").
+     - Not laid out yet, so the buffer count is not known. Synthesis reads
+       the changed constraints (``make synth-slice_256k``).
    * - Memory sends an R beat with ``rlast`` for a miss entry that does not
        wait for one, such as a late answer to a read from before a reset. The
        beat is written into the entry's fill buffer and queues a fill, so the

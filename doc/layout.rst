@@ -103,7 +103,7 @@ Constraints
    * - Clock ``clk``
      - 2,222 ps (450 MHz)
    * - Clock uncertainty
-     - 50 ps
+     - 50 ps for setup, 20 ps for hold
    * - Reference of the port delays
      - clock pin of one boundary register, the first by name of those that
        drive an output port directly or through up to three single-input
@@ -117,6 +117,66 @@ Constraints
      - 32
    * - Timing exceptions
      - none
+
+Setup and hold have uncertainties of their own. Setup keeps 50 ps for the
+period jitter of the clock and the variation of the tree. A hold check
+launches and captures on the same clock edge, so jitter does not enter it,
+and once the tree is built the timer propagates it with its skew at each
+corner. Hold therefore keeps 20 ps, for the variation of the tree between two
+registers that the timer does not model, because no derate is set. That is
+about 5% of the tree's insertion delay at the fast corner, where the clock
+reached the reference register 368.4 ps and 391.2 ps after the clock port in
+the seventh and eighth runs. The hold repair adds its own margin of 25 ps
+(``HOLD_SLACK_MARGIN``) on top. With 50 ps on hold, the repair of the
+seventh, eighth and tenth runs added 79,000 to 87,000 hold buffers to a
+slice of 76,584 registers, almost all of them on paths between registers
+(section "Seventh run"). No layout has been run with 20 ps on hold, so its
+buffer count and its hold slack at sign-off are not known.
+
+To estimate the effect, the netlist of ``make synth-slice_256k`` on commit
+``b3e2c49`` was timed by hand with the router's timer at the fast corner
+(``BC``), with an ideal clock and no wires, and the endpoints that fail hold
+were counted for several hold uncertainties. An endpoint counts when its
+hold slack is below the uncertainty, so a row also stands for an uncertainty
+and a repair margin that add up to its figure. With the constraints as
+written the timer found the 222 failing endpoints of the 20 ps row and no
+failing setup endpoint, so it reads the new hold figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hold uncertainty and margin (ps)
+     - Endpoints failing hold
+     - Worst hold slack (ps)
+   * - 0
+     - 0
+     - +10.8
+   * - 10
+     - 0
+     - +0.8
+   * - 20
+     - 222
+     - −9.2
+   * - 35
+     - 8,630
+     - −24.2
+   * - 45, the hold uncertainty and the repair margin
+     - 50,966
+     - −34.2
+   * - 60
+     - 84,361
+     - −49.2
+   * - 75, 50 ps and the repair margin
+     - 87,775
+     - −64.2
+
+The slice has 82,103 registers in this netlist. Without the tree's skew and
+the wires these counts are not those of a layout, but the row of 60 ps is
+near the 71,953 endpoints that the seventh run counted after the clock tree
+at 50 ps and a 10 ps margin. More than half of the endpoints have 10.8 to
+45 ps of hold slack with an ideal clock, so the repair margin of 25 ps now
+asks for more padding than the uncertainty does. The endpoints to pad are
+therefore expected to fall by about two fifths, not to a few thousand.
 
 The port delays model neighbouring blocks that register both ends and are
 clocked by the same clock tree. Every port delay is therefore given with
@@ -669,9 +729,9 @@ it, the clock tree was built again by hand on the placed design of the run
 The buffers therefore pad paths between registers for the uncertainty, and
 the reset input needs none now that the port delays follow the tree. A hold
 uncertainty of its own (``set_clock_uncertainty -hold``), sized for the
-jitter and variation that the propagated tree does not model, would remove
-most of them. It is a change to the clock constraints that no requirement
-gives a figure for, so it was not made.
+variation that the propagated tree does not model, would remove most of
+them. No requirement gives a figure for it, so it was not made for this run.
+The constraints now give hold 20 ps (section "Constraints").
 
 Eighth run
 ~~~~~~~~~~

@@ -3,8 +3,9 @@ Synthesis and timing
 
 Basswood-LLC is synthesized for ASAP7 with the RVT standard cells at the slow
 corner (SS). The clock and port budgets are those of ``syn/bw_llc.sdc``: one
-clock ``clk`` of 2222 ps (450 MHz), 50 ps of uncertainty, and 30% of the
-period as input and output delay on every port. The port delays count from
+clock ``clk`` of 2222 ps (450 MHz), 50 ps of uncertainty for setup and
+20 ps for hold, and 30% of the period as input and output delay on every
+port. The synthesis timer reports setup only. The port delays count from
 the clock at the clock pin of one register of the block (``-reference_pin``),
 which the synthesis timer reads as the ideal clock itself, so synthesis
 times the ports as against registers on the same ideal clock. The method and

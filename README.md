@@ -235,7 +235,7 @@ weaknesses found by reasoning or review.
 
 | Issue | Reason |
 |---|---|
-| The hold repair of the layout adds about 87,000 buffers | The layout of the RTL of commit `6c0c6fa` added 79,053 hold buffers after the clock tree and 7,571 after global routing, against a few thousand expected. The 50 ps clock uncertainty applies to hold too, so a register that feeds itself through a multiplexer needs padding. With the tree built again by hand on the placed design of an earlier run, 71,953 endpoints missed the repair's 10 ps margin, and 53 did without uncertainty on hold. No requirement gives a hold uncertainty, so the constraint was not changed. Hold is now repaired with 25 ps in hand, because with 10 ps a memory read data input ended at -5.9 ps at the fast corner after extraction. See the layout guide. |
+| The hold repair of the layout adds about 87,000 buffers | The layout of the RTL of commit `6c0c6fa` added 79,053 hold buffers after the clock tree and 7,571 after global routing, against a few thousand expected. The 50 ps clock uncertainty applied to hold too, so a register that feeds itself through a multiplexer needed padding. With the tree built again by hand on the placed design of an earlier run, 71,953 endpoints missed the repair's 10 ps margin, and 53 did without uncertainty on hold. Hold is now repaired with 25 ps in hand, because with 10 ps a memory read data input ended at -5.9 ps at the fast corner after extraction. The constraints now give hold an uncertainty of its own, 20 ps for the variation of the clock tree that the timer does not model, and setup keeps 50 ps. No layout has been run with it, so the buffer count it leads to is not known. Timed with an ideal clock at the fast corner, the netlist of `make synth-slice_256k` has 50,966 endpoints under the 45 ps that the new uncertainty and the repair margin ask for, against 87,775 under the 75 ps before, so the endpoints to pad are expected to fall by about two fifths, not to a few thousand. See the layout guide, section "Constraints". |
 | The fakeregfile_128x64 macro is not used | The router leaves spacing violations and a short at its pins even with one macro routed alone, because its supply straps end 0.024 um from pins three tracks apart. The two-port RAMs are tiled on `fakeregfile_64x64` instead, which costs 1,840 um² of macro area in the 256 KiB slice. The stock OpenROAD router routed the macro alone without a violation. |
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See the formal proof guide. |
