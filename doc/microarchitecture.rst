@@ -792,13 +792,14 @@ The history table packs 32 two-bit counters into each 64-bit word
 ``bw_pkg::hist_index``. Its upper bits address the word and its low five bits
 select the lane.
 
-A fill reads its word when it is picked in stage A and commits in D three
-cycles later. The updated word is written one cycle after the commit. A
-four-entry lookup queue holds the words read and forwards each commit to the
-younger lookups of the same word, and a lookup of a word whose write is in
-flight takes the write data. Back-to-back fills to one word therefore see
-each other's updates. At most four fills sit between A and D, which the queue
-depth matches.
+The cost unit registers the lookup of a fill that stage A picks, and reads
+its word in the next cycle, while the fill is in T. The fill commits in D two
+cycles after that, and the updated word is written one cycle after the
+commit. A four-entry lookup queue holds the words read and forwards each
+commit to the younger lookups of the same word, and a lookup of a word whose
+write is in flight takes the write data. Back-to-back fills to one word
+therefore see each other's updates. At most three fills sit between T and D,
+within the queue depth.
 
 .. list-table::
    :header-rows: 1
@@ -1177,6 +1178,11 @@ The following choices keep stages within the clock:
   miss loop.
 * The classification compares against each limit separately, and the CS
   window bounds are precomputed.
+* The cost unit registers the history lookup of a fill before it reads the
+  history table and enters the lookup queue. The fill pick of stage A follows
+  the registered read beat through the fill-ready queue, which falls through
+  when empty, so without the register one path ran from the memory side into
+  the lookup queue.
 * Slice events and error reports are registered at the register block, and
   the 48-bit counters add in halves with a registered carry. The high half of
   a counter is latched a cycle after its low half is read, from the

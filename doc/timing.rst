@@ -870,12 +870,139 @@ whether a beat is taken (interface specification, section "Unexpected memory
 responses"), and reaches the fill classification queue of cost learning
 through two nets of fan-out 28 and 31, each driven by an ``INVx1`` cell. The
 same path in the 256 KiB slice meets the clock, and the layout of that slice
-meets setup (layout guide). No third change was made. The synthesis also
+meets setup (layout guide). A third change was made afterwards (section
+"History lookup register"). The synthesis also
 gives an estimate with wires, whose worst path (-172.1 ps) runs from
 ``m_valid`` of stage M into ``wait_q`` of the write-back buffer of slice 1.
 The slice layout on the same RTL has positive setup slack at both corners,
 so this estimate is taken as pessimistic, but the flat top has not been laid
 out.
+
+History lookup register
+-----------------------
+
+The path on which the flat top missed the clock by 11.4 ps holds the whole
+fill handoff in one cycle. Stage A picks a fill as soon as the fill-ready queue
+of the fill buffers shows one, and that queue falls through when it is
+empty, so the pick follows the registered R beat valid of the write-back
+buffer (``u_writeback.r_valid_q``) in the same cycle. The pick drove the
+history lookup of cost learning directly. One path therefore ran from that
+register through the fill buffer port, the fill-ready queue, the pick of
+stage A and the MSHR read of the fill's line, then through the history
+index, the compares against the lookup queue and the write in flight, into
+``u_cost.queue_q``. In ``make synth-slice`` it held 29 cells. Every slice
+has this path, because the slices share one RTL module.
+
+``bw_cost`` now registers the lookup (``lookup_valid_q`` and
+``lookup_line_q``). The history table is read from that register in the next
+cycle, while the fill is in T, and the lookup enters the queue at the end of
+that cycle. The fill still commits in D two cycles later, and its word is in
+the queue by then. A commit or a write in flight that meets the lookup is
+forwarded as before, one cycle later, so each lookup still sees every earlier
+commit. The fill op itself takes no extra cycle. The streaming-miss loop of
+110 cycles, the cycle in which the current issued count is registered (the
+cycle the last R beat is accepted) and the commit cycle of the
+classification are therefore unchanged. The change is in commit ``b3e2c49``.
+The fill buffers, the write-back buffer and stage A are not changed.
+
+On that commit, ``top_basic``, ``top_cost``, ``top_cost_cores`` and
+``top_stash`` passed on the min and odd builds (43 tests), and ``top_perf``
+passed on the default build (4 tests), with 87.0% of one R beat per cycle on
+every slice in ``top_perf.streaming_misses_every_slice``. Of the slice unit
+tests (``dv/unit/tag_pipe``) 43 passed and the 17 maintenance tests failed
+with a maintenance op that never ends. ``test_maint[set_ops]`` and
+``test_maint_odd[set_ops]`` fail the same way on the RTL without the change,
+because the unit testbench packs the maintenance settings without the
+``ways`` field that the package gained for way power-down.
+
+``make synth-slice`` ran on a copy of the RTL just before the change (commit
+``a932d12``, which differs from commit ``1682875`` only in package types
+that the slice does not use yet) and on the RTL with it, each alone on 2
+threads (``SYNTH_THREADS=2``). The paths below were timed on both netlists
+by the stage timing of ``make synth``, given a list of these paths, and the
+path to the output ``maint.ready`` by the synthesis timer with the same
+constraints. ``syn/stages.txt`` now holds the lines ``beat_valid``,
+``cost_lookup`` and ``cost_queue`` for ``slice``, and for slice 3 of ``llc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - With the lookup register
+   * - Cells (registers)
+     - 373,386 (79,967)
+     - 376,645 (80,010)
+   * - Area (um²)
+     - 988,798
+     - 989,166
+   * - Worst slack (ps)
+     - +137.8, ``cfg_q`` to ``u_cost.u_period.band_lo_end_q``
+     - +250.7, input ``maint.valid`` to ``u_pipe.u_admit.t_op``
+   * - Estimate (ps)
+     - +428
+     - +406
+   * - ``u_writeback.r_valid_q`` to ``u_cost.queue_q`` (ps)
+     - +732.2 (29 cells)
+     - no path
+   * - ``u_writeback.r_valid_q`` to ``u_cost.lookup_line_q`` (ps)
+     - no such register
+     - +905.3 (20 cells)
+   * - ``u_cost.lookup_*`` to ``u_cost.queue_q`` (ps)
+     - no such register
+     - +1,032.9 (12 cells)
+   * - Any start to ``u_cost.queue_q`` (ps)
+     - +350.7, from ``u_pipe.u_back.o_res`` (stage O)
+     - +371.6, from ``u_pipe.u_lookup.d_op`` (stage D)
+
+The table below gives the worst path from ``u_writeback.r_valid_q`` into
+each group of its consumers in the same two netlists. The history table's
+read address now comes from the lookup register, so the read beat no longer
+reaches it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Consumers of the read beat valid
+     - Before (ps)
+     - With the lookup register (ps)
+   * - Fill buffer data (``u_fill_buf.data_q``)
+     - +643.7
+     - +810.0
+   * - Fill-ready queue (``u_fill_buf.queue_q``)
+     - +766.1
+     - +753.9
+   * - Fill-ready count (``u_fill_buf.count_q``)
+     - +983.7
+     - +920.1
+   * - Stage A op register (``u_pipe.u_admit.t_op``)
+     - +821.2
+     - +825.4
+   * - Cost unit (``u_cost``)
+     - +732.2, ``queue_q``
+     - +905.3, ``lookup_line_q``
+   * - History table row select (``u_cost.u_history``)
+     - +933.1
+     - no path
+   * - Write-back copy bookkeeping (``u_writeback``)
+     - +1,326.2
+     - +1,006.0
+   * - Output ``maint.ready``
+     - +1,113.6
+     - +1,173.7
+
+In the slice built alone the cost path met the clock by 732.2 ps before the
+change, while the same path missed it by 11.4 ps in the flat top. The slice
+drives the nets of fan-out 28 and 29 on that path with ``INVx3`` to
+``INVx6`` cells, where the flat top had ``INVx1`` cells on its nets of
+fan-out 28 and 31. The slice figures therefore do not predict the flat top's
+slack on any of these paths. The worst path from the read beat valid is
+now the one into the fill-ready queue, at +753.9 ps, whose logic the change
+does not touch. The lookup queue keeps a second route, from stage D and the hold of
+stage O through the fill commit and the pop of the queue, which missed the
+clock by 17.4 ps in the second flat run (section "Results"). That route is
+not changed. ``make synth-llc`` has not been run on the RTL with the lookup
+register, so whether the flat top now meets the clock is not known.
 
 Not run
 -------

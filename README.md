@@ -240,7 +240,7 @@ weaknesses found by reasoning or review.
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See the formal proof guide. |
 | Reads past the end of arrays whose size is not a power of two | Every index into an array whose size is not a power of two is now compared with that size, and `make elab` reports none left in any build and fails when one appears. Before the guards it found 16 such reads in the default build and 26 in `mid`, of which it printed 21, because the elaboration log shows at most 20 messages of one kind. No reachable state indexes past the end, but this rests on reasoning, not on a proof. The check of writes past the end relies on a list of forms that the simulator runs otherwise, which the elaboration tool does not claim to be complete, and the testbench checkers are not checked. |
-| The flat top misses 450 MHz by 11.4 ps | Two changes were made for the flat top and each was followed by `make synth-llc`. On the RTL of commit `3bb12bb` it missed by 264.7 ps (total -4,663 ps) into the B register of port 2's write reorder unit and from `penable` into the error log. The B register now takes its record through an AND-OR of the one-hot pick and the count clear selects after the saturating adder, and on the RTL of commit `1682875` the flat top misses by 11.4 ps (total -62.1 ps, 8 endpoints), all from `u_writeback.r_valid_q` into `u_cost.queue_q` of slice 3, through two nets of fan-out 28 and 31 driven by `INVx1` cells. After these two attempts the miss is listed with its best figure and no third change was made. The units meet the clock alone, and the 256 KiB slice meets it in synthesis and in layout. See the timing guide, section "Flat top on the RTL with stash writes". |
+| The flat top misses 450 MHz by 11.4 ps | Two changes were made for the flat top and each was followed by `make synth-llc`. On the RTL of commit `3bb12bb` it missed by 264.7 ps (total -4,663 ps) into the B register of port 2's write reorder unit and from `penable` into the error log. The B register now takes its record through an AND-OR of the one-hot pick and the count clear selects after the saturating adder, and on the RTL of commit `1682875` the flat top misses by 11.4 ps (total -62.1 ps, 8 endpoints), all from `u_writeback.r_valid_q` into `u_cost.queue_q` of slice 3, through two nets of fan-out 28 and 31 driven by `INVx1` cells. After these two attempts the miss was listed with its best figure. A third change then took the read beat valid off the lookup queue path: the cost unit registers the history lookup of a fill and reads the table a cycle later, while the fill is in T, with no cycle added to the fill path. `make synth-slice` shows no path from `u_writeback.r_valid_q` into `u_cost.queue_q` on that RTL, but `make synth-llc` has not been run on it, so the flat top's result is not known. The units meet the clock alone, and the 256 KiB slice meets it in synthesis and in layout. See the timing guide, sections "Flat top on the RTL with stash writes" and "History lookup register". |
 | Bound checkers counted a reset copy's power-on value as the first reset | Found by a soak run and fixed in the checkers: with the registered reset, the reset copies start from the simulator's random state, so on seeds 4, 5, 6, 16 and 18 of `top_basic.smoke_every_port_and_slice` on the min build a unit's reset read low for one to three edges before the first reset reached it, and `bw_rob_order_chk` and `bw_fifo_chk` fired at 1 or 3 ns. Each checker now counts its first reset only once its reset has been low at four edges in a row. `dv/soak.py --seeds 1-20 --builds min --tests top_basic.smoke_every_port_and_slice` then passed 20 of 20. The testbench holds the power-on reset for eight cycles, so a power-on reset shorter than four cycles is not checked by the checkers. |
 | A late memory response with a reused ID is taken as the answer | Found by reasoning, not tested: each slice drops and logs every R beat and B that no miss entry or write-back entry waits for (interface specification, section "Unexpected memory responses"), but it tells them apart by ID alone. A late response whose ID names an entry that waits again fills that entry's line with its data, or frees the write-back entry while its write is still in flight, and only the real answer that follows is logged. The memory must therefore still be reset with the block. Dropped responses are tested in the slice unit tests, by the write-back checker and in the top-level tests of `top_stray`, which the reference model checks, but no test sends a late response with a reused ID. The write-back proof lets memory send a B only after the AW handshake of its entry, because a version without that assumption did not finish in 900 seconds. |
 | A maintenance range walk sends one line op at a time | Found by review: the engine loads the next line op of a range only when no slot is valid, so a range op keeps one op in flight for the whole block, and a busy slice holds up the range in every slice. No throughput is specified for maintenance. |
