@@ -13,6 +13,15 @@ ESTIMATE = re.compile(r"\[FLOW-040\] .*the clock of (\d+) ps is (met with|missed
 PATH_STEP = re.compile(r"^\s*[\d.]+\s+([\d.]+)\s+[v^]\s+(\d+)\s+[\d.]+\s+([\d.]+)\s+(.+?) \((\w+)\)")
 
 
+# SDC-002 notes that synthesis applied a constraint in a narrower form. These two are expected
+# from syn/bw_llc.sdc: the boundary register is picked by ref_name before the netlist has cells, and
+# a port delay with -reference_pin counts from the clock at that pin. Any other SDC-002 fails.
+KNOWN_SDC_NOTES = (
+    re.compile(r"the ref_name of a register that has no cell yet is 'register'"),
+    re.compile(r"set_(input|output)_delay: -reference_pin is read as the clock at that pin"),
+)
+
+
 class ReportError(Exception):
     pass
 
@@ -47,9 +56,11 @@ def parse_path(text, name):
 
 def summarize(folder):
     log = read(folder, "synth.log")
-    for code in ("ERROR", "SDC-002"):
-        if code in log:
-            raise ReportError(f"{folder}/synth.log has {code}")
+    if "ERROR" in log:
+        raise ReportError(f"{folder}/synth.log has ERROR")
+    for line in log.splitlines():
+        if "SDC-002" in line and not any(note.search(line) for note in KNOWN_SDC_NOTES):
+            raise ReportError(f"{folder}/synth.log has SDC-002: {line.strip()}")
     if not re.search(r"^synth: \S+ done$", log, re.M):
         raise ReportError(f"{folder}/synth.log does not end with the run's last step")
     cells = None
