@@ -289,7 +289,7 @@ async def status_follows_the_transition(dut):
         count = len(env.controller.transitions)
         write = env.submit(True, WAY_ENABLE, value)
         reads = []
-        while True:
+        for _ in range(5000):
             reads.append(env.submit(False, WAY_STATUS))
             reads.append(env.submit(False, IRQ_STATUS))
             await env.wait_request(reads[-1])
@@ -297,6 +297,8 @@ async def status_follows_the_transition(dut):
             if len(transitions) > count and transitions[-1]["done"] is not None and \
                     reads[-1]["cycle"] > transitions[-1]["done"] + 4:
                 break
+        else:
+            raise WatchdogError(f"way power transition after the write in cycle {write['cycle']} not complete")
         record = env.controller.transitions[-1]
         t, complete = write["cycle"], record["done"]
         assert record["t"] == t
