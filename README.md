@@ -159,7 +159,12 @@ Engine rows run the engine's unit tests and then the top-level maintenance
 tests. Register rows run the maintenance testbench first, which holds the
 register block, and cost-learning rows the slice's stash tests. Ingress rows
 run the port tests (`top_basic`, `top_bursts` and `top_order`) and the
-stash tests (`top_stash`), and response rows the port tests alone. The unmutated
+stash tests (`top_stash`), and response rows the port tests alone. Rows of
+the way power controller run its unit tests and then the top-level way power
+tests (`top_waypower`). Slice, register, engine and common rows drawn after
+way power-down was added run `top_waypower` as well, and the slice and common
+rows also the way power unit tests of the slice or of the controller. The
+unmutated
 tests of every unit run first in one shared copy, except the tests that the
 record of `make test` shows passed. The record is used only when the tree is
 still its commit with no change and the Python and Verilator versions match,
@@ -171,7 +176,12 @@ data stays in the copy. The waived rows start first, because a
 surviving row runs every test of its list where a killed one stops at its first
 failure. Survivors
 that were proved equal to the design are listed in `dv/mutants/equivalent.txt`,
-and their proofs are rerun in place of their tests. Survivors that no tool
+and their proofs are rerun in place of their tests. M057, which gives the
+drain's settings a first line of all ones, is proved on the engine as the
+slices read it (`dv/mutants/bw_maint_seen.sv`), with the line bounds zeroed
+outside range operations, because stage C compares lines with the bounds only
+for those. The proof covers 1 slice, 8 ways and 16 sets. At 3 slices, 12 ways
+and 32 sets it was undecided after 900 seconds. Survivors that no tool
 could decide are waived in `dv/mutants/waivers.txt`, at most two. A build
 error or a wall-clock time-out is not a kill, and the testbench's cycle
 watchdog is. In the CI run above, 40 of the 47 rows were killed, 5 were proved
