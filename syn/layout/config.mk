@@ -19,22 +19,25 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan. The 384 data macros fill the bottom of the core in a hand-placed array (macros.tcl),
-# 615.5 by 548 um, with no pins below it. The core is set, not sized by utilization, so that the array
-# fits and the macro placer gets a fence above it for the tag and state macros, 30 um off the left,
-# top and right edges. The pins stand 4 tracks apart so that they do not crowd the top edge. A 10 um
-# halo, and a stack of the state macros placed by hand, both left more router violations at the state
-# macros' pins than this 4 um halo.
+# Floorplan. The 384 data macros stand in two hand-placed halves of 615.5 by 272 um at the bottom
+# and top edges of the core (macros.tcl), and the rest of the slice lies in the band of 156 um
+# between them. The core is set, not sized by utilization, so that both halves fit and the macro
+# placer gets a fence in the band for the tag and state macros, 30 um off the left and right edges
+# and 12 um off the halves. The pins stand 4 tracks apart so that they do not crowd an edge. A
+# 10 um halo, and a stack of the state macros placed by hand, both left more router violations at
+# the state macros' pins than this 4 um halo.
+# Placement density is 0.70, because at 0.45 the placer spread the control logic through the
+# channels of both halves, and setup after detailed placement ended 588 ps worse.
 export DIE_AREA = 0 0 712 712
 export CORE_AREA = 1 1 711 711
-export PLACE_DENSITY = 0.45
+export PLACE_DENSITY = 0.70
 export MACRO_PLACE_HALO = 4 4
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macros.tcl
 export RTLMP_FENCE_LX = 30
-export RTLMP_FENCE_LY = 566
+export RTLMP_FENCE_LY = 290
 export RTLMP_FENCE_UX = 681
-export RTLMP_FENCE_UY = 681
-export PLACE_PINS_ARGS = -exclude bottom:* -min_distance 4 -min_distance_in_tracks
+export RTLMP_FENCE_UY = 422
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 
 # Cells kept out, as on the platform, but for the hold buffers HB1xp67 to HB4xp67. Each of these
 # gives two to three times the delay of BUFx2 for hold repair. The platform sets
