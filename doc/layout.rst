@@ -71,16 +71,16 @@ macro LEF and Liberty files are listed in ``ADDITIONAL_LEFS`` and
      - 709.9 um square in a die of 712 um, set in the settings
        (``CORE_AREA``, ``DIE_AREA``), 40% used after synthesis
    * - Placement density
-     - 0.45
+     - 0.70
    * - Data macros
-     - an array of 16 pair columns by 12 levels, centred on the bottom edge
-       of the core (``syn/layout/macros.tcl``)
+     - two halves of 16 pair columns by 6 levels, one on the bottom edge and
+       one on the top edge of the core (``syn/layout/macros.tcl``)
    * - Other macros
-     - macro placer, 4 um halo on each side, within a fence 30 um off the
-       left, top and right edges of the core and 12 um above the data
-       macros
+     - macro placer, 4 um halo on each side, within a fence in the band
+       between the halves, 30 um off the left and right edges of the core
+       and 12 um off the halves
    * - Pins
-     - left, top and right edges, 4 tracks apart, none on the bottom edge
+     - any edge, 4 tracks apart
    * - Cells kept out
      - as on the platform, but the hold buffers ``HB1xp67`` to ``HB4xp67``
        are allowed
@@ -95,14 +95,47 @@ The data macros stand in pairs whose pins face an 18 um channel, where the
 way select of their bits is placed. The left macro of each pair is mirrored
 (``MY``). The channel leaves rows of 14 um between the 2 um row halos, wide
 enough for well taps. Pairs stand back to back 4 um apart, and the macros of
-a pair column are stacked 4 um apart. Each group of 72 bits takes two pair
-columns, one for ways 0 to 7 and one for ways 8 to 15, and a pair column
-stacks the three columns of its group, with four ways on each side of the
-channel. The 16 macros that hold one bit therefore lie along two
-neighbouring channels, within 184 um of height. The array is 615.5 by 548 um,
-which is why the core is set rather than sized from the utilization. The
-script stops the flow unless it finds exactly 384 data macros, all of one
-kind and in one row per way.
+a pair column are stacked 4 um apart. Ways 0 to 7 are in the bottom half and
+ways 8 to 15 in the top half, each 615.5 by 272 um, and the rest of the
+slice lies in the band of 156 um between them. In each half a group of 72
+bits takes two neighbouring pair columns of four ways, two on each side of
+the channel, and each column of the group takes two levels, column 0 next to
+the band. The 16 macros that hold one bit therefore lie in two blocks of
+about 77 by 88 um, one on each side of the band. The core is set rather than
+sized from the utilization, so that both halves and the band fit. The script
+stops the flow unless it finds exactly 384 data macros, all of one kind and
+in one row per way.
+
+The halves and the placement density come from three placement trials on
+the RTL of commit ``5af6828``, each the flow of ``make pnr-flow`` stopped
+after detailed placement (the flow's ``place`` target) on the netlist of
+``make synth-slice_256k``. They are not layout runs, and no later stage ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trial
+     - Setup worst slack after detailed placement (ps)
+     - Setup total negative slack (ps)
+   * - One array of 16 pair columns by 12 levels on the bottom edge, pins on
+       three edges, density 0.45
+     - −3,176.7 (stage M into a data macro's chip enable)
+     - −39,716,800
+   * - Two halves around a band, pins on every edge, density 0.45
+     - −2,221.5 (write-back state into the fill buffer data)
+     - −17,591,000
+   * - Two halves around a band, pins on every edge, density 0.70
+     - −1,633.4 (write-back state into the admission register of stage T)
+     - −2,823,200
+
+With one array, every control path into the data macros crossed up to
+550 um, and at density 0.45 the placer spread the control logic and the fill
+buffer through the channels of both halves (66% of the tag pipeline's cell
+area lay in the halves in the second trial, 46% in the third).
+In the third trial the failing endpoints were mostly the slice's input
+FIFOs (5,264 endpoints, worst −553.0 ps), whose pins the pin placer had put
+on all four edges, and the admission register of stage T (701, worst
+−1,498.5 ps).
 
 The ten runs before this RTL placed 32 ``fakeram7_2048x39`` in two tiers of
 eight facing pairs, each macro of row 0 facing the macro of row 1 in the
