@@ -7,6 +7,7 @@ checkers/bw_fill_buf_chk.sv
 checkers/bw_ingress_chk.sv
 checkers/bw_maint_chk.sv
 checkers/bw_mshr_chk.sv
+checkers/bw_ram_1rw_chk.sv
 checkers/bw_regs_chk.sv
 checkers/bw_repl_chk.sv
 checkers/bw_replay_q_chk.sv
@@ -15,5 +16,6 @@ checkers/bw_rob_order_chk.sv
 checkers/bw_rsp_xbar_chk.sv
 checkers/bw_tag_pipe_chk.sv
 checkers/bw_writeback_chk.sv
+checkers/bw_way_power_chk.sv
 checkers/bw_tag_pipe_cover.sv
 checkers/bw_cost_cover.sv

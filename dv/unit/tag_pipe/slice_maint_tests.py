@@ -94,7 +94,7 @@ def check_scope_done(env, sets, op):
     for (set_index, way), line in env.occupant.items():
         if set_index not in sets:
             continue
-        if not env._maint_in_scope(line, env.occupant_part.get((set_index, way), 0)):
+        if not env._maint_in_scope(line, env.occupant_part.get((set_index, way), 0), way):
             continue
         if op == MAINT_CLEAN:
             assert line not in env.dirty, f"line {line:#x} still dirty after clean"
