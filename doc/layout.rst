@@ -15,15 +15,29 @@ so every array over 4,096 bits becomes platform macros:
    * - Macro
      - Count
      - Array
-   * - ``fakeram7_2048x39``
-     - 32
-     - data
+   * - ``fakeram7_256x32``
+     - 384
+     - data, 24 per way (8 groups x 3 columns)
    * - ``fakeram7_256x32``
      - 32
      - tags, two per way
    * - ``fakeregfile_64x64``
      - 20
      - state rows (12) and history counters (8)
+
+Up to the tenth run the data array was one RAM for all ways, on 32
+``fakeram7_2048x39``. Each way now has a data RAM of its own, which the
+microarchitecture guide (section "Data RAM tiling") compares with the
+single RAM.
+
+The layout has one supply. Every cell and macro connects to ``VDD`` and
+``VSS``, because the ASAP7 platform has no supply switch cell. The switches
+that power down a way's tag and data RAMs, their control by
+``way_power_req`` and ``way_power_ack``, and the power intent that describes
+them are the integration's (interface specification, section "Way
+power-down"). In the layout, a way that is shut down differs only in its
+logic: its chip enables are held low and its read data is clamped to zero,
+while its macros stay powered.
 
 The full 16 MiB build and the flat top are not laid out. The tools that run
 each step are listed in ``tools/README.rst``.
@@ -53,16 +67,18 @@ macro LEF and Liberty files are listed in ``ADDITIONAL_LEFS`` and
      - Value
    * - Corners
      - ``WC`` (SS, 0.63 V, 100 C) and ``BC`` (FF, 0.77 V, 25 C)
-   * - Core utilization
-     - 45%, square die
+   * - Core
+     - 709.9 um square in a die of 712 um, set in the settings
+       (``CORE_AREA``, ``DIE_AREA``), 40% used after synthesis
    * - Placement density
      - 0.45
    * - Data macros
-     - two tiers of eight facing pairs, centred on the bottom edge of the
-       core (``syn/layout/macros.tcl``)
+     - an array of 16 pair columns by 12 levels, centred on the bottom edge
+       of the core (``syn/layout/macros.tcl``)
    * - Other macros
      - macro placer, 4 um halo on each side, within a fence 30 um off the
-       left, top and right edges of the core
+       left, top and right edges of the core and 12 um above the data
+       macros
    * - Pins
      - left, top and right edges, 4 tracks apart, none on the bottom edge
    * - Cells kept out
@@ -75,14 +91,25 @@ macro LEF and Liberty files are listed in ``ADDITIONAL_LEFS`` and
    * - Final report hook
      - ``syn/layout/signoff.tcl``
 
-Each data macro of row 0 is mirrored (``MY``) and faces the macro of row 1
-in the same group and column across an 18 um channel, where the row
-multiplexer of those 39 bits is placed. The channel leaves rows of 14 um
-between the 2 um row halos, wide enough for well taps. Pairs stand back to
-back 4 um apart, and the two tiers are 4 um apart. Groups 0 to 3 form the
-bottom tier and groups 4 to 7 the top one. The script stops the flow if it
-does not find exactly 32 data macros. These settings are those of the fifth
-run. The stack of state and history macros that the sixth run tried is
+The data macros stand in pairs whose pins face an 18 um channel, where the
+way select of their bits is placed. The left macro of each pair is mirrored
+(``MY``). The channel leaves rows of 14 um between the 2 um row halos, wide
+enough for well taps. Pairs stand back to back 4 um apart, and the macros of
+a pair column are stacked 4 um apart. Each group of 72 bits takes two pair
+columns, one for ways 0 to 7 and one for ways 8 to 15, and a pair column
+stacks the three columns of its group, with four ways on each side of the
+channel. The 16 macros that hold one bit therefore lie along two
+neighbouring channels, within 184 um of height. The array is 615.5 by 548 um,
+which is why the core is set rather than sized from the utilization. The
+script stops the flow unless it finds exactly 384 data macros, all of one
+kind and in one row per way.
+
+The ten runs before this RTL placed 32 ``fakeram7_2048x39`` in two tiers of
+eight facing pairs, each macro of row 0 facing the macro of row 1 in the
+same group and column across the channel, where the row multiplexer of
+those 39 bits was placed. Those runs used a core sized at 45% utilization
+(about 624 um square) and a fence for the other macros from the bottom edge
+up. The stack of state and history macros that the sixth run tried is
 described under Results.
 
 The macro Liberty files of the platform have a single corner, so the macros
@@ -103,7 +130,7 @@ Constraints
    * - Clock ``clk``
      - 2,222 ps (450 MHz)
    * - Clock uncertainty
-     - 50 ps
+     - 50 ps for setup, 20 ps for hold
    * - Reference of the port delays
      - clock pin of one boundary register, the first by name of those that
        drive an output port directly or through up to three single-input
@@ -116,7 +143,68 @@ Constraints
    * - Maximum fan-out
      - 32
    * - Timing exceptions
-     - none
+     - a false path from the power-good inputs ``way_power_ack`` in the
+       units that have them, none in the slice
+
+Setup and hold have uncertainties of their own. Setup keeps 50 ps for the
+period jitter of the clock and the variation of the tree. A hold check
+launches and captures on the same clock edge, so jitter does not enter it,
+and once the tree is built the timer propagates it with its skew at each
+corner. Hold therefore keeps 20 ps, for the variation of the tree between two
+registers that the timer does not model, because no derate is set. That is
+about 5% of the tree's insertion delay at the fast corner, where the clock
+reached the reference register 368.4 ps and 391.2 ps after the clock port in
+the seventh and eighth runs. The hold repair adds its own margin of 25 ps
+(``HOLD_SLACK_MARGIN``) on top. With 50 ps on hold, the repair of the
+seventh, eighth and tenth runs added 79,000 to 87,000 hold buffers to a
+slice of 76,584 registers, almost all of them on paths between registers
+(section "Seventh run"). No layout has been run with 20 ps on hold, so its
+buffer count and its hold slack at sign-off are not known.
+
+To estimate the effect, the netlist of ``make synth-slice_256k`` on commit
+``b3e2c49`` was timed by hand with the router's timer at the fast corner
+(``BC``), with an ideal clock and no wires, and the endpoints that fail hold
+were counted for several hold uncertainties. An endpoint counts when its
+hold slack is below the uncertainty, so a row also stands for an uncertainty
+and a repair margin that add up to its figure. With the constraints as
+written the timer found the 222 failing endpoints of the 20 ps row and no
+failing setup endpoint, so it reads the new hold figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hold uncertainty and margin (ps)
+     - Endpoints failing hold
+     - Worst hold slack (ps)
+   * - 0
+     - 0
+     - +10.8
+   * - 10
+     - 0
+     - +0.8
+   * - 20
+     - 222
+     - −9.2
+   * - 35
+     - 8,630
+     - −24.2
+   * - 45, the hold uncertainty and the repair margin
+     - 50,966
+     - −34.2
+   * - 60
+     - 84,361
+     - −49.2
+   * - 75, 50 ps and the repair margin
+     - 87,775
+     - −64.2
+
+The slice has 82,103 registers in this netlist. Without the tree's skew and
+the wires these counts are not those of a layout, but the row of 60 ps is
+near the 71,953 endpoints that the seventh run counted after the clock tree
+at 50 ps and a 10 ps margin. More than half of the endpoints have 10.8 to
+45 ps of hold slack with an ideal clock, so the repair margin of 25 ps now
+asks for more padding than the uncertainty does. The endpoints to pad are
+therefore expected to fall by about two fifths, not to a few thousand.
 
 The port delays model neighbouring blocks that register both ends and are
 clocked by the same clock tree. Every port delay is therefore given with
@@ -669,9 +757,9 @@ it, the clock tree was built again by hand on the placed design of the run
 The buffers therefore pad paths between registers for the uncertainty, and
 the reset input needs none now that the port delays follow the tree. A hold
 uncertainty of its own (``set_clock_uncertainty -hold``), sized for the
-jitter and variation that the propagated tree does not model, would remove
-most of them. It is a change to the clock constraints that no requirement
-gives a figure for, so it was not made.
+variation that the propagated tree does not model, would remove most of
+them. No requirement gives a figure for it, so it was not made for this run.
+The constraints now give hold 20 ps (section "Constraints").
 
 Eighth run
 ~~~~~~~~~~
