@@ -23,6 +23,7 @@ module bw_maint_chk
     input maint_req_t [NUM_SLICES-1:0] req,
     input logic [NUM_SLICES-1:0] report,
     input logic line_mode,
+    input logic run,
     input logic run_walk,
     input logic [NUM_SLICES-1:0][COUNT_W-1:0] tokens
 );
@@ -121,11 +122,15 @@ module bw_maint_chk
   assert property (@(posedge clk) disable iff (checks_off)
       drain_done |-> active && drain ##1 !active);
 
-  // Walk the leaving ways with clean-invalidate while the controller holds them
+  // Walk the leaving ways with clean-invalidate while the controller holds them. The line mode
+  // flag is set in the setup cycle and read only while the engine runs, so it is checked there.
   a_drain_settings :
   assert property (@(posedge clk) disable iff (checks_off)
       active && drain |-> cfg.op == MAINT_CLEAN_INV && cfg.filter == FILTER_WAYS &&
-      cfg.ways == drain_ways && !line_mode);
+      cfg.ways == drain_ways);
+
+  a_drain_walks_sets :
+  assert property (@(posedge clk) disable iff (checks_off) run && drain |-> !line_mode);
 
 endmodule
 
@@ -150,6 +155,7 @@ bind bw_maint bw_maint_chk #(
     .req        (req_q),
     .report     (report),
     .line_mode  (line_mode_q),
+    .run        (run),
     .run_walk   (run_walk),
     .tokens     (tokens_q)
 );
