@@ -1214,7 +1214,8 @@ the report, as do missing data and a cover point that is missed or not
 listed.
 
 The cover points are cover properties bound into the design by
-``dv/checkers/bw_tag_pipe_cover.sv`` and ``dv/checkers/bw_cost_cover.sv``,
+``dv/checkers/bw_tag_pipe_cover.sv``, ``dv/checkers/bw_cost_cover.sv``,
+``dv/checkers/bw_way_power_chk.sv`` and ``dv/checkers/bw_regs_chk.sv``,
 and ``dv/coverage/cover_points.txt`` lists them with the test that must reach
 each one. Each is reported as hit or missed over the whole run, and again in
 the run of its own test on every build that test runs on. A miss in either
@@ -1266,6 +1267,30 @@ fails the report, also where the run is a listed known issue.
    * - c_stash_merge
      - a stash merges into a live miss entry that a core's read allocated
      - top_stash.stash_merged_into_core_read_miss
+   * - c_way_on_to_draining, c_way_draining_to_off
+     - a way that is on becomes draining, and a draining way becomes off
+     - top_waypower.dirty_lines_written_back_before_power_down
+   * - c_way_off_to_waking, c_way_waking_to_on
+     - a way that is off becomes waking, and a waking way becomes on
+     - top_waypower.drop_to_one_way_and_back
+   * - c_way_drain_with_dirty_line
+     - an op of a drain writes back a dirty line of a leaving way
+     - top_waypower.dirty_lines_written_back_before_power_down
+   * - c_way_late_power_good
+     - a joining way waits more than 64 cycles for its power-good
+     - top_waypower.late_power_good_and_wake_times
+   * - c_way_enable_refused_busy, c_way_enable_refused_maint,
+       c_way_enable_refused_init, c_way_enable_refused_no_way,
+       c_way_enable_refused_partition
+     - a ``WAY_ENABLE`` write is refused for each of its five causes
+     - top_waypower.every_refused_write
+   * - c_way_mask_refused_not_on
+     - a ``WAY_MASK`` write is refused because it holds no way that is on
+       and not draining
+     - top_waypower.every_refused_write
+   * - c_maint_refused_transition
+     - a ``MAINT_CMD`` write is refused while a transition is busy
+     - top_waypower.every_refused_write
 
 Four-state run
 --------------
@@ -1435,6 +1460,11 @@ other traffic, but their length is fixed by the period count and
      - six core models in three phases of two periods, periods of 256 and
        512 misses
      - none
+   * - top_waypower.shrink_and_grow_under_random_traffic
+     - default, min, odd
+     - ways powered down and up under traffic, random power-good delays,
+       way masks and ``WAY_WAKE`` rewritten between transitions
+     - 4 transitions
 
 Results
 ~~~~~~~
@@ -1446,8 +1476,8 @@ SOAK_TIMEOUT=600 JOBS=6`` ran 168 runs (seeds 1 to 4 of every test then in
 the list on the three builds) with 175,934 transactions in 9.8 minutes, and none failed.
 The mid and max builds were not run. The list then held neither the random
 stash test nor the two core cost tests, which were added to it afterwards
-and have not yet run in a soak. The runs described below came before those
-changes.
+and have not yet run in a soak, and neither has the random way power test.
+The runs described below came before those changes.
 
 The soak run below was run with ``make soak JOBS=3 SOAK_SEEDS=1-500
 SOAK_SCALE=3 SOAK_HOURS=1.3 SOAK_TIMEOUT=1200`` on a shared machine whose
@@ -2065,3 +2095,168 @@ Not covered
   among them) and writes ``STASH_ENABLE`` under traffic, but its outcomes
   come from the same model, so it checks the scoreboard's bookkeeping and
   not the stash rules.
+
+Way power-down
+--------------
+
+The module ``top_waypower`` runs on the default, min and odd builds, which
+give 16, 8 and 12 ways and 16, one and four partitions. Power-good comes from
+the supply switches of the testbench (see `Testbench structure`_), whose
+delays and holds each test sets. The reference model follows the way states,
+the drain and the way power registers from the pins, and the scoreboard
+checks the request pins, the way power registers, ``irq``, every refusal,
+every victim and read value and every memory write against it.
+
+The tests make their own checks beside the scoreboard, from the pins and the
+commit record alone:
+
+* A miss that commits in cycle ``t + 2`` or later of an accepted
+  ``WAY_ENABLE`` write never takes a way that the write cleared. A joining
+  way takes no miss before cycle ``P + 2 + WAKE``, where ``P`` is read off
+  the power-good pin as the testbench drove it. In the first cycle of a
+  ``WAY_WAKE`` write the smaller of the two values is taken, because the
+  register and the slices see the write one cycle apart.
+* After every transition, ``WAY_STATUS`` shows ``DONE``, each way is on or
+  off as ``WAY_ENABLE`` says, both halves of ``WAY_POWER`` equal
+  ``WAY_ENABLE``, and ``IRQ_STATUS`` bit 5 is set. The test clears the bit.
+* Every refused write is expected by the test itself, and its register
+  keeps its value.
+* The flat-memory check of every read, and the model's memory image at the
+  end of every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``top_waypower``)
+     - What it drives
+     - What it checks
+   * - shrink_and_grow_under_random_traffic
+     - random reads, writes and partial writes from all 64 requesters into
+       three sets per slice, random memory latency and backpressure, four
+       ``WAY_ENABLE`` writes that shrink, grow or do both, random power-good
+       delays of up to 120 cycles, random way masks (some of which refuse the
+       next ``WAY_ENABLE`` write) and ``WAY_WAKE`` of 0 to 30, and a write
+       while busy
+     - the checks above
+   * - drop_to_one_way_and_back
+     - traffic into three sets per slice while every way but the last
+       leaves, then every way returns
+     - every miss from cycle ``t + 2`` takes the last way, a returning way
+       takes misses again
+   * - dirty_lines_written_back_before_power_down
+     - two sets per slice with every way valid, one all dirty and one with
+       whole-word writes to half its lines, and the upper half of the ways
+       cleared while memory takes no write for 400 cycles
+     - the leaving ways read as draining with their request high while
+       memory stalls, memory holds every dirty line of a way in the cycle its
+       request falls, and afterwards the leaving ways' lines miss and the
+       others hit
+   * - draining_way_hits_before_its_set_is_walked
+     - the last set of every slice full of clean lines, slow misses in the
+       first six sets that hold the drain's set ops back, then reads,
+       whole-word writes and partial writes of the lines in the leaving
+       ways
+     - every request hits (or self-fills) its draining way, at least one of
+       each kind commits before the drain's op of its set, memory holds the
+       written lines after the drain
+   * - fill_in_flight_to_draining_way
+     - a read miss and a partial write miss in every slice whose victim is
+       the leaving way, with a 600-cycle fetch, then the ``WAY_ENABLE``
+       write that clears that way
+     - no fill before the write, every fill into the draining way during
+       the drain, memory holds the written line, both lines miss afterwards
+   * - set_and_clear_at_once_with_traffic_to_leaving_way
+     - a dirty and a clean line in way 1 of every slice, a write that clears
+       way 1 and sets the last way, whose power-good comes 150 to 200 cycles
+       later, memory holding its Bs for 300 cycles, and reads, whole-word
+       and partial writes of those lines throughout
+     - hits in way 1 during the drain, the joining way's first miss, the
+       lines' data
+   * - partition_keeps_its_only_stable_way
+     - the last partition with a mask of ways 2, 5 and the last way, the last
+       way off, then a write that clears way 5 and sets the last way, with
+       misses of the partition throughout
+     - every miss of the partition between ``t + 2`` and the joining way's
+       first miss takes way 2
+   * - every_refused_write
+     - ``WAY_ENABLE`` written as zero, with ways above the build only, with
+       byte strobes that clear every way, with a partition left without a
+       stable way, in the transfer right after a write that changes nothing,
+       while a joining way waits for its power-good, during maintenance and
+       in the first transfer after a reset. ``WAY_MASK`` with only a
+       draining way (in the transfer right after the accepted write), an off
+       way or a waking way. ``MAINT_CMD`` in the transfer right after an
+       accepted write and while busy
+     - PSLVERR on each, the registers unchanged, the transfers back to back
+   * - transition_and_maintenance_in_turn
+     - a clean-invalidate of the whole cache with its Bs held and a
+       ``WAY_ENABLE`` write during it, then the same write after its done, and
+       a ``MAINT_CMD`` write during the transition and a range clean after
+       it, under traffic
+     - the refusals, done of both, the cleaned lines in memory
+   * - drain_after_a_range_operation
+     - a clean-invalidate of a short range (line ops) with its Bs held and a
+       ``WAY_ENABLE`` write during it, then dirty lines in every way of the
+       first and last set and a transition that clears every odd way
+     - the refusal, memory holds the range at done, memory holds every
+       drained line once the transition is done, and those lines miss
+   * - late_power_good_and_wake_times
+     - the last two ways powered off and on again with misses into a set
+       whose mask holds them and way 0 (10-cycle memory): power-good of both
+       held 150 cycles, the first with ``WAY_WAKE`` 64 and the second after
+       ``WAY_WAKE`` was written 0, then the last way off with its power-good
+       fall held, and on again with ``WAY_WAKE`` 1500 rewritten to 0 while it
+       counts
+     - both ways read waking with their requests high while power-good is
+       held, each returning way takes a miss, none before ``P + 2 + WAKE``,
+       and the leaving way stays draining and the transition busy while its
+       fall is held
+   * - reset_in_mid_transition
+     - a reset while a way drains behind held Bs and a joining way waits for
+       a power-good that is held through the reset and given
+       ``max(NUM_SETS, HIST_ENTRIES / 32) + 40`` cycles after it, with a
+       read and a write on every port and a ``WAY_ENABLE`` write from cycle 0
+     - the requests accepted in cycle ``max(max(NUM_SETS, HIST_ENTRIES / 32)
+       + 3, W + 2)`` with ``W`` from the power-good pin, the write refused,
+       no transition and no interrupt after the reset, every way on
+
+Results
+~~~~~~~
+
+On the RTL of commit ``50f8738`` with the test branch merged, ``make test
+JOBS=2 TESTS=dv/tests/test_top.py BW_TB_BUILDS=min,odd,default
+BW_TB_MODULES=top_waypower`` RESULT_PLACEHOLDER
+
+.. list-table:: Failure found by the way power tests
+   :header-rows: 1
+
+   * - Case
+     - Expected
+     - Seen
+     - Now
+   * - Min build. A clean-invalidate of lines 0x1e0000 to 0x1e0003, sent as
+       line ops, is done in cycle 370. ``WAY_ENABLE`` is written from 0xFF to
+       0x55 in cycle 432
+     - a clean-invalidate set walk of ways 1, 3, 5 and 7 in every slice
+     - the bound checker ``a_drain_settings`` of ``bw_maint_chk`` fails in
+       cycle 434, the first cycle of the drain, because the engine still
+       holds the line mode of the range operation. The odd and default
+       builds fail the same way
+     - testbench, fixed. The line mode flag is set in the setup cycle of
+       each operation and read only while the engine runs, so the design was
+       right and the check was not: it now holds while the engine runs
+       (``a_drain_walks_sets``), and the test passes on all three builds
+
+Not covered
+~~~~~~~~~~~
+
+* The tests check the cycles of a transition only as bounds (no victim too
+  early, busy while a power-good is held). The exact cycles of the request
+  pins, of ``WAY_STATE`` and of done are checked by the scoreboard alone.
+* A RAM request while its way is shut down fails the bound RAM checker
+  (``bw_ram_1rw_chk``) in every run. A request in the ``WAY_WAKE`` cycles
+  after shutdown ends, before the way is on, is seen only when it
+  allocates (the victim check above), not when it is a lookup.
+* The mid and max builds do not run ``top_waypower``.
+* The performance figures of ``top_perf`` are measured with every way on.
+  No figure is taken with ways powered down.

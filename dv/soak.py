@@ -37,6 +37,7 @@ SOAK_TESTS = [
     "top_stash.random_traffic_with_stashes",
     "top_cost_cores.stalling_and_covering_cores_period_256",
     "top_cost_cores.stalling_and_covering_cores_period_512",
+    "top_waypower.shrink_and_grow_under_random_traffic",
 ]
 BUILD_ORDER = ["min", "odd", "mid", "max", "default"]
 CHILD = """

@@ -15,6 +15,7 @@ from top_maint import (
     CLEAN,
     CLEAN_INVALIDATE,
     IRQ_MAINT,
+    RANGE,
     Maint,
     check_model_memory,
     command,
@@ -888,11 +889,11 @@ async def every_refused_write(dut):
     await ways.wait_done(1000)
 
     # Write during maintenance
-    lines = [env.addr_for(s, 1, 0x800 + tag) // LINE_BYTES for s in range(env.slices) for tag in range(3)]
+    lines = list(range(0x1C0000, 0x1C0000 + 4 * env.slices))
     await load_lines(env, stim, lines, write=True)
     for mem in env.mems:
         mem.hold_b_until = env.cycle + 300
-    await maint.start(CLEAN_INVALIDATE, ALL)
+    await maint.start(CLEAN_INVALIDATE, RANGE, lines=(lines[0], lines[-1]))
     await ways.set_enable(ways.all & ~1, expect=True)
     await maint.wait_done(maint.walk_limit() + 300)
     await env.drain_memory()
@@ -945,7 +946,8 @@ async def transition_and_maintenance_in_turn(dut):
     leaving = sum(1 << way for way in range(0, build.ways, 3))
 
     # Start a transition during maintenance
-    await load_lines(env, stim, pool[:4 * env.slices], write=True)
+    block = list(range(0x1D0000, 0x1D0000 + 8 * env.slices))
+    await load_lines(env, stim, block, write=True)
     for mem in env.mems:
         mem.hold_b_until = env.cycle + 200
     await maint.start(CLEAN_INVALIDATE, ALL)
@@ -955,15 +957,47 @@ async def transition_and_maintenance_in_turn(dut):
     check_model_memory(env)
 
     # Start maintenance during a transition
-    await load_lines(env, stim, pool[4 * env.slices:8 * env.slices], write=True)
+    await load_lines(env, stim, block, write=True)
     stream = Stream(env, stim, rng, pool, [0, 1, 2])
     stream.start()
     await ways.set_enable(ways.all & ~leaving)
-    assert await maint.write(MAINT_CMD, command(CLEAN, ALL))
+    assert await maint.write(MAINT_CMD, command(CLEAN, RANGE))
     await ways.wait_done(8 * build.sets + 64 * build.ways + 6000)
-    await maint.start(CLEAN, ALL)
+    await maint.start(CLEAN, RANGE, lines=(block[0], block[-1]))
     await maint.wait_done(maint.walk_limit())
+    check_memory_holds(env, block, "clean after the transition")
     await stream.stop()
+    await finish(env, ways)
+
+
+@cocotb.test()
+async def drain_after_a_range_operation(dut):
+    env, ways, supply, stim, rng = await setup(dut, 423, watchdog=8000)
+    build = env.build
+    supply.delays(rise=(1, 10), fall=(1, 10))
+    maint = Maint(env)
+    assert not await maint.write(REGS["irq_enable"], IRQ_MAINT)
+    leaving = sum(1 << way for way in range(1, build.ways, 2))
+
+    # Clean-invalidate a short range as line ops, with a transition refused meanwhile
+    # Memory holds the Bs, so the operation stays busy for the refused write.
+    block = list(range(0x1E0000, 0x1E0000 + 4 * env.slices))
+    await load_lines(env, stim, block, write=True)
+    for mem in env.mems:
+        mem.hold_b_until = env.cycle + 200
+    await maint.start(CLEAN_INVALIDATE, RANGE, lines=(block[0], block[-1]))
+    await ways.set_enable(ways.all & ~leaving, expect=True)
+    await maint.wait_done(maint.walk_limit() + 200)
+    check_memory_holds(env, block, "clean-invalidate of the range")
+
+    # Drain half the ways, which must walk every set whatever the last software scope was
+    ways_of = await load_lines(env, stim, [env.addr_for(s, set_index, 0xC00 + tag) // LINE_BYTES
+                                           for s in range(env.slices) for set_index in (0, build.sets - 1)
+                                           for tag in range(build.ways)], write=True)
+    await ways.change(ways.all & ~leaving)
+    drained = [line for line, way in ways_of.items() if leaving >> way & 1]
+    check_memory_holds(env, drained, "drain after a range operation")
+    await read_back(env, stim, drained, {"miss_mem", "miss_wbuf"})
     await finish(env, ways)
 
 
