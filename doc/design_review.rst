@@ -527,3 +527,72 @@ synthesis of the reorder change.
        ``top_stray.stray_responses_one_by_one`` on the default, min and odd
        builds, which send such responses into every slice under traffic and
        check the data and the log against the reference model.
+
+Review of way power-down
+------------------------
+
+One reviewer read the plan for way power-down with the requirements and the
+block's specification and found the cases below. The plan was fixed for
+each of them. The ``top_waypower`` tests named here passed on the min build,
+with every bound checker, in the unmutated runs that ``dv/mutants/run.py``
+makes before it applies the mutant rows of way power-down, and so did the
+``tag_pipe`` power tests and the controller's unit tests. None of them was run with a fix undone, so they are not shown to catch
+these faults in a design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Partition 2 has ways 3 and 4, and an accepted ``WAY_ENABLE`` write
+       clears way 3. The next transfer writes ``WAY_MASK[2]`` with way 3
+       alone, and its check still finds way 3 on, because the way states
+       change only in the effect cycle. Partition 2 then has no eligible
+       way, its misses fill the replay slots and the slice stops. A
+       ``MAINT_CMD`` write in that transfer is accepted and takes the engine
+       that the drain needs, so the transition never ends.
+     - high
+     - The transition is busy, and its leaving ways count as draining, from
+       the cycle after the access phase of the write. Every refusal check
+       reads the register values, never the way states of the slices.
+     - ``top_waypower::every_refused_write`` (a way mask write and a
+       maintenance start in the transfer right after an accepted
+       ``WAY_ENABLE`` write, both refused),
+       ``top_waypower::partition_keeps_its_only_stable_way`` and
+       ``top_waypower::transition_and_maintenance_in_turn``
+   * - A write clears way 3 and sets way 12, and both reach the slices as
+       "not eligible, not shut down". If the slice reads both tag RAMs, it
+       reads way 12 while it wakes. If it reads neither, a read of a dirty
+       line in way 3 misses, allocates a second copy from stale memory and
+       returns stale data.
+     - high
+     - Each slice receives three vectors with one bit per way: looked up (on
+       or draining), eligible (on) and shut down.
+     - ``top_waypower::set_and_clear_at_once_with_traffic_to_leaving_way``,
+       ``top_waypower::draining_way_hits_before_its_set_is_walked``,
+       ``tag_pipe::line_in_way_not_looked_up``, and the checkers
+       ``bw_tag_pipe_chk`` (``a_tag_no_access_in_shutdown``,
+       ``a_tag_write_looked_up``, ``a_data_way_looked_up``) and
+       ``bw_ram_1rw_chk`` (``a_no_request_in_shutdown``) in every
+       simulation
+   * - No build could power anything down. The RAM macros had no shutdown
+       pin, the ports had no supply request or power-good, a switched-off
+       macro's outputs would float into the way multiplexer and the tag
+       compare, and a wake time of one cycle let a fill write a tag before
+       the RAM was ready.
+     - high
+     - One ``way_power_req`` output and one ``way_power_ack`` input per way,
+       the input synchronized by two flops. Shutdown holds the chip enable
+       low and clamps the read data to zero, and ``WAY_WAKE`` counts from
+       the synchronized power-good.
+     - ``top_waypower::shrink_and_grow_under_random_traffic`` and
+       ``top_waypower::drop_to_one_way_and_back`` (random power-good delays),
+       ``top_waypower::late_power_good_and_wake_times``,
+       ``top_waypower::reset_in_mid_transition``, the RAM checker
+       ``bw_ram_1rw_chk`` (``a_no_request_in_shutdown``) bound to every RAM
+       wrapper in these runs, ``bw_tag_pipe_chk`` (``a_tag_write_looked_up``
+       and ``a_data_way_looked_up``, which flag an access in the wake time),
+       and the controller's unit tests in ``dv/unit/way_power``
