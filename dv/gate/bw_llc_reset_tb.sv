@@ -4,6 +4,8 @@ module bw_llc_reset_tb
   import bw_pkg::*;
 #(
     parameter int unsigned NUM_SLICES   = 1,
+    parameter int unsigned NUM_WAYS     = 8,
+    parameter int unsigned SWITCH_DELAY = 4,
     parameter int unsigned RESET_CYCLES = 8,
     parameter int unsigned CHECK_CYCLES = 400
 );
@@ -107,9 +109,19 @@ module bw_llc_reset_tb
   logic [NUM_CORES-1:0][CNT_W-1:0] core_issued_count = '0;
   logic irq;
 
+  logic [NUM_WAYS-1:0] way_power_req;
+  logic [NUM_WAYS-1:0] way_power_ack;
+  logic [SWITCH_DELAY-1:0][NUM_WAYS-1:0] switch_q = '0;
+
   bw_llc u_llc (.*);
 
   always #1 clk = ~clk;
+
+  // Supply switches that report power-good a few cycles after each request
+  always_ff @(posedge clk) begin
+    switch_q <= {switch_q[SWITCH_DELAY-2:0], way_power_req};
+  end
+  assign way_power_ack = switch_q[SWITCH_DELAY-1];
 
   // Handshake and status outputs that must be known once reset is released
   logic [NUM_PORTS-1:0] port_control;
@@ -130,12 +142,12 @@ module bw_llc_reset_tb
     for (int unsigned cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
       @(posedge clk);
       #0.5;
-      if ($isunknown({port_control, memory_control, pready, pslverr, irq})) begin
+      if ($isunknown({port_control, memory_control, pready, pslverr, irq, way_power_req})) begin
         if (unknown_cycles < 10) begin
-          $display("reset: cycle %0d: unknown control output: s_axi awready %b wready %b bvalid %b arready %b rvalid %b rlast %b, m_axi awvalid %b wvalid %b bready %b arvalid %b rready %b, pready %b pslverr %b irq %b",
+          $display("reset: cycle %0d: unknown control output: s_axi awready %b wready %b bvalid %b arready %b rvalid %b rlast %b, m_axi awvalid %b wvalid %b bready %b arvalid %b rready %b, pready %b pslverr %b irq %b way_power_req %b",
                    cycle, s_axi_awready, s_axi_wready, s_axi_bvalid, s_axi_arready, s_axi_rvalid,
                    s_axi_rlast, m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid,
-                   m_axi_rready, pready, pslverr, irq);
+                   m_axi_rready, pready, pslverr, irq, way_power_req);
         end
         unknown_cycles++;
       end
