@@ -22,7 +22,7 @@ netlist-reset:
 	@echo "netlist reset: $(NETLIST_FILE) from unknown state, log in $(NETLIST_OUT)/reset/sim.log"
 	$(POPPY) sim rtl/pkg/bw_pkg.sv $(NETLIST_FILE) -F rtl/asap7_models.f $(NETLIST_CELLS) \
 	  dv/gate/bw_llc_reset_tb.sv -nospecify --top bw_llc_reset_tb --timescale 1ns/1ps \
-	  $(filter -GNUM_SLICES=%,$(BUILD_$(NETLIST_BUILD))) > $(NETLIST_OUT)/reset/sim.log 2>&1 \
+	  $(filter -GNUM_SLICES=% -GNUM_WAYS=%,$(BUILD_$(NETLIST_BUILD))) > $(NETLIST_OUT)/reset/sim.log 2>&1 \
 	  || { tail -20 $(NETLIST_OUT)/reset/sim.log; exit 1; }
 	@grep '^reset: ' $(NETLIST_OUT)/reset/sim.log
 	@grep -q '^reset: PASSED' $(NETLIST_OUT)/reset/sim.log
