@@ -1171,13 +1171,21 @@ tiling module ``bw_ram_1rw_asap7``, because the layout build keeps the
 tiling as a module of its own (layout guide, section "Equivalence") and
 synthesis moves no logic across it. In the data array, synthesis merges the
 clamp into the AND of the way select, so it adds no gate to the read path.
-In the netlist of ``make synth-slice_256k`` the path from a data macro
-output to the codeword register of stage E passes one ``AO332x1`` (clamp and
-way select), one ``OR5x1`` and the ``AO32x1`` of the stage E hold, with
-1,768.5 ps of slack at the slow corner. With the clamp inside the tiling, as
-first written, each data macro output passed an extra ``AND2x2`` of 27.6 ps
-before the way select. In the tag array the clamp comes before the compare
-and the decoder, where it is one gate.
+In the netlist of ``make synth-slice_256k`` (RTL of commit ``8fde4c3``) the
+path from a data macro output to the codeword register of stage E passes one
+``AO332x1`` (clamp and way select), one ``OR5x1`` and the ``AO32x1`` of the
+stage E hold, with 1,760.2 ps of slack at the slow corner. With the clamp
+inside the tiling, as first written (commit ``cc25e70``), each data macro
+output passed an extra ``AND2x2`` of 27.6 ps before the way select. That
+figure comes from a synthesis of the data array alone at 256 sets with the
+tiling kept, run through the unit rule of the synthesis makefile::
+
+   make synth-da SYNTH_EXTRA_UNITS=da SYNTH_TOP_da=bw_data_array \
+     SYNTH_PARAMS_da="-GNUM_SETS=256 -GNUM_WAYS=16" \
+     SYNTH_KEEP_da="bw_data_array bw_ram_1rw_asap7"
+
+In the tag array the clamp comes before the compare and the decoder, where
+it is one gate.
 
 The bound checker ``bw_ram_1rw_chk`` fails on a request to any 1RW RAM while
 its shutdown is high. The RAM has no reset, so the checker starts at the
