@@ -191,8 +191,10 @@ the seventh and eighth runs. The hold repair adds its own margin of 25 ps
 (``HOLD_SLACK_MARGIN``) on top. With 50 ps on hold, the repair of the
 seventh, eighth and tenth runs added 79,000 to 87,000 hold buffers to a
 slice of 76,584 registers, almost all of them on paths between registers
-(section "Seventh run"). No layout has been run with 20 ps on hold, so its
-buffer count and its hold slack at sign-off are not known.
+(section "Seventh run"). The eleventh run, the first with 20 ps on hold,
+added 22,239 hold buffers after the clock tree and 4,931 after global
+routing, and met hold at sign-off with 4.5 ps to spare at the fast corner
+(section "Eleventh run").
 
 To estimate the effect, the netlist of ``make synth-slice_256k`` on commit
 ``b3e2c49`` was timed by hand with the router's timer at the fast corner
@@ -919,6 +921,88 @@ passed: ``llc_min`` met the clock by 227.4 ps in synthesis, every control
 output was known in all 400 cycles after reset from x, and
 ``top_basic.smoke_every_port_and_slice`` passed on the netlist in 66 s.
 
+Eleventh run
+~~~~~~~~~~~~
+
+The eleventh run was ``make pnr`` on the RTL of commit ``8fde4c3``, which adds
+way power-down with a data RAM per way, with the settings of commit
+``aa85b9b`` (the data macros in two halves, density 0.70) and the
+constraints with 20 ps of hold uncertainty. The flow took 27 minutes of
+stage time on 4 threads after 5 minutes of synthesis, with a peak of 6.9 GB
+in detailed routing, and ``make pnr`` passed. It was the first layout run of
+these settings, so no second attempt was made. The figures come from the
+flow's stage reports and logs and from ``make pnr-report``, at the slow
+corner unless a row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Eleventh run
+   * - Synthesis (``make synth-slice_256k``)
+     - 0 or more
+     - +243.3 ps, 391,307 cells, 202,423 um\ :sup:`2`
+   * - Core
+     - none
+     - 709.9 um square (503,935 um\ :sup:`2`), 375,400 instances at the
+       floorplan, 40% used
+   * - Setup worst and total negative slack after detailed placement (ps)
+     - 0 or more, 0
+     - −1,483.6, −2,189,520
+   * - Clock tree latency and skew
+     - none
+     - 583.2 to 977.3 ps, 394.1 ps, 4,709 clock buffers
+   * - Setup worst slack after the clock tree, before and after repair (ps)
+     - 0 or more
+     - −1,528.1 (14,247 endpoints), then −202.3 (44 endpoints, total
+       −885.4), worst at the output ``maint.ready``
+   * - Hold after the clock tree, both corners
+     - 0 failing
+     - 21,754 endpoints under the 25 ps margin before repair (worst −77.5 ps
+       at ``u_pipe.u_lookup.maint_cfg_q[67]``, total −33,013.9 ps), 0 after
+       22,239 hold buffers
+   * - Global routing
+     - no overflow
+     - 268,693 tracks over on 104,160 gcell edges at first, 182 on 182
+       edges after the extra iterations, none short of tracks, 0 antenna
+       violations
+   * - Setup and hold after global routing (ps)
+     - 0 or more
+     - setup −169.6 (14 endpoints) before the repair and +69.4 after it,
+       hold +25.0 after a repair that found 1,831 endpoints and added 4,931
+       hold buffers
+   * - Router DRC violations
+     - 0
+     - 0 (35,559 after the first pass, 4,444 after the second, 835 after
+       the third)
+   * - Nets and DRC of the filled layout (sign-off hook)
+     - every net, 0
+     - 476,212 routed, 0 unrouted, 0 violations
+   * - Setup at sign-off, extracted wires (ps)
+     - 0 or more
+     - +123.7 (``WC``), +420.3 (``BC``)
+   * - Hold at sign-off, extracted wires (ps)
+     - 0 or more
+     - +19.4 (``WC``), +4.5 (``BC``)
+   * - Port delays
+     - every port, minimum and maximum
+     - complete, every one with its reference pin
+       (``u_cost.high_cost_fill_q``)
+
+The hold repair added 27,170 buffers in all, against 86,624 in the tenth
+run. The floorplan, the netlist and the hold uncertainty all changed between
+the two runs, so the share of each in the drop is not known. The clock skew
+grew from 18.0 and 23.5 ps in the seventh and eighth runs to 394.1 ps, as the tree
+now reaches 416 RAM clock pins spread over both halves as well as the
+registers of the band. Its effect on the margins was not studied. The worst
+setup path at sign-off runs from the input ``maint.valid`` to the output
+``maint.ready``. The worst hold path at the slow corner runs from a data
+macro into the codeword register of stage E (``u_pipe.u_back.o_code``), and
+at the fast corner from the input ``mem.rdata[130]`` into
+``u_writeback.r_data_q[130]`` with 4.5 ps to spare, the thinnest margin of
+the layout.
+
 Equivalence
 -----------
 
@@ -1053,8 +1137,16 @@ Those jobs prove that the netlist of each wrapper equals its RTL, not that
 the tiling equals a behavioural RAM, which the RAM unit tests check in
 simulation. After the eighth run, on the RTL of commit ``73ace10``, the same
 target passed again with all 22 jobs proved, ``layout`` in 51 s and 1.6 GB,
-and no job took longer than 59 s (``fill_buf``). The table below is that of
-commit ``461d017``.
+and no job took longer than 59 s (``fill_buf``).
+
+After the eleventh run, on the RTL of commit ``8fde4c3``, ``make equiv
+EQUIV_JOBS=2`` passed with all 37 jobs proved. Synthesis writes each way's
+data RAM wrapper as a netlist module of its own, so the 16 jobs
+``data_way_0_ram`` to ``data_way_15_ram`` stand where ``data_ram`` stood, each
+proved in 1 s, and the 16 tag RAM wrappers share one module and one job
+(``pipe_lookup_tags_way_0_ram``). The ``flat`` job took 19 s and 1.4 GB, the
+``layout`` job 33 s and 1.6 GB, and the longest unit job was ``fill_buf``
+(48 s, 1.1 GB). The table below is that of commit ``461d017``.
 
 .. list-table::
    :header-rows: 1

@@ -216,9 +216,9 @@ and the layout guide (Layout and netlist checks).
 | Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 12 of 12 | `make test coverage-report` |
 | Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | not met, worst slack -11.4 ps, total -62.1 ps over 8 endpoints (RTL of commit `1682875`, the same as `6c0c6fa`); -264.7 ps on the RTL of commit `3bb12bb` | `make synth-llc` |
 | Clock, ASAP7 slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +279.7 ps (RTL of commit `6c0c6fa`) | `make synth-slice_256k` |
-| Clock, 256 KiB slice layout, setup from extracted wires | 450 MHz (2,222 ps) at both corners | met, +176.2 ps at the slow corner and +527.1 ps at the fast one (RTL of commit `6c0c6fa`) | `make pnr` |
-| Hold, 256 KiB slice layout, from extracted wires | no negative slack at either corner | met, +43.3 ps at the slow corner and +10.7 ps at the fast one, after 86,624 hold buffers (RTL of commit `6c0c6fa`) | `make pnr` |
-| Routed 256 KiB slice | every net routed, no DRC violation | met, 508,717 nets routed, 0 router violations and 0 in the filled layout (RTL of commit `6c0c6fa`) | `make pnr` |
+| Clock, 256 KiB slice layout, setup from extracted wires | 450 MHz (2,222 ps) at both corners | met, +123.7 ps at the slow corner and +420.3 ps at the fast one (RTL of commit `8fde4c3`) | `make pnr` |
+| Hold, 256 KiB slice layout, from extracted wires | no negative slack at either corner | met, +19.4 ps at the slow corner and +4.5 ps at the fast one, after 27,170 hold buffers (RTL of commit `8fde4c3`) | `make pnr` |
+| Routed 256 KiB slice | every net routed, no DRC violation | met, 476,212 nets routed, 0 router violations and 0 in the filled layout (RTL of commit `8fde4c3`) | `make pnr` |
 | Synthesized 256 KiB slice equal to the RTL | proved | proved unit by unit, 20 jobs and the flat netlist against the units (RTL of commit `6c0c6fa`) | `make equiv` |
 | Routed netlist equal to the RTL | proved | proved, routed netlist against the flat one register by register (RTL of commit `6c0c6fa`) | `make equiv` |
 | Control outputs known after reset from x, min build netlist | every cycle | passed, 400 cycles (RTL of commit `6c0c6fa`) | `make netlist-reset` |
@@ -235,7 +235,9 @@ weaknesses found by reasoning or review.
 
 | Issue | Reason |
 |---|---|
-| The hold repair of the layout adds about 87,000 buffers | The layout of the RTL of commit `6c0c6fa` added 79,053 hold buffers after the clock tree and 7,571 after global routing, against a few thousand expected. The 50 ps clock uncertainty applied to hold too, so a register that feeds itself through a multiplexer needed padding. With the tree built again by hand on the placed design of an earlier run, 71,953 endpoints missed the repair's 10 ps margin, and 53 did without uncertainty on hold. Hold is now repaired with 25 ps in hand, because with 10 ps a memory read data input ended at -5.9 ps at the fast corner after extraction. The constraints now give hold an uncertainty of its own, 20 ps for the variation of the clock tree that the timer does not model, and setup keeps 50 ps. No layout has been run with it, so the buffer count it leads to is not known. Timed with an ideal clock at the fast corner, the netlist of `make synth-slice_256k` has 50,966 endpoints under the 45 ps that the new uncertainty and the repair margin ask for, against 87,775 under the 75 ps before, so the endpoints to pad are expected to fall by about two fifths, not to a few thousand. See the layout guide, section "Constraints". |
+| The hold repair of the layout adds far more buffers than expected | The layout of the RTL of commit `6c0c6fa` added 79,053 hold buffers after the clock tree and 7,571 after global routing, against a few thousand expected. The 50 ps clock uncertainty applied to hold too, so a register that feeds itself through a multiplexer needed padding. With the tree built again by hand on the placed design of an earlier run, 71,953 endpoints missed the repair's 10 ps margin, and 53 did without uncertainty on hold. Hold is now repaired with 25 ps in hand, because with 10 ps a memory read data input ended at -5.9 ps at the fast corner after extraction. The constraints now give hold an uncertainty of its own, 20 ps for the variation of the clock tree that the timer does not model, and setup keeps 50 ps. The layout of the RTL of commit `8fde4c3`, the first with it, added 22,239 hold buffers after the clock tree and 4,931 after global routing, with a new floorplan and netlist as well. Timed with an ideal clock at the fast corner, the netlist of `make synth-slice_256k` has 50,966 endpoints under the 45 ps that the new uncertainty and the repair margin ask for, against 87,775 under the 75 ps before, so the endpoints to pad are expected to fall by about two fifths, not to a few thousand. See the layout guide, section "Constraints". |
+| The clock tree of the 256 KiB layout has 394 ps of skew | In the layout of the RTL of commit `8fde4c3` the clock reached its sinks 583.2 to 977.3 ps after the port, where the seventh and eighth runs had 18.0 and 23.5 ps of skew. The tree now reaches 416 RAM clock pins spread over two halves of the core as well as the registers between them. Setup and hold were met at sign-off, hold with 4.5 ps to spare at the fast corner, but the cause of the skew and its cost in margin were not studied. See the layout guide, section "Eleventh run". |
+| The tiling of a 128-line way uses a macro with dense pins | With a data RAM per way, the tiling rule picks `fakeram7_128x64` for the `max` build (128 sets), whose pins stand 0.144 um apart with the supply straps 0.048 um from the pin edge, as on `fakeregfile_128x64`. That build is not laid out, and whether the router clears these macros was not tried. See the microarchitecture guide, section "Data RAM tiling". |
 | The fakeregfile_128x64 macro is not used | The router leaves spacing violations and a short at its pins even with one macro routed alone, because its supply straps end 0.024 um from pins three tracks apart. The two-port RAMs are tiled on `fakeregfile_64x64` instead, which costs 1,840 um² of macro area in the 256 KiB slice. The stock OpenROAD router routed the macro alone without a violation. |
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See the formal proof guide. |
