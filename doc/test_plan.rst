@@ -1131,6 +1131,78 @@ alone.
        its output, ``INIT_STATUS`` bits 0 and 1, and a reset in
        mid-transition followed by a full drain
 
+Way power controller testbench
+------------------------------
+
+``dv/unit/way_power`` runs the way power controller (``bw_way_power``) alone,
+with its checker ``bw_way_power_chk`` bound, on three sizes (1 slice and 8
+ways, 3 slices and 12 ways, 8 slices and 16 ways). Python plays the register
+block, the engine and the supply switches. The register block writes
+``WAY_ENABLE`` only once the last transition has completed, and the engine
+raises ``drain_done`` 1 to 90 cycles after ``drain_start``. Each switch
+follows its request after a delay drawn at every change, with a share of late
+rises of 70 to 140 cycles where a test asks for them, and a test can hold a
+way's power-good at a value.
+
+The expected value of every output in every cycle comes from the cycle rules
+of the interface specification, section "Way power-down", applied to the
+write cycles, the pins and the drain's done as driven. The synchronized
+power-good of cycle ``c`` is taken as the pin value driven in cycle ``c - 2``.
+Each test also checks the named cycles (``t + 1``, ``t + 2``, ``X + 1``,
+``X + 2``, ``P + 1``, ``P + 1 + WAKE``, ``Q`` and ``W``) directly from the
+outputs it sampled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - reset_wake_with_power_good_high
+     - With power-good high through reset, every way leaves shutdown in cycle
+       2 and is on from cycle 66 (``W``), ``ready`` rises in ``W``, the
+       requests are high from cycle 1, and no ``done`` comes for the wake
+   * - reset_wake_with_late_power_good
+     - Power-good rises way by way after reset, ``WAY_WAKE`` changes while
+       some ways count, and each way is on from ``P + 1 + WAKE`` with the
+       value of its own cycle ``P``
+   * - leaving_ways
+     - Shrinks of one, two and a third of the ways, each grown back, then
+       one way at a time down to a single way. A leaving way stops being
+       eligible in ``t + 1``, is looked up to ``X``, shut down from ``X + 1``,
+       drops its request in ``X + 2`` and is off after its first cycle at or
+       after ``X + 1`` with power-good low. ``drain_start`` is one pulse in
+       ``t + 1`` with the leaving ways.
+   * - joining_ways
+     - Growth from one way in two writes, with rise delays up to 30 cycles.
+       A joining way is waking from ``t + 1``, requests from ``t + 2``, leaves
+       shutdown in ``P + 1`` and is on, looked up and eligible from
+       ``P + 1 + WAKE``.
+   * - set_and_clear_at_once
+     - Writes that swap ways that are on for ways that are off. Both halves
+       run at once and ``Q`` is the later of their ends.
+   * - wake_of_zero_and_reset_value
+     - ``WAY_WAKE`` of 0, 64, 1, 2 and 300, changed after ``P``. With 0 the
+       way is on in the cycle its RAMs leave shutdown.
+   * - late_power_good
+     - Joining ways that wait more than 64 cycles for power-good stay waking
+       and shut down until ``P``
+   * - reset_in_mid_transition
+     - Resets of 1 to 3 cycles while leaving ways drain, with ways off and
+       their supply down, while joining ways count and in the cycle after a
+       write. Every way is waking with its request high and its RAMs shut
+       down from the cycle after each reset edge, the abandoned write never
+       completes, and a way off before the reset leaves shutdown only after
+       its power-good is seen again.
+   * - done_timing
+     - A write that changes no way completes in ``t + 1`` without a drain,
+       bits above the build change nothing, a leaving way whose power-good
+       is low before the drain's done is off from ``X + 2``, and a joining
+       way whose power-good is already high has ``P`` at ``t + 1``
+   * - random_transitions
+     - 40 random writes with random settle times, supply delays with late
+       rises, drain lengths and resets of 1 to 3 cycles in mid-transition,
+       every one with ``done`` in ``Q`` only
+
 Coverage
 --------
 
