@@ -691,7 +691,7 @@ testbench the arrays are public through its Verilator configuration file.
      - Row
      - Row width
    * - Tag, way ``w``
-     - ``g_slice[s].u_slice.u_pipe.u_tags.g_way[w].u_ram.g_array.memory``
+     - ``g_slice[s].u_slice.u_pipe.u_lookup.u_tags.g_way[w].u_ram.g_array.memory``
      - ``set``
      - ``TAG_W + TAG_C``
    * - Data, way ``w``
@@ -699,7 +699,7 @@ testbench the arrays are public through its Verilator configuration file.
      - ``set``
      - 576
    * - State
-     - ``g_slice[s].u_slice.u_pipe.u_state.u_ram.g_array.memory``
+     - ``g_slice[s].u_slice.u_pipe.u_lookup.u_state.u_ram.g_array.memory``
      - ``set``
      - ``9 * NUM_WAYS``
 
