@@ -303,7 +303,8 @@ state at that moment.
      - Merge. A read becomes a target of the entry. An entry holds four read
        targets, counting the read that allocated it, and a fifth read replays.
        A write merges its bytes into the line being filled and is answered.
-   * - The line is valid in an eligible or any other way (hit)
+   * - The line is valid in a way that is looked up (see `Way power-down`_),
+       whether or not the way is eligible (hit)
      - A read is answered from the line. A write whose bytes form whole
        64-bit words writes them. A write with a partial 64-bit word starts a
        self-fill (below). Every hit raises the way's cost by one, saturating
@@ -326,8 +327,8 @@ merged with the write and written back. The self-fill writes back only the
 words that the write touched, and it keeps the way's cost and partition.
 
 An operation that cannot complete is replayed and changes nothing. The
-causes are a fifth read target, no eligible way (every way of the mask is
-pending), line order and a tag error. An op that replays for an uncorrectable
+causes are a fifth read target, no eligible way (every way of the mask
+that is on is pending), line order and a tag error. An op that replays for an uncorrectable
 tag is the only exception to "changes nothing", because it drops the way (see
 `Memory errors and ECC`_). Line order means that another
 operation to the same line replayed at an earlier decision and had not yet
@@ -1045,10 +1046,10 @@ power-good without a limit, and ``WAY_STATE`` and ``WAY_POWER`` show which
 way it waits for. The drain sets neither ``MAINT_STATUS.BUSY`` nor
 ``MAINT_STATUS.DONE`` nor ``IRQ_STATUS`` bit 2.
 
-No data is lost in a transition. A draining way takes no fill that it did
-not hold at cycle ``t + 1``, either as a victim chosen by an op that
-committed by then or as a self-fill of a line it held, and every dirty line
-it holds is written back through the write-back buffer before its RAMs are
+No data is lost in a transition. A draining way takes only two kinds of
+fill: the fill of a miss that chose it as its victim and committed by cycle
+``t + 1``, and the self-fill of a line that it holds. Every dirty line it
+holds is written back through the write-back buffer before its RAMs are
 shut down. After the drain has passed a set, the leaving ways of that set
 are invalid and stay invalid.
 
@@ -1106,8 +1107,10 @@ from the cycle after it. A reset in mid-transition abandons the transition
 with the traffic, and a way's RAMs stay shut down until its power-good is
 seen again. After reset every way wakes as a joining way does, with ``P``
 the first cycle at or after cycle 1 in which its synchronized power-good is
-high and ``WAKE`` the reset value 64. ``INIT_STATUS`` bit 1 is set from
-cycle ``W + 1``, where ``W`` is the first cycle in which every way is on.
+high. ``WAKE`` is the value of ``WAY_WAKE`` in cycle ``P``, which is the
+reset value 64 unless a write has changed it by then. ``INIT_STATUS`` bit 1
+is set from cycle ``W + 1``, where ``W`` is the first cycle in which every
+way is on.
 ``WAY_STATUS.BUSY`` stays clear and no interrupt is raised for this wake.
 
 Registers
