@@ -49,6 +49,8 @@ Register map
      - Bit 0: every slice has finished its reset walk and every way is on
        after reset. Bit 1: every way is on after reset. Bits 8 + s: slice s
        has finished. Bits of slices at or above ``NUM_SLICES`` read as zero.
+       Every bit stays set until the next reset, also while ways are
+       powered down.
    * - 0x010
      - ``POLICY_MODE``
      - RW
@@ -248,11 +250,12 @@ Register map
        below.
    * - 0x184
      - ``WAY_STATUS``
-     - RW
+     - RO, W1C
      - 0
-     - Bit 0 ``BUSY``: a transition is in progress (read-only). Bit 1
-       ``DONE``: the last transition has completed. Writing 1 to bit 1
-       clears it, and an accepted ``WAY_ENABLE`` write clears it too.
+     - Bit 0 ``BUSY`` (RO): a transition is in progress. Bit 1 ``DONE``
+       (W1C): the last transition has completed. An accepted ``WAY_ENABLE``
+       write clears ``DONE`` too. Writes are accepted and leave ``BUSY``
+       alone.
    * - 0x188
      - ``WAY_STATE``
      - RO
@@ -262,7 +265,7 @@ Register map
    * - 0x18C
      - ``WAY_POWER``
      - RO
-     - by pins
+     - requests set, power-good by pins
      - Bits 15:0 ``way_power_req``, bits 31:16 synchronized power-good, one
        bit per way. Ways at or above ``NUM_WAYS`` read as zero.
    * - 0x190
@@ -563,9 +566,13 @@ a transition or a maintenance operation is busy, when ``INIT_STATUS`` bit 0
 is clear, when the merged value has no way of the build, or when some
 partition p below ``NUM_PARTS`` has no way in ``WAY_MASK[p]`` that is on
 both before and after the transition. A write to ``WAY_MASK[p]`` is refused
-when the merged value has no way that is on and not draining. The checks
-read the register values of the setup phase: the ways on before the last
-accepted ``WAY_ENABLE`` write and the value it holds now.
+when the merged value has no way that is on and not draining. While a
+transition is busy, these are the ways set in ``WAY_ENABLE`` both before and
+after its last accepted write, and otherwise the ways set in ``WAY_ENABLE``
+(``ON & NEW`` in the interface specification, section "Refused writes"). The
+checks read the register values of the setup phase, never the way states, so
+a joining way that is already on counts only once ``WAY_STATUS.BUSY`` has
+cleared.
 
 ``WAY_STATE`` and ``WAY_POWER`` return the values of the setup-phase cycle.
 ``WAY_WAKE`` takes any value, and a value of zero lets a way be accessed in
