@@ -97,15 +97,20 @@ Units
    * - Register block
      - 1
      - ``regs/bw_regs.sv``, ``regs/bw_regs_counters.sv``,
-       ``regs/bw_regs_errlog.sv``, ``regs/bw_regs_maint.sv``
+       ``regs/bw_regs_errlog.sv``, ``regs/bw_regs_maint.sv``,
+       ``regs/bw_regs_ways.sv``
      - APB4 ports, ``cfg_t``, ``slice_status_t``, ``slice_evt_t``,
        ``tag_err_t``, ``data_err_t``, ``wb_err_t``, ``mem_stray_t``,
-       maintenance start and status
+       maintenance start and status, way power start and status
    * - Maintenance engine
      - 1
      - ``maint/bw_maint.sv``, ``common/bw_fifo.sv``
      - flat ports, joined to each slice's ``bw_maint_if`` (engine) in the
        top level
+   * - Way power controller
+     - 1
+     - ``top/bw_way_power.sv``, ``common/bw_sync.sv``
+     - flat ports, one ``way_power_t`` per slice
    * - Top level
      - 1
      - ``top/bw_llc.sv``
@@ -114,7 +119,7 @@ Units
      -
      - ``pkg/bw_pkg.sv``, ``common/`` (RAM wrappers, SECDED encoder and
        decoder, FIFO, round-robin arbiter, LFSR, rotating priority pick,
-       reset copies),
+       reset copies, two-flop synchronizer),
        ``macros/`` (PDK macro tiling)
      -
 
