@@ -982,6 +982,12 @@ instead of ``done``. Its ``busy`` output, which feeds ``MAINT_STATUS`` and
 the register checks, covers software operations only, and the register block
 refuses a software start while a transition is busy.
 
+The engine has no input from the MSHR files and samples no busy MSHR for
+the drain. A miss in flight to a leaving way is found by the set op of its
+set, which replays while the way is pending. The only busy state that the
+engine samples is ``wb_busy``, in the cycle of the drain's last report, as
+for a software operation (see `Maintenance engine`_).
+
 At ``drain_done`` the shutdown flops of the leaving ways rise, and their
 requests fall one edge later. A leaving way goes off once its synchronized
 power-good is low. A joining way keeps its RAMs shut down until its
