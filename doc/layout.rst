@@ -40,7 +40,7 @@ logic: its chip enables are held low and its read data is clamped to zero,
 while its macros stay powered.
 
 The full 16 MiB build and the flat top are not laid out. The tools that run
-each step are listed in ``tools/README.rst``.
+each step are listed in the document "Tools", section "Steps and tools".
 
 Running the layout
 ------------------
