@@ -2297,7 +2297,9 @@ Results
 
 On the RTL of commit ``50f8738`` with the test branch merged, ``make test
 JOBS=2 TESTS=dv/tests/test_top.py BW_TB_BUILDS=min,odd,default
-BW_TB_MODULES=top_waypower`` RESULT_PLACEHOLDER
+BW_TB_MODULES=top_waypower`` found the failure in the table below. The
+results of the other tests of that run were not recorded, so no pass count
+is given here.
 
 .. list-table:: Failure found by the way power tests
    :header-rows: 1
