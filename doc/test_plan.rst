@@ -2328,9 +2328,13 @@ Not covered
   early, busy while a power-good is held). The exact cycles of the request
   pins, of ``WAY_STATE`` and of done are checked by the scoreboard alone.
 * A RAM request while its way is shut down fails the bound RAM checker
-  (``bw_ram_1rw_chk``) in every run. A request in the ``WAY_WAKE`` cycles
-  after shutdown ends, before the way is on, is seen only when it
-  allocates (the victim check above), not when it is a lookup.
+  (``bw_ram_1rw_chk``) in every run. In the ``WAY_WAKE`` cycles after
+  shutdown ends, before the way is on, a tag write or a data RAM access of
+  the way fails ``a_tag_write_looked_up`` or ``a_data_way_looked_up`` of
+  ``bw_tag_pipe_chk``, and a miss that takes the way fails the victim check
+  above. A tag read of the way in those cycles is flagged by no checker,
+  because ``bw_tag_pipe_chk`` checks tag reads only for ways that are looked
+  up.
 * The mid and max builds do not run ``top_waypower``.
 * The performance figures of ``top_perf`` are measured with every way on.
   No figure is taken with ways powered down.
