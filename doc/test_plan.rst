@@ -1397,9 +1397,12 @@ Register header
 field tables of the register guide and the ``REG_`` offsets of the RTL package,
 which the top-level register tests use. Each register of the guide must have
 the same offset in the header and in the package, and each numeric reset value
-must match a ``_RESET`` macro of the header. ``BUILD`` and ``WAY_MASK`` are
-skipped in the reset check, because their reset depends on the build. Every
-field of the guide's tables must match a mask or bit macro of the header, and
+must match a ``_RESET`` macro of the header. ``BUILD``, ``WAY_MASK``,
+``WAY_ENABLE``, ``WAY_STATE`` and ``WAY_POWER`` are skipped in the reset
+check, because their reset depends on the build or on the power-good pins.
+The reset of ``WAY_STATE`` is checked as the word "waking" instead, with the
+four state codes against the header. Every field of the guide's tables must
+match a mask or bit macro of the header, and
 so must the fields that the register map gives in its descriptions, which the
 test lists together with the words of the guide that place them. A change of
 those words fails the test, so that the list is updated with the guide.
