@@ -1,8 +1,11 @@
 Test plan
 =========
 
-The block is verified at two levels. The slice has a testbench of its own
-(``dv/unit/tag_pipe``, with the MSHR file in ``dv/unit/mshr``), and the whole
+The block is verified at two levels. Units have testbenches of their own:
+the slice (``dv/unit/tag_pipe``, with the MSHR file in ``dv/unit/mshr``), the
+maintenance engine with the register block (``dv/unit/maint``), the way
+power controller (``dv/unit/way_power``), and the RAM wrappers and other
+shared units (``dv/unit/common``). The whole
 cache is tested through its ports by cocotb on Verilator, checked against the
 transaction-level reference model in ``dv/model``. Every test runs from random
 initial state with the bound checkers of ``dv/dv.f`` on, on fixed seeds, and
@@ -1263,6 +1266,42 @@ outputs it sampled.
      - 40 random writes with random settle times, supply delays with late
        rises, drain lengths and resets of 1 to 3 cycles in mid-transition,
        every one with ``done`` in ``Q`` only
+
+RAM wrapper tests
+-----------------
+
+``dv/unit/common/test_ram.py`` runs each RAM wrapper alone, once with its
+behavioural array and once with ``BW_ASAP7_MACROS`` defined, against a
+Python model of its words. Both builds must pass the model and return the
+same read data in every cycle, counting only the write groups that hold
+written data. ``test_ram_1rw`` and ``test_ram_1r1w`` drive 4,000 cycles of
+random reads and writes with random write masks, on five one-port and six
+two-port shapes. The shutdown tests of ``bw_ram_1rw`` are listed below. They
+run with the bound checker ``bw_ram_1rw_chk`` compiled in.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it drives
+     - What it checks
+   * - test_ram_1rw_shutdown
+     - 4,000 cycles of traffic on a data RAM of one way of the layout slice
+       (256 x 576, 8 groups) and of the default slice (2,048 x 576, 8
+       groups) and on a tag RAM of the layout slice (256 x 41), with
+       shutdown windows of 1 to 40 cycles opened at random and no request
+       inside a window
+     - read data zero in every cycle of a window, more than ten windows per
+       run, and after a window a word compared only once it has been written
+       again, because the behavioural array loses its contents and the macro
+       models keep them
+   * - test_ram_1rw_request_in_shutdown_caught
+     - a write and then a read request to a shut-down 256 x 576 RAM, on the
+       behavioural and the mapped build
+     - the chip enable of the wrapper, and in the mapped build the tiling's
+       request and the first macro's chip enable, low during the request,
+       and ``a_no_request_in_shutdown`` stopping the simulator. The test
+       passes only on that failure.
 
 Coverage
 --------
