@@ -3,7 +3,7 @@
 GATESYN ?= gatesyn
 
 # Tools that the CI targets call, checked before a run starts
-CI_TOOLS := verilator verilator_coverage slang $(GATESYN) poppy yosys yosys-abc sby bitwuzla
+CI_TOOLS := verilator verilator_coverage slang $(GATESYN) poppy yosys yosys-abc sby bitwuzla eqcheck
 
 .PHONY: tools-check
 tools-check:
