@@ -86,7 +86,7 @@ macro LEF and Liberty files are listed in ``ADDITIONAL_LEFS`` and
        are allowed
    * - Timing repair
      - worst 5% of failing endpoints (``TNS_END_PERCENT``), no last gasp
-       (``SKIP_LAST_GASP``), hold repaired to 10 ps (``HOLD_SLACK_MARGIN``)
+       (``SKIP_LAST_GASP``), hold repaired to 25 ps (``HOLD_SLACK_MARGIN``)
        after the clock tree and again after global routing
    * - Final report hook
      - ``syn/layout/signoff.tcl``
