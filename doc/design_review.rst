@@ -503,8 +503,12 @@ synthesis of the reorder change.
      - Hold has an uncertainty of its own, 20 ps for the variation of the
        clock tree that the timer does not model, and setup keeps 50 ps
        (layout guide, section "Constraints").
-     - Not laid out yet, so the buffer count is not known. Synthesis reads
-       the changed constraints (``make synth-slice_256k``).
+     - ``make pnr``, eleventh run (layout guide, section "Eleventh run"),
+       the first with 20 ps on hold: 22,239 hold buffers after the clock
+       tree and 4,931 after global routing, against 86,624 in the tenth run,
+       with hold met at sign-off at both corners. The floorplan and the
+       netlist changed too, so the share of the uncertainty in the drop is
+       not known.
    * - Memory sends an R beat with ``rlast`` for a miss entry that does not
        wait for one, such as a late answer to a read from before a reset. The
        beat is written into the entry's fill buffer and queues a fill, so the
