@@ -2,7 +2,8 @@
 
 Basswood-LLC is a shared, memory-side last-level cache in SystemVerilog. It
 holds 16 MiB in 8 slices of 16 ways with 64-byte lines and keeps up to 384
-misses in flight. Four AXI4 slave ports face the interconnect, and each slice
+misses in flight, and its ways can be powered down and up again while the
+ports keep running. Four AXI4 slave ports face the interconnect, and each slice
 owns one AXI4 master port to memory. The replacement policy weighs each miss
 by how much work its core got done while it waited, following "LACS: A
 Locality-Aware Cost-Sensitive Cache Replacement Algorithm", Section IV.
@@ -25,6 +26,11 @@ Locality-Aware Cost-Sensitive Cache Replacement Algorithm", Section IV.
                          | maintenance |<----| register blk |<---- APB4
                          | engine      |     |              |----> irq
                          +-------------+     +--------------+
+                                ^ drain             |
+                         +-------------+            |
+    way_power_req[] <----| way power   |<-----------+
+    way_power_ack[] ---->| controller  |----> slices (way vectors)
+                         +-------------+
 ```
 
 ## Features
@@ -48,6 +54,15 @@ Locality-Aware Cost-Sensitive Cache Replacement Algorithm", Section IV.
 - Maintenance engine: clean, invalidate and clean-invalidate by address
   range, by partition or for the whole cache while the ports keep running,
   with a done status and interrupt.
+- Way power-down with live resizing. A write to `WAY_ENABLE` powers ways
+  down or up in every slice while the ports keep running. The maintenance
+  engine drains each leaving way with a clean-invalidate set walk before its
+  RAMs are shut down, so no line is lost. Each way is on, draining, off or
+  waking (`WAY_STATE`), has a data RAM of its own, and has one
+  `way_power_req` output and one `way_power_ack` input for the integration's
+  supply switch. A joining way is used `WAY_WAKE` cycles (64 after reset)
+  after its power-good is seen. `WAY_STATUS` and `WAY_POWER` show the
+  transition and the pins, and `IRQ_STATUS` bit 5 is set when it completes.
 - APB4 register block with a C header (`sw/bw_llc_regs.h`).
 - Reset registered at the block's edge and sent to every unit as registered
   copies, so reset paths are timed like data.
@@ -245,14 +260,13 @@ weaknesses found by reasoning or review.
 
 | Issue | Reason |
 |---|---|
-| The hold repair of the layout adds far more buffers than expected | The layout of the RTL of commit `6c0c6fa` added 79,053 hold buffers after the clock tree and 7,571 after global routing, against a few thousand expected. The 50 ps clock uncertainty applied to hold too, so a register that feeds itself through a multiplexer needed padding. With the tree built again by hand on the placed design of an earlier run, 71,953 endpoints missed the repair's 10 ps margin, and 53 did without uncertainty on hold. Hold is now repaired with 25 ps in hand, because with 10 ps a memory read data input ended at -5.9 ps at the fast corner after extraction. The constraints now give hold an uncertainty of its own, 20 ps for the variation of the clock tree that the timer does not model, and setup keeps 50 ps. The layout of the RTL of commit `8fde4c3`, the first with it, added 22,239 hold buffers after the clock tree and 4,931 after global routing, with a new floorplan and netlist as well. Timed with an ideal clock at the fast corner, the netlist of `make synth-slice_256k` has 50,966 endpoints under the 45 ps that the new uncertainty and the repair margin ask for, against 87,775 under the 75 ps before, so the endpoints to pad are expected to fall by about two fifths, not to a few thousand. See the layout guide, section "Constraints". |
+| The hold repair of the layout adds far more buffers than expected | The eleventh layout run (RTL of commit `ded7cbd`, `make pnr`) added 22,239 hold buffers after the clock tree and 4,931 after global routing, 27,170 in all, against a few thousand expected and 86,624 in the tenth run. Hold now has a clock uncertainty of its own, 20 ps for the variation of the clock tree that the timer does not model, and setup keeps 50 ps. The repair keeps 25 ps in hand, because with 10 ps a memory read data input ended at -5.9 ps at the fast corner after extraction. Timed with an ideal clock at the fast corner, more than half of the endpoints of the synthesized slice of commit `b3e2c49` have 10.8 to 45 ps of hold slack, so the repair margin of 25 ps now asks for more padding than the uncertainty does. The floorplan and the netlist also changed between the two runs, so the share of each change in the drop is not known. See the layout guide, sections "Constraints" and "Eleventh run". |
 | The clock tree of the 256 KiB layout has 394 ps of skew | In the layout of the RTL of commit `8fde4c3` the clock reached its sinks 583.2 to 977.3 ps after the port, where the seventh and eighth runs had 18.0 and 23.5 ps of skew. The tree now reaches 416 RAM clock pins spread over two halves of the core as well as the registers between them. Setup and hold were met at sign-off, hold with 4.5 ps to spare at the fast corner, but the cause of the skew and its cost in margin were not studied. See the layout guide, section "Eleventh run". |
 | The tiling of a 128-line way uses a macro with dense pins | With a data RAM per way, the tiling rule picks `fakeram7_128x64` for the `max` build (128 sets), whose pins stand 0.144 um apart with the supply straps 0.048 um from the pin edge, as on `fakeregfile_128x64`. That build is not laid out, and whether the router clears these macros was not tried. See the microarchitecture guide, section "Data RAM tiling". |
 | The fakeregfile_128x64 macro is not used | The router leaves spacing violations and a short at its pins even with one macro routed alone, because its supply straps end 0.024 um from pins three tracks apart. The two-port RAMs are tiled on `fakeregfile_64x64` instead, which costs 1,840 um² of macro area in the 256 KiB slice. The stock OpenROAD router routed the macro alone without a violation. |
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See the formal proof guide. |
 | Reads past the end of arrays whose size is not a power of two | Every index into an array whose size is not a power of two is now compared with that size, and `make elab` reports none left in any build and fails when one appears. Before the guards it found 16 such reads in the default build and 26 in `mid`, of which it printed 21, because the elaboration log shows at most 20 messages of one kind. No reachable state indexes past the end, but this rests on reasoning, not on a proof. The check of writes past the end relies on a list of forms that the simulator runs otherwise, which the elaboration tool does not claim to be complete, and the testbench checkers are not checked. |
-| The flat top misses 450 MHz by 11.4 ps | Two changes were made for the flat top and each was followed by `make synth-llc`. On the RTL of commit `3bb12bb` it missed by 264.7 ps (total -4,663 ps) into the B register of port 2's write reorder unit and from `penable` into the error log. The B register now takes its record through an AND-OR of the one-hot pick and the count clear selects after the saturating adder, and on the RTL of commit `1682875` the flat top misses by 11.4 ps (total -62.1 ps, 8 endpoints), all from `u_writeback.r_valid_q` into `u_cost.queue_q` of slice 3, through two nets of fan-out 28 and 31 driven by `INVx1` cells. After these two attempts the miss was listed with its best figure. A third change then took the read beat valid off the lookup queue path: the cost unit registers the history lookup of a fill and reads the table a cycle later, while the fill is in T, with no cycle added to the fill path. `make synth-slice` shows no path from `u_writeback.r_valid_q` into `u_cost.queue_q` on that RTL, but `make synth-llc` has not been run on it, so the flat top's result is not known. The units meet the clock alone, and the 256 KiB slice meets it in synthesis and in layout. See the timing guide, sections "Flat top on the RTL with stash writes" and "History lookup register". |
 | Bound checkers counted a reset copy's power-on value as the first reset | Found by a soak run and fixed in the checkers: with the registered reset, the reset copies start from the simulator's random state, so on seeds 4, 5, 6, 16 and 18 of `top_basic.smoke_every_port_and_slice` on the min build a unit's reset read low for one to three edges before the first reset reached it, and `bw_rob_order_chk` and `bw_fifo_chk` fired at 1 or 3 ns. Each checker now counts its first reset only once its reset has been low at four edges in a row. `dv/soak.py --seeds 1-20 --builds min --tests top_basic.smoke_every_port_and_slice` then passed 20 of 20. The testbench holds the power-on reset for eight cycles, so a power-on reset shorter than four cycles is not checked by the checkers. |
 | A late memory response with a reused ID is taken as the answer | Found by reasoning, not tested: each slice drops and logs every R beat and B that no miss entry or write-back entry waits for (interface specification, section "Unexpected memory responses"), but it tells them apart by ID alone. A late response whose ID names an entry that waits again fills that entry's line with its data, or frees the write-back entry while its write is still in flight, and only the real answer that follows is logged. The memory must therefore still be reset with the block. Dropped responses are tested in the slice unit tests, by the write-back checker and in the top-level tests of `top_stray`, which the reference model checks, but no test sends a late response with a reused ID. The write-back proof lets memory send a B only after the AW handshake of its entry, because a version without that assumption did not finish in 900 seconds. |
 | A maintenance range walk sends one line op at a time | Found by review: the engine loads the next line op of a range only when no slot is valid, so a range op keeps one op in flight for the whole block, and a busy slice holds up the range in every slice. No throughput is specified for maintenance. |
@@ -267,8 +281,17 @@ weaknesses found by reasoning or review.
 | The reference model leaves some outcomes open | It does not model a valid or dirty bit set on an invalid way, whose stored line it does not keep. It lets each of the three ops committed after a tag correction replay for it, because it cannot tell which of them read the tags before the write. For the same reason it may place the drop of a held tag bit, or the log entry of a second error of the set, a few commits away from the design, and then takes the design's handling, so reads of the log under traffic leave the tag fields and the interrupt status unchecked until the slices are idle again. Under traffic the log is predicted only while no write to the log is in progress, and the write-back fields are not predicted under traffic or within 32 cycles of a write-back error report. |
 | No test is known to catch the bounds fault of the maintenance review | With the bounds fix undone in a copy (`make undone-fixes`), `top_maint.start_uses_the_bounds_it_checked`, `top_maint.bounds_written_around_the_start`, `top_maint.bounds_written_while_busy` and `top_maint.bounds_written_just_before_the_start` all pass on min and odd, although between them they write every bound register in the transfer just before the start and in the four transfers after it. By the register timing of the specification a bound write can land between the refusal check and the start only if its access phase falls in the setup or access phase of the `MAINT_CMD` write, which one APB master cannot do, so the fault may not be visible at the ports at all. Catching it needs a checker inside the register block or a proof. The hot-writer and miss-stream tests fail on a copy with the start way, the fence and the replay slots undone, on the min, odd and default builds, which cannot tell the three fixes apart. |
 | One test of a second replay does not catch its fault | Rows U12 and U13 of `make undone-fixes` apply a patch (a deliberate test bug, in a copy) that puts an op that replays again behind every waiting op of the replay queue. `top_hazards.fifth_read_replayed_twice_keeps_its_place` catches it on the min, odd and default builds (missing replay). `top_hazards.write_replayed_twice_keeps_its_place` passes on all three, because in that test the younger write also replays after each replay of the older one, so it goes behind it again and the two still commit in order. No test was found that catches the fault with a write. |
-| Two mutants are waived and one is proved only at the smallest size | `make mutants` runs all 47 rows (M023 left the table when its line was replaced). M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M027 is proved at all five MSHR counts. |
+| Two mutants are waived and one is proved only at the smallest size | `make mutants` runs all 57 rows. M011 left the table because its mutant did not build, and M016 and M023 because their lines were removed or replaced. M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M027 is proved at all five MSHR counts. |
 | The soak run is shallow | `make soak` ran seeds 1 to 10 of the random top-level tests on every build (478 runs, 722,019 transactions) before the line-order fix of stage D. On the RTL of commit `6c0c6fa` it ran seeds 1 to 4 at scale 2 on the min, odd and default builds only (168 runs, 175,934 transactions, none failed, 9.8 minutes), and its list did not yet hold the random stash test or the two core cost tests. They are in the list now but have not run in a soak (test plan, section "Soak run"). It leaves out RAM errors injected under traffic, reset during maintenance, and the maintenance and ECC tests on the mid and max builds. |
 | Reused test results rest on the commit and two tool versions | `make mutants` skips an unmutated test that passed in `make test` when the tree is the same commit without changes and the Python and Verilator versions are the same. Other packages and the C++ compiler are not compared, which holds in CI, where both targets run in one environment, but not for a record left by an older environment. |
 | The job server needs GNU Make 4.4 | The test runners find make's job server through its named pipe. With an older make, or one that passes the job server as open file descriptors, they do not see it and each target runs `JOBS` jobs, so `make -j ci` can run more jobs than `-j`. A runner that is killed while it holds a slot does not give it back, so the rest of that make run has one slot less. |
 | A mutant row's time-out stops only its shell | Found by reading `dv/mutants/run.py`, not tested: a row that passes its wall-clock limit counts as a time-out, but only the shell that runs its test command is stopped, so the test run under it goes on until it ends and keeps its job slot until then. Under `make ci` the limit also counts the time that the row's extra workers and compiles wait for job slots. |
+| A power-good that changes while its way is on or off is ignored | Found by reading the way power controller, not tested: the interface specification does not say what happens when a way's power-good falls while the way is on or counts its wake time, or rises while it is off. The controller reads power-good only for a draining way after its drain and for a waking way before its RAMs leave shutdown, so such a change is ignored. A way whose supply fails while it is on stays on, its RAMs are read without supply, and nothing is logged or raised. |
+| A transition waits for power-good without a limit | As the interface specification says, a joining way waits for its power-good, and a leaving way for its power-good to fall, with no time limit. While it waits, `WAY_STATUS.BUSY` stays set and every `WAY_ENABLE` and `MAINT_CMD` write is refused, so a supply switch that never answers stops resizing and maintenance until reset. `WAY_STATE` and `WAY_POWER` show which way waits. |
+| The mid and max builds run few top-level tests | The mid build runs only the basic, order, reset, review, error and partition tests, and max the same without the partition tests. Way power-down (`top_waypower`), stash writes, maintenance, RAM errors, hazards and unexpected memory responses are therefore tested on the default, min and odd builds only. |
+| Performance is measured with every way on | The `top_perf` figures are taken with every way on. No figure is taken with ways powered down or during a drain, whose effect on port traffic is not measured. |
+| A tag lookup of a waking way is not checked | Found by reasoning over the checkers: the RAM checkers flag a request while a way's RAMs are shut down, but they do not know `WAY_WAKE`. A request in the wake cycles after shutdown ends and before the way is on is caught when it allocates (by the victim check of the tests) or when it writes a tag or reads data, not when it is a tag read. The tag RAM request of each way is gated with its looked-up bit in the RTL, which was read, not checked. See the test plan, section "Way power-down". |
+| The way power review cases are not shown to be caught | The design review of way power-down names the tests that cover each of its three cases, and they pass, but none was run with its fix undone (`make undone-fixes` has no row for them), so they are not shown to catch those faults. |
+| The layout switches no supply | The ASAP7 platform has no supply switch cell, so the layout has one supply, and a way that is shut down differs only in its logic, with its macros still powered. The switches, their control and the power intent belong to the integration. The power saved by powering ways down is not measured, and the macro models keep their contents while shut down, so the loss of contents is modelled only by the behavioural RAMs of the tests. |
+| Only the 256 KiB slice is laid out | The flat top is timed in synthesis only, without wires and without hold. Synthesis estimates +321 ps with wires on the RTL of commit `ded7cbd`, but the same estimate missed by 172.1 ps on the RTL of commit `1682875` while the slice layout met setup, so it does not predict a layout. The default slice (2,048 sets) is not laid out. No DRC or LVS ran outside the router, timing has no on-chip variation, crosstalk or IR drop, and the routed netlist is not simulated. See the layout guide, section "Not run", and the timing guide, section "Not run". |
+| A miss after a clean-invalidate is not tested against the write-back window | Found by review: the specification sends a miss on a line that maintenance has just written back to the line's write-back entry within the window of the write-back buffer, as for a dirty victim. The reference model applies that rule to every miss, but no test is known to aim at this case. See the design review, section "Review of maintenance and error handling". |
