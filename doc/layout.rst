@@ -1323,8 +1323,10 @@ two checks alone on an existing netlist with ``make netlist-reset`` and
 * ``make netlist-reset`` starts every register and macro at x, holds
   ``rst_n`` low for 8 cycles with every input at a known value, and then
   checks for 400 cycles that every handshake output, ``pready``,
-  ``pslverr`` and ``irq`` is known. Data, ID and address outputs are only
-  counted, because they may be x while no valid is asserted.
+  ``pslverr``, ``irq`` and ``way_power_req`` is known. Data, ID and address
+  outputs are only counted, because they may be x while no valid is
+  asserted. A model of the supply switches drives ``way_power_ack``, which
+  starts low and follows ``way_power_req`` 4 cycles later.
 * ``make netlist-top`` runs ``top_basic.smoke_every_port_and_slice`` on the
   netlist. The testbench is built with ``BW_TB_NETLIST`` defined, so the
   commit records are tied to zero and the scoreboard is off. The flat memory
@@ -1375,6 +1377,35 @@ netlist`` passed again: ``make synth-llc_min`` met the clock by 182.8 ps, the
 reset check found every control output known in all 400 cycles, and the
 top-level test passed in 85 s. On commit ``bdc1b77`` it had passed with
 +92.2 ps and 97 s.
+
+On the final RTL of commit ``ded7cbd``, with way power-down and a data RAM
+per way, ``make netlist`` passed in 3 minutes 45 s of wall-clock time on 2
+threads, beside a synthesis run of other units on 6 threads. The figures
+are those that the target printed and wrote to ``build/synth/llc_min`` and
+``build/netlist``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Time
+   * - Synthesis of ``llc_min``
+     - 519,841 cells, 116,305 of them registers, 132,844.5 um\ :sup:`2`,
+       worst slack +173.9 ps
+     - 2 minutes 10 s
+   * - Control outputs known after reset from x
+     - passed, every control output known in all 400 cycles,
+       ``way_power_req`` included
+     - 3 s
+   * - ``top_basic.smoke_every_port_and_slice``
+     - passed (4 writes, 5 reads, 1 memory read, 739 ns of simulated time)
+     - 92 s
+
+The largest process of the target peaked at 6.7 GB. As in the earlier runs,
+an ID, address or data output was x in every checked cycle. At the end the
+memory-side ID and address outputs were still x, and the slave-side IDs,
+responses and ``prdata`` were known.
 
 The same test took 790 s in the earlier run on the RTL of commit
 ``a6bb03f``, whose machine load was not recorded. The top-level check needs
