@@ -239,7 +239,9 @@ near the 71,953 endpoints that the seventh run counted after the clock tree
 at 50 ps and a 10 ps margin. More than half of the endpoints have 10.8 to
 45 ps of hold slack with an ideal clock, so the repair margin of 25 ps now
 asks for more padding than the uncertainty does. The endpoints to pad are
-therefore expected to fall by about two fifths, not to a few thousand.
+therefore expected to fall by about two fifths, not to a few thousand. The
+eleventh run had 21,754 such endpoints after the clock tree, fewer than
+this estimate, for reasons that were not studied (section "Eleventh run").
 
 The port delays model neighbouring blocks that register both ends and are
 clocked by the same clock tree. Every port delay is therefore given with
@@ -972,6 +974,9 @@ corner unless a row says otherwise.
      - setup −169.6 (14 endpoints) before the repair and +69.4 after it,
        hold +25.0 after a repair that found 1,831 endpoints and added 4,931
        hold buffers
+   * - Hold buffers after the clock tree and after global routing
+     - a few thousand
+     - 22,239 and 4,931, not met
    * - Router DRC violations
      - 0
      - 0 (35,559 after the first pass, 4,444 after the second, 835 after
@@ -990,16 +995,33 @@ corner unless a row says otherwise.
      - complete, every one with its reference pin
        (``u_cost.high_cost_fill_q``)
 
-The hold repair added 27,170 buffers in all, against 86,624 in the tenth
-run. The floorplan, the netlist and the hold uncertainty all changed between
-the two runs, so the share of each in the drop is not known. The clock skew
-grew from 18.0 and 23.5 ps in the seventh and eighth runs to 394.1 ps, as the tree
-now reaches 416 RAM clock pins spread over both halves as well as the
-registers of the band. Its effect on the margins was not studied. The worst
-setup path at sign-off runs from the input ``maint.valid`` to the output
-``maint.ready``. The worst hold path at the slow corner runs from a data
-macro into the codeword register of stage E (``u_pipe.u_back.o_code``), and
-at the fast corner from the input ``mem.rdata[130]`` into
+The hold repair still adds far more buffers than the few thousand expected
+of a block of this size. It added 22,239 after the clock tree and 4,931 after
+global routing, 27,170 in all, against 79,053 and 7,571 in the tenth run, so
+the target is not met and the count stays a known issue.
+
+Only a few facts about the count are known. Before the repair after the
+clock tree, 21,754 endpoints at the two corners together lay under the
+repair's margin of 25 ps. With the hold uncertainty of 20 ps, that is the 45
+ps row of the estimate in section "Constraints", which counted 50,966
+endpoints, but with an ideal clock, without wires and on a netlist that
+still had one data RAM for all ways, so it does not predict this run. The
+floorplan, the netlist and the hold uncertainty all changed between the
+tenth and the eleventh run, so the share of each in the drop is not known.
+The clock skew grew from 18.0 and 23.5 ps in the seventh and eighth runs to
+394.1 ps, as the tree now reaches 416 RAM clock pins spread over both halves
+as well as the registers of the band.
+
+The following was not studied, and no figure is given for it: which
+endpoints took the buffers (paths between registers, from inputs or into
+macro pins), how much of the padding the skew of the tree asks for, and
+whether a repair margin below 25 ps would still meet hold at sign-off. No
+run with other hold settings was made.
+
+The worst setup path at sign-off runs from the input ``maint.valid`` to the
+output ``maint.ready``. The worst hold path at the slow corner runs from a
+data macro into the codeword register of stage E (``u_pipe.u_back.o_code``),
+and at the fast corner from the input ``mem.rdata[130]`` into
 ``u_writeback.r_data_q[130]`` with 4.5 ps to spare, the thinnest margin of
 the layout.
 
