@@ -239,7 +239,9 @@ near the 71,953 endpoints that the seventh run counted after the clock tree
 at 50 ps and a 10 ps margin. More than half of the endpoints have 10.8 to
 45 ps of hold slack with an ideal clock, so the repair margin of 25 ps now
 asks for more padding than the uncertainty does. The endpoints to pad are
-therefore expected to fall by about two fifths, not to a few thousand.
+therefore expected to fall by about two fifths, not to a few thousand. The
+eleventh run had 21,754 such endpoints after the clock tree, fewer than
+this estimate, for reasons that were not studied (section "Eleventh run").
 
 The port delays model neighbouring blocks that register both ends and are
 clocked by the same clock tree. Every port delay is therefore given with
@@ -972,6 +974,9 @@ corner unless a row says otherwise.
      - setup −169.6 (14 endpoints) before the repair and +69.4 after it,
        hold +25.0 after a repair that found 1,831 endpoints and added 4,931
        hold buffers
+   * - Hold buffers after the clock tree and after global routing
+     - a few thousand
+     - 22,239 and 4,931, not met
    * - Router DRC violations
      - 0
      - 0 (35,559 after the first pass, 4,444 after the second, 835 after
@@ -990,16 +995,33 @@ corner unless a row says otherwise.
      - complete, every one with its reference pin
        (``u_cost.high_cost_fill_q``)
 
-The hold repair added 27,170 buffers in all, against 86,624 in the tenth
-run. The floorplan, the netlist and the hold uncertainty all changed between
-the two runs, so the share of each in the drop is not known. The clock skew
-grew from 18.0 and 23.5 ps in the seventh and eighth runs to 394.1 ps, as the tree
-now reaches 416 RAM clock pins spread over both halves as well as the
-registers of the band. Its effect on the margins was not studied. The worst
-setup path at sign-off runs from the input ``maint.valid`` to the output
-``maint.ready``. The worst hold path at the slow corner runs from a data
-macro into the codeword register of stage E (``u_pipe.u_back.o_code``), and
-at the fast corner from the input ``mem.rdata[130]`` into
+The hold repair still adds far more buffers than the few thousand expected
+of a block of this size. It added 22,239 after the clock tree and 4,931 after
+global routing, 27,170 in all, against 79,053 and 7,571 in the tenth run, so
+the target is not met and the count stays a known issue.
+
+Only a few facts about the count are known. Before the repair after the
+clock tree, 21,754 endpoints at the two corners together lay under the
+repair's margin of 25 ps. With the hold uncertainty of 20 ps, that is the 45
+ps row of the estimate in section "Constraints", which counted 50,966
+endpoints, but with an ideal clock, without wires and on a netlist that
+still had one data RAM for all ways, so it does not predict this run. The
+floorplan, the netlist and the hold uncertainty all changed between the
+tenth and the eleventh run, so the share of each in the drop is not known.
+The clock skew grew from 18.0 and 23.5 ps in the seventh and eighth runs to
+394.1 ps, as the tree now reaches 416 RAM clock pins spread over both halves
+as well as the registers of the band.
+
+The following was not studied, and no figure is given for it: which
+endpoints took the buffers (paths between registers, from inputs or into
+macro pins), how much of the padding the skew of the tree asks for, and
+whether a repair margin below 25 ps would still meet hold at sign-off. No
+run with other hold settings was made.
+
+The worst setup path at sign-off runs from the input ``maint.valid`` to the
+output ``maint.ready``. The worst hold path at the slow corner runs from a
+data macro into the codeword register of stage E (``u_pipe.u_back.o_code``),
+and at the fast corner from the input ``mem.rdata[130]`` into
 ``u_writeback.r_data_q[130]`` with 4.5 ps to spare, the thinnest margin of
 the layout.
 
@@ -1323,8 +1345,10 @@ two checks alone on an existing netlist with ``make netlist-reset`` and
 * ``make netlist-reset`` starts every register and macro at x, holds
   ``rst_n`` low for 8 cycles with every input at a known value, and then
   checks for 400 cycles that every handshake output, ``pready``,
-  ``pslverr`` and ``irq`` is known. Data, ID and address outputs are only
-  counted, because they may be x while no valid is asserted.
+  ``pslverr``, ``irq`` and ``way_power_req`` is known. Data, ID and address
+  outputs are only counted, because they may be x while no valid is
+  asserted. A model of the supply switches drives ``way_power_ack``, which
+  starts low and follows ``way_power_req`` 4 cycles later.
 * ``make netlist-top`` runs ``top_basic.smoke_every_port_and_slice`` on the
   netlist. The testbench is built with ``BW_TB_NETLIST`` defined, so the
   commit records are tied to zero and the scoreboard is off. The flat memory
@@ -1375,6 +1399,35 @@ netlist`` passed again: ``make synth-llc_min`` met the clock by 182.8 ps, the
 reset check found every control output known in all 400 cycles, and the
 top-level test passed in 85 s. On commit ``bdc1b77`` it had passed with
 +92.2 ps and 97 s.
+
+On the final RTL of commit ``ded7cbd``, with way power-down and a data RAM
+per way, ``make netlist`` passed in 3 minutes 45 s of wall-clock time on 2
+threads, beside a synthesis run of other units on 6 threads. The figures
+are those that the target printed and wrote to ``build/synth/llc_min`` and
+``build/netlist``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Time
+   * - Synthesis of ``llc_min``
+     - 519,841 cells, 116,305 of them registers, 132,844.5 um\ :sup:`2`,
+       worst slack +173.9 ps
+     - 2 minutes 10 s
+   * - Control outputs known after reset from x
+     - passed, every control output known in all 400 cycles,
+       ``way_power_req`` included
+     - 3 s
+   * - ``top_basic.smoke_every_port_and_slice``
+     - passed (4 writes, 5 reads, 1 memory read, 739 ns of simulated time)
+     - 92 s
+
+The largest process of the target peaked at 6.7 GB. As in the earlier runs,
+an ID, address or data output was x in every checked cycle. At the end the
+memory-side ID and address outputs were still x, and the slave-side IDs,
+responses and ``prdata`` were known.
 
 The same test took 790 s in the earlier run on the RTL of commit
 ``a6bb03f``, whose machine load was not recorded. The top-level check needs
