@@ -84,7 +84,8 @@ changing), and ``SYNTH_THREADS`` sets the thread count (4 by default).
 The flat ``llc`` needs about 19 GB of memory (18.9 GB at its peak on the RTL
 of commit ``db7846e``) and took 21 minutes on 4 threads, so you need a
 machine with at least 20 GB free and should not start it beside another
-large run.
+large run. On the RTL of commit ``ded7cbd`` it took 8 minutes on 6 threads,
+and its memory was not measured.
 
 Each unit writes its netlist, cell and area reports, the worst paths and the
 log to ``build/synth/<unit>/``. Units listed in ``syn/stages.txt`` also get
@@ -112,10 +113,320 @@ wires, so the layout at the slow and fast corners remains the sign-off.
 Results
 -------
 
-The figures below were measured by ``make synth`` unit by unit. The column
-"Before" holds the worst slack of the run on a copy of the RTL taken on
-20 December 2026 at 12:09 UTC, before the changes described under "Changes
-for the clock". The other columns come from the runs after those changes:
+``make synth`` passed on the final RTL with way power-down, that of commit
+``ded7cbd``. Every unit has positive worst slack and a positive estimate, and
+no report or stage report is missing. The run was made in a clone at commit
+``ad472ce``, whose ``rtl/``, ``syn/`` and ``tools/`` are the same as those of
+``ded7cbd``. The units ran one after another on 6 threads
+(``SYNTH_THREADS=6``). The whole target took 19 minutes, of which the flat
+top took 8 minutes and the timing of its stages 3 more. Area includes the
+macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um²)
+     - Worst slack (ps)
+     - Total negative slack (ps)
+     - Estimate (ps)
+     - Register to register (ps)
+   * - ``llc``
+     - 3,308,376
+     - 3,072
+     - 7,970,549
+     - +41.7
+     - 0
+     - +321
+     - +114.9
+   * - ``top_shell``
+     - 314,296
+     - 64
+     - 58,249
+     - +161.4
+     - 0
+     - +454
+     - +289.3
+   * - ``slice``
+     - 375,815
+     - 376
+     - 989,122
+     - +88.7
+     - 0
+     - +393
+     - +190.3
+   * - ``slice_256k``
+     - 391,307
+     - 436
+     - 202,423
+     - +243.3
+     - 0
+     - +339
+     - +261.5
+   * - ``ingress``
+     - 7,339
+     - 0
+     - 1,019
+     - +430.6
+     - 0
+     - +459
+     - +450.3
+   * - ``resp``
+     - 55,519
+     - 16
+     - 11,319
+     - +404.6
+     - 0
+     - +455
+     - +429.1
+   * - ``rsp_xbar``
+     - 3,402
+     - 0
+     - 498
+     - +518.2
+     - 0
+     - +441
+     - +1,173.6
+   * - ``regs``
+     - 34,037
+     - 0
+     - 4,946
+     - +392.9
+     - 0
+     - +445
+     - +392.9
+   * - ``maint``
+     - 7,700
+     - 0
+     - 1,089
+     - +299.2
+     - 0
+     - +450
+     - +421.9
+
+The flat top meets 450 MHz with 41.7 ps to spare and has no failing
+endpoint. The last run before the history lookup register missed the clock
+by 11.4 ps (section "Flat top on the RTL with stash writes"). Its worst path
+is an input path of port 3, from ``s_axi_arlen[24]`` through the burst decode
+of the ingress, five full adders long, into the home slice of the request
+register (``g_port[3].u_ingress.req_slice_q``). A net of fan-out 32 driven by
+an ``INVx1`` cell takes 206 ps of it. The 40 worst endpoints lie between
++41.7 and +126.1 ps. They are ``req_q`` and ``req_slice_q`` of the ingress of
+ports 0, 2 and 3, all from ``s_axi_arlen``, and the cost unit's lookup queue
+of slice 7. The ingress built alone has no path under +430.6 ps. The flat top
+drives a net of fan-out 32 on this path with a single ``INVx1``, the pattern
+of the earlier misses, but the two netlists were not compared path by path.
+
+The worst path between registers runs in slice 7 from the count of output
+queue 3 (``g_out[3].u_out_q.u_fifo.count_q``) through the pipeline hold and
+the fill commit into ``u_cost.queue_q``, with +114.9 ps over 28 cells. This
+is the second route into the lookup queue that section "History lookup
+register" describes, which missed the clock by 17.4 ps in the second flat
+run. Two nets of fan-out 28 and 30 on it, each driven by an ``INVx1`` cell,
+take 391 ps. The estimate of the flat top is +321 ps. Its latest path runs
+from ``m_valid`` of stage M into the write-back wait flags of slice 4
+(``u_writeback.wait_q``), the same kind of path as in the second flat run on
+commit ``1682875``. The estimate report (``estimate.rpt``) gives this path
+−123.7 ps, because it measures against the 80% aim rather than the period.
+The −172.1 ps quoted for the second run (section "Flat top on the RTL with
+stash writes") is probably the same report's figure, but that report is no
+longer on hand, so this was not checked.
+
+The worst path of ``slice`` is an input path, from the memory B ID
+(``mem.bid``) through the ID match of the write-back entries into
+``u_writeback.state_q`` (+88.7 ps, 16 cells). The port drives two nets of
+fan-out 29 and 18 through ``INVx1`` cells, which take 397 ps. No earlier
+run of ``slice`` had a path under +137.8 ps, and the reason for the loss was
+not studied. In ``llc`` the memory ports are top-level inputs with the same
+input delay, and no such path is among the 40 worst endpoints, so each
+has at least +126.1 ps there. The worst path of ``slice_256k`` is of the
+same kind (+243.3 ps, into ``u_writeback.state_q``). ``slice_256k`` now has
+416 ``fakeram7_256x32`` macros for the per-way data RAMs and the tags, and
+20 ``fakeregfile_64x64``. The worst path of ``top_shell`` runs from
+``paddr`` into ``prdata_q`` of the register block (+161.4 ps), and the
+other units keep more than 290 ps.
+
+The stage lines of ``syn/stages.txt`` gave the figures below. The ``llc``
+column is slice 0 for the tag pipeline, slice 3 for the read beat valid and
+the cost lookup, and port 0 for the reorder linking.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Unit alone
+     - Unit alone (ps)
+     - ``llc`` (ps)
+   * - C, all paths (``tag_stage_c``)
+     - ``slice``, ``slice_256k``
+     - +344.4, +303.6
+     - +482.8
+   * - C, victim sort (``tag_victim_sort``)
+     - ``slice``, ``slice_256k``
+     - +563.1, +450.3
+     - +575.1
+   * - C, raw tag compare (``tag_compare``)
+     - ``slice``, ``slice_256k``
+     - +925.6, +989.5
+     - not timed
+   * - C, syndromes (``tag_syndrome``)
+     - ``slice``, ``slice_256k``
+     - +581.6, +610.0
+     - not timed
+   * - D, from its registers (``tag_stage_d``)
+     - ``slice``, ``slice_256k``
+     - +319.6, +308.4
+     - +193.1
+   * - Read beat valid to any end (``beat_valid``)
+     - ``slice``
+     - +674.6
+     - +714.3
+   * - Any start to the lookup register (``cost_lookup``)
+     - ``slice``
+     - +503.8
+     - +469.7
+   * - Any start to the lookup queue (``cost_queue``)
+     - ``slice``
+     - +319.6
+     - +239.1
+   * - Data array read into ``o_code`` (``data_read``)
+     - ``slice_256k``
+     - +856.5
+     - not timed
+   * - Correction in O (``data_correct``)
+     - ``slice_256k``
+     - +667.1
+     - not timed
+   * - Write data of M (``data_write``)
+     - ``slice_256k``
+     - +963.6
+     - not timed
+   * - Tail lookup of the read entries (``rob_lookup``)
+     - ``resp``
+     - +515.7
+     - +466.2
+   * - Join (``rob_join``)
+     - ``resp``
+     - +1,356.1
+     - +1,324.5
+   * - Write reorder unit to ``bid_q`` (``b_id``)
+     - ``resp``
+     - +850.0
+     - not timed
+   * - Write reorder unit to ``berr_q`` (``b_error``)
+     - ``resp``
+     - +860.1
+     - not timed
+   * - Event sum per partition (``counter_sum``)
+     - ``regs``
+     - +1,403.6
+     - +1,290.7
+   * - Occupancy change (``counter_delta``)
+     - ``regs``
+     - +783.0
+     - not timed
+   * - Low 32 bits (``counter_low``)
+     - ``regs``
+     - +580.2
+     - +530.5
+   * - High 16 bits (``counter_high``)
+     - ``regs``
+     - +1,315.3
+     - not timed
+   * - Occupancy total (``counter_occupancy``)
+     - ``regs``
+     - +401.6
+     - +321.1
+   * - Read latch of the high half (``counter_latch``)
+     - ``regs``
+     - +574.2
+     - +1,082.5
+
+In stage C of both slice builds the worst path now starts at the input
+``way_power`` and ends at the range scope of a maintenance op
+(``u_pipe.u_lookup.d_maint_scope``). In the flat top that input comes from a
+register of the way power controller, and stage C of slice 0 has +482.8 ps.
+Stage D of slice 0 in ``llc`` ends in the MSHR targets
+(``u_pipe.u_mshr.targets_q``, +193.1 ps), where ``slice`` has its worst
+stage D path into the lookup queue.
+
+Read beat valid in every slice
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``syn/stages.txt`` times the read beat valid in slice 3 only. The netlist of
+``llc`` was therefore timed again by the stage timing of ``make synth``,
+given a list of three paths for each slice in place of ``syn/stages.txt``,
+with lines such as ``llc beat_to_queue_s3
+g_slice[3].u_slice.u_writeback.r_valid_q* g_slice[3].u_slice.u_cost.queue_q*``.
+No path runs from ``u_writeback.r_valid_q`` into ``u_cost.queue_q`` in any of
+the eight slices. The read beat valid reaches the lookup register
+(``u_cost.lookup_line_q``), and the worst path into the lookup queue starts
+in stage D, in stage O or at an output queue count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slice
+     - ``r_valid_q`` to ``queue_q``
+     - ``r_valid_q`` to ``lookup_line_q`` (ps)
+     - Any start to ``queue_q`` (ps)
+     - Start of that path
+   * - 0
+     - no path
+     - +859.9
+     - +423.2
+     - ``u_pipe.u_lookup.d_op``
+   * - 1
+     - no path
+     - +998.2
+     - +379.3
+     - ``u_pipe.u_lookup.d_op``
+   * - 2
+     - no path
+     - +890.5
+     - +374.4
+     - ``u_pipe.u_lookup.d_op``
+   * - 3
+     - no path
+     - +931.1
+     - +239.1
+     - ``u_pipe.u_back.o_res``
+   * - 4
+     - no path
+     - +869.9
+     - +248.0
+     - ``g_out[3].u_out_q.u_fifo.count_q``
+   * - 5
+     - no path
+     - +854.4
+     - +246.6
+     - reset copy of slice 0 (``u_reset.rst_n_copy``)
+   * - 6
+     - no path
+     - +867.3
+     - +187.6
+     - ``g_out[3].u_out_q.u_fifo.count_q``
+   * - 7
+     - no path
+     - +676.8
+     - +114.9
+     - ``g_out[3].u_out_q.u_fifo.count_q``
+
+Synthesis joined the reset copies of the flat top into two registers behind
+``u_reset_edge``, the copy of port 0 (``g_port[0].u_reset_port``) and that of
+slice 0 (``g_slice[0].u_slice.u_reset``), so the worst path into the lookup
+queue of slice 5 starts at slice 0. The joined copies are timed between
+registers like any other reset path.
+
+Earlier runs
+~~~~~~~~~~~~
+
+The figures below were measured by ``make synth`` unit by unit, before way
+power-down was added. The column "Before" holds the worst slack of the run
+on a copy of the RTL taken on 20 December 2026 at 12:09 UTC, before the
+changes described under "Changes for the clock". The other columns come from the runs after those changes:
 ``slice``, ``slice_256k`` and ``regs`` alone on the RTL before the
 maintenance engine was merged, and ``llc`` on the RTL of commit ``db7846e``,
 which holds every unit, the maintenance engine and the tag-error changes
@@ -293,8 +604,8 @@ The counter read latches of the register block took the address from
 latched a cycle after the low half is read, from the registered address. It
 then already holds the carry of the read cycle, so the add is gone.
 
-Worst paths
-~~~~~~~~~~~
+Worst paths of the earlier runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -585,8 +896,9 @@ Further runs
 
 The flat top met the clock on its third run, on the RTL of commit
 ``db7846e``. The first two runs missed it by 199.3 ps and 17.4 ps, as
-described under Results. ``top_shell`` and ``regs`` have not been run again
-on the RTL with the maintenance engine merged.
+described under Results. ``top_shell`` and ``regs`` were not run again
+on the RTL with the maintenance engine merged until the final run on commit
+``ded7cbd`` (section "Results").
 
 ``make synth-slice`` on the current RTL, with the maintenance engine, the
 tag-error changes, the replay slot and the index guards, gave 370,335 cells
@@ -845,9 +1157,11 @@ netlists with the same constraints by the synthesis timer.
 Flat top on the RTL with stash writes
 -------------------------------------
 
-``make synth-llc`` ran twice on the RTL with stash writes, the registered
-reset copies and the tracking of memory responses, each time with the flat
-default build and the constraints of ``syn/bw_llc.sdc``.
+The flat top was built three times on the RTL with stash writes, the
+registered reset copies and the tracking of memory responses, each time with
+the flat default build and the constraints of ``syn/bw_llc.sdc``. The first
+two runs were ``make synth-llc`` alone, and the third was part of ``make
+synth`` on the final RTL.
 
 .. list-table::
    :header-rows: 1
@@ -870,6 +1184,11 @@ default build and the constraints of ``syn/bw_llc.sdc``.
      - 8, all into ``u_cost.queue_q`` of slice 3 from
        ``u_writeback.r_valid_q``
      - 10 minutes on 6 threads, 19.2 GB
+   * - Commit ``ded7cbd``, history lookup register and way power-down
+     - +41.7
+     - 0
+     - none
+     - 8 minutes on 6 threads, memory not measured
 
 The second run misses the clock by 11.4 ps. Its worst path leaves the
 registered R beat valid of the write-back buffer, which now also decides
@@ -878,7 +1197,8 @@ responses"), and reaches the fill classification queue of cost learning
 through two nets of fan-out 28 and 31, each driven by an ``INVx1`` cell. The
 same path in the 256 KiB slice meets the clock, and the layout of that slice
 meets setup (layout guide). A third change was made afterwards (section
-"History lookup register"). The synthesis also
+"History lookup register"), and the third run meets the clock (section
+"Results"). The second run also
 gives an estimate with wires, whose worst path (-172.1 ps) runs from
 ``m_valid`` of stage M into ``wait_q`` of the write-back buffer of slice 1.
 The slice layout on the same RTL has positive setup slack at both corners,
@@ -1008,8 +1328,11 @@ now the one into the fill-ready queue, at +753.9 ps, whose logic the change
 does not touch. The lookup queue keeps a second route, from stage D and the hold of
 stage O through the fill commit and the pop of the queue, which missed the
 clock by 17.4 ps in the second flat run (section "Results"). That route is
-not changed. ``make synth-llc`` has not been run on the RTL with the lookup
-register, so whether the flat top now meets the clock is not known.
+not changed. ``make synth`` on commit ``ded7cbd``, which holds the lookup
+register, built the flat top with +41.7 ps and found no path from the read
+beat valid into the lookup queue of any slice (section "Results"). The
+second route into the queue is now the worst path between registers of the
+flat top, with +114.9 ps in slice 7.
 
 Not run
 -------
@@ -1023,6 +1346,7 @@ The following were not run, and their results are not known:
 * ``bw_req_xbar`` on its own. It has no clock and is timed only inside
   ``llc`` and ``top_shell``.
 * Timing of builds other than the default and the 256 KiB slice.
+* A layout of the flat top, so its slack includes no placed wires.
 
 The layout of the 256 KiB slice and its equivalence check, and the
 simulations of the ``min`` build's netlist, are described in the layout
