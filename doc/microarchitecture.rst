@@ -1279,9 +1279,12 @@ Budgets
 Design figures are derived from the RTL. Measured figures come from ``make
 test``, which runs ``dv/tests/test_top.py`` with the tests of
 ``dv/tests/top_perf.py`` on the default build against a memory model with a
-read latency of 100 cycles. The measured figures below were taken on the
-current RTL with the bound checkers in the simulation build, as ``make test``
-builds it.
+read latency of 100 cycles. The measured figures below were taken on the RTL
+of commit ``ded7cbd`` with every way on, by ``make test JOBS=2
+TESTS=dv/tests/test_top.py BW_TB_BUILDS=default BW_TB_MODULES=top_perf``,
+which passed its 4 tests. The bound checkers are in the simulation build, as
+``make test`` builds it. The clock figures come from ``make synth`` on the
+same RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1299,23 +1302,25 @@ builds it.
    * - Read-hit throughput, 64-byte reads, uniform addresses
      - 90% of 4 x 256 bits per cycle
      - 100%, limited by R
-     - 100.0% (``top_perf::read_hit_throughput_64_byte``)
+     - 100.0%, 9,600 beats in 2,400 cycles
+       (``top_perf::read_hit_throughput_64_byte``)
    * - Read-hit throughput, single-beat reads
      - 90%
      - 100%
-     - 99.7% (``top_perf::read_hit_throughput_single_beat``)
+     - 99.7%, 4,802 beats in 1,204 cycles
+       (``top_perf::read_hit_throughput_single_beat``)
    * - Streaming misses, one slice
      - 85% of one R beat per cycle
      - 48 MSHRs per 110 cycles, 87.3%
-     - 87.0% on every slice (``top_perf::streaming_misses_every_slice``)
+     - 87.0% on every slice, measured over 1,035 of the 1,497 cycles that
+       its 600 line reads take (``top_perf::streaming_misses_every_slice``)
    * - Clock
      - 450 MHz (2.22 ns) at the slow corner
      - about 1.7 32-bit adds of logic per stage after the macro output delay
-     - met by the flat top with 59.4 ps to spare (``make synth-llc``) and
-       by the slice built alone with 255.0 ps (``make synth-slice``), both
-       on the RTL before stage E registered the data codewords, and by the
-       256 KiB slice with 145.3 ps on the RTL with that register (``make
-       synth-slice_256k``). The layout misses it (layout guide).
+     - met by the flat top with 41.7 ps to spare, by the slice built
+       alone with 88.7 ps and by the 256 KiB slice with 243.3 ps (``make
+       synth``). The layout of the 256 KiB slice meets it at both corners
+       (layout guide).
 
 Read-hit latency
 ~~~~~~~~~~~~~~~~
