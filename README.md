@@ -222,32 +222,35 @@ the synthesis results in the timing guide and the layout in the layout guide.
 
 ## Measured results
 
-The performance figures below come from `make test`, whose `top_perf` tests
-run on the default build (8 slices, 16 ways, 2,048 sets, 48 MSHRs) against a
-memory model with a fixed 100-cycle read latency. They and the coverage
-figures (468 simulation runs on every build) come from the CI run described
-above, on the RTL of commit `6c0c6fa`. Timing figures come from `make synth`
-and `make pnr` and are explained in the timing guide (Synthesis and timing)
-and the layout guide (Layout and netlist checks).
+The performance figures below come from `make test JOBS=2
+TESTS=dv/tests/test_top.py BW_TB_BUILDS=default BW_TB_MODULES=top_perf`,
+whose `top_perf` tests run on the default build (8 slices, 16 ways, 2,048
+sets, 48 MSHRs) with every way on, against a memory model with a fixed
+100-cycle read latency. The coverage figures come from the CI run described
+above. Timing figures come from `make synth` and `make pnr` and are explained
+in the timing guide (Synthesis and timing) and the layout guide (Layout and
+netlist checks). Commit `ded7cbd` has the RTL of the current release
+candidate. Later commits change documents, tests and checkers only.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Idle read-hit latency, AR handshake to first R beat, every port and slice | at most 12 cycles | 10 cycles | `make test` |
-| Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% | `make test` |
-| Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% | `make test` |
-| Streaming misses, every slice | 85% of the memory R peak | 87.0% | `make test` |
+| Idle read-hit latency, AR handshake to first R beat, every port and slice | at most 12 cycles | 10 cycles (RTL of commit `ded7cbd`) | `make test` |
+| Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% (RTL of commit `ded7cbd`) | `make test` |
+| Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% (RTL of commit `ded7cbd`) | `make test` |
+| Streaming misses, every slice | 85% of the memory R peak | 87.0% (RTL of commit `ded7cbd`) | `make test` |
 | Line coverage of `rtl/`, whole suite | at least 90% | 97.0% (526 of 542 points) | `make test coverage-report` |
 | Branch coverage of `rtl/`, whole suite | at least 90% | 96.1% (698 of 726 points) | `make test coverage-report` |
 | Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 12 of 12 | `make test coverage-report` |
-| Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | not met, worst slack -11.4 ps, total -62.1 ps over 8 endpoints (RTL of commit `1682875`, the same as `6c0c6fa`); -264.7 ps on the RTL of commit `3bb12bb` | `make synth-llc` |
-| Clock, ASAP7 slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +279.7 ps (RTL of commit `6c0c6fa`) | `make synth-slice_256k` |
-| Clock, 256 KiB slice layout, setup from extracted wires | 450 MHz (2,222 ps) at both corners | met, +123.7 ps at the slow corner and +420.3 ps at the fast one (RTL of commit `8fde4c3`) | `make pnr` |
-| Hold, 256 KiB slice layout, from extracted wires | no negative slack at either corner | met, +19.4 ps at the slow corner and +4.5 ps at the fast one, after 27,170 hold buffers (RTL of commit `8fde4c3`) | `make pnr` |
-| Routed 256 KiB slice | every net routed, no DRC violation | met, 476,212 nets routed, 0 router violations and 0 in the filled layout (RTL of commit `8fde4c3`) | `make pnr` |
-| Synthesized 256 KiB slice equal to the RTL | proved | proved unit by unit, 20 jobs and the flat netlist against the units (RTL of commit `6c0c6fa`) | `make equiv` |
-| Routed netlist equal to the RTL | proved | proved, routed netlist against the flat one register by register (RTL of commit `6c0c6fa`) | `make equiv` |
-| Control outputs known after reset from x, min build netlist | every cycle | passed, 400 cycles (RTL of commit `6c0c6fa`) | `make netlist-reset` |
-| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed in 66 s (RTL of commit `6c0c6fa`) | `make netlist-top` |
+| Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | met, worst slack +41.7 ps, no failing endpoint, no path from the memory read beat valid into the cost lookup queue in any slice (RTL of commit `ded7cbd`) | `make synth-llc` (run within `make synth`) |
+| Clock, ASAP7 slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +243.3 ps (RTL of commit `ded7cbd`) | `make synth-slice_256k` (run within `make synth`) |
+| Clock, ASAP7 slow corner, every synthesized unit | 450 MHz (2,222 ps) | met, from +88.7 ps (default slice) to +518.2 ps (response crossbar), the top without slices +161.4 ps (RTL of commit `ded7cbd`) | `make synth` |
+| Clock, 256 KiB slice layout, setup from extracted wires | 450 MHz (2,222 ps) at both corners | met, +123.7 ps at the slow corner and +420.3 ps at the fast one (RTL of commit `ded7cbd`) | `make pnr` |
+| Hold, 256 KiB slice layout, from extracted wires | no negative slack at either corner | met, +19.4 ps at the slow corner and +4.5 ps at the fast one, after 27,170 hold buffers (RTL of commit `ded7cbd`) | `make pnr` |
+| Routed 256 KiB slice | every net routed, no DRC violation | met, 476,212 nets routed, 0 router violations and 0 in the filled layout (RTL of commit `ded7cbd`) | `make pnr` |
+| Synthesized 256 KiB slice equal to the RTL | proved | proved unit by unit, 35 unit jobs and the flat netlist against the units (RTL of commit `ded7cbd`) | `make equiv` |
+| Routed netlist equal to the RTL | proved | proved, routed netlist against the flat one register by register (RTL of commit `ded7cbd`) | `make equiv` |
+| Control outputs known after reset from x, min build netlist | every cycle | passed, 400 cycles, `way_power_req` included (RTL of commit `ded7cbd`) | `make netlist-reset` (run by `make netlist`) |
+| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed in 92 s (RTL of commit `ded7cbd`) | `make netlist-top` (run by `make netlist`) |
 
 The layout of one slice reduced to 256 KiB (256 sets), its equivalence check
 and the netlist simulations are described in the layout guide.
@@ -267,6 +270,7 @@ weaknesses found by reasoning or review.
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See the formal proof guide. |
 | Reads past the end of arrays whose size is not a power of two | Every index into an array whose size is not a power of two is now compared with that size, and `make elab` reports none left in any build and fails when one appears. Before the guards it found 16 such reads in the default build and 26 in `mid`, of which it printed 21, because the elaboration log shows at most 20 messages of one kind. No reachable state indexes past the end, but this rests on reasoning, not on a proof. The check of writes past the end relies on a list of forms that the simulator runs otherwise, which the elaboration tool does not claim to be complete, and the testbench checkers are not checked. |
+| The flat top met 450 MHz only after a third change, and has not been laid out | The first two changes left misses of 264.7 ps and 11.4 ps in `make synth-llc`. The third registered the history lookup in the cost unit. On the RTL of commit `ded7cbd`, `make synth` gives the flat top +41.7 ps with no failing endpoint, and no path from `u_writeback.r_valid_q` into `u_cost.queue_q` in any slice. Its worst path is an input path from `s_axi_arlen` into the ingress of port 3, and the worst path between registers is the second route into the lookup queue of slice 7 (+114.9 ps). The flat top has not been laid out, so its margin with placed wires is not known. Synthesis also merges the registered reset copies of the flat top into two registers, one in port 0 and one in slice 0, so a layout of the flat top would need them kept apart. See the timing guide, section "Results". |
 | Bound checkers counted a reset copy's power-on value as the first reset | Found by a soak run and fixed in the checkers: with the registered reset, the reset copies start from the simulator's random state, so on seeds 4, 5, 6, 16 and 18 of `top_basic.smoke_every_port_and_slice` on the min build a unit's reset read low for one to three edges before the first reset reached it, and `bw_rob_order_chk` and `bw_fifo_chk` fired at 1 or 3 ns. Each checker now counts its first reset only once its reset has been low at four edges in a row. `dv/soak.py --seeds 1-20 --builds min --tests top_basic.smoke_every_port_and_slice` then passed 20 of 20. The testbench holds the power-on reset for eight cycles, so a power-on reset shorter than four cycles is not checked by the checkers. |
 | A late memory response with a reused ID is taken as the answer | Found by reasoning, not tested: each slice drops and logs every R beat and B that no miss entry or write-back entry waits for (interface specification, section "Unexpected memory responses"), but it tells them apart by ID alone. A late response whose ID names an entry that waits again fills that entry's line with its data, or frees the write-back entry while its write is still in flight, and only the real answer that follows is logged. The memory must therefore still be reset with the block. Dropped responses are tested in the slice unit tests, by the write-back checker and in the top-level tests of `top_stray`, which the reference model checks, but no test sends a late response with a reused ID. The write-back proof lets memory send a B only after the AW handshake of its entry, because a version without that assumption did not finish in 900 seconds. |
 | A maintenance range walk sends one line op at a time | Found by review: the engine loads the next line op of a range only when no slot is valid, so a range op keeps one op in flight for the whole block, and a busy slice holds up the range in every slice. No throughput is specified for maintenance. |
