@@ -177,13 +177,19 @@ class WayPowerModel:
 
     # Pins
 
-    def record_pins(self, cycle, request=None, ack=None, irq=None):
+    def record_pins(self, cycle, request=None, ack=None, irq=None, unknown=0):
         """Note the pins of ``cycle``: way_power_req and irq as seen, way_power_ack as driven.
 
         The acks are stimulus. The request and irq are compared once the
-        model has reached ``cycle``.
+        model has reached ``cycle``. ``unknown`` holds the unknown bits of
+        the request in bits 15:0 and an unknown irq in bit 16. Both outputs
+        must be known from cycle 1 after a reset.
         """
         self.pins_seen = True
+        if unknown and cycle >= self.check_from:
+            names = [f"way_power_req bits {unknown & 0xFFFF:#x}"] if unknown & 0xFFFF else []
+            names += ["irq"] if unknown >> 16 & 1 else []
+            self.report(cycle, "unknown output", self._context(cycle), "known values", " and ".join(names))
         if ack is not None:
             ack &= self.all_ways
             if self.horizon is not None and cycle + 2 <= self.horizon:

@@ -350,7 +350,7 @@ class Scoreboard:
         """The way power model of the current reset (see model_power.WayPowerModel)."""
         return self.model.power
 
-    def pins(self, cycle, way_power_req=None, way_power_ack=None, irq=None):
+    def pins(self, cycle, way_power_req=None, way_power_ack=None, irq=None, unknown=0):
         """Give the way power pins and irq of ``cycle``.
 
         way_power_ack is the value the testbench drove in ``cycle``, which the
@@ -362,11 +362,13 @@ class Scoreboard:
         bit but bit 5. Call it once per cycle, from cycle -1 (the last cycle
         of reset) on, before the model needs the acks of that cycle, that is
         within one cycle. A test without these pins leaves the acks high,
-        as they are through a reset with every way on.
+        as they are through a reset with every way on. unknown has the
+        unknown bits of way_power_req in bits 15:0 and an unknown irq in
+        bit 16, which are errors from cycle 1 on.
         """
         if way_power_ack is not None:
             self.last_ack = way_power_ack
-        self.model.power.record_pins(cycle, way_power_req, way_power_ack, irq)
+        self.model.power.record_pins(cycle, way_power_req, way_power_ack, irq, unknown)
 
     def issued(self, cycle, counts):
         """Give the issued counts registered in ``cycle``.

@@ -358,6 +358,15 @@ def test_irq_pin_that_rises_early_is_an_error():
         scoreboard.finish(340)
 
 
+def test_unknown_request_or_irq_after_cycle_one_is_an_error():
+    scoreboard = board()
+    scoreboard.pins(0, ALL, ALL, None, unknown=1 << 16 | 0x3)
+    feed(scoreboard, 1, 20, request=ALL, irq=0)
+    with pytest.raises(ScoreboardError, match="unknown output"):
+        scoreboard.pins(21, ALL & ~0x4, ALL, 0, unknown=0x4)
+    assert len(scoreboard.errors) == 1
+
+
 def test_an_accepted_way_enable_write_clears_done():
     scoreboard = board()
     feed(scoreboard, -1, 330)

@@ -463,8 +463,10 @@ class LlcEnv:
         # The pins of the cycle just ended, with the power-good that the switches drove in it
         self._power_request = self.power.read_request()
         if self.scoreboard is not None:
-            irq, unknown = resolve_bits(str(self.dut.irq.value))
-            self.scoreboard.pins(cycle - 1, self._power_request, self.power.ack, None if unknown else irq)
+            irq, irq_unknown = resolve_bits(str(self.dut.irq.value))
+            _, request_unknown = resolve_bits(str(self.dut.way_power_req.value))
+            unknown = request_unknown & 0xFFFF | int(bool(irq_unknown)) << 16
+            self.scoreboard.pins(cycle - 1, self._power_request, self.power.ack, None if irq_unknown else irq, unknown)
 
     def _drive(self, cycle):
         s_fire = self._s_bits
