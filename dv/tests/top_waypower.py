@@ -326,6 +326,11 @@ async def setup(dut, offset, watchdog=6000):
     env.watchdog_cycles = watchdog
     await env.start()
     ways = Ways(env)
+
+    # Enable the way power interrupt alone
+    # The scoreboard compares irq in every cycle only while bit 5 is the sole enable, which then fixes the
+    # completion cycle Q + 1 of every transition. A test that enables another cause gives up that check.
+    assert not await ways.write(REGS["irq_enable"], IRQ_WAYS, expect=False)
     rng = random.Random(env.seed + offset)
     return env, ways, Supply(env), Stimulus(env, random.Random(env.seed + offset + 1)), rng
 
@@ -459,6 +464,14 @@ async def settle(env, limit=20000):
             raise WatchdogError(f"{len(env.pending_fills)} fills outstanding after {limit} cycles")
 
 
+def check_drained(env, lines, what):
+    """Every line left the cache through a write-back of the drain."""
+    drained = set(env.scoreboard.drained_lines())
+    missed = [line for line in lines if line not in drained]
+    if missed:
+        raise TestbenchError(f"{len(missed)} lines {what} were not written back by the drain, first {missed[0]:#x}")
+
+
 def check_memory_holds(env, lines, what):
     """Memory holds the newest written data of every line."""
     for line in lines:
@@ -487,6 +500,54 @@ async def finish(env, ways):
     await env.end()
 
 
+def kind_possible(ways, kind):
+    on = len(way_list(ways.enable))
+    off = len(way_list(ways.all & ~ways.enable))
+    return {"shrink": on >= 2, "grow": off >= 1, "both": on >= 2 and off >= 1}[kind]
+
+
+def transition_value(ways, rng, kind):
+    """A WAY_ENABLE value that shrinks, grows or does both, or any change when kind is None or cannot be had.
+
+    A shrink keeps two ways on where it can, so that a later write can set and clear ways at once.
+    """
+    on = way_list(ways.enable)
+    off = way_list(ways.all & ~ways.enable)
+    possible = kind is not None and kind_possible(ways, kind)
+    if possible and kind == "shrink":
+        leaving = rng.sample(on, rng.randint(1, max(1, len(on) - 2)))
+        joining = []
+    elif possible and kind == "grow":
+        leaving = []
+        joining = rng.sample(off, rng.randint(1, len(off)))
+    elif possible and kind == "both":
+        leaving = rng.sample(on, rng.randint(1, len(on) - 1))
+        joining = rng.sample(off, rng.randint(1, len(off)))
+    else:
+        leaving = rng.sample(on, rng.randrange(len(on)))
+        joining = rng.sample(off, rng.randrange(len(off) + 1))
+    leaving = sum(1 << way for way in leaving)
+    joining = sum(1 << way for way in joining)
+    return (ways.enable & ~leaving) | joining
+
+
+async def random_transition(env, ways, stim, rng, pool, users, kinds, kind):
+    """One WAY_ENABLE write with traffic before and after it, a write while busy at random, and the wait."""
+    value = transition_value(ways, rng, kind)
+    leaving = ways.enable & ~value
+    joining = value & ~ways.enable
+    refused = any(not mask & ways.enable & value for mask in ways.masks.values())
+    seen = "none" if not leaving and not joining else "shrink" if not joining else "grow" if not leaving else "both"
+    kinds[("refused " if refused else "accepted ") + seen] += 1
+    await ways.set_enable(value, expect=refused)
+    for _ in range(rng.randrange(40, 120)):
+        env.send(rng.randrange(4), random_request(stim, rng, pool, users))
+    if rng.random() < 0.3:
+        await ways.write(WAY_ENABLE, ways.all, expect=None)
+    if ways.busy:
+        await ways.wait_done(8 * env.build.sets + 64 * env.build.ways + 6000)
+
+
 @cocotb.test()
 async def shrink_and_grow_under_random_traffic(dut):
     env, ways, supply, stim, rng = await setup(dut, 401, watchdog=8000)
@@ -504,7 +565,9 @@ async def shrink_and_grow_under_random_traffic(dut):
     # Shrink, grow or do both under traffic
     # A random mask may leave a partition without a stable way, and the write is then refused.
     kinds = Counter()
-    for round_index in range(scaled(4)):
+    plan = ["shrink", "both", "grow"]
+    rounds = max(scaled(4), len(plan))
+    for round_index in range(rounds):
         for _ in range(rng.randrange(60, 160)):
             env.send(rng.randrange(4), random_request(stim, rng, pool, users))
         await env.cycles(rng.randrange(10, 80))
@@ -514,26 +577,27 @@ async def shrink_and_grow_under_random_traffic(dut):
             part = rng.randrange(env.build.parts)
             mask = rng.randrange(1, ways.all + 1)
             await ways.set_mask(part, mask, expect=not mask & ways.enable)
-        on = way_list(ways.enable)
-        off = way_list(ways.all & ~ways.enable)
-        leaving = sum(1 << way for way in rng.sample(on, rng.randrange(len(on))))
-        joining = sum(1 << way for way in rng.sample(off, rng.randrange(len(off) + 1)))
-        value = (ways.enable & ~leaving) | joining
-        refused = any(not mask & ways.enable & value for mask in ways.masks.values())
-        kinds["shrink" if not joining else "grow" if not leaving else "both"] += 1
-        if refused:
-            kinds["refused"] += 1
-        await ways.set_enable(value, expect=refused)
-        for _ in range(rng.randrange(40, 120)):
-            env.send(rng.randrange(4), random_request(stim, rng, pool, users))
-        if rng.random() < 0.3:
-            await ways.write(WAY_ENABLE, ways.all, expect=None)
-        if ways.busy:
-            await ways.wait_done(8 * env.build.sets + 64 * env.build.ways + 6000)
+        await random_transition(env, ways, stim, rng, pool, users, kinds,
+                                plan[round_index] if round_index < len(plan) else None)
         env.log.info("round %d: ways %#x, %d reads and %d writes done, transitions %s", round_index,
                      ways.enable, env.counts["reads_done"], env.counts["writes_done"], dict(kinds))
     for part in range(env.build.parts):
         assert not await ways.set_mask(part, ways.all)
+
+    # Make up each kind that the random masks refused every time
+    # A kind that the present ways cannot give waits for a shrink or a grow that makes room for it.
+    for _ in range(2 * len(plan)):
+        missing = [kind for kind in plan if not kinds["accepted " + kind]]
+        if not missing:
+            break
+        kind = next((kind for kind in missing if kind_possible(ways, kind)), None)
+        if kind is None:
+            kind = "grow" if len(way_list(ways.enable)) < 2 else "shrink"
+        env.log.info("kinds not yet accepted %s, one more %s with every mask full", missing, kind)
+        await random_transition(env, ways, stim, rng, pool, users, kinds, kind)
+    missing = [kind for kind in plan if not kinds["accepted " + kind]]
+    if missing:
+        raise TestbenchError(f"no accepted transition of the kinds {missing} under traffic: {dict(kinds)}")
     allocated = {way: len(records) for way, records in ways.allocations.items()}
     env.log.info("allocations by way %s", dict(sorted(allocated.items())))
     await finish(env, ways)
@@ -625,6 +689,10 @@ async def dirty_lines_written_back_before_power_down(dut):
     if env.cycle <= stall_end or sorted(checked) != sorted(in_leaving):
         raise TestbenchError(f"transition of cycle {start} done in cycle {env.cycle}, memory stalled to "
                              f"{stall_end}, {len(checked)} of {len(in_leaving)} lines seen at the request fall")
+    leaving_dirty = [line for line in in_leaving if line in dirty]
+    if not leaving_dirty:
+        raise TestbenchError("no dirty line in the leaving ways, the case was missed")
+    check_drained(env, leaving_dirty, "dirty in a leaving way")
 
     # Read back both halves
     await read_back(env, stim, staying, {"hit"})
@@ -687,7 +755,9 @@ async def draining_way_hits_before_its_set_is_walked(dut):
         if not reached[kind]:
             raise TestbenchError(f"no {kind} of a draining way committed before the drain reached its set")
     await ways.wait_done(8 * build.sets + 64 * build.ways + 6000)
-    check_memory_holds(env, [line for kind, line, _ in requests if kind != "read"], "after the drain")
+    written = [line for kind, line, _ in requests if kind != "read"]
+    check_memory_holds(env, written, "after the drain")
+    check_drained(env, written, "written on a draining way")
     await read_back(env, stim, targets, {"miss_mem", "miss_wbuf"})
     await finish(env, ways)
 
@@ -774,6 +844,10 @@ async def set_and_clear_at_once_with_traffic_to_leaving_way(dut):
     # Set and clear at once
     supply.delays(rise=(150, 200), fall=(1, 10))
     start = await ways.set_enable((ways.all & ~(1 << leaving)) | 1 << joining)
+    states = await ways.states()
+    if states[leaving] != STATE_DRAINING or states[joining] != STATE_WAKING:
+        raise TestbenchError(f"after the write of cycle {start} way {leaving} is {STATE_NAMES[states[leaving]]} "
+                             f"and way {joining} {STATE_NAMES[states[joining]]}, expected both halves at once")
     targets = dirty + clean
     stream = Stream(env, stim, rng, targets, [0], gap=(3, 9), batch=(1, 2),
                     make=lambda: rng.choice([
@@ -787,13 +861,16 @@ async def set_and_clear_at_once_with_traffic_to_leaving_way(dut):
     await stream.stop()
     await settle(env)
 
-    # Check hits in the leaving way
+    # Check read and write hits in the leaving way
+    # A line of the leaving way is invalid once the drain has passed its set, so every hit came before that.
     hits = [record for record in ways.hits[leaving] if record["cycle"] >= start + 2]
     joined = [record for record in ways.allocations[joining] if record["cycle"] > start]
-    env.log.info("%d requests to the leaving way's lines: %d hits in it during the drain, %d misses into the "
-                 "joining way", stream.sent, len(hits), len(joined))
-    if not hits:
-        raise TestbenchError(f"no request hit leaving way {leaving} during the drain")
+    kinds = Counter(record["kind_name"] for record in hits)
+    env.log.info("%d requests to the leaving way's lines: hits in it during the drain %s, %d misses into the "
+                 "joining way", stream.sent, dict(kinds), len(joined))
+    if not kinds["read"] or not kinds["write"]:
+        raise TestbenchError(f"leaving way {leaving} took {dict(kinds)} hits during the drain, expected reads "
+                             f"and writes")
     await read_back(env, stim, targets, {"hit", "miss_mem", "miss_wbuf"})
     await finish(env, ways)
 
@@ -854,6 +931,14 @@ async def every_refused_write(dut):
     await ways.set_enable(0, expect=True)
     await ways.set_enable(high, expect=True)
     await ways.set_enable(0, strb=0x3, expect=True)
+
+    # Write the read-only registers
+    await ways.write(WAY_STATE, 0, expect=True)
+    await ways.write(WAY_POWER, 0, expect=True)
+    await ways.check_settled()
+    status = await ways.read(WAY_STATUS)
+    if status:
+        raise TestbenchError(f"WAY_STATUS {status:#x} after refused writes only, expected 0")
 
     # Leave a partition without a stable way
     assert not await ways.set_mask(part, 1 << lone)
