@@ -2177,7 +2177,15 @@ the supply switches of the testbench (see `Testbench structure`_), whose
 delays and holds each test sets. The reference model follows the way states,
 the drain and the way power registers from the pins, and the scoreboard
 checks the request pins, the way power registers, ``irq``, every refusal,
-every victim and read value and every memory write against it.
+every victim and read value and every memory write against it. An unknown
+bit on ``way_power_req`` or ``irq`` from cycle 1 after a reset is an error.
+
+The scoreboard compares ``irq`` in every cycle whose ``IRQ_ENABLE`` holds
+bit 5 alone. Each test therefore enables that bit first, so that the pin
+fixes the completion cycle ``Q + 1`` of every transition, and with it the
+cycle in which the last joining way is on or the last leaving way is off. A
+test that later enables the maintenance interrupt gives this check up from
+then on.
 
 The tests make their own checks beside the scoreboard, from the pins and the
 commit record alone:
@@ -2208,8 +2216,11 @@ commit record alone:
        ``WAY_ENABLE`` writes that shrink, grow or do both, random power-good
        delays of up to 120 cycles, random way masks (some of which refuse the
        next ``WAY_ENABLE`` write) and ``WAY_WAKE`` of 0 to 30, and a write
-       while busy
-     - the checks above
+       while busy. The first three writes shrink, set and clear at once, and
+       grow. A kind that the random masks refused every time is written once
+       more with every mask full
+     - the checks above, and at least one accepted shrink, grow and write
+       that sets and clears at once
    * - drop_to_one_way_and_back
      - traffic into three sets per slice while every way but the last
        leaves, then every way returns
@@ -2221,16 +2232,19 @@ commit record alone:
        cleared while memory takes no write for 400 cycles
      - the leaving ways read as draining with their request high while
        memory stalls, memory holds every dirty line of a way in the cycle its
-       request falls, and afterwards the leaving ways' lines miss and the
-       others hit
+       request falls, each dirty line of a leaving way left through a
+       write-back of the drain, and afterwards the leaving ways' lines miss
+       and the others hit
    * - draining_way_hits_before_its_set_is_walked
      - the last set of every slice full of clean lines, slow misses in the
        first six sets that hold the drain's set ops back, then reads,
        whole-word writes and partial writes of the lines in the leaving
        ways
-     - every request hits (or self-fills) its draining way, at least one of
-       each kind commits before the drain's op of its set, memory holds the
-       written lines after the drain
+     - every request hits (or self-fills) its draining way in the commit
+       record, at least one of each kind commits before the drain's op of
+       its set, every written line leaves through a write-back of the drain
+       and memory holds it after the drain. The scoreboard checks the
+       self-fill's fill record and that no memory read is issued for it
    * - fill_in_flight_to_draining_way
      - a read miss and a partial write miss in every slice whose victim is
        the leaving way, with a 600-cycle fetch, then the ``WAY_ENABLE``
@@ -2242,8 +2256,8 @@ commit record alone:
        way 1 and sets the last way, whose power-good comes 150 to 200 cycles
        later, memory holding its Bs for 300 cycles, and reads, whole-word
        and partial writes of those lines throughout
-     - hits in way 1 during the drain, the joining way's first miss, the
-       lines' data
+     - way 1 draining and the last way waking at once in ``WAY_STATE``,
+       read hits and write hits in way 1 during the drain, the lines' data
    * - partition_keeps_its_only_stable_way
      - the last partition with a mask of ways 2, 5 and the last way, the last
        way off, then a write that clears way 5 and sets the last way, with
@@ -2258,8 +2272,10 @@ commit record alone:
        in the first transfer after a reset. ``WAY_MASK`` with only a
        draining way (in the transfer right after the accepted write), an off
        way or a waking way. ``MAINT_CMD`` in the transfer right after an
-       accepted write and while busy
-     - PSLVERR on each, the registers unchanged, the transfers back to back
+       accepted write and while busy. ``WAY_STATE`` and ``WAY_POWER``, which
+       are read-only
+     - PSLVERR on each, the registers unchanged (``WAY_STATUS`` still 0
+       after the first refusals), the transfers back to back
    * - transition_and_maintenance_in_turn
      - a clean-invalidate of the whole cache with its Bs held and a
        ``WAY_ENABLE`` write during it, then the same write after its done, and
@@ -2295,9 +2311,11 @@ commit record alone:
 Results
 ~~~~~~~
 
-On the RTL of commit ``50f8738`` with the test branch merged, ``make test
-JOBS=2 TESTS=dv/tests/test_top.py BW_TB_BUILDS=min,odd,default
-BW_TB_MODULES=top_waypower`` RESULT_PLACEHOLDER
+On the RTL of commit ``ded7cbd`` with the tests as this section describes
+them (commit ``8b7ed9c``), ``make test JOBS=2 TESTS=dv/tests/test_top.py
+BW_TB_BUILDS=min,odd,default BW_TB_MODULES=top_waypower`` ran the 12 tests on
+each of the three builds, 36 runs in 6.7 minutes, and every one passed. The
+mid and max builds were not run.
 
 .. list-table:: Failure found by the way power tests
    :header-rows: 1
@@ -2324,7 +2342,34 @@ Not covered
 
 * The tests check the cycles of a transition only as bounds (no victim too
   early, busy while a power-good is held). The exact cycles of the request
-  pins, of ``WAY_STATE`` and of done are checked by the scoreboard alone.
+  pins, of ``WAY_STATE``, of done and of ``irq`` are checked by the
+  scoreboard alone.
+* ``irq`` is compared only in cycles whose ``IRQ_ENABLE`` holds bit 5
+  alone. ``every_refused_write``, ``transition_and_maintenance_in_turn``
+  and ``drain_after_a_range_operation`` enable the maintenance interrupt
+  before their first transition, so their transitions are checked through
+  ``IRQ_STATUS`` reads only.
+* The drain's done cycle ``X`` is taken from the cycles in which the
+  drain's ops commit in the commit record and from the B handshakes of the
+  memory ports, as the specification defines it. The model decides what
+  each op does, but not the cycle in which the engine sends it, so a drain
+  that is slow but correct passes.
+* When the model cannot tell ``MAINT_STATUS.BUSY`` (in the cycle of a
+  maintenance done) or ``INIT_STATUS`` bit 0 (before the test has read it
+  set), it follows the PSLVERR of a ``WAY_ENABLE`` write. No test aims a
+  write at those cycles.
+* Nothing aims a miss at cycle ``t + 1`` of a ``WAY_ENABLE`` write, the last
+  cycle in which it may still take a leaving way, nor a ``WAY_WAKE`` write
+  whose value the register holds first in the cycle ``P`` of a joining way,
+  nor a ``WAY_ENABLE`` write at the cycle in which a transition completes. The scoreboard checks each of them
+  exactly when random traffic reaches it, and no test counts whether it did.
+* Nothing checks that requests are still in flight at the cycle of each
+  ``WAY_ENABLE`` write of ``shrink_and_grow_under_random_traffic``. The
+  test sends 60 to 160 requests shortly before each write and more after
+  it, under random memory latency.
+* A self-fill in flight into a leaving way at cycle ``t + 1`` (a self-fill
+  of a line the way held) is not aimed at. Self-fills that start during the
+  drain are (``draining_way_hits_before_its_set_is_walked``).
 * A RAM request while its way is shut down fails the bound RAM checker
   (``bw_ram_1rw_chk``) in every run. A request in the ``WAY_WAKE`` cycles
   after shutdown ends, before the way is on, is seen only when it
