@@ -299,3 +299,4 @@ weaknesses found by reasoning or review.
 | The layout switches no supply | The ASAP7 platform has no supply switch cell, so the layout has one supply, and a way that is shut down differs only in its logic, with its macros still powered. The switches, their control and the power intent belong to the integration. The power saved by powering ways down is not measured, and the macro models keep their contents while shut down, so the loss of contents is modelled only by the behavioural RAMs of the tests. |
 | Only the 256 KiB slice is laid out | The flat top is timed in synthesis only, without wires and without hold. Synthesis estimates +321 ps with wires on the RTL of commit `ded7cbd`, but the same estimate missed by 172.1 ps on the RTL of commit `1682875` while the slice layout met setup, so it does not predict a layout. The default slice (2,048 sets) is not laid out. No DRC or LVS ran outside the router, timing has no on-chip variation, crosstalk or IR drop, and the routed netlist is not simulated. See the layout guide, section "Not run", and the timing guide, section "Not run". |
 | A miss after a clean-invalidate is not tested against the write-back window | Found by review: the specification sends a miss on a line that maintenance has just written back to the line's write-back entry within the window of the write-back buffer, as for a dirty victim. The reference model applies that rule to every miss, but no test is known to aim at this case. See the design review, section "Review of maintenance and error handling". |
+| The way power tests leave some transition cycles to chance | Found by review of the tests against the specification. Nothing aims a miss at cycle `t + 1` of a `WAY_ENABLE` write, a `WAY_WAKE` value at cycle `P`, or a `WAY_ENABLE` write at the completion cycle or at a maintenance done, where the model follows the PSLVERR seen. `irq` is compared only while `IRQ_ENABLE` holds bit 5 alone, which three of the 12 tests give up for the maintenance interrupt. The drain's done cycle comes from the commit record, so a slow but correct drain passes. See the test plan, section "Way power-down". |
