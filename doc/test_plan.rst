@@ -1541,15 +1541,81 @@ other traffic, but their length is fixed by the period count and
 Results
 ~~~~~~~
 
+On the RTL of commit ``ded7cbd``, which has way power-down and a data RAM
+per way, ``make soak JOBS=3 SOAK_SEEDS=1-4 SOAK_SCALE=2
+SOAK_BUILDS=min,odd,mid,max,default SOAK_TIMEOUT=2400`` ran seeds 1 to 4 of
+every test in the list on every build whose suite holds it, the random
+stash test, the two core cost tests and the random way power test among
+them. All 264 runs passed. They ran three at a time on a shared machine,
+whose load average read 15 and 19 on the two occasions it was looked at
+during the run.
+
+.. list-table:: Soak run at scale 2 on ``ded7cbd`` (``make soak``)
+   :header-rows: 1
+
+   * - Build
+     - Tests
+     - Runs
+     - Failed runs
+     - Transactions
+     - Simulation time (min, summed over runs)
+   * - min
+     - 18
+     - 72
+     - 0
+     - 106,736
+     - 9.7
+   * - odd
+     - 18
+     - 72
+     - 0
+     - 112,862
+     - 12.6
+   * - mid
+     - 7
+     - 28
+     - 0
+     - 30,941
+     - 4.9
+   * - max
+     - 5
+     - 20
+     - 0
+     - 20,304
+     - 9.3
+   * - default
+     - 18
+     - 72
+     - 0
+     - 116,143
+     - 39.5
+   * - all
+     - 18
+     - 264
+     - 0
+     - 386,986
+     - 76.0
+
+The run took 33.6 minutes of wall time, of which the five builds took 7.6
+minutes to compile. The longest run (``top_waypower`` on the default build,
+seed 4) took 113 seconds, far below the limit of 2,400 seconds. No run
+crashed, timed out or left no result, and every run logged a transaction
+count above zero. The twelve runs of
+``top_waypower.shrink_and_grow_under_random_traffic`` made 96 random
+``WAY_ENABLE`` writes (34 that only shrink, 14 that only grow and 48 that
+do both), of which 7 left a partition without a stable way and were refused,
+as the test predicted. The other 89 transitions completed under the
+scoreboard. The mid and max builds ran only the tests of their suites, which
+the list below gives.
+
 On the RTL of commit ``6c0c6fa``, which has stash writes, the registered
 reset and the dropping of unexpected memory responses, ``make soak
 SOAK_SEEDS=1-4 SOAK_SCALE=2 SOAK_BUILDS=min,odd,default SOAK_HOURS=0.3
 SOAK_TIMEOUT=600 JOBS=6`` ran 168 runs (seeds 1 to 4 of every test then in
 the list on the three builds) with 175,934 transactions in 9.8 minutes, and none failed.
-The mid and max builds were not run. The list then held neither the random
-stash test nor the two core cost tests, which were added to it afterwards
-and have not yet run in a soak, and neither has the random way power test.
-The runs described below came before those changes.
+That run left out the mid and max builds, and the list did not yet hold the
+random stash test, the two core cost tests or the random way power test.
+The runs described below came before those tests were added.
 
 The soak run below was run with ``make soak JOBS=3 SOAK_SEEDS=1-500
 SOAK_SCALE=3 SOAK_HOURS=1.3 SOAK_TIMEOUT=1200`` on a shared machine whose
@@ -1661,13 +1727,14 @@ Not covered
 
 The soak run leaves these out:
 
-* The maintenance, RAM error and hazard tests on the mid and max builds, and
-  the partition tests on max, because their suites leave those builds out.
+* The maintenance, RAM error, hazard, unexpected response, stash, core cost
+  and way power tests on the mid and max builds, and the partition tests on
+  max, because their suites leave those builds out.
 * Tag and data RAM errors injected while traffic is in flight. The RAM error
   tests of the soak list inject between rounds while every slice is idle.
   The stuck tag bit, write-back log, state row and maintenance tag error
-  tests of ``top_ecc`` and the new bounds tests of ``top_maint`` came in
-  after the soak run and are not in its list.
+  tests of ``top_ecc`` and the bounds tests of ``top_maint`` are not in its
+  list.
 * Reset during a maintenance operation or with RAM errors pending. Only
   ``top_reset`` resets in mid-traffic.
 * Memory errors together with maintenance or RAM errors in one test.
