@@ -21,9 +21,9 @@ Running the proofs
 You run every proof with ``make formal``, which is part of CI. The make
 fragment ``dv/formal/formal.mk`` writes an absolute file list of the RTL into
 ``build/formal``, runs each proof in its own folder there, four at a time
-(``FORMAL_JOBS``) or, under a parallel make such as ``make ci``, as many as
-its job server allows, and passes only when SymbiYosys reports ``PASS`` for every
-job. A counterexample, an undecided result, a tool error and a time-out all
+(``FORMAL_JOBS``, which ``JOBS`` does not change) or, under a parallel make
+such as ``make ci``, as many as its job server allows, and passes only when
+SymbiYosys reports ``PASS`` for every job. A counterexample, an undecided result, a tool error and a time-out all
 fail the target. A bounded job passes when no assertion fails up to its
 depth, and a cover job when every cover statement is reached. Each job has a limit of 900 seconds inside SymbiYosys (300 for the
 victim choice) and 960 seconds outside it, which leaves room for a heavily
@@ -55,7 +55,7 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - 1 to 3 s each (5 to 10 s)
+     - 0 to 1 s each (1 to 2 s)
    * - Same-ID order, every entry answered once, no starving or stalled
        entry, error flags, no offer of a held entry
      - ``bw_rob_order`` (``rob_order2``)
@@ -63,42 +63,42 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - 3 s (6 s)
+     - 2 s (2 s)
    * - As above
      - ``bw_rob_order`` (``rob_order3``)
      - 3 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 23 s (44 s)
+     - 21 s (22 s)
    * - As above
      - ``bw_rob_order`` (``rob_order4_one_id``)
      - 4 entries, 1 ID
      - abc pdr
      - unbounded
      - proved
-     - 62 s (116 s)
+     - 34 s (34 s)
    * - As above, without same-ID order
      - ``bw_rob_order`` (``rob_order4``)
      - 4 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 52 s (103 s)
+     - 12 s (12 s)
    * - Same-ID order
      - ``bw_rob_order`` (``rob_order4_order``)
      - 4 entries, 2 IDs
      - abc bmc3
      - bounded, 16 cycles
      - no failure
-     - 34 s (68 s)
+     - 15 s (16 s)
    * - No write-back entry allocated or counted free before its B
      - ``bw_writeback`` (``writeback``)
      - 16 entries, 2 MSHRs, 4 lines
      - abc pdr
      - unbounded
      - proved
-     - 11 s (18 s)
+     - 10 s (8 s)
    * - Stash flag and stash cost of a live MSHR as allocation wrote them,
        allocation of a free MSHR
      - ``bw_mshr`` (``mshr3``, ``mshr4``)
@@ -106,7 +106,7 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - under 1 s each (2 s and 1 s)
+     - under 1 s each (1 s each)
    * - One live MSHR per line, allocation of a free MSHR, victim legality in
        the pipeline
      - ``bw_tag_pipe`` with ``bw_mshr``, ``bw_replay_q`` and ``bw_repl``
@@ -115,22 +115,28 @@ Results
      - smtbmc bitwuzla
      - bounded, 20 cycles
      - no failure
-     - 100 s (189 s)
+     - 64 s (63 s)
    * - Reach of the bound above (cover statements)
      - ``bw_tag_pipe`` (``tag_pipe_reach``)
      - as above
      - smtbmc bitwuzla
      - 14 cycles
      - every cover reached
-     - 174 s (262 s)
+     - 139 s (137 s)
 
 Every row is measured by ``make formal``, which prints the processor time that
-SymbiYosys reports for each job and the wall time in parentheses. The run
-took four jobs at a time on the shared build machine (8 cores) while its load
-average fell from about 17 to 3, and the whole target took 262 seconds of wall
-time. The longest job, the reach of the tag pipeline bound, used 174 seconds
-of processor time, so the target should take about three minutes on four free
-cores, which has not been measured.
+SymbiYosys reports for each job and the wall time in parentheses. The figures
+come from one run of ``make formal FORMAL_JOBS=2`` on the RTL of commit
+``ded7cbd``, with way power-down. It passed all 14 jobs in 151 seconds of wall
+time while a synthesis run ended beside it on the shared build machine
+(8 cores, load average 3 to 5). The reach of the tag pipeline bound is the
+longest job, at 139 seconds of processor time.
+
+The runs below were made on earlier RTL, mostly on a heavily loaded machine,
+and show why each job has a limit of 900 seconds. The first, before stage O
+took over the data correction, ran four jobs at a time and passed in 262
+seconds of wall time, with 100 seconds of processor time for ``tag_pipe``
+and 174 for the reach job.
 
 Once stage O took over the data correction, whose decoders now lie inside the
 tag pipeline harness, ``make formal`` was run again with two jobs at a time,
@@ -140,21 +146,20 @@ first run passed ten jobs, and ``tag_pipe`` and ``tag_pipe_reach`` reached the
 freed MSHR. The two jobs were then run again. ``tag_pipe`` passed in 878 s of
 wall time (126 s of processor time). ``tag_pipe_reach`` reached the limit once
 more, and passed on a third run, alone, in 646 s (193 s of processor time). The
-processor times are within a third of those in the table, so the limit was
-reached because of the load on the machine. The whole target has not passed in
+processor times are within a third of those of the first run, so the limit
+was reached because of the load on the machine. The whole target has not passed in
 one run on this RTL.
 
 On the RTL with stash writes, ``make formal FORMAL_JOBS=2`` passed all 14 jobs
 in 658 seconds of wall time while the load average of the shared machine stood
 near 40. ``tag_pipe`` used 89 s of processor time (426 s wall) and
-``tag_pipe_reach`` 157 s (576 s). The ``bw_mshr`` row comes from that run.
+``tag_pipe_reach`` 157 s (576 s).
 
-On the RTL with way power-down, in which each slice gives the victim unit
-the ways that are on, ``make formal FORMAL_JOBS=2`` passed all 14 jobs in one
+On an earlier RTL with way power-down, in which each slice gives the victim
+unit the ways that are on, ``make formal FORMAL_JOBS=2`` passed all 14 jobs in one
 run of 622 seconds of wall time, while the load average of the shared machine
 stood near 25. ``tag_pipe`` used 132 s of processor time (246 s wall) and
-``tag_pipe_reach`` 276 s (499 s). The victim row of the table comes from that
-run.
+``tag_pipe_reach`` 276 s (499 s).
 
 Properties and assumptions
 --------------------------
@@ -327,8 +332,10 @@ Tag pipeline
 
 The harness runs ``bw_tag_pipe`` with its MSHR file, replay queue, tag and
 state arrays (behavioural, 2 sets) and ``bw_repl``, which takes the stage C
-sort from the pipeline as in the slice, with every way on. It rebuilds the MSHR file
-from the commit record: an outcome of miss or self-fill allocates the
+sort from the pipeline as in the slice. Its way power vector holds every way
+looked up, eligible and running, and ``bw_repl`` sees every way on, so no way
+drains, sleeps or wakes in this proof. It rebuilds the MSHR file from the
+commit record: an outcome of miss or self-fill allocates the
 recorded MSHR for the recorded line, and a fill commit frees it. It checks
 that no two live MSHRs hold one line, that the fill buffer allocation and the
 commit record agree, that an allocation takes a free MSHR and a fill frees a
@@ -340,8 +347,9 @@ carries any line op on those lines or any set op, with any settings. The
 settings may change only in a cycle in which the port offers no op and every
 op it gave the slice has been reported done. The pipeline registers the
 settings and relies on this, and the maintenance engine changes them only when
-it starts an operation from idle, after the last report of the one before
-(``bw_maint_chk``: ``a_cfg_stable``, ``a_valid_busy`` and ``a_done_idle``).
+it starts an operation or a drain from idle, after the last report of the one
+before (``bw_maint_chk``: ``a_cfg_stable``, ``a_valid_active`` and
+``a_done_idle``).
 The data path is free: fill-ready events come at any time after a miss for any
 live MSHR without a fill op in flight, the fill buffer, data array, write-back
 buffer and cost learning return any values (the data array any codewords, which
@@ -360,6 +368,19 @@ a freed MSHR at cycle 11. Longer sequences are not covered, such as a replay
 queue with several waiting ops that are woken in turn. An unbounded attempt
 (abc pdr on the same harness) ran for ten minutes without an answer on the RTL
 before the stage C sort, and it was not repeated.
+
+Way power-down
+~~~~~~~~~~~~~~
+
+Of way power-down, only the victim choice is proved: the victim is always a
+way that is on, at 8, 10, 12 and 16 ways without a bound (``a_victim_on`` and
+``a_found`` in ``repl_ways*``), and the stage C sort takes the same ways on as
+stage D (``a_early_same``). The way power controller, the refusals of the
+register block, the drain walk of the maintenance engine, the RAM shutdown and
+the slice's use of the looked-up and shut-down vectors are in no proof. They
+are checked in simulation alone, by the bound checkers in the last four rows
+of the checker table below, in every top-level test and in the unit tests of
+the controller and the tag pipeline.
 
 Planted bugs
 ------------
@@ -464,3 +485,24 @@ Checkers in simulation
      - ``bw_rob_order_chk``: ``a_answer_after_alloc``
    * - No write-back entry freed before its B
      - ``bw_writeback_chk``: ``a_alloc_not_owed``, ``a_free_not_owed``
+   * - Way states step on, draining, off and waking as written, with the
+       supply request and the slice vectors derived from them
+     - ``bw_way_power_chk``: ``a_state_step``, ``a_reset_waking``,
+       ``a_off_after_power_good``, ``a_on_after_power_good``,
+       ``a_eligible_when_on``, ``a_lookup_when_on_or_draining``,
+       ``a_req_follows_state``, ``a_supply_off_only_in_shutdown``,
+       ``a_copies_equal`` and the rest of the checker
+   * - ``WAY_ENABLE``, ``WAY_MASK`` and ``MAINT_CMD`` writes are refused
+       exactly for their causes, a refused write changes no way, and every
+       mask keeps a way that is on and not draining
+     - ``bw_regs_chk``: ``a_way_enable_refusal``, ``a_way_mask_refusal``,
+       ``a_maint_refused_in_transition``, ``a_refused_keeps_ways``,
+       ``a_mask_has_usable_way``
+   * - A drain is a clean-invalidate set walk of the leaving ways, which
+       leaves the software status alone
+     - ``bw_maint_chk``: ``a_drain_settings``, ``a_drain_walks_sets``,
+       ``a_drain_silent``, ``a_drain_done_ends``
+   * - No access to the RAMs of a way that is not looked up or is shut down
+     - ``bw_ram_1rw_chk``: ``a_no_request_in_shutdown``, and
+       ``bw_tag_pipe_chk``: ``a_tag_no_access_in_shutdown``,
+       ``a_tag_write_looked_up``, ``a_data_way_looked_up``
