@@ -1078,6 +1078,12 @@ wrapper of a way that is shut down or not looked up.
        take other ways, a one-bit and a two-bit error in its tags are never
        reported, a clean set walk writes none of its lines back, and its RAM
        wrappers see no request.
+   * - held_tag_of_way_not_looked_up_never_hits
+     - A line hits in its way, which then stops being looked up with its
+       RAMs on, so its tag RAM still holds that line's tag on its output and
+       its state row still marks the line valid. A read of the same line
+       misses and takes another way, and the way's RAM wrappers see no
+       request.
    * - drain_of_leaving_ways
      - On the small and odd builds, every set holds dirty and clean lines of
        three partitions, four ways leave and a clean-invalidate set walk with

@@ -265,6 +265,47 @@ async def line_in_way_not_looked_up(dut):
     env.check()
 
 
+@cocotb.test()
+async def held_tag_of_way_not_looked_up_never_hits(dut):
+    """A way that leaves lookup keeps its last tag read on the RAM output and its valid bits, and a
+    read of that very line still misses."""
+    env = SliceEnv(dut, latency=20)
+    env.check_victims = True
+    await env.start()
+    rng = random.Random(31)
+    every = all_ways(env)
+    watch = RamWatch(dut, env)
+    set_index = 9
+    lines = await fill_sets(env, rng, [set_index], env.num_ways, dirty_every=0)
+
+    # Leave the line's tag on the output of its way's tag RAM
+    line = lines[0]
+    gated = way_of(env, line)
+    start = len(env.commits)
+    env.read(0, line)
+    await env.wait_idle()
+    hits = [c for c in env.commits[start:] if c["kind"] == OP_READ]
+    assert names(hits) == ["HIT"] and hits[0]["way"] == gated, (names(hits), hits)
+    dut._log.info("line %s hit in way %d, whose tag RAM now holds its tag on the output", hex(line), gated)
+
+    # Take the way out of lookup with its RAMs on, as while it wakes
+    env.set_way_power(lookup=every & ~(1 << gated), eligible=every & ~(1 << gated))
+    env.forget_way(gated)
+    await env.cycles(2)
+
+    # Read the same line again
+    start = len(env.commits)
+    env.read(1, line)
+    await env.wait_idle()
+    ops = [c for c in env.commits[start:] if c["kind"] == OP_READ]
+    dut._log.info("read of the same line: %s in ways %s", names(ops), [c["way"] for c in ops])
+    assert names(ops) == ["MISS"], names(ops)
+    assert all(c["way"] != gated for c in ops)
+    assert not watch.bad, f"RAM requests to a way not looked up: {watch.bad[:4]}"
+    await read_back(env, lines)
+    env.check()
+
+
 def expected_ops(env, set_index, leaving):
     """Set ops of a clean-invalidate walk of one set: one per further dirty way and per partition."""
     parts = {}

@@ -160,8 +160,8 @@ def test_maint_default(testcase):
 
 
 POWER_TESTS = [
-    "victims_follow_the_ways_on", "woken_way_taken_first", "line_in_way_not_looked_up", "drain_of_leaving_ways",
-    "power_cycle_under_traffic",
+    "victims_follow_the_ways_on", "woken_way_taken_first", "line_in_way_not_looked_up",
+    "held_tag_of_way_not_looked_up_never_hits", "drain_of_leaving_ways", "power_cycle_under_traffic",
 ]
 
 
