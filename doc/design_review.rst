@@ -537,11 +537,12 @@ Review of way power-down
 
 One reviewer read the plan for way power-down with the requirements and the
 block's specification and found the cases below. The plan was fixed for
-each of them. The ``top_waypower`` tests named here passed on the min build,
-with every bound checker, in the unmutated runs that ``dv/mutants/run.py``
-makes before it applies the mutant rows of way power-down, and so did the
-``tag_pipe`` power tests and the controller's unit tests. None of them was run with a fix undone, so they are not shown to catch
-these faults in a design.
+each of them. The ``top_waypower`` tests named here passed on the default,
+min and odd builds, with every bound checker, in ``make test`` on the RTL of
+commit ``ded7cbd`` (the CI run given in the README), and so did the
+``tag_pipe`` power tests and the controller's unit tests. None of them was
+run with a fix undone, so they are not shown to catch these faults in a
+design.
 
 .. list-table::
    :header-rows: 1
