@@ -1046,6 +1046,14 @@ power-good without a limit, and ``WAY_STATE`` and ``WAY_POWER`` show which
 way it waits for. The drain sets neither ``MAINT_STATUS.BUSY`` nor
 ``MAINT_STATUS.DONE`` nor ``IRQ_STATUS`` bit 2.
 
+Power-good is read only by a draining way whose RAMs are shut down, which
+becomes off when it falls, and by a waking way whose RAMs are shut down,
+which leaves shutdown when it rises. A change at any other time is ignored
+and is not logged, such as a fall while a way is on or counts its wake
+time, or a rise while it is off. The integration must therefore keep the
+supply of a way on while its ``way_power_req`` is high, and may switch it
+off only after the request falls.
+
 No data is lost in a transition. A draining way takes only two kinds of
 fill: the fill of a miss that chose it as its victim and committed by cycle
 ``t + 1``, and the self-fill of a line that it holds. Every dirty line it

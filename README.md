@@ -291,7 +291,7 @@ weaknesses found by reasoning or review.
 | Reused test results rest on the commit and two tool versions | `make mutants` skips an unmutated test that passed in `make test` when the tree is the same commit without changes and the Python and Verilator versions are the same. Other packages and the C++ compiler are not compared, which holds in CI, where both targets run in one environment, but not for a record left by an older environment. |
 | The job server needs GNU Make 4.4 | The test runners find make's job server through its named pipe. With an older make, or one that passes the job server as open file descriptors, they do not see it and each target runs `JOBS` jobs, so `make -j ci` can run more jobs than `-j`. A runner that is killed while it holds a slot does not give it back, so the rest of that make run has one slot less. |
 | A mutant row's time-out stops only its shell | Found by reading `dv/mutants/run.py`, not tested: a row that passes its wall-clock limit counts as a time-out, but only the shell that runs its test command is stopped, so the test run under it goes on until it ends and keeps its job slot until then. Under `make ci` the limit also counts the time that the row's extra workers and compiles wait for job slots. |
-| A power-good that changes while its way is on or off is ignored | Found by reading the way power controller, not tested: the interface specification does not say what happens when a way's power-good falls while the way is on or counts its wake time, or rises while it is off. The controller reads power-good only for a draining way after its drain and for a waking way before its RAMs leave shutdown, so such a change is ignored. A way whose supply fails while it is on stays on, its RAMs are read without supply, and nothing is logged or raised. |
+| A power-good that changes while its way is on or off is ignored | The controller reads power-good only for a draining way after its drain and for a waking way before its RAMs leave shutdown, and the interface specification (section "Way power-down") says that a change at any other time is ignored. A way whose supply fails while it is on therefore stays on, its RAMs are read without supply, and nothing is logged or raised. No test drives such a change. |
 | A transition waits for power-good without a limit | As the interface specification says, a joining way waits for its power-good, and a leaving way for its power-good to fall, with no time limit. While it waits, `WAY_STATUS.BUSY` stays set and every `WAY_ENABLE` and `MAINT_CMD` write is refused, so a supply switch that never answers stops resizing and maintenance until reset. `WAY_STATE` and `WAY_POWER` show which way waits. |
 | The mid and max builds run few top-level tests | The mid build runs only the basic, order, reset, review, error and partition tests, and max the same without the partition tests. Way power-down (`top_waypower`), stash writes, maintenance, RAM errors, hazards and unexpected memory responses are therefore tested on the default, min and odd builds only. |
 | Performance is measured with every way on | The `top_perf` figures are taken with every way on. No figure is taken with ways powered down or during a drain, whose effect on port traffic is not measured. |
