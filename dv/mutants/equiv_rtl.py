@@ -10,6 +10,12 @@ from pathlib import Path
 
 import table
 
+# The proof front end lacks $onehot, so spell it out in both copies, as the formal make fragment does
+FRONT_END_REWRITES = {
+    "rtl/common/bw_secded_dec.sv": ("$onehot(syndrome)",
+                                    "(syndrome != '0 && (syndrome & (syndrome - 1'b1)) == '0)"),
+}
+
 # Both copies of the module, the mutant's with the row applied
 READ = """\
 read_slang -Wno-range-oob {params} --top {top} {golden}
@@ -35,13 +41,13 @@ sat -verify -prove-asserts miter
 """
 
 # Both copies side by side behind one reset cycle, outputs compared in every later cycle. Registers
-# that the reset leaves alone start at zero in both copies.
+# that the reset leaves alone start at zero in both copies. RAM contents start free in each copy.
 SBY = """\
 [options]
 mode prove
 
 [engines]
-abc pdr
+{engine}
 
 [script]
 {read}read_verilog -formal pair.sv
@@ -99,6 +105,9 @@ def main():
     parser.add_argument("--param", nargs="*", default=[], help="NAME=VALUE")
     parser.add_argument("--from-reset", action="store_true",
                         help="compare the outputs from reset with a PDR proof instead of cutting at the registers")
+    parser.add_argument("--merge", action="store_true",
+                        help="with --from-reset, merge the registers that induction proves equal in both copies "
+                        "before PDR")
     parser.add_argument("--wall", type=int, default=900, help="wall-clock budget of the proof, s")
     parser.add_argument("--out", type=Path, default=table.ROOT / "build" / "equiv_rtl")
     args = parser.parse_args()
@@ -107,6 +116,8 @@ def main():
     if args.id not in rows:
         sys.exit(f"equiv_rtl: {args.id} is not in the table")
     row = rows[args.id]
+    if args.merge and not args.from_reset:
+        sys.exit("equiv_rtl: --merge needs --from-reset")
     if row.file not in args.sources:
         sys.exit(f"equiv_rtl: {row.file} is not among the sources")
     out = (args.out / row.id).resolve()
@@ -122,6 +133,12 @@ def main():
                 sys.exit(f"equiv_rtl: line {row.line} of {row.file} no longer reads '{row.old}'")
             text = golden[row.line - 1]
             mutant[row.line - 1] = text[:len(text) - len(text.lstrip())] + row.new + "\n"
+        if source in FRONT_END_REWRITES:
+            before, after = FRONT_END_REWRITES[source]
+            if not any(before in line for line in golden):
+                sys.exit(f"equiv_rtl: {source} no longer holds '{before}'")
+            golden = [line.replace(before, after) for line in golden]
+            mutant = [line.replace(before, after) for line in mutant]
         for folder, lines in (("golden", golden), ("mutant", mutant)):
             target = out / folder / source
             target.parent.mkdir(parents=True, exist_ok=True)
@@ -132,6 +149,8 @@ def main():
     golden = " ".join(str(Path(path).relative_to(out)) for path in copies["golden"])
     mutant = " ".join(str(Path(path).relative_to(out)) for path in copies["mutant"])
     how = "from reset" if args.from_reset else "cut at the registers"
+    if args.merge:
+        how += ", equal registers merged first"
     print(f"equiv_rtl: {row.id} {args.top} {args.param and ' '.join(args.param) or 'default parameters'}, {how}",
           flush=True)
 
@@ -139,7 +158,9 @@ def main():
     if args.from_reset:
         write_pair(out, ports(out, params, args.top, golden), "rst_n")
         read = READ.format(params=params, top=args.top, golden=golden, mutant=mutant)
-        (out / "pair.sby").write_text(SBY.format(read=read))
+        # Merge with ABC's scorr where PDR alone would have to learn every pair of equal RAM bits
+        engine = "abc scorr; pdr" if args.merge else "abc pdr"
+        (out / "pair.sby").write_text(SBY.format(read=read, engine=engine))
         command = ["sby", "-f", "pair.sby"]
         passed = "DONE (PASS"
     else:

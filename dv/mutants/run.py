@@ -100,11 +100,13 @@ def baseline(copy, work, unit, timeout, record):
 def proof_command(root, work, row, proof, index, parameters):
     """Command that proves the row equal to the design at one parameter set, or why it cannot run."""
     out = str(work / "equiv" / str(index))
-    if proof.method in ("rtl", "reset"):
+    if proof.method in ("rtl", "reset", "merged"):
         command = [sys.executable, str(root / "dv" / "mutants" / "equiv_rtl.py"), row.id, "--top", proof.top,
                    "--out", out, "--sources", *proof.sources]
-        if proof.method == "reset":
+        if proof.method in ("reset", "merged"):
             command.append("--from-reset")
+        if proof.method == "merged":
+            command.append("--merge")
     else:
         flow_home = os.environ.get("FLOW_HOME")
         if not flow_home:

@@ -77,7 +77,7 @@ def read_waivers(root):
     return waivers
 
 
-METHODS = ("netlist", "rtl", "reset")
+METHODS = ("netlist", "rtl", "reset", "merged")
 
 
 @dataclasses.dataclass
