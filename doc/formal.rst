@@ -457,6 +457,103 @@ starvation bound, because the new entry is released when the slot of the
 departed tail is next taken. It failed no property until
 ``a_ready_when_eligible`` was added.
 
+Mutants proved equal
+--------------------
+
+``make mutants`` reruns the proofs of the surviving mutants listed in
+``dv/mutants/equivalent.txt`` in place of their tests. The methods ``rtl``
+and ``reset`` run ``dv/mutants/equiv_rtl.py`` on two copies of the sources,
+one with the mutant applied. It rewrites ``$onehot`` in the SECDED decoder as
+``make formal`` does. The ``reset`` method compares the outputs of both
+copies in every cycle after one reset cycle with ABC's ``pdr``. Registers
+that the reset leaves alone start at zero in both copies, but RAM contents
+start free and independent in each copy, so a view must clear or shut down
+every RAM before it is read. The ``merged`` method runs ABC's ``scorr``
+ahead of ``pdr``, so that the registers which induction shows equal in both
+copies are merged before the search. It suits views with large RAMs. M057
+took 64 seconds with ``reset`` and was undecided after 900 seconds with
+``merged``, so each row names its own method.
+
+M053 drops the lookup gating from the valid bits of the early victim sort in
+stage C, so a way whose tags the op did not read can count as valid there.
+The view ``dv/mutants/bw_tag_pipe_lookup_seen.sv`` connects stages T and C
+(``bw_tag_pipe_lookup``, with its tag and state arrays), the decision of
+stage D and ``bw_repl`` as the tag pipeline and the slice do, and compares
+every output except the early sort registers, which only feed ``bw_repl``.
+It keeps every way shut down and out of use in reset, as the way power
+controller does, and lets no op enter stage T in reset or before the state
+walk ends, as admission does. Stage D clears the valid bit of every way
+outside the lookup, and ``bw_repl`` moves an eligible way that is not valid
+in D to the invalid candidates, so both copies pick the same victim and
+report the same valid flag and lowered costs.
+
+.. list-table:: M053 proofs with the ``merged`` method (``dv/mutants/run.py --ids M053``, 149 s in all)
+   :header-rows: 1
+
+   * - Ways
+     - Sets
+     - Result
+     - SymbiYosys wall time
+   * - 2
+     - 2
+     - equal
+     - 9 s
+   * - 3
+     - 4
+     - equal
+     - 22 s
+   * - 4
+     - 4
+     - equal
+     - 30 s
+   * - 8
+     - 2
+     - equal
+     - 84 s
+
+At 16 ways and 2 sets the proof was undecided after 600 seconds, and so it
+was at 8 ways and 16 sets, the size of the min build. The proof at 8 ways
+and 16 sets passed in 150 seconds in a copy of ``equiv_rtl.py`` that starts
+the RAMs of both copies at zero, which is not the committed method. Without
+``scorr``, the proof at 2 ways and 2 sets was undecided after 600 seconds.
+The netlist method could not be used, because its equivalence checker found
+the copies different on the tag syndrome (``d_syndrome``), which the mutated
+line does not reach. Its reference leaves the tag RAM free after the shutdown
+fills it with unknown values (see ``tools/README.rst``).
+
+The tag arrays in this proof hold only words written with their check bits,
+or zeros after a shutdown, so no way is ever uncorrectable there. The victim
+choice jobs of ``make formal`` drive uncorrectable ways freely against the
+same correction in ``bw_repl``, with a stage C sort that, like the mutant,
+ignores the lookup.
+
+Four deliberate test bugs were applied to copies of the tree, and the proof
+at 4 ways and 4 sets was run on each. Two of them made the mutant differ from
+the design, which shows that the proof reaches the victim choice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Result
+   * - ``bw_tag_pipe_decide`` does not clear the valid bit of a way outside
+       the lookup
+     - not equal at step 7, on the victim, the decision and the new row
+   * - ``bw_repl`` does not add the ways that lost their valid bit to the
+       invalid candidates (``early_now_invalid`` without ``lost_valid``)
+     - not equal at step 2, on the victim, its valid flag, the decision and
+       the new row
+   * - ``bw_repl`` counts every eligible valid way of the early sort as
+       lost (``lost_valid`` without ``& ~valid``)
+     - equal
+   * - the view takes the early sort also when the op ahead forwards its row
+       (``early_ok`` without ``d_forward``)
+     - equal
+
+With the third bug, both copies take every eligible way as an invalid
+candidate, whatever stage C sorted. The fourth leaves M053 equal because
+stage D gates every valid bit with the lookup, forwarded row or not.
+
 Checkers in simulation
 ----------------------
 
