@@ -69,18 +69,19 @@ Locality-Aware Cost-Sensitive Cache Replacement Algorithm", Section IV.
 
 ## Release
 
-This is release 1.1, which adds I/O stash writes, the registered reset
-distribution and the dropping of unexpected memory responses to release 1.0.
-Every unit that the requirements name is built, wired into the top level and
-exercised there by self-checking tests, and no data corruption or hang is
-known while the ports and the memory are used as the interface specification
-says. On the RTL of commit `6c0c6fa`, `.ci/run` passed on a clean clone with
-an empty HOME, `make pnr` laid out the 256 KiB slice with every net routed, no
-DRC violation and setup and hold met at both corners from extracted wires,
-`make equiv` proved the routed netlist equal to the RTL in 22 jobs, and
-`make netlist` passed. Later commits change documents only. The flat top
-misses 450 MHz by 11.4 ps in synthesis (`make synth-llc`), which is listed
-among the known issues below with every other open point.
+This is release 1.2, tagged `v1.2` on commit `7f80297`. It adds way
+power-down with live resizing to release 1.1, and the flat top now meets
+450 MHz in synthesis. Every unit that the requirements name is built, wired
+into the top level and exercised there by self-checking tests, and no data
+corruption or hang is known while the ports, the memory and the power-good
+inputs are used as the interface specification says. On commit `7f80297`,
+`.ci/run` passed on a clean clone with an empty HOME, `make pnr` laid out the
+256 KiB slice with every net routed, no DRC violation and setup and hold met
+at both corners from extracted wires, `make equiv` proved the routed netlist
+equal to the RTL in 37 jobs, and `make netlist` passed. `make synth` met the
+clock in every unit and in the flat top on the same RTL (commit `ded7cbd`),
+and `make soak` passed on every build. Later commits change documents only.
+The open points are listed among the known issues below.
 
 ## Folders
 
@@ -97,10 +98,10 @@ among the known issues below with every other open point.
 
 The CI entry point is `.ci/run`, which installs what it needs, checks that
 the tools it calls are installed (`make tools-check`) and then runs every
-check in one parallel make:
+check in one parallel make, with the Python of the environment it built:
 
 ```
-make -k -j$(nproc) --output-sync=target ci
+make -k -j$(nproc) --output-sync=target PYTHON=build/ci/venv/bin/python JOBS=$(nproc) ci
 ```
 
 `make ci` runs `lint`, `test`, `coverage-report`, `elab`, `mutants`, `formal`
@@ -117,24 +118,25 @@ test workers, the simulation compiles, the mutant rows and the four-state tests
 take their job slots from make's job server, so `-j` bounds the jobs of all
 targets together. Without `-j`, each target runs `JOBS` jobs of its own.
 
-A run of `.ci/run` on a clean clone of commit `6c0c6fa` with an empty HOME
-took 24.9 minutes on 8 cores and passed, against the half-hour aim. A layout
-of the 256 KiB slice on 4 threads ran beside it for its first 18 minutes.
+A run of `.ci/run` on a clean clone of commit `7f80297` with an empty HOME
+took 30.9 minutes on 8 cores and passed, against the half-hour aim. A layout
+of the 256 KiB slice on 3 threads ran beside it for its first 27 minutes.
 
 | Target | Minutes | Result |
 |---|---|---|
-| `lint` | 1.9 | passed |
-| `elab` | 0.2 | passed |
-| `test` | 16.6 | 785 passed, 2 skipped |
+| `lint` | 1.4 | passed |
+| `elab` | 0.3 | passed |
+| `test` | 19.2 | 882 passed, 5 skipped |
 | `coverage-report` | 0.2 | passed |
-| `formal` | 2.4 | 14 proofs passed |
-| `four-state` | 4.7 | 118 of 118 runs as expected |
-| `mutants` | 8.1 | 40 killed, 5 proved equal, 2 waived |
+| `formal` | 3.3 | 14 proofs passed |
+| `four-state` | 8.2 | 130 of 130 runs as expected |
+| `mutants` | 11.5 | 47 killed, 8 proved equal, 2 waived |
 
 Lint, elaboration and the tests ran side by side from the start, and the
-other four targets started together when the tests ended. The two skipped
-tests are the register header's reset values of `BUILD` and `WAY_MASK`, which
-depend on the build, as the test plan says.
+other four targets started together when the tests ended. The five skipped
+tests are the register header's reset values of `BUILD`, `WAY_MASK`,
+`WAY_ENABLE`, `WAY_STATE` and `WAY_POWER`, which depend on the build or on
+the pins, as the test plan says.
 
 The top-level tests drive the four slave ports with the channel sources and
 sinks of cocotbext-axi and serve each memory port with its slave models behind
@@ -196,12 +198,21 @@ drain's settings a first line of all ones, is proved on the engine as the
 slices read it (`dv/mutants/bw_maint_seen.sv`), with the line bounds zeroed
 outside range operations, because stage C compares lines with the bounds only
 for those. The proof covers 1 slice, 8 ways and 16 sets. At 3 slices, 12 ways
-and 32 sets it was undecided after 900 seconds. Survivors that no tool
+and 32 sets it was undecided after 900 seconds. M052, which keeps a RAM's
+read register through the rise of shutdown, is proved on the RAM wrapper held
+shut down through reset as a way drives it (`dv/mutants/bw_ram_1rw_seen.sv`)
+at four RAM shapes. M053, which drops the lookup gating from stage C's early
+victim sort, is proved with the `merged` method (induction that merges equal
+registers ahead of the unbounded proof) on the tag lookup with stage D's
+decision and victim choice (`dv/mutants/bw_tag_pipe_lookup_seen.sv`), at 2
+ways and 2 sets, 3 and 4, 4 and 4, and 8 and 2, because stage D gates every
+valid bit with the lookup and victim choice moves an eligible way that is not
+valid in D to the invalid candidates. Survivors that no tool
 could decide are waived in `dv/mutants/waivers.txt`, at most two. A build
 error or a wall-clock time-out is not a kill, and the testbench's cycle
-watchdog is. In the CI run above, 40 of the 47 rows were killed, 5 were proved
-equal (M017, M027, M030, M034 and M039) and 2 survived and are waived (M002
-and M028). The unmutated tests were all taken from the record of `make test`.
+watchdog is. In the CI run above, 47 of the 57 rows were killed, 8 were proved
+equal (M017, M027, M030, M034, M039, M052, M053 and M057) and 2 survived and
+are waived (M002 and M028). The unmutated tests were all taken from the record of `make test`.
 
 `make formal` runs the SymbiYosys proofs described in the formal proof guide. `make four-state` runs the top-level tests on a
 four-state simulator from unknown register and RAM contents with every bound
@@ -229,8 +240,8 @@ sets, 48 MSHRs) with every way on, against a memory model with a fixed
 100-cycle read latency. The coverage figures come from the CI run described
 above. Timing figures come from `make synth` and `make pnr` and are explained
 in the timing guide (Synthesis and timing) and the layout guide (Layout and
-netlist checks). Commit `ded7cbd` has the RTL of the current release
-candidate. Later commits change documents, tests and checkers only.
+netlist checks). The RTL and constraints of commits `ded7cbd` and `7f80297`
+are the same, so figures of either commit hold for the release.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -239,17 +250,17 @@ candidate. Later commits change documents, tests and checkers only.
 | Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% (RTL of commit `ded7cbd`) | `make test` |
 | Streaming misses, every slice | 85% of the memory R peak | 87.0% (RTL of commit `ded7cbd`) | `make test` |
 | Soak, random top-level tests, seeds 1 to 4 at scale 2 on the min, odd, mid, max and default builds | no failure | 264 runs, 386,986 transactions, none failed, 33.6 minutes (RTL of commit `ded7cbd`) | `make soak JOBS=3 SOAK_SEEDS=1-4 SOAK_SCALE=2 SOAK_BUILDS=min,odd,mid,max,default SOAK_TIMEOUT=2400` |
-| Line coverage of `rtl/`, whole suite | at least 90% | 97.0% (526 of 542 points) | `make test coverage-report` |
-| Branch coverage of `rtl/`, whole suite | at least 90% | 96.1% (698 of 726 points) | `make test coverage-report` |
-| Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 12 of 12 | `make test coverage-report` |
+| Line coverage of `rtl/`, whole suite | at least 90% | 97.3% (573 of 589 points, commit `7f80297`) | `make test coverage-report` |
+| Branch coverage of `rtl/`, whole suite | at least 90% | 96.3% (732 of 760 points, commit `7f80297`) | `make test coverage-report` |
+| Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 25 of 25 (commit `7f80297`) | `make test coverage-report` |
 | Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | met, worst slack +41.7 ps, no failing endpoint, no path from the memory read beat valid into the cost lookup queue in any slice (RTL of commit `ded7cbd`) | `make synth-llc` (run within `make synth`) |
 | Clock, ASAP7 slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +243.3 ps (RTL of commit `ded7cbd`) | `make synth-slice_256k` (run within `make synth`) |
 | Clock, ASAP7 slow corner, every synthesized unit | 450 MHz (2,222 ps) | met, from +88.7 ps (default slice) to +518.2 ps (response crossbar), the top without slices +161.4 ps (RTL of commit `ded7cbd`) | `make synth` |
-| Clock, 256 KiB slice layout, setup from extracted wires | 450 MHz (2,222 ps) at both corners | met, +123.7 ps at the slow corner and +420.3 ps at the fast one (RTL of commit `ded7cbd`) | `make pnr` |
-| Hold, 256 KiB slice layout, from extracted wires | no negative slack at either corner | met, +19.4 ps at the slow corner and +4.5 ps at the fast one, after 27,170 hold buffers (RTL of commit `ded7cbd`) | `make pnr` |
-| Routed 256 KiB slice | every net routed, no DRC violation | met, 476,212 nets routed, 0 router violations and 0 in the filled layout (RTL of commit `ded7cbd`) | `make pnr` |
-| Synthesized 256 KiB slice equal to the RTL | proved | proved unit by unit, 35 unit jobs and the flat netlist against the units (RTL of commit `ded7cbd`) | `make equiv` |
-| Routed netlist equal to the RTL | proved | proved, routed netlist against the flat one register by register (RTL of commit `ded7cbd`) | `make equiv` |
+| Clock, 256 KiB slice layout, setup from extracted wires | 450 MHz (2,222 ps) at both corners | met, +123.7 ps at the slow corner and +420.3 ps at the fast one (commit `7f80297`) | `make pnr` |
+| Hold, 256 KiB slice layout, from extracted wires | no negative slack at either corner | met, +19.4 ps at the slow corner and +4.5 ps at the fast one, after 22,239 hold buffers after the clock tree and 4,931 after global routing (commit `7f80297`) | `make pnr` |
+| Routed 256 KiB slice | every net routed, no DRC violation | met, 476,212 nets routed, 0 router violations and 0 in the filled layout (commit `7f80297`) | `make pnr` |
+| Synthesized 256 KiB slice equal to the RTL | proved | proved unit by unit, 35 unit jobs and the flat netlist against the units (commit `7f80297`) | `make equiv` |
+| Routed netlist equal to the RTL | proved | proved, routed netlist against the flat one register by register, 37 jobs in all (commit `7f80297`) | `make equiv` |
 | Control outputs known after reset from x, min build netlist | every cycle | passed, 400 cycles, `way_power_req` included (RTL of commit `ded7cbd`) | `make netlist-reset` (run by `make netlist`) |
 | `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed in 92 s (RTL of commit `ded7cbd`) | `make netlist-top` (run by `make netlist`) |
 
@@ -264,7 +275,7 @@ weaknesses found by reasoning or review.
 
 | Issue | Reason |
 |---|---|
-| The hold repair of the layout adds far more buffers than expected | The eleventh layout run (RTL of commit `ded7cbd`, `make pnr`) added 22,239 hold buffers after the clock tree and 4,931 after global routing, 27,170 in all, against a few thousand expected and 86,624 in the tenth run. Hold now has a clock uncertainty of its own, 20 ps for the variation of the clock tree that the timer does not model, and setup keeps 50 ps. The repair keeps 25 ps in hand, because with 10 ps a memory read data input ended at -5.9 ps at the fast corner after extraction. Timed with an ideal clock at the fast corner, more than half of the endpoints of the synthesized slice of commit `b3e2c49` have 10.8 to 45 ps of hold slack, so the repair margin of 25 ps now asks for more padding than the uncertainty does. The floorplan and the netlist also changed between the two runs, so the share of each change in the drop is not known. See the layout guide, sections "Constraints" and "Eleventh run". |
+| The hold repair of the layout adds far more buffers than expected | The eleventh layout run (RTL of commit `ded7cbd`, `make pnr`, repeated on commit `7f80297` with the same figures) added 22,239 hold buffers after the clock tree and 4,931 after global routing, 27,170 in all, against a few thousand expected and 86,624 in the tenth run. Hold now has a clock uncertainty of its own, 20 ps for the variation of the clock tree that the timer does not model, and setup keeps 50 ps. The repair keeps 25 ps in hand, because with 10 ps a memory read data input ended at -5.9 ps at the fast corner after extraction. Timed with an ideal clock at the fast corner, more than half of the endpoints of the synthesized slice of commit `b3e2c49` have 10.8 to 45 ps of hold slack, so the repair margin of 25 ps now asks for more padding than the uncertainty does. The floorplan and the netlist also changed between the two runs, so the share of each change in the drop is not known. See the layout guide, sections "Constraints" and "Eleventh run". |
 | The clock tree of the 256 KiB layout has 394 ps of skew | In the layout of the RTL of commit `8fde4c3` the clock reached its sinks 583.2 to 977.3 ps after the port, where the seventh and eighth runs had 18.0 and 23.5 ps of skew. The tree now reaches 416 RAM clock pins spread over two halves of the core as well as the registers between them. Setup and hold were met at sign-off, hold with 4.5 ps to spare at the fast corner, but the cause of the skew and its cost in margin were not studied. See the layout guide, section "Eleventh run". |
 | The tiling of a 128-line way uses a macro with dense pins | With a data RAM per way, the tiling rule picks `fakeram7_128x64` for the `max` build (128 sets), whose pins stand 0.144 um apart with the supply straps 0.048 um from the pin edge, as on `fakeregfile_128x64`. That build is not laid out, and whether the router clears these macros was not tried. See the microarchitecture guide, section "Data RAM tiling". |
 | The fakeregfile_128x64 macro is not used | The router leaves spacing violations and a short at its pins even with one macro routed alone, because its supply straps end 0.024 um from pins three tracks apart. The two-port RAMs are tiled on `fakeregfile_64x64` instead, which costs 1,840 um² of macro area in the 256 KiB slice. The stock OpenROAD router routed the macro alone without a violation. |
@@ -286,7 +297,7 @@ weaknesses found by reasoning or review.
 | The reference model leaves some outcomes open | It does not model a valid or dirty bit set on an invalid way, whose stored line it does not keep. It lets each of the three ops committed after a tag correction replay for it, because it cannot tell which of them read the tags before the write. For the same reason it may place the drop of a held tag bit, or the log entry of a second error of the set, a few commits away from the design, and then takes the design's handling, so reads of the log under traffic leave the tag fields and the interrupt status unchecked until the slices are idle again. Under traffic the log is predicted only while no write to the log is in progress, and the write-back fields are not predicted under traffic or within 32 cycles of a write-back error report. |
 | No test is known to catch the bounds fault of the maintenance review | With the bounds fix undone in a copy (`make undone-fixes`), `top_maint.start_uses_the_bounds_it_checked`, `top_maint.bounds_written_around_the_start`, `top_maint.bounds_written_while_busy` and `top_maint.bounds_written_just_before_the_start` all pass on min and odd, although between them they write every bound register in the transfer just before the start and in the four transfers after it. By the register timing of the specification a bound write can land between the refusal check and the start only if its access phase falls in the setup or access phase of the `MAINT_CMD` write, which one APB master cannot do, so the fault may not be visible at the ports at all. Catching it needs a checker inside the register block or a proof. The hot-writer and miss-stream tests fail on a copy with the start way, the fence and the replay slots undone, on the min, odd and default builds, which cannot tell the three fixes apart. |
 | One test of a second replay does not catch its fault | Rows U12 and U13 of `make undone-fixes` apply a patch (a deliberate test bug, in a copy) that puts an op that replays again behind every waiting op of the replay queue. `top_hazards.fifth_read_replayed_twice_keeps_its_place` catches it on the min, odd and default builds (missing replay). `top_hazards.write_replayed_twice_keeps_its_place` passes on all three, because in that test the younger write also replays after each replay of the older one, so it goes behind it again and the two still commit in order. No test was found that catches the fault with a write. |
-| Two mutants are waived and one is proved only at the smallest size | `make mutants` runs all 57 rows. M011 left the table because its mutant did not build, and M016 and M023 because their lines were removed or replaced. M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M027 is proved at all five MSHR counts. |
+| Two mutants are waived and three are proved only at small sizes | `make mutants` runs all 57 rows. M011 left the table because its mutant did not build, and M016 and M023 because their lines were removed or replaced. M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M053 is proved at up to 8 ways with 2 sets, and at 16 ways with 2 sets and at 8 ways with 16 sets it was undecided after 600 seconds. The tag arrays in that proof hold only encoded words, so uncorrectable ways are not reached there; the victim choice proofs of `make formal` drive them against a stage C sort without lookup gating. M057 is proved at 1 slice, 8 ways and 16 sets only. M027 is proved at all five MSHR counts. |
 | The soak run is shallow | `make soak` ran seeds 1 to 4 at scale 2 of every test in its list on all five builds on the RTL of commit `ded7cbd` (264 runs, 386,986 transactions, none failed), the random stash, core cost and way power tests among them. Four seeds is the minimum asked for. The mid and max builds run only their suites' tests, so the way power, stash, core cost, maintenance, ECC, hazard and unexpected-response tests never run there, nor the partition tests on max. The soak also leaves out RAM errors injected under traffic and reset during maintenance (test plan, section "Soak run"). |
 | Reused test results rest on the commit and two tool versions | `make mutants` skips an unmutated test that passed in `make test` when the tree is the same commit without changes and the Python and Verilator versions are the same. Other packages and the C++ compiler are not compared, which holds in CI, where both targets run in one environment, but not for a record left by an older environment. |
 | The job server needs GNU Make 4.4 | The test runners find make's job server through its named pipe. With an older make, or one that passes the job server as open file descriptors, they do not see it and each target runs `JOBS` jobs, so `make -j ci` can run more jobs than `-j`. A runner that is killed while it holds a slot does not give it back, so the rest of that make run has one slot less. |
@@ -301,3 +312,4 @@ weaknesses found by reasoning or review.
 | Only the 256 KiB slice is laid out | The flat top is timed in synthesis only, without wires and without hold. Synthesis estimates +321 ps with wires on the RTL of commit `ded7cbd`, but the same estimate missed by 172.1 ps on the RTL of commit `1682875` while the slice layout met setup, so it does not predict a layout. The default slice (2,048 sets) is not laid out. No DRC or LVS ran outside the router, timing has no on-chip variation, crosstalk or IR drop, and the routed netlist is not simulated. See the layout guide, section "Not run", and the timing guide, section "Not run". |
 | A miss after a clean-invalidate is not tested against the write-back window | Found by review: the specification sends a miss on a line that maintenance has just written back to the line's write-back entry within the window of the write-back buffer, as for a dirty victim. The reference model applies that rule to every miss, but no test is known to aim at this case. See the design review, section "Review of maintenance and error handling". |
 | The way power tests leave some transition cycles to chance | Found by review of the tests against the specification. Nothing aims a miss at cycle `t + 1` of a `WAY_ENABLE` write, a `WAY_WAKE` value at cycle `P`, or a `WAY_ENABLE` write at the completion cycle or at a maintenance done, where the model follows the PSLVERR seen. `irq` is compared only while `IRQ_ENABLE` holds bit 5 alone, which three of the 12 tests give up for the maintenance interrupt. The drain's done cycle comes from the commit record, so a slow but correct drain passes. See the test plan, section "Way power-down". |
+| The mutant runner can stall a row under a small `-j` | Found while running rows with `make -j2`: when `dv/mutants/run.py` holds every job slot, a row whose tests run on four pytest workers waits for slots that only it could free, and one row stalled for 25 minutes until it was stopped. `make ci` with `-j` of 8 finished every row in the CI runs. The runner does not size a row's workers to the slots it can get. |
