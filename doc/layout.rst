@@ -1025,6 +1025,15 @@ and at the fast corner from the input ``mem.rdata[130]`` into
 ``u_writeback.r_data_q[130]`` with 4.5 ps to spare, the thinnest margin of
 the layout.
 
+The release commit ``7f80297`` has the same RTL, constraints and layout
+settings. ``make pnr SYNTH_THREADS=3 PNR_THREADS=3`` on a clean clone of it,
+beside a CI run, took 27.3 minutes with synthesis and passed with the same
+figures: the same slacks at both corners, 476,212 nets routed with no
+violation, and 22,239 and 4,931 hold buffers. ``make equiv EQUIV_JOBS=2``
+then proved all 37 jobs in 1.6 minutes, and ``make netlist`` passed
+(``llc_min`` +173.9 ps, the reset check over 400 cycles, and
+``top_basic.smoke_every_port_and_slice`` on the netlist in 53 s).
+
 Equivalence
 -----------
 
