@@ -261,8 +261,8 @@ are the same, so figures of either commit hold for the release.
 | Routed 256 KiB slice | every net routed, no DRC violation | met, 476,212 nets routed, 0 router violations and 0 in the filled layout (commit `7f80297`) | `make pnr` |
 | Synthesized 256 KiB slice equal to the RTL | proved | proved unit by unit, 35 unit jobs and the flat netlist against the units (commit `7f80297`) | `make equiv` |
 | Routed netlist equal to the RTL | proved | proved, routed netlist against the flat one register by register, 37 jobs in all (commit `7f80297`) | `make equiv` |
-| Control outputs known after reset from x, min build netlist | every cycle | passed, 400 cycles, `way_power_req` included (RTL of commit `ded7cbd`) | `make netlist-reset` (run by `make netlist`) |
-| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed in 92 s (RTL of commit `ded7cbd`) | `make netlist-top` (run by `make netlist`) |
+| Control outputs known after reset from x, min build netlist | every cycle | passed, 400 cycles, `way_power_req` included (commit `7f80297`, and on the RTL of commit `ded7cbd`) | `make netlist-reset` (run by `make netlist`) |
+| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed in 53 s (commit `7f80297`), 92 s on the RTL of commit `ded7cbd` beside a synthesis run | `make netlist-top` (run by `make netlist`) |
 
 The layout of one slice reduced to 256 KiB (256 sets), its equivalence check
 and the netlist simulations are described in the layout guide.
