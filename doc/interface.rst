@@ -448,6 +448,67 @@ Forced modes override the CS state that the fills use. Learning, the
 threshold steps and the automatic CS state go on in every mode, so leaving a
 forced mode returns to the automatic state as it stands.
 
+Threshold controllers
+^^^^^^^^^^^^^^^^^^^^^
+
+Each slice holds ``NUM_PARTS`` threshold controllers, numbered like the
+partitions. A controller holds the state that the rules above describe: the
+period count, the high-cost count, the issued sum, the stored threshold
+``T``, the previous average and the automatic CS state. The settings
+(``POLICY_MODE``, ``THRESH_LIMITS``, ``BAND``, ``PERIOD``, ``TOLERANCE`` and
+``IO_COST``) are shared by every controller. ``THRESH_SCOPE`` selects the
+controller that a fill uses.
+
+.. list-table:: Scopes
+   :header-rows: 1
+
+   * - Scope
+     - Controller of a fill
+   * - Slice (0, after reset)
+     - Controller 0 for every fill
+   * - Partition (1)
+     - Controller ``p``, where ``p`` is the partition of the fill's miss entry
+
+The partition of a miss entry is the partition of the request that allocated
+it, as that request was looked up at its port. A ``PART_MAP`` write while the
+miss is in flight, and the targets that merge into it, do not change it. The
+fill's controller gives everything that the rules above take from the slice:
+the live threshold that classifies a core read miss, the period, high-cost
+count and issued sum that the miss counts toward, and the effective CS state
+that chooses between the counter and 1 for the cost. This holds for every
+kind of fill in the table above. A stash still writes its own cost, and a
+self-fill takes nothing from a controller. A fill changes no controller but
+its own, so in slice scope controllers 1 and up keep their state.
+
+The scope, the limits and the policy mode that a fill uses are those that the
+slices see in its commit cycle (the second cycle after the access phase of
+the write that set them, see `Registers`_), wherever the fill waited before.
+The ordering rules of a period end, a classification and a ``THRESH_INIT``
+load in adjacent cycles hold for each controller on its own, where a commit
+means a commit of a fill that counts toward that controller. A period end of
+one controller never changes another, and ends of two controllers may take
+effect in adjacent cycles. A ``THRESH_INIT`` write loads ``T`` of every
+controller of every slice, in either scope.
+
+Every accepted ``THRESH_SCOPE`` write restarts every controller of every
+slice in its effect cycle ``e``, the second cycle after its access phase,
+also when it writes the value that the register already holds. A fill that
+commits in cycle ``e`` uses the new scope and the restarted controller: it is
+classified against ``min(max(I, lower), upper)``, where ``I`` is the
+``THRESH_INIT`` value that the slices see in cycle ``e``, it uses the
+automatic CS state on (unless a forced mode overrides it), and it is the first
+counted miss of the new period. From cycle ``e + 1`` every controller holds
+``T = I``, a previous average of 0, the automatic CS state on, and counts and
+a sum that hold only the fills that committed in cycle ``e``. A period end
+whose last miss committed in cycle ``e - 1`` or ``e - 2`` is dropped, in the
+way that a ``THRESH_INIT`` load replaces a step. The history table is not
+touched.
+
+The slice scope after reset gives the behaviour of a single controller per
+slice. In partition scope on a build with one partition, every fill uses
+controller 0 as well, so the two scopes then give the same victims, costs and
+readback.
+
 Stash writes
 ~~~~~~~~~~~~
 
@@ -1046,13 +1107,12 @@ power-good without a limit, and ``WAY_STATE`` and ``WAY_POWER`` show which
 way it waits for. The drain sets neither ``MAINT_STATUS.BUSY`` nor
 ``MAINT_STATUS.DONE`` nor ``IRQ_STATUS`` bit 2.
 
-Power-good is read only by a draining way whose RAMs are shut down, which
-becomes off when it falls, and by a waking way whose RAMs are shut down,
-which leaves shutdown when it rises. A change at any other time is ignored
-and is not logged, such as a fall while a way is on or counts its wake
-time, or a rise while it is off. The integration must therefore keep the
-supply of a way on while its ``way_power_req`` is high, and may switch it
-off only after the request falls.
+Power-good changes the state of a way in two cases only: a draining way
+whose RAMs are shut down becomes off when it falls, and a waking way whose
+RAMs are shut down leaves shutdown when it rises. The integration must keep
+the supply of a way on while its ``way_power_req`` is high, and may switch it
+off only after the request falls. Any other change of power-good is a supply
+fault (see `Supply faults`_).
 
 No data is lost in a transition. A draining way takes only two kinds of
 fill: the fill of a miss that chose it as its victim and committed by cycle
@@ -1060,6 +1120,39 @@ fill: the fill of a miss that chose it as its victim and committed by cycle
 holds is written back through the write-back buffer before its RAMs are
 shut down. After the drain has passed a set, the leaving ways of that set
 are invalid and stay invalid.
+
+Supply faults
+^^^^^^^^^^^^^
+
+A supply fault is a change of the synchronized power-good of way ``w``
+between cycle ``c - 1`` and cycle ``c`` that the handshake does not expect:
+
+* a fall while, in cycle ``c``, the way is on, draining with its RAMs still
+  running (``c`` at most ``X``), or waking with its RAMs out of shutdown
+  (``c`` at least ``P + 1``),
+* a rise while, in cycle ``c``, the way is off.
+
+A fault sets bit ``w`` of ``WAY_FAULT`` and ``IRQ_STATUS`` bit 6 from cycle
+``c + 2``, so from the third cycle after the edge that first samples the new
+value on the ``way_power_ack`` pin. A fault and a write that clears its bit in
+one cycle leave the bit set. A fault changes nothing else. The way keeps its
+state, a transition goes on by the cycles above, and the falls and rises that
+the handshake expects are read as before.
+
+The block cannot tell whether the supply really failed, so it goes on using
+the RAMs of a way whose power-good fell. Its lines still hit, and their tags
+and data are what the RAMs return. When the supply did fail, those contents
+are lost, and tag and data errors found in them are handled, counted and
+logged as section `Memory errors and ECC`_ describes. To take such a way out
+of use, write ``WAY_ENABLE`` without it. The drain then invalidates its clean
+lines and writes back its dirty lines with the data that the RAMs return,
+poisoned where a word is uncorrectable, so that the write-back is logged. The
+way becomes off in cycle ``X + 2``, because its power-good is already low
+when its RAMs are shut down. Once the supply is good again, clear the bit and
+write ``WAY_ENABLE`` with the way set: it wakes as any joining way does, with
+every line invalid. A rise while a way is off needs no action. The way stays
+off, and a later write that makes it join finds its power-good high, so its
+``P`` is ``t + 1``.
 
 Refused writes
 ^^^^^^^^^^^^^^

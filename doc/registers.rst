@@ -108,6 +108,21 @@ Register map
      - RW
      - 0
      - One enable per ``IRQ_STATUS`` bit
+   * - 0x038
+     - ``THRESH_SCOPE``
+     - RW
+     - 0
+     - Bit 0: the threshold controller of a fill is controller 0 (0, slice
+       scope) or that of the partition of its miss entry (1, partition
+       scope). Every accepted write restarts every controller, also when the
+       value is unchanged (see the interface specification, section
+       "Threshold controllers").
+   * - 0x03C
+     - ``THRESH_SELECT``
+     - RW
+     - 0
+     - Bits 3:0, the partition whose controller ``SLICE_STATUS`` shows in
+       partition scope. A value at or above ``NUM_PARTS`` is refused.
    * - 0x040 + 4p
      - ``WAY_MASK[p]``
      - RW
@@ -126,8 +141,10 @@ Register map
      - ``SLICE_STATUS[s]``
      - RO
      - 0
-     - s = 0 to 7. Bits 15:0 live threshold, bit 16 CS on, bit 17 reset walk
-       finished. Slices at or above ``NUM_SLICES`` read as zero.
+     - s = 0 to 7. Bits 15:0 live threshold and bit 16 effective CS state of
+       the controller that misses of partition ``THRESH_SELECT`` use in
+       slice s, bit 17 reset walk finished. Slices at or above
+       ``NUM_SLICES`` read as zero.
    * - 0x100
      - ``MAINT_CMD``
      - RW
@@ -274,6 +291,13 @@ Register map
      - 64
      - Bits 15:0, settle time in cycles between a way's RAMs leaving
        shutdown and its first access
+   * - 0x194
+     - ``WAY_FAULT``
+     - W1C
+     - 0
+     - Bits ``NUM_WAYS``-1:0, one per way: a supply fault was seen on the
+       way's power-good (see the interface specification, section "Supply
+       faults"). Writing 1 clears a bit. Higher bits read as zero.
    * - 0x1000 + 32p
      - partition counters
      - RO
@@ -326,8 +350,21 @@ cycle itself gives the live threshold from which the step is taken. The
 automatic CS state is decided at every period end, also while a forced mode is
 selected, so it is current when you return to automatic mode.
 
+``THRESH_SCOPE`` and ``THRESH_SELECT`` also act in every slice from the
+second cycle after the access phase. The interface specification, section
+"Threshold controllers", says which controller a fill uses and what a scope
+write restarts.
+
 ``SLICE_STATUS`` and ``INIT_STATUS`` show each slice's state as the register
-block registered it in the cycle before the setup phase.
+block registered it in the cycle before the setup phase. In partition scope
+``SLICE_STATUS[s]`` shows controller ``THRESH_SELECT`` of slice s, and in
+slice scope controller 0, whatever the select. The live threshold and CS
+state that it shows in a cycle are those that a fill of the selected
+partition committing in that cycle would use, so a restart or a
+``THRESH_INIT`` load shows in the cycle it takes effect. A read whose setup
+phase is in cycle ``a + 3`` or later, where ``a`` is the access phase of a
+``THRESH_SELECT`` or ``THRESH_SCOPE`` write, shows the new choice, and the
+transfer right after the write still shows the old one.
 
 Interrupts
 ~~~~~~~~~~
@@ -355,6 +392,8 @@ changes ``irq`` in the first cycle after the access phase.
      - An unexpected memory response was dropped
    * - 5
      - A way power transition has completed
+   * - 6
+     - A supply fault was seen on a way's power-good (``WAY_FAULT``)
 
 Maintenance registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -522,7 +561,8 @@ Each partition p has a block of eight words at 0x1000 + 32p. Hits and misses
 count the requests that a slice decides as a hit or a miss, by the partition
 of the request. A self-fill counts as a hit, a merge into a miss entry counts
 as a miss, and replays are not counted. High-cost fills count fills classified high cost (core and I/O
-read misses from memory), by the partition of the miss. These three counters
+read misses from memory), by the partition of the miss. In partition scope
+that partition's own controller classified them. These three counters
 are 48 bits wide and wrap. Reading a low half latches the high half of the
 same counter, and a read of the high half returns the latched value, so you
 read the low half first. Each counter has its own latch, which reads as
@@ -575,6 +615,9 @@ a joining way that is already on counts only once ``WAY_STATUS.BUSY`` has
 cleared.
 
 ``WAY_STATE`` and ``WAY_POWER`` return the values of the setup-phase cycle.
+``WAY_FAULT`` keeps a bit set from the cycle the interface specification
+gives for a supply fault until you write 1 to it. Writes of 1 act in the
+first cycle after the access phase, as for ``IRQ_STATUS``.
 ``WAY_WAKE`` takes any value, and a value of zero lets a way be accessed in
 the cycle its RAMs leave shutdown. A write to ``WAY_WAKE`` acts on ways whose
 power-good is seen after it, never on a way that is already counting.
