@@ -153,8 +153,9 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --all --jobs $(MUTANT_JOBS) --reuse $(TEST_RECORD)
 
 # Design fixes undone in copies of the tree, each against the test that targets it
+UNDONE_IDS ?=
 undone-fixes:
-	$(PYTHON) dv/mutants/undo_fixes.py
+	$(PYTHON) dv/mutants/undo_fixes.py $(if $(UNDONE_IDS),--ids $(UNDONE_IDS))
 
 # Random top-level tests over many seeds and longer runs, outside CI
 SOAK_SEEDS ?= 1-20

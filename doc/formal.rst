@@ -461,7 +461,7 @@ Mutants proved equal
 --------------------
 
 ``make mutants`` reruns the proofs of the surviving mutants listed in
-``dv/mutants/equivalent.txt`` in place of their tests. The methods ``rtl``
+``dv/tests/cases/mutants/equivalent.txt`` in place of their tests. The methods ``rtl``
 and ``reset`` run ``dv/mutants/equiv_rtl.py`` on two copies of the sources,
 one with the mutant applied. It rewrites ``$onehot`` in the SECDED decoder as
 ``make formal`` does. The ``reset`` method compares the outputs of both

@@ -1491,8 +1491,8 @@ and test, and ``build/soak/results.jsonl`` one line per run.
      - every build
      - builds to run, each test only on the builds whose suite holds it
    * - ``SOAK_TESTS``
-     - every test below
-     - tests to run, as ``module.test``
+     - every test of the soak list
+     - tests of the list to run, as ``module.test`` separated by commas
    * - ``SOAK_TIMEOUT``
      - 1800
      - wall-clock seconds that one run may take
@@ -1503,7 +1503,9 @@ and test, and ``build/soak/results.jsonl`` one line per run.
      - all cores
      - runs at a time
 
-The tests below are run. The random mix, partition, maintenance, error and
+The tests below are run. They are listed one ``module.test`` a line in
+``dv/tests/cases/soak.txt``, and a line that names no test stops the run
+before anything is built. The random mix, partition, maintenance, error and
 stash tests confine their addresses to two or three sets per slice with more
 lines than ways, so that lines are evicted and requests meet pending ways and
 replays. In ``make test`` the scaled counts are those of the table. The core
@@ -1977,7 +1979,7 @@ checked.
 Three fixes of the review of maintenance were undone in copies of the tree by
 ``make undone-fixes``, and the tests that target them were run there on the
 min and odd builds. These copies are deliberate test bugs, listed in
-``dv/mutants/undone_fixes.txt``. The bounds fix was undone by applying its
+``dv/tests/cases/undone/undone_fixes.txt``. The bounds fix was undone by applying its
 change in reverse. The start way, the fence and the kept replay slots no
 longer revert cleanly, so that copy takes the RTL and the testbench top as
 they stood before all three, without the later RTL changes either, and its

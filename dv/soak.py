@@ -18,27 +18,7 @@ sys.path[:0] = [str(REPO / "dv"), str(REPO / "dv" / "tests"), str(REPO / "dv" / 
 
 from test_top import SUITES  # noqa: E402
 
-# Random tests, each run on the builds whose suite holds its module
-SOAK_TESTS = [
-    "top_basic.smoke_every_port_and_slice",
-    "top_basic.random_mix_with_backpressure",
-    "top_reset.reset_in_mid_traffic",
-    "top_order.same_id_over_slices_keeps_order",
-    "top_partition.victims_stay_inside_masks",
-    "top_partition.masks_change_under_random_traffic",
-    "top_maint.operations_under_random_traffic",
-    "top_errors.random_traffic_with_memory_errors",
-    "top_stray.stray_responses_under_traffic",
-    "top_ecc.random_traffic_with_ram_errors",
-    "top_ecc.error_log_read_under_traffic",
-    "top_hazards.write_replayed_twice_keeps_its_place",
-    "top_hazards.fifth_read_replayed_twice_keeps_its_place",
-    "top_hazards.drained_write_backs_take_a_full_burst",
-    "top_stash.random_traffic_with_stashes",
-    "top_cost_cores.stalling_and_covering_cores_period_256",
-    "top_cost_cores.stalling_and_covering_cores_period_512",
-    "top_waypower.shrink_and_grow_under_random_traffic",
-]
+SOAK_LIST = REPO / "dv" / "tests" / "cases" / "soak.txt"
 BUILD_ORDER = ["min", "odd", "mid", "max", "default"]
 CHILD = """
 import sys
@@ -62,6 +42,27 @@ def parse_seeds(text):
         elif part:
             seeds.append(int(part))
     return seeds
+
+
+def read_list(path):
+    """Tests of the soak list, one module.test a line; a malformed or unknown line stops the run."""
+    from llc_builds import list_tests
+    if not path.is_file():
+        raise SystemExit(f"soak: {path} is missing")
+    tests = []
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        module, _, name = text.partition(".")
+        if not name or " " in text:
+            raise SystemExit(f"soak: {path}:{number}: expected module.test")
+        if not (REPO / "dv" / "tests" / f"{module}.py").is_file() or name not in list_tests(module):
+            raise SystemExit(f"soak: {path}:{number}: no test {text}")
+        tests.append(text)
+    if not tests:
+        raise SystemExit(f"soak: {path} lists no test")
+    return tests
 
 
 def plan(builds, tests, seeds):
@@ -189,7 +190,8 @@ def main():
     parser.add_argument("--seeds", default="10")
     parser.add_argument("--scale", type=float, default=4.0)
     parser.add_argument("--builds", default=",".join(BUILD_ORDER))
-    parser.add_argument("--tests", default=",".join(SOAK_TESTS))
+    parser.add_argument("--tests", help="tests of the soak list to run, all by default")
+    parser.add_argument("--list", type=Path, default=SOAK_LIST, help="soak list")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=1800.0, help="wall-clock seconds that one run may take")
     parser.add_argument("--hours", type=float, default=0.0, help="start no run after this many hours, 0 for no limit")
@@ -198,8 +200,9 @@ def main():
 
     builds = [name for name in BUILD_ORDER if name in args.builds.split(",")]
     unknown = set(args.builds.split(",")) - set(BUILD_ORDER)
-    tests = [name for name in args.tests.split(",") if name]
-    missing = [name for name in tests if name not in SOAK_TESTS]
+    listed = read_list(args.list)
+    tests = [name for name in args.tests.split(",") if name] if args.tests else listed
+    missing = [name for name in tests if name not in listed]
     if unknown or missing:
         parser.error(f"unknown builds {sorted(unknown)} or tests {missing}")
     # Keep the compile command, and with it the build stamp, the same from run to run
@@ -207,7 +210,11 @@ def main():
     os.environ.pop("BW_COVERAGE_DIR", None)
     out = Path(args.out)
     (out / "logs").mkdir(parents=True, exist_ok=True)
+    print(f"soak: {len(listed)} tests listed in {args.list}", flush=True)
     runs = plan(builds, tests, parse_seeds(args.seeds))
+    if not runs:
+        print("soak: no run selected", flush=True)
+        return 1
     print(f"soak: {len(runs)} runs, builds {builds}, scale {args.scale}, {args.jobs} at a time", flush=True)
 
     # Compile first, so that the wall-clock limit of a run counts simulation only

@@ -4,7 +4,7 @@ import dataclasses
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-FOLDER = Path("dv/mutants")
+FOLDER = Path("dv/tests/cases/mutants")
 TABLE_FILE = FOLDER / "mutants.tsv"
 UNITS_FILE = FOLDER / "units.txt"
 WAIVERS_FILE = FOLDER / "waivers.txt"

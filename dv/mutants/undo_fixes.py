@@ -11,7 +11,7 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-TABLE = ROOT / "dv" / "mutants" / "undone_fixes.txt"
+TABLE = ROOT / "dv" / "tests" / "cases" / "undone" / "undone_fixes.txt"
 IGNORED = shutil.ignore_patterns("build", ".git", "__pycache__", ".pytest_cache", "sim_build")
 TESTBENCH_PATHS = ["rtl", "dv/tb", "dv/checkers", "dv/dv.f"]
 TEST_PATHS = ["dv/tests", "dv/model"]
@@ -57,7 +57,7 @@ def make_copy(work, how):
                        check=True, text=True, stdout=subprocess.DEVNULL)
     elif kind == "patch":
         # A fix that no single commit holds is undone by a patch kept beside the table
-        change = (TABLE.parent / "undone" / commit).read_text()
+        change = (TABLE.parent / commit).read_text()
         subprocess.run(["patch", "-p1", "--forward", "--no-backup-if-mismatch"], cwd=copy, input=change,
                        check=True, text=True, stdout=subprocess.DEVNULL)
     elif kind == "rtl-at":
@@ -123,16 +123,42 @@ def run_row(row, copy, build, timeout, logs):
     return "caught: " + first_failure(copy, build, row["module"], row["test"]), seconds
 
 
+def list_rows(rows):
+    """Print each row, and check that each patch is there and still applies to the tree."""
+    problems = 0
+    for row in rows:
+        kind, what = row["how"]
+        note = ""
+        if kind == "patch":
+            patch = TABLE.parent / what
+            if not patch.is_file():
+                note, problems = f", {patch.relative_to(ROOT)} is missing", problems + 1
+            else:
+                check = subprocess.run(["patch", "-p1", "--dry-run", "--forward", "--silent"], cwd=ROOT,
+                                       input=patch.read_text(), text=True, capture_output=True)
+                if check.returncode:
+                    note, problems = f", {patch.relative_to(ROOT)} does not apply", problems + 1
+                else:
+                    note = f", {patch.relative_to(ROOT)} applies"
+        print(f"undone fixes: {row['id']} {kind} {what} on {row['builds']}: {row['module']}.{row['test']}{note}",
+              flush=True)
+    return 1 if problems else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--ids", nargs="*", help="rows to run, all by default")
     parser.add_argument("--timeout", type=float, default=3600, help="wall-clock limit of one run, s")
+    parser.add_argument("--list", action="store_true", help="list the rows and check their patches, run nothing")
     args = parser.parse_args()
 
     rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
     if not rows:
         print("undone fixes: no rows selected")
         return 1
+    print(f"undone fixes: {len(rows)} rows from {TABLE.relative_to(ROOT)}", flush=True)
+    if args.list:
+        return list_rows(rows)
     work = ROOT / "build" / "undone_fixes"
     logs = work / "logs"
     logs.mkdir(parents=True, exist_ok=True)

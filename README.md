@@ -89,6 +89,8 @@ The open points are listed among the known issues below.
 |---|---|
 | `rtl/` | RTL and the file list `rtl/bw_llc.f` |
 | `dv/` | testbench, reference model, checkers, unit tests, protocol models |
+| `dv/tests/cases/` | test inputs written for the project: the mutant table and its lists, the undone-fix table and its patches, the soak list |
+| `dv/tests/fixtures/` | test inputs taken from elsewhere (none at present) |
 | `doc/` | specification (`doc/interface.rst`) and design documents |
 | `syn/` | timing constraints and layout settings |
 | `sw/` | register header |
@@ -166,8 +168,8 @@ build hits it. The missed points include functions that run only during
 elaboration (in `bw_asap7_pkg`, `bw_secded_pkg` and `bw_pkg`), which stay in
 the count.
 
-`make mutants` applies every row of `dv/mutants/mutants.tsv` to a copy of the
-tree and runs the row's test, `MUTANT_JOBS` rows at a time (half of `JOBS`,
+`make mutants` applies every row of `dv/tests/cases/mutants/mutants.tsv` to a
+copy of the tree and runs the row's test, `MUTANT_JOBS` rows at a time (half of `JOBS`,
 or `JOBS` under a parallel make).
 The rows are deliberate test bugs, never switches in the design. Slice rows
 run the slice's unit tests and then the top-level tests of the min build that
@@ -191,9 +193,9 @@ copies build their models with the same coverage counters as `make test`, so
 that their compiles hit the compiler cache that `make test` filled, and their
 data stays in the copy. The waived rows start first, because a
 surviving row runs every test of its list where a killed one stops at its first
-failure. Survivors
-that were proved equal to the design are listed in `dv/mutants/equivalent.txt`,
-and their proofs are rerun in place of their tests. M057, which gives the
+failure. Survivors that were proved equal to the design are listed in
+`dv/tests/cases/mutants/equivalent.txt`, and their proofs are rerun in place
+of their tests. M057, which gives the
 drain's settings a first line of all ones, is proved on the engine as the
 slices read it (`dv/mutants/bw_maint_seen.sv`), with the line bounds zeroed
 outside range operations, because stage C compares lines with the bounds only
@@ -208,7 +210,7 @@ decision and victim choice (`dv/mutants/bw_tag_pipe_lookup_seen.sv`), at 2
 ways and 2 sets, 3 and 4, 4 and 4, and 8 and 2, because stage D gates every
 valid bit with the lookup and victim choice moves an eligible way that is not
 valid in D to the invalid candidates. Survivors that no tool
-could decide are waived in `dv/mutants/waivers.txt`, at most two. A build
+could decide are waived in `dv/tests/cases/mutants/waivers.txt`, at most two. A build
 error or a wall-clock time-out is not a kill, and the testbench's cycle
 watchdog is. In the CI run above, 47 of the 57 rows were killed, 8 were proved
 equal (M017, M027, M030, M034, M039, M052, M053 and M057) and 2 survived and
@@ -218,14 +220,20 @@ are waived (M002 and M028). The unmutated tests were all taken from the record o
 four-state simulator from unknown register and RAM contents with every bound
 checker, as the test plan's section "Four-state run" describes.
 
-`make undone-fixes` undoes the design fixes listed in `dv/mutants/undone_fixes.txt`,
-each in a copy of the tree under `build/undone_fixes/`, and runs the test that
-targets each fix on the min and odd builds. These copies are deliberate test
-bugs and never part of the product. A row counts as caught only when its test
-fails on the copy, and a build error or a wall-clock time-out does not count.
+`make undone-fixes` undoes the design fixes listed in
+`dv/tests/cases/undone/undone_fixes.txt`, each in a copy of the tree under
+`build/undone_fixes/`, and runs the test that targets each fix on the builds
+that its row names. A fix that no single commit holds is undone by a patch
+kept beside the table. These copies are deliberate test bugs and never part
+of the product. A row counts as caught only when its test fails on the copy,
+and a build error or a wall-clock time-out does not count. `UNDONE_IDS`
+(for example `UNDONE_IDS="U1 U7"`) runs only the rows named, and
+`dv/mutants/undo_fixes.py --list` lists the rows and checks that each patch
+still applies, without running a test.
 
-`make soak` runs the random top-level tests over many seeds and with longer
-traffic, outside CI, as the test plan's section "Soak run" describes.
+`make soak` runs the random top-level tests of `dv/tests/cases/soak.txt` over
+many seeds and with longer traffic, outside CI, as the test plan's section
+"Soak run" describes.
 
 `make model` runs the protocol models of the slice. Synthesis, layout,
 equivalence and netlist simulation targets are described in `tools/README.rst`,
@@ -297,7 +305,7 @@ weaknesses found by reasoning or review.
 | The reference model leaves some outcomes open | It does not model a valid or dirty bit set on an invalid way, whose stored line it does not keep. It lets each of the three ops committed after a tag correction replay for it, because it cannot tell which of them read the tags before the write. For the same reason it may place the drop of a held tag bit, or the log entry of a second error of the set, a few commits away from the design, and then takes the design's handling, so reads of the log under traffic leave the tag fields and the interrupt status unchecked until the slices are idle again. Under traffic the log is predicted only while no write to the log is in progress, and the write-back fields are not predicted under traffic or within 32 cycles of a write-back error report. |
 | No test is known to catch the bounds fault of the maintenance review | With the bounds fix undone in a copy (`make undone-fixes`), `top_maint.start_uses_the_bounds_it_checked`, `top_maint.bounds_written_around_the_start`, `top_maint.bounds_written_while_busy` and `top_maint.bounds_written_just_before_the_start` all pass on min and odd, although between them they write every bound register in the transfer just before the start and in the four transfers after it. By the register timing of the specification a bound write can land between the refusal check and the start only if its access phase falls in the setup or access phase of the `MAINT_CMD` write, which one APB master cannot do, so the fault may not be visible at the ports at all. Catching it needs a checker inside the register block or a proof. The hot-writer and miss-stream tests fail on a copy with the start way, the fence and the replay slots undone, on the min, odd and default builds, which cannot tell the three fixes apart. |
 | One test of a second replay does not catch its fault | Rows U12 and U13 of `make undone-fixes` apply a patch (a deliberate test bug, in a copy) that puts an op that replays again behind every waiting op of the replay queue. `top_hazards.fifth_read_replayed_twice_keeps_its_place` catches it on the min, odd and default builds (missing replay). `top_hazards.write_replayed_twice_keeps_its_place` passes on all three, because in that test the younger write also replays after each replay of the older one, so it goes behind it again and the two still commit in order. No test was found that catches the fault with a write. |
-| Two mutants are waived and three are proved only at small sizes | `make mutants` runs all 57 rows. M011 left the table because its mutant did not build, and M016 and M023 because their lines were removed or replaced. M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M053 is proved at up to 8 ways with 2 sets, and at 16 ways with 2 sets and at 8 ways with 16 sets it was undecided after 600 seconds. The tag arrays in that proof hold only encoded words, so uncorrectable ways are not reached there; the victim choice proofs of `make formal` drive them against a stage C sort without lookup gating. M057 is proved at 1 slice, 8 ways and 16 sets only. M027 is proved at all five MSHR counts. |
+| Two mutants are waived and three are proved only at small sizes | `make mutants` runs all 57 rows. M011 left the table because its mutant did not build, and M016 and M023 because their lines were removed or replaced. M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/tests/cases/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M053 is proved at up to 8 ways with 2 sets, and at 16 ways with 2 sets and at 8 ways with 16 sets it was undecided after 600 seconds. The tag arrays in that proof hold only encoded words, so uncorrectable ways are not reached there; the victim choice proofs of `make formal` drive them against a stage C sort without lookup gating. M057 is proved at 1 slice, 8 ways and 16 sets only. M027 is proved at all five MSHR counts. |
 | The soak run is shallow | `make soak` ran seeds 1 to 4 at scale 2 of every test in its list on all five builds on the RTL of commit `ded7cbd` (264 runs, 386,986 transactions, none failed), the random stash, core cost and way power tests among them. Four seeds is the minimum asked for. The mid and max builds run only their suites' tests, so the way power, stash, core cost, maintenance, ECC, hazard and unexpected-response tests never run there, nor the partition tests on max. The soak also leaves out RAM errors injected under traffic and reset during maintenance (test plan, section "Soak run"). |
 | Reused test results rest on the commit and two tool versions | `make mutants` skips an unmutated test that passed in `make test` when the tree is the same commit without changes and the Python and Verilator versions are the same. Other packages and the C++ compiler are not compared, which holds in CI, where both targets run in one environment, but not for a record left by an older environment. |
 | The job server needs GNU Make 4.4 | The test runners find make's job server through its named pipe. With an older make, or one that passes the job server as open file descriptors, they do not see it and each target runs `JOBS` jobs, so `make -j ci` can run more jobs than `-j`. A runner that is killed while it holds a slot does not give it back, so the rest of that make run has one slot less. |
