@@ -26,7 +26,7 @@ def run(command, log):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("id", help="row of dv/mutants/mutants.tsv")
+    parser.add_argument("id", help="row of dv/tests/cases/mutants/mutants.tsv")
     parser.add_argument("--top", required=True, help="module that holds the mutated line")
     parser.add_argument("--sources", nargs="+", required=True, help="RTL files in order, the mutated one among them")
     parser.add_argument("--param", nargs="*", default=[], help="NAME=VALUE")
