@@ -16,8 +16,6 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parents[1]
 sys.path[:0] = [str(REPO / "dv"), str(REPO / "dv" / "tests"), str(REPO / "dv" / "model")]
 
-from test_top import SUITES  # noqa: E402
-
 SOAK_LIST = REPO / "dv" / "tests" / "cases" / "soak.txt"
 BUILD_ORDER = ["min", "odd", "mid", "max", "default"]
 CHILD = """
@@ -66,14 +64,8 @@ def read_list(path):
 
 
 def plan(builds, tests, seeds):
-    runs = []
-    for seed in seeds:
-        for build in builds:
-            for name in tests:
-                module = name.split(".")[0]
-                if module in SUITES[build]:
-                    runs.append((build, name, seed))
-    return runs
+    # Every listed test runs on every build, whatever the CI suite of that build holds
+    return [(build, name, seed) for seed in seeds for build in builds for name in tests]
 
 
 def first_error(log_file):
