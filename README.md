@@ -321,3 +321,4 @@ weaknesses found by reasoning or review.
 | A miss after a clean-invalidate is not tested against the write-back window | Found by review: the specification sends a miss on a line that maintenance has just written back to the line's write-back entry within the window of the write-back buffer, as for a dirty victim. The reference model applies that rule to every miss, but no test is known to aim at this case. See the design review, section "Review of maintenance and error handling". |
 | The way power tests leave some transition cycles to chance | Found by review of the tests against the specification. Nothing aims a miss at cycle `t + 1` of a `WAY_ENABLE` write, a `WAY_WAKE` value at cycle `P`, or a `WAY_ENABLE` write at the completion cycle or at a maintenance done, where the model follows the PSLVERR seen. `irq` is compared only while `IRQ_ENABLE` holds bit 5 alone, which three of the 12 tests give up for the maintenance interrupt. The drain's done cycle comes from the commit record, so a slow but correct drain passes. See the test plan, section "Way power-down". |
 | The mutant runner can stall a row under a small `-j` | Found while running rows with `make -j2`: when `dv/mutants/run.py` holds every job slot, a row whose tests run on four pytest workers waits for slots that only it could free, and one row stalled for 25 minutes until it was stopped. `make ci` with `-j` of 8 finished every row in the CI runs. The runner does not size a row's workers to the slots it can get. |
+| The undone-fix rows on old RTL now fail on the commit record width | Found while running row U7 alone (`make undone-fixes UNDONE_IDS=U7`): the copy takes the RTL and testbench top of commit `a6bb03f`, but the tests and the reference model of today, which expect the `stash` field that came with stash writes. `top_ecc.random_traffic_with_ram_errors` on odd then stops at its start with "tb_commit is 249 bits wide, expected 3 records of 84 bits", and the script counts that as a catch. The other rows that take older RTL (U3 to U6, U10 and U11, at commit `5b70a2a`, also before stash writes) were not run and can be expected to stop the same way. Their catches recorded in the test plan were made before stash writes were added. A catch now needs the fault rebuilt on today's RTL as a patch, or a testbench failure counted as no catch. |
