@@ -36,6 +36,7 @@ regs/bw_regs_counters.sv
 regs/bw_regs_errlog.sv
 regs/bw_regs_maint.sv
 regs/bw_regs_ways.sv
+regs/bw_regs_cost.sv
 regs/bw_regs.sv
 cost/bw_cost_period.sv
 cost/bw_cost.sv

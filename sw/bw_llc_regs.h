@@ -84,6 +84,15 @@
 #define BW_LLC_IRQ_STATUS_RESET             0x00000000u
 #define BW_LLC_IRQ_ENABLE_RESET             0x00000000u
 
+/* Threshold controllers */
+#define BW_LLC_THRESH_SCOPE                 0x0038u
+#define BW_LLC_THRESH_SCOPE_PARTITION       0x00000001u
+#define BW_LLC_THRESH_SCOPE_RESET           0x00000000u
+
+#define BW_LLC_THRESH_SELECT                0x003Cu
+#define BW_LLC_THRESH_SELECT_MASK           0x0000000Fu
+#define BW_LLC_THRESH_SELECT_RESET          0x00000000u
+
 /* Partitions */
 #define BW_LLC_WAY_MASK_BASE                0x0040u
 #define BW_LLC_WAY_MASK_COUNT               16u

@@ -3,6 +3,9 @@
 module bw_cost_chk
   import bw_pkg::*;
 #(
+    parameter int unsigned NUM_PARTS = 16,
+    parameter int unsigned CTRL_W = NUM_PARTS > 1 ? $clog2(NUM_PARTS) : 1,
+    parameter int unsigned AVG_W = ISSUED_SUM_W - PERIOD_LOG2_MIN,
     parameter int unsigned QUEUE_DEPTH = 4,
     parameter int unsigned QUEUE_COUNT_W = 3,
     parameter int unsigned PERIOD_COUNT_W = PERIOD_LOG2_MAX + 1
@@ -13,12 +16,19 @@ module bw_cost_chk
     input count_t                            thresh_hi,
     input logic         [ PERIOD_LOG2_W-1:0] period_log2,
     input policy_mode_e                      mode,
+    input count_t                            thresh_init,
+    input logic                              thresh_load,
+    input logic                              thresh_restart,
+    input logic                              thresh_scope,
     input logic                              lookup_valid,
     input line_addr_t                        lookup_line,
     input logic                              commit_valid,
     input fill_kind_e                        commit_kind,
     input line_addr_t                        commit_line,
     input logic                              commit_stash,
+    input logic         [        PART_W-1:0] commit_part,
+    input count_t                            commit_delta,
+    input logic                              below_threshold,
     input cost_t                             commit_stash_cost,
     input cost_t                             cost,
     input logic                              init_done,
@@ -26,8 +36,22 @@ module bw_cost_chk
     input logic                              high_cost_fill,
     input logic         [ QUEUE_COUNT_W-1:0] queue_count,
     input logic                              head_pending,
-    input logic         [PERIOD_COUNT_W-1:0] period_count,
-    input logic         [PERIOD_COUNT_W-1:0] high_count
+    input logic                              cs_on,
+    input logic         [        PART_W-1:0] fill_ctrl,
+    input logic         [        CTRL_W-1:0] fill_index,
+    input count_t                            fill_thresh,
+    input logic                              fill_cs_on,
+    input logic                              end_valid,
+    input logic         [        CTRL_W-1:0] end_ctrl,
+    input logic                              closing_valid,
+    input logic         [        CTRL_W-1:0] closing_ctrl,
+    input logic         [        CTRL_W-1:0] delta_ctrl,
+    input count_t       [     NUM_PARTS-1:0] threshold,
+    input logic         [     NUM_PARTS-1:0] auto_on,
+    input logic         [     NUM_PARTS-1:0][AVG_W-1:0] old_average,
+    input logic         [     NUM_PARTS-1:0][ISSUED_SUM_W-1:0] sum,
+    input logic         [     NUM_PARTS-1:0][PERIOD_COUNT_W-1:0] period_count,
+    input logic         [     NUM_PARTS-1:0][PERIOD_COUNT_W-1:0] high_count
 );
 
   // Stay silent until the first reset and at each edge that releases reset
@@ -61,17 +85,100 @@ module bw_cost_chk
   assert property (@(posedge clk) disable iff (checks_off)
       32'(period_log2) >= PERIOD_LOG2_MIN && 32'(period_log2) <= PERIOD_LOG2_MAX);
 
-  // Keep the threshold within its limits
+  // Keep the readback and the fill's threshold within the limits
   a_thresh_within_limits :
   assert property (@(posedge clk) disable iff (checks_off)
       thresh_lo <= thresh_hi |-> thresh >= thresh_lo && thresh <= thresh_hi);
 
-  // Bound the period counters
-  a_period_count_range :
-  assert property (@(posedge clk) disable iff (checks_off) period_count <= PERIOD_COUNT_MAX);
+  a_fill_thresh_within_limits :
+  assert property (@(posedge clk) disable iff (checks_off)
+      thresh_lo <= thresh_hi |-> fill_thresh >= thresh_lo && fill_thresh <= thresh_hi);
 
-  a_high_count_range :
-  assert property (@(posedge clk) disable iff (checks_off) high_count <= period_count);
+  // Classify a trained fill against its controller's live threshold
+  a_class_against_live :
+  assert property (@(posedge clk) disable iff (checks_off)
+      commit_valid && commit_kind == FK_TRAIN && thresh_lo <= thresh_hi |->
+      below_threshold == (commit_delta < fill_thresh));
+
+  // Take the controller from the scope, and keep every index within the controllers
+  a_fill_controller :
+  assert property (@(posedge clk) disable iff (checks_off)
+      fill_ctrl == (thresh_scope ? commit_part : '0));
+
+  a_commit_part_in_range :
+  assert property (@(posedge clk) disable iff (checks_off)
+      commit_valid |-> 32'(commit_part) < NUM_PARTS);
+
+  a_fill_index_matches :
+  assert property (@(posedge clk) disable iff (checks_off)
+      commit_valid |-> 32'(fill_index) == 32'(fill_ctrl));
+
+  a_end_index_valid :
+  assert property (@(posedge clk) disable iff (checks_off) end_valid |-> 32'(end_ctrl) < NUM_PARTS);
+
+  a_closing_index_valid :
+  assert property (@(posedge clk) disable iff (checks_off)
+      closing_valid |-> 32'(closing_ctrl) < NUM_PARTS);
+
+  a_delta_index_valid :
+  assert property (@(posedge clk) disable iff (checks_off) 32'(delta_ctrl) < NUM_PARTS);
+
+  // Never end one controller's period twice within the end pipeline
+  a_end_pipeline_distinct :
+  assert property (@(posedge clk) disable iff (checks_off)
+      end_valid && closing_valid |-> end_ctrl != closing_ctrl);
+
+  // Show controller 0 in slice scope, which every fill then uses
+  a_slice_scope_readback :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !thresh_scope |-> thresh == fill_thresh && cs_on == fill_cs_on);
+
+  // Restart every controller and drop the period ends in flight
+  a_restart_drops_ends :
+  assert property (@(posedge clk) disable iff (checks_off)
+      thresh_restart |=> !end_valid && !closing_valid);
+
+  a_restart_cs_on :
+  assert property (@(posedge clk) disable iff (checks_off)
+      thresh_restart && mode == MODE_AUTO |-> fill_cs_on && cs_on);
+
+  // Bound the period counters of every controller, and check each one's live threshold, restart,
+  // load and quiet state in slice scope
+  for (genvar i = 0; i < NUM_PARTS; i++) begin : g_controller
+    count_t base;
+    count_t live;
+
+    assign base = thresh_load || thresh_restart ? thresh_init : threshold[i];
+    assign live = base < thresh_lo ? thresh_lo : base > thresh_hi ? thresh_hi : base;
+
+    a_live_thresh_within_limits :
+    assert property (@(posedge clk) disable iff (checks_off)
+        thresh_lo <= thresh_hi |-> live >= thresh_lo && live <= thresh_hi);
+
+    a_period_count_range :
+    assert property (@(posedge clk) disable iff (checks_off) period_count[i] <= PERIOD_COUNT_MAX);
+
+    a_high_count_range :
+    assert property (@(posedge clk) disable iff (checks_off) high_count[i] <= period_count[i]);
+
+    a_restart_state :
+    assert property (@(posedge clk) disable iff (checks_off)
+        thresh_restart |=> threshold[i] == $past(thresh_init) && auto_on[i] &&
+        old_average[i] == '0 && sum[i] == '0 &&
+        period_count[i] <= PERIOD_COUNT_W'(1) && high_count[i] <= period_count[i]);
+
+    a_load_state :
+    assert property (@(posedge clk) disable iff (checks_off)
+        thresh_load |=> threshold[i] == $past(thresh_init));
+
+    if (i > 0) begin : g_other
+      a_slice_scope_quiet :
+      assert property (@(posedge clk) disable iff (checks_off)
+          !thresh_scope && !thresh_restart && !thresh_load |=>
+          $stable(threshold[i]) && $stable(auto_on[i]) && $stable(old_average[i]) &&
+          $stable(sum[i]) && $stable(period_count[i]) && $stable(high_count[i]));
+    end
+  end
 
   // Refuse traffic during the reset walk
   a_no_lookup_before_init :
@@ -148,6 +255,7 @@ module bw_cost_chk
 endmodule
 
 bind bw_cost bw_cost_chk #(
+    .NUM_PARTS    (NUM_PARTS),
     .QUEUE_DEPTH  (QUEUE_DEPTH),
     .QUEUE_COUNT_W(QUEUE_COUNT_W)
 ) u_bw_cost_chk (
@@ -157,12 +265,19 @@ bind bw_cost bw_cost_chk #(
     .thresh_hi     (cfg.thresh_hi),
     .period_log2   (cfg.period_log2),
     .mode          (cfg.mode),
+    .thresh_init   (cfg.thresh_init),
+    .thresh_load   (cfg.thresh_load),
+    .thresh_restart(cfg.thresh_restart),
+    .thresh_scope  (cfg.thresh_scope),
     .lookup_valid  (lookup_valid_q),
     .lookup_line   (lookup_line_q),
     .commit_valid  (cls.commit_valid),
     .commit_kind   (cls.commit.kind),
     .commit_line   (cls.commit.line),
     .commit_stash  (cls.commit.stash),
+    .commit_part   (cls.commit.part),
+    .commit_delta  (delta),
+    .below_threshold(below_threshold),
     .commit_stash_cost(cls.commit.stash_cost),
     .cost          (cls.cost),
     .init_done     (init_done),
@@ -170,6 +285,20 @@ bind bw_cost bw_cost_chk #(
     .high_cost_fill(high_cost_fill),
     .queue_count   (queue_count_q),
     .head_pending  (queue_q[0].pending),
+    .cs_on         (cs_on),
+    .fill_ctrl     (fill_ctrl),
+    .fill_index    (u_period.fill_index),
+    .fill_thresh   (u_period.fill_thresh),
+    .fill_cs_on    (fill_cs_on),
+    .end_valid     (u_period.end_q),
+    .end_ctrl      (u_period.end_ctrl_q),
+    .closing_valid (u_period.closing_q),
+    .closing_ctrl  (u_period.closing_ctrl_q),
+    .delta_ctrl    (u_period.delta_ctrl_q),
+    .threshold     (u_period.threshold_q),
+    .auto_on       (u_period.auto_on_q),
+    .old_average   (u_period.old_average_q),
+    .sum           (u_period.sum_q),
     .period_count  (u_period.period_count_q),
     .high_count    (u_period.high_count_q)
 );

@@ -2,7 +2,10 @@
 
 module bw_cost_cover
   import bw_pkg::*;
-(
+#(
+    parameter int unsigned NUM_PARTS = 16,
+    parameter int unsigned CTRL_W = NUM_PARTS > 1 ? $clog2(NUM_PARTS) : 1
+) (
     input logic   clk,
     input logic   rst_n,
     input logic   commit_valid,
@@ -11,7 +14,13 @@ module bw_cost_cover
     input count_t commit_now,
     input logic   period_end,
     input logic   train_valid,
-    input logic   train_high
+    input logic   train_high,
+    input logic   thresh_scope,
+    input logic   thresh_restart,
+    input logic   period_last,
+    input logic [CTRL_W-1:0] fill_index,
+    input logic [CTRL_W-1:0] end_ctrl,
+    input logic   closing
 );
 
   // Stay silent until the first reset and at each edge that releases reset
@@ -43,9 +52,32 @@ module bw_cost_cover
   c_period_end_with_high_cost_fill :
   cover property (@(posedge clk) disable iff (checks_off) period_end && train_valid && train_high);
 
+  // Train a controller other than 0 in partition scope
+  c_thresh_partition_controller :
+  cover property (@(posedge clk) disable iff (checks_off)
+      train_valid && thresh_scope && fill_index != '0);
+
+  // End the periods of two controllers in adjacent cycles
+  c_thresh_adjacent_period_ends :
+  cover property (@(posedge clk) disable iff (checks_off)
+      period_end && period_last && fill_index != end_ctrl);
+
+  // Commit a trained fill in the cycle a scope write restarts the controllers
+  c_thresh_restart_with_fill :
+  cover property (@(posedge clk) disable iff (checks_off) thresh_restart && train_valid);
+
+  // Drop a period end whose last miss committed one or two cycles before a restart
+  c_thresh_restart_drops_step :
+  cover property (@(posedge clk) disable iff (checks_off) thresh_restart && period_end);
+
+  c_thresh_restart_drops_average :
+  cover property (@(posedge clk) disable iff (checks_off) thresh_restart && closing);
+
 endmodule
 
-bind bw_cost bw_cost_cover u_bw_cost_cover (
+bind bw_cost bw_cost_cover #(
+    .NUM_PARTS(NUM_PARTS)
+) u_bw_cost_cover (
     .clk            (clk),
     .rst_n          (rst_n),
     .commit_valid   (cls.commit_valid),
@@ -54,5 +86,11 @@ bind bw_cost bw_cost_cover u_bw_cost_cover (
     .commit_now     (cls.commit.now),
     .period_end     (u_period.end_q),
     .train_valid    (u_period.train_valid),
-    .train_high     (u_period.train_high)
+    .train_high     (u_period.train_high),
+    .thresh_scope   (cfg.thresh_scope),
+    .thresh_restart (cfg.thresh_restart),
+    .period_last    (u_period.period_last),
+    .fill_index     (u_period.fill_index),
+    .end_ctrl       (u_period.end_ctrl_q),
+    .closing        (u_period.closing_q)
 );

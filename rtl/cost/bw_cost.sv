@@ -1,6 +1,7 @@
 // Cost learning unit
 
 module bw_cost #(
+    parameter int unsigned NUM_PARTS = 16,
     parameter int unsigned HIST_ENTRIES = 16384
 ) (
     input logic clk,
@@ -135,12 +136,17 @@ module bw_cost #(
   cost_t new_counter;
   logic [HIST_WORD_W-1:0] new_word;
   count_t threshold_base;
+  logic fill_cs_on;
+  logic [PART_W-1:0] fill_ctrl;
 
   assign head_word_addr = queue_q[0].word_addr;
   assign head_lane = queue_q[0].lane;
   assign head_word = queue_q[0].word;
   assign head_counter = head_word[head_lane*COST_W+:COST_W];
   assign delta = cls.commit.now - cls.commit.snapshot;
+
+  // Take the fill's controller from its miss entry's partition in partition scope
+  assign fill_ctrl = cfg.thresh_scope ? cls.commit.part : '0;
 
   // Compare against the clamped threshold without building it first (lo <= hi)
   assign below_threshold = delta < cfg.thresh_lo ||
@@ -162,15 +168,19 @@ module bw_cost #(
     new_word[head_lane*COST_W+:COST_W] = new_counter;
   end
 
-  // Track the period, threshold and on/off state
-  bw_cost_period u_period (
+  // Track the period, threshold and on/off state of each controller
+  bw_cost_period #(
+      .NUM_PARTS(NUM_PARTS)
+  ) u_period (
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg           (cfg),
+      .fill_ctrl     (fill_ctrl),
       .train_valid   (cls.commit_valid && cls.commit.kind == FK_TRAIN),
       .train_high    (below_threshold),
       .train_delta   (delta),
       .threshold_base(threshold_base),
+      .fill_cs_on    (fill_cs_on),
       .thresh        (thresh),
       .cs_on         (cs_on)
   );
@@ -259,7 +269,7 @@ module bw_cost #(
         if (cls.commit.stash) begin
           cost_q <= cls.commit.stash_cost;
         end else begin
-          cost_q <= cs_on ? new_counter : COST_OFF;
+          cost_q <= fill_cs_on ? new_counter : COST_OFF;
         end
       end
       high_cost_fill_q <= update && class_high;

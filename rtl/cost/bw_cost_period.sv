@@ -1,19 +1,24 @@
-// Cost learning period and threshold
+// Cost learning period and threshold controllers
 
 module bw_cost_period
   import bw_pkg::*;
-(
-    input  logic   clk,
-    input  logic   rst_n,
-    input  cfg_t   cfg,
-    input  logic   train_valid,
-    input  logic   train_high,
-    input  count_t train_delta,
-    output count_t threshold_base,
-    output count_t thresh,
-    output logic   cs_on
+#(
+    parameter int unsigned NUM_PARTS = 16
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  cfg_t              cfg,
+    input  logic [PART_W-1:0] fill_ctrl,
+    input  logic              train_valid,
+    input  logic              train_high,
+    input  count_t            train_delta,
+    output count_t            threshold_base,
+    output logic              fill_cs_on,
+    output count_t            thresh,
+    output logic              cs_on
 );
 
+  localparam int unsigned CTRL_W = NUM_PARTS > 1 ? $clog2(NUM_PARTS) : 1;
   localparam int unsigned PERIOD_COUNT_W = PERIOD_LOG2_MAX + 1;
   localparam int unsigned AVG_W = ISSUED_SUM_W - PERIOD_LOG2_MIN;
   localparam int unsigned BOUND_W = ISSUED_SUM_W + 1;
@@ -23,34 +28,39 @@ module bw_cost_period
   localparam logic [BOUND_W-1:0] BOUND_SATURATED = BOUND_W'(1) << ISSUED_SUM_W;
 
   typedef logic [PERIOD_COUNT_W-1:0] period_count_t;
+  typedef logic [CTRL_W-1:0] ctrl_t;
 
-  // Keep the threshold and on/off state
-  count_t                            threshold_q;
-  logic                              auto_on_q;
-  logic          [        AVG_W-1:0] old_average_q;
+  // Keep each controller's threshold and on/off state
+  count_t        [NUM_PARTS-1:0]                    threshold_q;
+  logic          [NUM_PARTS-1:0]                    auto_on_q;
+  logic          [NUM_PARTS-1:0][        AVG_W-1:0] old_average_q;
 
-  // Accumulate the period
-  period_count_t                     period_count_q;
-  period_count_t                     high_count_q;
-  logic          [ ISSUED_SUM_W-1:0] sum_q;
-  count_t                            delta_q;
-  logic          [ ISSUED_SUM_W-1:0] sum_next;
+  // Accumulate each controller's period
+  period_count_t [NUM_PARTS-1:0]                    period_count_q;
+  period_count_t [NUM_PARTS-1:0]                    high_count_q;
+  logic          [NUM_PARTS-1:0][ ISSUED_SUM_W-1:0] sum_q;
+  count_t                                           delta_q;
+  ctrl_t                                            delta_ctrl_q;
+  logic          [ ISSUED_SUM_W-1:0]                sum_next;
 
-  // Carry the period end through two cycles
-  logic                              period_last;
-  logic                              end_q;
-  logic                              closing_q;
-  logic          [ ISSUED_SUM_W-1:0] closing_sum_q;
-  count_t                            live_end_q;
-  count_t                            limit_lo_end_q;
-  count_t                            limit_hi_end_q;
-  count_t                            band_lo_end_q;
-  count_t                            band_hi_end_q;
-  logic          [PERIOD_LOG2_W-1:0] period_log2_end_q;
+  // Carry a period end through two cycles with its controller
+  logic                                             period_last;
+  logic                                             end_q;
+  ctrl_t                                            end_ctrl_q;
+  logic                                             closing_q;
+  ctrl_t                                            closing_ctrl_q;
+  logic          [ ISSUED_SUM_W-1:0]                closing_sum_q;
+  logic          [PERIOD_LOG2_W-1:0]                closing_log2_q;
+  count_t                                           live_end_q;
+  count_t                                           limit_lo_end_q;
+  count_t                                           limit_hi_end_q;
+  count_t                                           band_lo_end_q;
+  count_t                                           band_hi_end_q;
+  logic          [PERIOD_LOG2_W-1:0]                period_log2_end_q;
 
-  // Hold the average window in sum units
-  logic          [      BOUND_W-1:0] lower_bound_q;
-  logic          [      BOUND_W-1:0] upper_bound_q;
+  // Hold the average window of the last fill's controller in sum units
+  logic          [      BOUND_W-1:0]                lower_bound_q;
+  logic          [      BOUND_W-1:0]                upper_bound_q;
 
   // Saturate a shifted bound to one past the largest sum
   function automatic logic [BOUND_W-1:0] saturate_bound(logic [SHIFTED_W-1:0] value);
@@ -76,12 +86,65 @@ module bw_cost_period
   logic unused_cfg;
   assign unused_cfg = ^{cfg.io_high, cfg.stash_en, cfg.way_mask, cfg.part_map};
 
-  // Apply a pending THRESH_INIT load ahead of the register
-  assign threshold_base = cfg.thresh_load ? cfg.thresh_init : threshold_q;
+  // Leave the partition bits above the controller index, which the partition map keeps zero
+  logic unused_ctrl;
+  assign unused_ctrl = ^fill_ctrl;
+
+  // Pick the fill's controller and the one shown in the readback
+  ctrl_t fill_index;
+  ctrl_t read_index;
+
+  assign fill_index = ctrl_t'(fill_ctrl);
+  assign read_index = cfg.thresh_scope ? ctrl_t'(cfg.thresh_select) : '0;
+
+  // Apply a restart or a pending THRESH_INIT load ahead of the register
+  logic init_bypass;
+
+  assign init_bypass = cfg.thresh_restart || cfg.thresh_load;
+  assign threshold_base = init_bypass ? cfg.thresh_init : threshold_q[fill_index];
+
+  // Select the effective on/off state, a restart turns the automatic state on
+  logic fill_auto_on;
+  logic read_auto_on;
+
+  assign fill_auto_on = cfg.thresh_restart || auto_on_q[fill_index];
+  assign read_auto_on = cfg.thresh_restart || auto_on_q[read_index];
+
+  always_comb begin
+    case (cfg.mode)
+      MODE_FORCE_ON: begin
+        fill_cs_on = 1'b1;
+        cs_on = 1'b1;
+      end
+      MODE_FORCE_OFF: begin
+        fill_cs_on = 1'b0;
+        cs_on = 1'b0;
+      end
+      default: begin
+        fill_cs_on = fill_auto_on;
+        cs_on = read_auto_on;
+      end
+    endcase
+  end
 
   // Clamp into the limits every cycle
+  count_t fill_thresh;
+  count_t read_base;
+
+  assign read_base = init_bypass ? cfg.thresh_init : threshold_q[read_index];
+
   always_comb begin
-    thresh = threshold_base;
+    fill_thresh = threshold_base;
+    if (fill_thresh < cfg.thresh_lo) begin
+      fill_thresh = cfg.thresh_lo;
+    end
+    if (fill_thresh > cfg.thresh_hi) begin
+      fill_thresh = cfg.thresh_hi;
+    end
+  end
+
+  always_comb begin
+    thresh = read_base;
     if (thresh < cfg.thresh_lo) begin
       thresh = cfg.thresh_lo;
     end
@@ -90,47 +153,58 @@ module bw_cost_period
     end
   end
 
-  // Select the effective on/off state
-  always_comb begin
-    case (cfg.mode)
-      MODE_FORCE_ON:  cs_on = 1'b1;
-      MODE_FORCE_OFF: cs_on = 1'b0;
-      default:        cs_on = auto_on_q;
-    endcase
-  end
+  // Detect the fill that closes its controller's period
+  // A restart clears every count, so the first fill after it never closes a period.
+  logic fill_ending;
+  period_count_t fill_count;
+  period_count_t fill_count_next;
+  period_count_t fill_high_next;
 
-  // Detect the fill that closes the period
-  assign period_last = train_valid && !end_q &&
-      period_count_q >= (period_count_t'(1) << cfg.period_log2) - period_count_t'(1);
+  assign fill_ending = end_q && end_ctrl_q == fill_index;
+  assign fill_count = period_count_q[fill_index];
+  assign fill_count_next = fill_count + 1'b1;
+  assign fill_high_next = high_count_q[fill_index] + 1'b1;
+  assign period_last = train_valid && !fill_ending && !cfg.thresh_restart &&
+      fill_count >= (period_count_t'(1) << cfg.period_log2) - period_count_t'(1);
 
   // Count trained fills, new period from the cycle after the last one
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       period_count_q <= '0;
       high_count_q   <= '0;
-    end else if (end_q) begin
-      period_count_q <= period_count_t'(train_valid);
-      high_count_q   <= period_count_t'(train_valid && train_high);
     end else begin
-      if (train_valid) begin
-        period_count_q <= period_count_q + 1'b1;
-      end
-      if (train_valid && train_high) begin
-        high_count_q <= high_count_q + 1'b1;
+      for (int unsigned i = 0; i < NUM_PARTS; i++) begin
+        if (cfg.thresh_restart || (end_q && end_ctrl_q == ctrl_t'(i))) begin
+          period_count_q[i] <= period_count_t'(train_valid && fill_index == ctrl_t'(i));
+          high_count_q[i] <= period_count_t'(train_valid && train_high && fill_index == ctrl_t'(i));
+        end else if (train_valid && fill_index == ctrl_t'(i)) begin
+          period_count_q[i] <= fill_count_next;
+          if (train_high) begin
+            high_count_q[i] <= fill_high_next;
+          end
+        end
       end
     end
   end
 
   // Sum issued counts one cycle behind the commit
-  assign sum_next = sum_q + ISSUED_SUM_W'(delta_q);
+  assign sum_next = sum_q[delta_ctrl_q] + ISSUED_SUM_W'(delta_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      delta_q <= '0;
-      sum_q   <= '0;
+      delta_q      <= '0;
+      delta_ctrl_q <= '0;
+      sum_q        <= '0;
     end else begin
-      delta_q <= train_valid ? train_delta : '0;
-      sum_q   <= end_q ? '0 : sum_next;
+      delta_q      <= train_valid ? train_delta : '0;
+      delta_ctrl_q <= fill_index;
+      for (int unsigned i = 0; i < NUM_PARTS; i++) begin
+        if (cfg.thresh_restart || (end_q && end_ctrl_q == ctrl_t'(i))) begin
+          sum_q[i] <= '0;
+        end else if (delta_ctrl_q == ctrl_t'(i)) begin
+          sum_q[i] <= sum_next;
+        end
+      end
     end
   end
 
@@ -138,6 +212,7 @@ module bw_cost_period
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       end_q             <= 1'b0;
+      end_ctrl_q        <= '0;
       live_end_q        <= '0;
       limit_lo_end_q    <= '0;
       limit_hi_end_q    <= '0;
@@ -147,7 +222,8 @@ module bw_cost_period
     end else begin
       end_q <= period_last;
       if (period_last) begin
-        live_end_q        <= thresh;
+        end_ctrl_q        <= fill_index;
+        live_end_q        <= fill_thresh;
         limit_lo_end_q    <= cfg.thresh_lo;
         limit_hi_end_q    <= cfg.thresh_hi;
         band_lo_end_q     <= cfg.band_lo;
@@ -158,47 +234,52 @@ module bw_cost_period
   end
 
   // Step the threshold one bit wider and clamp it
-  logic   [STEP_W-1:0] step_up;
-  count_t              up_value;
-  count_t              down_value;
-  count_t              stepped;
+  logic          [STEP_W-1:0] step_up;
+  count_t                     up_value;
+  count_t                     down_value;
+  count_t                     stepped;
+  period_count_t              end_high;
 
+  assign end_high = high_count_q[end_ctrl_q];
   assign step_up = STEP_W'(live_end_q) + STEP_W'(THRESH_STEP);
   assign up_value = step_up > STEP_W'(limit_hi_end_q) ? limit_hi_end_q : CNT_W'(step_up);
   assign down_value = STEP_W'(live_end_q) < STEP_W'(limit_lo_end_q) + STEP_W'(THRESH_STEP) ?
       limit_lo_end_q : live_end_q - CNT_W'(THRESH_STEP);
 
   always_comb begin
-    if (high_count_q < period_count_t'(band_lo_end_q)) begin
+    if (end_high < period_count_t'(band_lo_end_q)) begin
       stepped = up_value;
-    end else if (high_count_q > period_count_t'(band_hi_end_q)) begin
+    end else if (end_high > period_count_t'(band_hi_end_q)) begin
       stepped = down_value;
     end else begin
       stepped = live_end_q;
     end
   end
 
-  // Store the step, a load in the same cycle wins
+  // Store the step, a load or restart in the same cycle wins
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      threshold_q <= THRESH_RESET;
-    end else if (cfg.thresh_load) begin
-      threshold_q <= cfg.thresh_init;
+      threshold_q <= {NUM_PARTS{THRESH_RESET}};
+    end else if (init_bypass) begin
+      threshold_q <= {NUM_PARTS{cfg.thresh_init}};
     end else if (end_q) begin
-      threshold_q <= stepped;
+      threshold_q[end_ctrl_q] <= stepped;
     end
   end
 
-  // Turn the average window into sum bounds ahead of the period end
+  // Turn the fill controller's average window into sum bounds ahead of its period end
+  logic [AVG_W-1:0] fill_average;
   logic [AVG_W:0] lower_average;
   logic [AVG_W:0] upper_average;
 
+  assign fill_average = old_average_q[fill_index];
+
   always_comb begin
-    lower_average = {1'b0, old_average_q} - (AVG_W + 1)'(cfg.tolerance);
+    lower_average = {1'b0, fill_average} - (AVG_W + 1)'(cfg.tolerance);
     if (lower_average[AVG_W]) begin
       lower_average = '0;
     end
-    upper_average = {1'b0, old_average_q} + (AVG_W + 1)'(cfg.tolerance) + 1'b1;
+    upper_average = {1'b0, fill_average} + (AVG_W + 1)'(cfg.tolerance) + 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -216,33 +297,41 @@ module bw_cost_period
   logic below_upper;
 
   assign below_window = difference_negative(
-      CHECK_W'(sum_q), CHECK_W'(delta_q), CHECK_W'(lower_bound_q)
+      CHECK_W'(sum_q[delta_ctrl_q]), CHECK_W'(delta_q), CHECK_W'(lower_bound_q)
   );
   assign below_upper = difference_negative(
-      CHECK_W'(sum_q), CHECK_W'(delta_q), CHECK_W'(upper_bound_q)
+      CHECK_W'(sum_q[delta_ctrl_q]), CHECK_W'(delta_q), CHECK_W'(upper_bound_q)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      auto_on_q <= 1'b1;
+      auto_on_q <= '1;
+    end else if (cfg.thresh_restart) begin
+      auto_on_q <= '1;
     end else if (end_q) begin
-      auto_on_q <= !below_window && below_upper;
+      auto_on_q[end_ctrl_q] <= !below_window && below_upper;
     end
   end
 
-  // Keep this period's average for the next comparison
+  // Keep this period's average for the controller's next comparison
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      closing_q     <= 1'b0;
-      closing_sum_q <= '0;
-      old_average_q <= '0;
+      closing_q      <= 1'b0;
+      closing_ctrl_q <= '0;
+      closing_sum_q  <= '0;
+      closing_log2_q <= PERIOD_LOG2_RESET;
+      old_average_q  <= '0;
     end else begin
-      closing_q <= end_q;
+      closing_q <= end_q && !cfg.thresh_restart;
       if (end_q) begin
-        closing_sum_q <= sum_next;
+        closing_ctrl_q <= end_ctrl_q;
+        closing_sum_q  <= sum_next;
+        closing_log2_q <= period_log2_end_q;
       end
-      if (closing_q) begin
-        old_average_q <= AVG_W'(closing_sum_q >> period_log2_end_q);
+      if (cfg.thresh_restart) begin
+        old_average_q <= '0;
+      end else if (closing_q) begin
+        old_average_q[closing_ctrl_q] <= AVG_W'(closing_sum_q >> closing_log2_q);
       end
     end
   end

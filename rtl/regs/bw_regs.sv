@@ -63,7 +63,6 @@ module bw_regs #(
   localparam logic [NUM_WAYS-1:0] WAYS_ALL = '1;
   localparam logic [MAX_WAYS-1:0] WAYS_IMPLEMENTED = MAX_WAYS'(WAYS_ALL);
   localparam int unsigned MAP_FIELDS = 32 / PART_W;
-  localparam logic [1:0] MODE_RESERVED = 2'd3;
   localparam logic [31:0] BUILD_VALUE = {
     1'b0,
     5'($clog2(HIST_ENTRIES)),
@@ -81,13 +80,7 @@ module bw_regs #(
 
   typedef enum logic [4:0] {
     TARGET_NONE,
-    TARGET_MODE,
-    TARGET_THRESH_INIT,
-    TARGET_LIMITS,
-    TARGET_BAND,
-    TARGET_PERIOD,
-    TARGET_TOLERANCE,
-    TARGET_IO_COST,
+    TARGET_COST,
     TARGET_STASH_ENABLE,
     TARGET_IRQ_STATUS,
     TARGET_IRQ_ENABLE,
@@ -106,21 +99,11 @@ module bw_regs #(
   } target_e;
 
   // Hold the stored registers
-  policy_mode_e mode_q;
-  count_t thresh_init_q;
-  count_t thresh_lo_q;
-  count_t thresh_hi_q;
-  count_t band_lo_q;
-  count_t band_hi_q;
-  logic [PERIOD_LOG2_W-1:0] period_log2_q;
-  count_t tolerance_q;
-  logic io_high_q;
   logic stash_en_q;
   logic [IRQ_BITS-1:0] irq_status_q;
   logic [IRQ_BITS-1:0] irq_enable_q;
   logic [MAX_PARTS-1:0][MAX_WAYS-1:0] way_mask_q;
   logic [NUM_REQUESTERS-1:0][PART_W-1:0] part_map_q;
-  logic thresh_load_q;
 
   // Register slice status and way readiness at the block edge
   slice_status_t [NUM_SLICES-1:0] status_q;
@@ -237,7 +220,11 @@ module bw_regs #(
       .stray_event            (stray_event)
   );
 
-  // Maintenance and way power register decode
+  // Cost learning, maintenance and way power register decode
+  logic [31:0] cost_read;
+  logic cost_refused;
+  logic [31:0] cost_write;
+  cfg_t cost_cfg;
   logic [31:0] maint_read;
   logic maint_refused;
   logic [31:0] maint_write;
@@ -349,56 +336,13 @@ module bw_regs #(
             read_value[8+s] = status_q[s].init_done;
           end
         end
-        REG_POLICY_MODE: begin
+        REG_POLICY_MODE, REG_THRESH_INIT, REG_THRESH_LIMITS, REG_BAND, REG_PERIOD, REG_TOLERANCE,
+        REG_IO_COST, REG_THRESH_SCOPE, REG_THRESH_SELECT: begin
           writable = 1'b1;
-          target = TARGET_MODE;
-          read_value = 32'(mode_q);
-          merged = merge(read_value, pwdata, byte_mask);
-          refused = merged[1:0] == MODE_RESERVED;
-          write_value = 32'(merged[1:0]);
-        end
-        REG_THRESH_INIT: begin
-          writable = 1'b1;
-          target = TARGET_THRESH_INIT;
-          read_value = 32'(thresh_init_q);
-          write_value = merge(read_value, pwdata, byte_mask);
-        end
-        REG_THRESH_LIMITS: begin
-          writable = 1'b1;
-          target = TARGET_LIMITS;
-          read_value = {thresh_hi_q, thresh_lo_q};
-          merged = merge(read_value, pwdata, byte_mask);
-          refused = merged[15:0] > merged[31:16];
-          write_value = merged;
-        end
-        REG_BAND: begin
-          writable = 1'b1;
-          target = TARGET_BAND;
-          read_value = {band_hi_q, band_lo_q};
-          merged = merge(read_value, pwdata, byte_mask);
-          refused = merged[15:0] > merged[31:16];
-          write_value = merged;
-        end
-        REG_PERIOD: begin
-          writable = 1'b1;
-          target = TARGET_PERIOD;
-          read_value = 32'(period_log2_q);
-          merged = merge(read_value, pwdata, byte_mask);
-          refused = merged[PERIOD_LOG2_W-1:0] < PERIOD_LOG2_W'(PERIOD_LOG2_MIN) ||
-              merged[PERIOD_LOG2_W-1:0] > PERIOD_LOG2_W'(PERIOD_LOG2_MAX);
-          write_value = merged;
-        end
-        REG_TOLERANCE: begin
-          writable = 1'b1;
-          target = TARGET_TOLERANCE;
-          read_value = 32'(tolerance_q);
-          write_value = merge(read_value, pwdata, byte_mask);
-        end
-        REG_IO_COST: begin
-          writable = 1'b1;
-          target = TARGET_IO_COST;
-          read_value = 32'(io_high_q);
-          write_value = merge(read_value, pwdata, byte_mask);
+          target = TARGET_COST;
+          read_value = cost_read;
+          refused = cost_refused;
+          write_value = cost_write;
         end
         REG_STASH_ENABLE: begin
           writable = 1'b1;
@@ -524,6 +468,24 @@ module bw_regs #(
   assign pready = ready_q && rst_n;
   assign pslverr = error_q;
 
+  // Attach cost learning registers
+  bw_regs_cost #(
+      .NUM_PARTS(NUM_PARTS)
+  ) u_cost (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read_index (index),
+      .wdata      (pwdata),
+      .byte_mask  (byte_mask),
+      .read_value (cost_read),
+      .refused    (cost_refused),
+      .write_value(cost_write),
+      .write      (write_done && target_q == TARGET_COST),
+      .write_index(index_q),
+      .write_data (write_value_q),
+      .cfg        (cost_cfg)
+  );
+
   // Attach maintenance registers
   bw_regs_maint #(
       .NUM_PARTS(NUM_PARTS)
@@ -589,29 +551,11 @@ module bw_regs #(
   // Apply accepted writes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mode_q <= MODE_AUTO;
-      thresh_init_q <= THRESH_RESET;
-      thresh_lo_q <= THRESH_LO_RESET;
-      thresh_hi_q <= THRESH_HI_RESET;
-      band_lo_q <= BAND_LO_RESET;
-      band_hi_q <= BAND_HI_RESET;
-      period_log2_q <= PERIOD_LOG2_RESET;
-      tolerance_q <= TOLERANCE_RESET;
-      io_high_q <= 1'b0;
       stash_en_q <= 1'b1;
       irq_enable_q <= '0;
-      thresh_load_q <= 1'b0;
     end else begin
-      thresh_load_q <= write_done && target_q == TARGET_THRESH_INIT;
       if (write_done) begin
         case (target_q)
-          TARGET_MODE: mode_q <= policy_mode_e'(write_value_q[1:0]);
-          TARGET_THRESH_INIT: thresh_init_q <= write_value_q[15:0];
-          TARGET_LIMITS: {thresh_hi_q, thresh_lo_q} <= write_value_q;
-          TARGET_BAND: {band_hi_q, band_lo_q} <= write_value_q;
-          TARGET_PERIOD: period_log2_q <= write_value_q[PERIOD_LOG2_W-1:0];
-          TARGET_TOLERANCE: tolerance_q <= write_value_q[15:0];
-          TARGET_IO_COST: io_high_q <= write_value_q[0];
           TARGET_STASH_ENABLE: stash_en_q <= write_value_q[0];
           TARGET_IRQ_ENABLE: irq_enable_q <= write_value_q[IRQ_BITS-1:0];
           default: ;
@@ -672,17 +616,7 @@ module bw_regs #(
   // Drive the configuration from the stored registers. Each reader registers it at its own edge,
   // so a write reaches every reader in the second cycle after the access phase.
   always_comb begin
-    cfg = '0;
-    cfg.mode = mode_q;
-    cfg.thresh_load = thresh_load_q;
-    cfg.thresh_init = thresh_init_q;
-    cfg.thresh_lo = thresh_lo_q;
-    cfg.thresh_hi = thresh_hi_q;
-    cfg.band_lo = band_lo_q;
-    cfg.band_hi = band_hi_q;
-    cfg.period_log2 = period_log2_q;
-    cfg.tolerance = tolerance_q;
-    cfg.io_high = io_high_q;
+    cfg = cost_cfg;
     cfg.stash_en = stash_en_q;
     cfg.way_mask = way_mask_q;
     cfg.part_map = part_map_q;

@@ -289,6 +289,7 @@ module bw_slice
   );
 
   bw_cost #(
+      .NUM_PARTS   (NUM_PARTS),
       .HIST_ENTRIES(HIST_ENTRIES)
   ) u_cost (
       .clk           (clk),

@@ -23,7 +23,8 @@ def sources():
     rtl = ROOT / "rtl"
     files = [rtl / "pkg" / "bw_pkg.sv", rtl / "common" / "bw_fifo.sv"]
     files += [rtl / "regs" / f"{name}.sv" for name in ("bw_regs_counters", "bw_regs_errlog", "bw_regs_maint",
-                                                       "bw_regs_ways", "bw_regs")]
+                                                       "bw_regs_ways", "bw_regs_cost",
+                                                       "bw_regs")]
     files += [rtl / "maint" / "bw_maint.sv"]
     checkers = ROOT / "dv" / "checkers"
     files += [checkers / f"{name}.sv" for name in ("bw_fifo_chk", "bw_regs_chk", "bw_maint_chk")]
