@@ -17,7 +17,7 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # Units: top module, parameters and modules kept as black boxes. The flat top (llc) reached 19.2 GB
 # on 6 threads, so do not start it beside another large run.
-SYNTH_UNITS := llc top_shell slice slice_256k ingress resp rsp_xbar regs maint
+SYNTH_UNITS := llc top_shell slice slice_256k ingress resp rsp_xbar regs maint cost
 SYNTH_TOP_llc := bw_llc
 SYNTH_PARAMS_llc := $(BUILD_default)
 SYNTH_TOP_top_shell := bw_llc
@@ -44,6 +44,8 @@ SYNTH_TOP_regs := bw_regs
 SYNTH_PARAMS_regs := $(BUILD_default)
 SYNTH_TOP_maint := bw_maint
 SYNTH_PARAMS_maint := -GNUM_SLICES=8 -GNUM_WAYS=16 -GNUM_SETS=2048
+SYNTH_TOP_cost := bw_cost
+SYNTH_PARAMS_cost := -GNUM_PARTS=16 -GHIST_ENTRIES=16384
 
 # Small full build for the netlist simulations, not part of make synth
 SYNTH_EXTRA_UNITS := llc_min
