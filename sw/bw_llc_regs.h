@@ -81,6 +81,7 @@
 #define BW_LLC_IRQ_TAG_UNCORR               0x00000008u
 #define BW_LLC_IRQ_STRAY                    0x00000010u
 #define BW_LLC_IRQ_WAY_DONE                 0x00000020u
+#define BW_LLC_IRQ_WAY_FAULT                0x00000040u
 #define BW_LLC_IRQ_STATUS_RESET             0x00000000u
 #define BW_LLC_IRQ_ENABLE_RESET             0x00000000u
 
@@ -245,6 +246,10 @@
 #define BW_LLC_WAY_WAKE                     0x0190u
 #define BW_LLC_WAY_WAKE_MASK                0x0000FFFFu
 #define BW_LLC_WAY_WAKE_RESET               0x00000040u
+
+#define BW_LLC_WAY_FAULT                    0x0194u
+#define BW_LLC_WAY_FAULT_MASK               0x0000FFFFu
+#define BW_LLC_WAY_FAULT_RESET              0x00000000u
 
 /* Per-partition counters; read LO before HI */
 #define BW_LLC_PART_CNT_BASE                0x1000u

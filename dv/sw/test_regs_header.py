@@ -165,6 +165,7 @@ DESCRIBED_FIELDS = [
     ("WAY_POWER", "WAY_POWER_REQ", 15, 0, "Bits 15:0 ``way_power_req``"),
     ("WAY_POWER", "WAY_POWER_GOOD", 31, 16, "bits 31:16 synchronized power-good"),
     ("WAY_WAKE", "WAY_WAKE", 15, 0, "Bits 15:0, settle time"),
+    ("WAY_FAULT", "WAY_FAULT", 15, 0, "Bits ``NUM_WAYS``-1:0, one per way"),
 ]
 
 
@@ -213,7 +214,8 @@ def test_build_fields():
 
 IRQ_NAMES = {"write-back": "WB_ERR", "uncorrectable data error": "ECC_UNCORR",
              "maintenance operation is done": "MAINT_DONE", "uncorrectable tag error": "TAG_UNCORR",
-             "unexpected memory response": "STRAY", "way power transition has completed": "WAY_DONE"}
+             "unexpected memory response": "STRAY", "way power transition has completed": "WAY_DONE",
+             "supply fault": "WAY_FAULT"}
 
 
 def test_irq_bits():

@@ -401,6 +401,7 @@ package bw_pkg;
   localparam logic [15:0] REG_WAY_STATE = 16'h0188;
   localparam logic [15:0] REG_WAY_POWER = 16'h018C;
   localparam logic [15:0] REG_WAY_WAKE = 16'h0190;
+  localparam logic [15:0] REG_WAY_FAULT = 16'h0194;
   localparam logic [15:0] REG_PART_CNT_BASE = 16'h1000;
   localparam int unsigned PART_CNT_STRIDE = 32;
   localparam logic [15:0] REG_STASH_CNT_BASE = 16'h1200;

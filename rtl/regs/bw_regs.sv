@@ -48,18 +48,20 @@ module bw_regs #(
     input bw_pkg::way_power_e [bw_pkg::MAX_WAYS-1:0] way_state,
     input logic [bw_pkg::MAX_WAYS-1:0] way_power_good,
     input logic [bw_pkg::MAX_WAYS-1:0] way_power_req,
+    input logic [bw_pkg::MAX_WAYS-1:0] way_fault,
     input logic ways_ready
 );
 
   import bw_pkg::*;
 
-  localparam int unsigned IRQ_BITS = 6;
+  localparam int unsigned IRQ_BITS = 7;
   localparam int unsigned IRQ_WB_ERR = 0;
   localparam int unsigned IRQ_ECC_UNCORR = 1;
   localparam int unsigned IRQ_MAINT_DONE = 2;
   localparam int unsigned IRQ_TAG_UNCORR = 3;
   localparam int unsigned IRQ_STRAY = 4;
   localparam int unsigned IRQ_WAY_DONE = 5;
+  localparam int unsigned IRQ_WAY_FAULT = 6;
   localparam logic [NUM_WAYS-1:0] WAYS_ALL = '1;
   localparam logic [MAX_WAYS-1:0] WAYS_IMPLEMENTED = MAX_WAYS'(WAYS_ALL);
   localparam int unsigned MAP_FIELDS = 32 / PART_W;
@@ -444,7 +446,7 @@ module bw_regs #(
           refused = maint_refused;
           write_value = maint_write;
         end
-        REG_WAY_ENABLE, REG_WAY_STATUS, REG_WAY_WAKE: begin
+        REG_WAY_ENABLE, REG_WAY_STATUS, REG_WAY_WAKE, REG_WAY_FAULT: begin
           writable = 1'b1;
           target = TARGET_WAYS;
           read_value = ways_read;
@@ -554,6 +556,7 @@ module bw_regs #(
 
   // Attach way power registers
   logic way_complete;
+  logic way_fault_event;
 
   bw_regs_ways #(
       .NUM_WAYS (NUM_WAYS),
@@ -583,7 +586,9 @@ module bw_regs #(
       .state      (way_state),
       .power_good (way_power_good),
       .power_req  (way_power_req),
-      .complete   (way_complete)
+      .fault      (way_fault),
+      .complete   (way_complete),
+      .fault_event(way_fault_event)
   );
 
   // Apply accepted writes
@@ -656,6 +661,7 @@ module bw_regs #(
     irq_set[IRQ_TAG_UNCORR] = tag_event;
     irq_set[IRQ_STRAY] = stray_event;
     irq_set[IRQ_WAY_DONE] = way_complete;
+    irq_set[IRQ_WAY_FAULT] = way_fault_event;
     irq_clear = write_done && target_q == TARGET_IRQ_STATUS ? write_value_q[IRQ_BITS-1:0] : '0;
   end
 

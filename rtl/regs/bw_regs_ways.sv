@@ -9,7 +9,7 @@ module bw_regs_ways
     input logic clk,
     input logic rst_n,
 
-    // Setup-phase decode of offsets 0x180 to 0x190
+    // Setup-phase decode of offsets 0x180 to 0x194
     input logic [2:0] read_index,
     input logic [31:0] wdata,
     input logic [31:0] byte_mask,
@@ -38,7 +38,9 @@ module bw_regs_ways
     input way_power_e [MAX_WAYS-1:0] state,
     input logic [MAX_WAYS-1:0] power_good,
     input logic [MAX_WAYS-1:0] power_req,
-    output logic complete
+    input logic [MAX_WAYS-1:0] fault,
+    output logic complete,
+    output logic fault_event
 );
 
   localparam logic [2:0] ENABLE = 3'(REG_WAY_ENABLE[4:2]);
@@ -46,6 +48,7 @@ module bw_regs_ways
   localparam logic [2:0] STATE = 3'(REG_WAY_STATE[4:2]);
   localparam logic [2:0] POWER = 3'(REG_WAY_POWER[4:2]);
   localparam logic [2:0] WAKE = 3'(REG_WAY_WAKE[4:2]);
+  localparam logic [2:0] FAULT = 3'(REG_WAY_FAULT[4:2]);
   localparam logic [NUM_WAYS-1:0] WAYS_ALL = '1;
   localparam logic [MAX_WAYS-1:0] WAYS_IMPLEMENTED = MAX_WAYS'(WAYS_ALL);
 
@@ -54,6 +57,7 @@ module bw_regs_ways
   logic [WAKE_W-1:0] wake_q;
   logic busy_q;
   logic done_q;
+  logic [MAX_WAYS-1:0] fault_q;
 
   // Check a new way set against every partition
   logic [31:0] enable_merged;
@@ -96,6 +100,10 @@ module bw_regs_ways
       WAKE: begin
         read_value  = 32'(wake_q);
         write_value = 32'(wake_merged[WAKE_W-1:0]);
+      end
+      FAULT: begin
+        read_value  = 32'(fault_q);
+        write_value = wdata & byte_mask;
       end
       default: ;
     endcase
@@ -140,6 +148,22 @@ module bw_regs_ways
       done_q <= 1'b0;
     end else begin
       done_q <= (done_q && !done_clear) || complete;
+    end
+  end
+
+  // Keep each fault bit until a write of 1 clears it, and let a fault win over its clear
+  logic [MAX_WAYS-1:0] fault_set;
+  logic [MAX_WAYS-1:0] fault_clear;
+
+  assign fault_set = fault & WAYS_IMPLEMENTED;
+  assign fault_clear = write && write_index == FAULT ? write_data[MAX_WAYS-1:0] : '0;
+  assign fault_event = fault_set != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault_q <= '0;
+    end else begin
+      fault_q <= (fault_q & ~fault_clear) | fault_set;
     end
   end
 

@@ -212,6 +212,7 @@ module bw_llc
   way_power_e [MAX_WAYS-1:0] way_state;
   logic [MAX_WAYS-1:0] way_power_good;
   logic [MAX_WAYS-1:0] way_request;
+  logic [MAX_WAYS-1:0] way_fault;
   logic ways_ready;
 
   bw_regs #(
@@ -258,6 +259,7 @@ module bw_llc
       .way_state(way_state),
       .way_power_good(way_power_good),
       .way_power_req(way_request),
+      .way_fault(way_fault),
       .ways_ready(ways_ready)
   );
 
@@ -318,6 +320,7 @@ module bw_llc
       .state        (way_state),
       .power_good   (way_power_good),
       .power_req    (way_request),
+      .fault        (way_fault),
       .ready        (ways_ready),
       .way_power_req(way_power_req),
       .way_power_ack(way_power_ack),

@@ -17,6 +17,7 @@ module bw_way_power
     output way_power_e [MAX_WAYS-1:0] state,
     output logic [MAX_WAYS-1:0] power_good,
     output logic [MAX_WAYS-1:0] power_req,
+    output logic [MAX_WAYS-1:0] fault,
     output logic ready,
 
     // Power pins
@@ -49,6 +50,15 @@ module bw_way_power
       .q  (good)
   );
 
+  // Keep the previous synchronized power-good to see its edges
+  // No reset is needed, because every way is waking with its RAMs shut down during and after reset,
+  // where no edge is a fault.
+  logic [NUM_WAYS-1:0] good_q;
+
+  always_ff @(posedge clk) begin
+    good_q <= good;
+  end
+
   // Split the write into leaving and joining ways
   logic [MAX_WAYS-1:0] on_ways;
   logic [NUM_WAYS-1:0] off_ways;
@@ -73,6 +83,8 @@ module bw_way_power
       logic [WAKE_W-1:0] settle_q;
       logic [WAKE_W-1:0] settle_next;
       logic request_q;
+      logic fault_q;
+      logic fault_now;
 
       always_comb begin
         next = state_q;
@@ -131,10 +143,22 @@ module bw_way_power
         end
       end
 
+      // Flag a fall of power-good while the RAMs run, or a rise while the way is off
+      assign fault_now = (good_q[w] && !good[w] && !shut_q) || (!good_q[w] && good[w] && state_q == WAY_OFF);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          fault_q <= 1'b0;
+        end else begin
+          fault_q <= fault_now;
+        end
+      end
+
       assign state[w] = state_q;
       assign state_next[w] = next;
       assign shutdown_next[w] = shut_next;
       assign req_q[w] = request_q;
+      assign fault[w] = fault_q;
       assign on_ways[w] = state_q == WAY_ON;
       assign off_ways[w] = state_q == WAY_OFF;
       assign moving[w] = state_q == WAY_DRAINING || state_q == WAY_WAKING;
@@ -144,6 +168,7 @@ module bw_way_power
       assign state_next[w] = WAY_OFF;
       assign shutdown_next[w] = 1'b0;
       assign req_q[w] = 1'b0;
+      assign fault[w] = 1'b0;
       assign on_ways[w] = 1'b0;
       assign moving[w] = 1'b0;
       assign power_good[w] = 1'b0;

@@ -20,6 +20,7 @@ IRQ_STATUS = 0x030
 IRQ_ENABLE = 0x034
 IRQ_MAINT_DONE = 0x4
 IRQ_WAY_DONE = 0x20
+IRQ_WAY_FAULT = 0x40
 INIT_STATUS = 0x008
 WAY_MASK_BASE = 0x040
 WAY_ENABLE = 0x180
@@ -27,6 +28,7 @@ WAY_STATUS = 0x184
 WAY_STATE = 0x188
 WAY_POWER = 0x18C
 WAY_WAKE = 0x190
+WAY_FAULT = 0x194
 MAX_WAYS = 16
 OPS = {"clean": 1, "inv": 2, "clean_inv": 3}
 SCOPE_RANGE, SCOPE_PART, SCOPE_ALL = 0, 1, 2
@@ -278,6 +280,7 @@ class MaintEnv:
         self.in_reset = True
         self.apb_queue = []
         self.history = []
+        self.fault_pulses = {}  # cycle: ways of the controller's fault pulse
         self.errors = []
 
     async def start(self):
@@ -286,7 +289,7 @@ class MaintEnv:
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "maint_ready", "maint_done",
                      "maint_again", "maint_done_line", "maint_wb_busy", "init_done", "stash_evt",
                      "stash_part", "ways_ready", "way_done", "way_state", "way_power_good", "way_power_req",
-                     "drain_start", "drain_ways"):
+                     "way_fault", "drain_start", "drain_ways"):
             getattr(self.dut, name).value = 0
         self.dut.pstrb.value = 0xF
         self.dut.rst_n.value = 0
@@ -356,6 +359,7 @@ class MaintEnv:
                                  "valid": valid, "take": valid & ready, "active": active,
                                  "maint_done_before": int(self.dut.maint_done_last.value)})
             self._apb_step()
+            self.dut.way_fault.value = self.fault_pulses.pop(cycle, 0)
             if not self.in_reset:
                 self.controller.after_apb(cycle)
 
@@ -375,6 +379,10 @@ class MaintEnv:
             dut.pwdata.value = request["data"]
             dut.pstrb.value = request["strb"]
             request["phase"] = "setup"
+            request["setup"] = self.cycle
+            if "pulse" in request:
+                offset, ways = request["pulse"]
+                self.fault_pulses[self.cycle + offset] = ways
         elif request["phase"] == "setup":
             dut.penable.value = 1
             request["pslverr"] = int(dut.pslverr.value)

@@ -41,6 +41,7 @@ module tb_maint
     input logic [2*MAX_WAYS-1:0] way_state,
     input logic [MAX_WAYS-1:0] way_power_good,
     input logic [MAX_WAYS-1:0] way_power_req,
+    input logic [MAX_WAYS-1:0] way_fault,
     input logic drain_start,
     input logic [MAX_WAYS-1:0] drain_ways,
     output logic way_start_last,
@@ -138,6 +139,7 @@ module tb_maint
       .way_state(states),
       .way_power_good(way_power_good),
       .way_power_req(way_power_req),
+      .way_fault(way_fault),
       .ways_ready(ways_ready)
   );
 

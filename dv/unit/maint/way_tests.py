@@ -9,12 +9,14 @@ from maint_env import (
     IRQ_MAINT_DONE,
     IRQ_STATUS,
     IRQ_WAY_DONE,
+    IRQ_WAY_FAULT,
     MAINT_CMD,
     MAINT_STATUS,
     MAX_WAYS,
     OPS,
     SCOPE_ALL,
     WAY_ENABLE,
+    WAY_FAULT,
     WAY_MASK_BASE,
     WAY_POWER,
     WAY_STATE,
@@ -371,7 +373,7 @@ async def registers_read_back(dut):
     # Read-only and unmapped offsets
     await check_refused(env, WAY_STATE, 0, "WAY_STATE is read-only")
     await check_refused(env, WAY_POWER, 0, "WAY_POWER is read-only")
-    for addr in (0x194, 0x198, 0x19C, 0x181):
+    for addr in (0x198, 0x19C, 0x181, 0x195):
         assert (await env.wait_request(env.submit(False, addr)))["pslverr"], f"read of {addr:#x} accepted"
         assert await env.write(addr, 0), f"write of {addr:#x} accepted"
 
@@ -419,4 +421,85 @@ async def registers_read_back(dut):
         leaving = some_ways(env, 1)
         await start_transition(env, full & ~leaving)
         check_drain(env, await wait_transition(env), leaving)
+    env.check()
+
+
+async def transfers(env, *requests):
+    """Run transfers back to back, each given as (write, addr, data, strb, pulse), and return them."""
+    queued = []
+    for write, addr, data, strb, pulse in requests:
+        request = env.submit(write, addr, data, strb)
+        if pulse is not None:
+            request["pulse"] = pulse
+        queued.append(request)
+    for request in queued:
+        await env.wait_request(request)
+    setups = [request["setup"] for request in queued]
+    assert setups == list(range(setups[0], setups[0] + 2 * len(setups), 2)), f"transfers not back to back: {setups}"
+    return queued
+
+
+@cocotb.test()
+async def fault_register(dut):
+    env = MaintEnv(dut, seed=27)
+    await env.start()
+    full = implemented(env)
+    way = env.rng.randrange(env.ways)
+    bit = 1 << way
+
+    # Reset value, and a pulse above the build that sets nothing
+    assert await env.read(WAY_FAULT) == 0 and await env.read(IRQ_STATUS) == 0
+    if env.ways < MAX_WAYS:
+        _, second = await transfers(env, (False, WAY_FAULT, 0, 0xF, (0, 0xFFFF & ~full)),
+                                    (False, WAY_FAULT, 0, 0xF, None))
+        assert second["rdata"] == 0 and not await env.read(IRQ_STATUS), "fault pulse above the build was kept"
+
+    # A pulse in cycle n shows in both registers from cycle n + 1
+    first, second = await transfers(env, (False, WAY_FAULT, 0, 0xF, (0, bit)), (False, IRQ_STATUS, 0, 0xF, None))
+    assert first["rdata"] == 0, f"WAY_FAULT set in the cycle of the pulse, cycle {first['setup']}"
+    assert second["rdata"] == IRQ_WAY_FAULT, f"IRQ_STATUS {second['rdata']:#x} two cycles after the pulse"
+    assert not await env.write(IRQ_STATUS, IRQ_WAY_FAULT)
+    assert not await env.write(WAY_FAULT, bit)
+    first, second = await transfers(env, (False, IRQ_STATUS, 0, 0xF, (1, bit)), (False, WAY_FAULT, 0, 0xF, None))
+    assert first["rdata"] == 0 and second["rdata"] == bit, \
+        f"WAY_FAULT {second['rdata']:#x} in the cycle after the pulse of cycle {first['setup'] + 1}"
+    env.log.info("way %d: WAY_FAULT and IRQ_STATUS bit 6 set in the cycle after the pulse", way)
+
+    # Sticky until a write of 1, which acts in the cycle after its access phase
+    await env.cycles(20)
+    assert await env.read(WAY_FAULT) == bit
+    assert not await env.write(WAY_FAULT, ~bit & 0xFFFF_FFFF), "write of 0 to the bit refused"
+    assert await env.read(WAY_FAULT) == bit, "a write of 0 cleared the bit"
+    write, read = await transfers(env, (True, WAY_FAULT, bit, 0xF, None), (False, WAY_FAULT, 0, 0xF, None))
+    assert not write["pslverr"] and read["rdata"] == 0, "clear not seen in the cycle after the access phase"
+    assert await env.read(IRQ_STATUS) == IRQ_WAY_FAULT, "clearing WAY_FAULT cleared IRQ_STATUS"
+    assert not await env.write(IRQ_STATUS, IRQ_WAY_FAULT)
+
+    # A pulse in the access phase of its clear keeps the bit, one in the setup phase or after does not
+    for offset, kept in ((1, True), (0, False), (2, False)):
+        await transfers(env, (False, WAY_FAULT, 0, 0xF, (0, bit)))
+        write, read, again = await transfers(env, (True, WAY_FAULT, bit, 0xF, (offset, bit)),
+                                             (False, WAY_FAULT, 0, 0xF, None), (False, WAY_FAULT, 0, 0xF, None))
+        assert read["rdata"] == (bit if kept else 0), f"pulse at offset {offset} of the clear: {read['rdata']:#x}"
+        assert again["rdata"] == (0 if offset == 0 else bit), f"pulse at offset {offset}, later read {again['rdata']:#x}"
+        assert not await env.write(WAY_FAULT, bit)
+
+    # Every way at once, cleared a byte lane at a time, and the interrupt when enabled
+    await transfers(env, (False, WAY_FAULT, 0, 0xF, (0, 0xFFFF)))
+    await env.cycles(2)
+    assert await env.read(WAY_FAULT) == full
+    assert not int(dut.irq.value), "irq high with IRQ_ENABLE clear"
+    assert not await env.write(IRQ_ENABLE, IRQ_WAY_FAULT)
+    await env.cycles(1)
+    assert int(dut.irq.value), "irq low with IRQ_STATUS bit 6 and its enable set"
+    assert not await env.write(WAY_FAULT, 0xFFFF, strb=0x1)
+    assert await env.read(WAY_FAULT) == full & ~0xFF
+    assert not await env.write(WAY_FAULT, 0xFFFF_FFFF)
+    assert await env.read(WAY_FAULT) == 0 and int(dut.irq.value), "clearing WAY_FAULT lowered irq"
+
+    # Reset clears both
+    await transfers(env, (False, WAY_FAULT, 0, 0xF, (0, bit)))
+    await env.cycles(2)
+    await env.reset()
+    assert await env.read(WAY_FAULT) == 0 and await env.read(IRQ_STATUS) == 0 and await env.read(IRQ_ENABLE) == 0
     env.check()
