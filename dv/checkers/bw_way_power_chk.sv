@@ -14,6 +14,7 @@ module bw_way_power_chk
     input way_power_e [MAX_WAYS-1:0] state,
     input logic [MAX_WAYS-1:0] power_good,
     input logic [MAX_WAYS-1:0] power_req,
+    input logic [MAX_WAYS-1:0] fault,
     input logic ready,
     input logic drain_start,
     input logic [MAX_WAYS-1:0] drain_ways,
@@ -150,7 +151,39 @@ module bw_way_power_chk
   // Keep the ways above the build off and quiet
   a_absent_ways_off :
   assert property (@(posedge clk) disable iff (checks_off)
-      (off | BUILT_WAYS) == '1 && ((power_req | power_good | lookup | eligible | shutdown) & ~BUILT_WAYS) == '0);
+      (off | BUILT_WAYS) == '1 &&
+      ((power_req | power_good | lookup | eligible | shutdown | fault) & ~BUILT_WAYS) == '0);
+
+  // Name the supply faults of each cycle by the way states
+  logic [MAX_WAYS-1:0] good_q;
+  logic [MAX_WAYS-1:0] fell;
+  logic [MAX_WAYS-1:0] rose;
+  logic [MAX_WAYS-1:0] fault_fall_on;
+  logic [MAX_WAYS-1:0] fault_fall_draining;
+  logic [MAX_WAYS-1:0] fault_fall_waking;
+  logic [MAX_WAYS-1:0] fault_rise_off;
+  logic [MAX_WAYS-1:0] fault_expected;
+
+  always_ff @(posedge clk) begin
+    good_q <= power_good;
+  end
+
+  assign fell = good_q & ~power_good;
+  assign rose = ~good_q & power_good;
+  assign fault_fall_on = fell & on;
+  assign fault_fall_draining = fell & draining & ~shutdown;
+  assign fault_fall_waking = fell & waking & ~shutdown;
+  assign fault_rise_off = rose & off;
+  assign fault_expected = fault_fall_on | fault_fall_draining | fault_fall_waking | fault_rise_off;
+
+  // Pulse a fault in the cycle after its edge, and only then
+  a_fault_only_when_named :
+  assert property (@(posedge clk) disable iff (checks_off)
+      $past(rst_n) |-> (fault & ~$past(fault_expected)) == '0);
+
+  a_fault_when_named :
+  assert property (@(posedge clk) disable iff (checks_off)
+      $past(rst_n) && $past(running_q) |-> (~fault & $past(fault_expected)) == '0);
 
   // Start a drain for the leaving ways only
   a_drain_start_after_write :
@@ -254,6 +287,19 @@ module bw_way_power_chk
   c_way_late_power_good :
   cover property (@(posedge clk) disable iff (checks_off) late_power_good);
 
+  // Cover each kind of supply fault
+  c_fault_fall_on :
+  cover property (@(posedge clk) disable iff (checks_off) fault_fall_on != '0);
+
+  c_fault_fall_draining :
+  cover property (@(posedge clk) disable iff (checks_off) fault_fall_draining != '0);
+
+  c_fault_fall_waking :
+  cover property (@(posedge clk) disable iff (checks_off) fault_fall_waking != '0);
+
+  c_fault_rise_off :
+  cover property (@(posedge clk) disable iff (checks_off) fault_rise_off != '0);
+
 endmodule
 
 bind bw_way_power bw_way_power_chk #(
@@ -268,6 +314,7 @@ bind bw_way_power bw_way_power_chk #(
     .state      (state),
     .power_good (power_good),
     .power_req  (power_req),
+    .fault      (fault),
     .ready      (ready),
     .drain_start(drain_start),
     .drain_ways (drain_ways),

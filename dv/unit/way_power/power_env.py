@@ -69,13 +69,32 @@ class SpecModel:
         self.last_write = None
         self.leaving = 0
         self.states = [WAY_WAKING] * ways
+        self.rows = {}
+        self.resets = set()
 
     def power_good(self, n):
         """Synchronized power-good in cycle n: the pins sampled at the edge that starts cycle n - 1."""
         return self.acks.get(n - 2, self.initial_ack)
 
+    def faults(self, c):
+        """Ways with a supply fault in cycle c: a fall while the RAMs run, or a rise while off."""
+        if c not in self.rows:
+            return 0
+        now = self.power_good(c)
+        before = self.power_good(c - 1)
+        found = 0
+        for w, (state, _, _, shutdown, _) in enumerate(self.rows[c]):
+            fell = before >> w & 1 and not now >> w & 1
+            rose = now >> w & 1 and not before >> w & 1
+            running = state == WAY_ON or (state in (WAY_DRAINING, WAY_WAKING) and not shutdown)
+            if (fell and running) or (rose and state == WAY_OFF):
+                found |= 1 << w
+        return found
+
     def expect(self, n):
         rows = [plan.expect(n) for plan in self.plans]
+        self.rows[n] = rows
+        self.rows.pop(n - 4, None)
         self.states = [row[0] for row in rows]
         settled = all(state in (WAY_ON, WAY_OFF) for state in self.states)
         done = 0
@@ -98,6 +117,7 @@ class SpecModel:
             "ready": int(self.ready_from is not None and n >= self.ready_from),
             "drain_start": int(self.last_write == n - 1 and self.leaving != 0),
             "drain_ways": self.leaving,
+            "fault": 0 if n - 1 in self.resets else self.faults(n - 1),
         }
         return expected
 
@@ -105,6 +125,7 @@ class SpecModel:
         """Take the inputs of cycle n, which act from cycle n + 1."""
         self.acks[n] = ack
         if not rst_n:
+            self.resets.add(n)
             self.plans = [WayPlan("reset", n) for _ in range(self.ways)]
             self.release = n + 1
             self.open_write = None
@@ -249,6 +270,7 @@ class PowerEnv:
             "ready": int(dut.ready.value),
             "drain_start": int(dut.drain_start.value),
             "drain_ways": int(dut.drain_ways.value),
+            "fault": int(dut.fault.value),
         }
 
     def compare(self, n, seen, expected):

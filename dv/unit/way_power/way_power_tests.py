@@ -397,3 +397,281 @@ async def random_transitions(dut):
         await env.cycles(env.rng.randrange(1, 4))
     env.check()
     env.log.info("%d transitions completed and %d abandoned by a reset, %d cycles", completed, abandoned, env.cycle)
+
+
+async def until(env, cycle):
+    while env.cycle < cycle:
+        await env.next_cycle()
+
+
+async def edge(env, way, c, high):
+    """Make the synchronized power-good of the way rise (or fall) exactly in cycle c."""
+    await until(env, c - 3)
+    assert env.cycle == c - 3, f"way {way}: too late for an edge in cycle {c}"
+    env.supply.hold |= 1 << way
+    env.supply.set(way, int(high))
+    await env.next_cycle()
+    assert env.model.power_good(c) >> way & 1 == int(high) and env.model.power_good(c - 1) >> way & 1 != int(high), \
+        f"way {way}: power-good already {'high' if high else 'low'} before cycle {c}"
+
+
+def pulses(env, way, first, last):
+    return [n for n in range(first, last + 1) if env.history[n]["fault"] >> way & 1]
+
+
+def release(env, way, high):
+    """Hand the way back to the supply stand-in with its pin at the given level."""
+    env.supply.hold &= ~(1 << way)
+    env.supply.pending.pop(way, None)
+    env.supply.set(way, int(high))
+
+
+async def fault_check(env, way, first, expected, label):
+    """The way's fault pulses from cycle first to the last expected one and ten cycles on."""
+    last = max(expected + [first]) + 10
+    await until(env, last)
+    seen = pulses(env, way, first, last)
+    assert seen == expected, f"{label}: fault pulses of way {way} in cycles {seen}, expected {expected}"
+    env.log.info("%s: way %d, fault pulses %s", label, way, seen)
+
+
+async def leave_with_drain_at(env, way, delay):
+    """Write the way out with the engine held, and return t and the cycle X set for its drain's done."""
+    env.engine_hold = True
+    t = await env.write(env.on_ways() & ~(1 << way))
+    x = t + delay
+    env.drain_at = x
+    return t, x
+
+
+@cocotb.test()
+async def fault_fall_while_on(dut):
+    env = PowerEnv(dut, seed=11)
+    await env.start()
+    await env.wait_ready()
+
+    # Fall of one way, then two ways in one cycle, each flagged at c + 1
+    first, second, third = env.rng.sample(range(env.ways), 3)
+    c = env.cycle + 6
+    await edge(env, first, c, 0)
+    await fault_check(env, first, c - 2, [c + 1], "fall while on")
+    for n in range(c, c + 10):
+        assert env.way_state(n, first) == WAY_ON and env.history[n]["lookup"] >> first & 1, \
+            f"way {first} left on or lookup after its fault, cycle {n}"
+    c = env.cycle + 5
+    await until(env, c - 3)
+    env.supply.hold |= 1 << second | 1 << third
+    env.supply.set(second, 0)
+    env.supply.set(third, 0)
+    await fault_check(env, second, c - 2, [c + 1], "fall of two ways")
+    await fault_check(env, third, c - 2, [c + 1], "fall of two ways")
+
+    # A rise while on is not a fault
+    c = env.cycle + 4
+    await edge(env, first, c, 1)
+    await fault_check(env, first, c - 2, [], "rise while on")
+    for way in (first, second, third):
+        release(env, way, 1)
+    await env.cycles(5)
+    env.check()
+
+
+@cocotb.test()
+async def fault_fall_while_draining(dut):
+    env = PowerEnv(dut, seed=12)
+    await env.start()
+    await env.wait_ready()
+    way = env.rng.randrange(env.ways)
+
+    # A fall while the RAMs still run, early in the drain and at X itself
+    for offset in (-12, 0):
+        t, x = await leave_with_drain_at(env, way, 20)
+        c = x + offset
+        await edge(env, way, c, 0)
+        q = await env.wait_done(t)
+        await fault_check(env, way, t, [c + 1], f"fall at X {offset:+d}")
+        assert env.way_state(x + 1, way) == WAY_DRAINING and q == x + 2, f"Q {q} with X {x}"
+        assert env.drain_cycles[-1] == x
+        release(env, way, 0)
+        env.engine_hold = False
+        await join_and_check(env, 1 << way)
+
+    # The expected fall at X + 1 is not a fault
+    t, x = await leave_with_drain_at(env, way, 15)
+    await edge(env, way, x + 1, 0)
+    q = await env.wait_done(t)
+    await fault_check(env, way, t, [], "fall at X + 1")
+    assert q == x + 2, f"Q {q} with X {x}"
+    release(env, way, 0)
+    env.engine_hold = False
+    await join_and_check(env, 1 << way)
+    env.check()
+
+
+@cocotb.test()
+async def fault_fall_while_waking(dut):
+    env = PowerEnv(dut, seed=13)
+    await env.start()
+    await env.wait_ready()
+    way = env.rng.randrange(env.ways)
+    env.wake = 10
+
+    # A fall at P + 1, the first cycle with the RAMs out of shutdown, and one while the way settles
+    for offset in (1, 6):
+        await drain_and_check(env, 1 << way)
+        env.supply.hold |= 1 << way
+        t = await env.write(env.on_ways() | 1 << way)
+        p = t + 6
+        await edge(env, way, p, 1)
+        await edge(env, way, p + offset, 0)
+        q = await env.wait_done(t)
+        await fault_check(env, way, t, [p + offset + 1], f"fall at P + {offset}")
+        assert env.first("shutdown", t, lambda v: not v >> way & 1) == p + 1
+        assert q == p + 1 + env.wake, f"Q {q} with P {p}: the fault moved the wake"
+
+        # The rise that follows, with the way on, is not a fault
+        c = env.cycle + 4
+        await edge(env, way, c, 1)
+        await fault_check(env, way, c - 2, [], "rise while on after a fault")
+        release(env, way, 1)
+
+    # The expected rise at P is not a fault, nor a fall before the RAMs leave shutdown
+    await drain_and_check(env, 1 << way)
+    env.supply.hold |= 1 << way
+    c = env.cycle + 4
+    await edge(env, way, c, 1)
+    await fault_check(env, way, c - 2, [c + 1], "rise while off")
+    fall = env.cycle + 3
+    env.supply.set(way, 0)
+    await env.next_cycle()
+    t = await env.write(env.on_ways() | 1 << way)
+    assert fall == t + 1, f"fall in {fall}, write in {t}"
+    p = t + 8
+    await edge(env, way, p, 1)
+    q = await env.wait_done(t)
+    await fault_check(env, way, t, [], "fall at t + 1 and rise at P")
+    assert q == p + 1 + env.wake, f"Q {q} with P {p}"
+    release(env, way, 1)
+    env.check()
+
+
+@cocotb.test()
+async def fault_rise_while_off(dut):
+    env = PowerEnv(dut, seed=14)
+    await env.start()
+    await env.wait_ready()
+    way = env.rng.randrange(env.ways)
+
+    # A rise while off is a fault, the way stays off, and a later join finds P at t + 1
+    await drain_and_check(env, 1 << way)
+    env.supply.hold |= 1 << way
+    c = env.cycle + 5
+    await edge(env, way, c, 1)
+    await fault_check(env, way, c - 2, [c + 1], "rise while off")
+    assert all(env.way_state(n, way) == WAY_OFF for n in range(c, env.cycle + 1)), "way left off after a rise"
+    release(env, way, 1)
+    t, q = await join_and_check(env, 1 << way)
+    assert power_good_cycle(env, way, t + 1, 1) == t + 1
+
+    # A rise in the first cycle the way is off is a fault
+    t, x = await leave_with_drain_at(env, way, 10)
+    await edge(env, way, x + 1, 0)
+    await edge(env, way, x + 2, 1)
+    q = await env.wait_done(t)
+    assert q == x + 2 and env.way_state(x + 2, way) == WAY_OFF, f"Q {q} with X {x}"
+    await fault_check(env, way, t, [x + 3], "rise as the way turns off")
+    release(env, way, 1)
+    env.engine_hold = False
+    await join_and_check(env, 1 << way)
+
+    # A rise while draining with the RAMs shut down is not a fault, after a fall at X that is
+    t, x = await leave_with_drain_at(env, way, 10)
+    await edge(env, way, x, 0)
+    await edge(env, way, x + 1, 1)
+    await edge(env, way, x + 3, 0)
+    q = await env.wait_done(t)
+    assert q == x + 4, f"Q {q} with X {x} and power-good low again in X + 3"
+    await fault_check(env, way, t, [x + 1], "fall at X, rise at X + 1, fall at X + 3")
+    release(env, way, 0)
+    env.engine_hold = False
+    await join_and_check(env, 1 << way)
+    env.check()
+
+
+@cocotb.test()
+async def fault_reset(dut):
+    env = PowerEnv(dut, seed=15)
+    await env.start()
+    await env.wait_ready()
+
+    # Faults on every way, a reset while they are flagged, and a late power-good after it
+    env.supply.hold = env.built
+    env.supply.ack = 0
+    c = env.cycle + 3
+    await until(env, c)
+    assert env.history[c]["fault"] == 0
+    await env.cycles(1)
+    assert env.history[c + 1]["fault"] == env.built, "falls while on not flagged for every way"
+    release_cycle = await env.reset(3)
+    order = env.rng.sample(range(env.ways), env.ways)
+    for w in order:
+        await env.cycles(env.rng.randrange(1, 6))
+        env.supply.set(w, 1)
+    await env.wait_ready()
+    seen = [n for n in range(c + 2, env.cycle + 1) if env.history[n]["fault"]]
+    assert seen == [], f"fault pulses in cycles {seen} around a reset at {release_cycle} and its wake"
+
+    # A fall during the reset wake after the RAMs leave shutdown is a fault like any other
+    env.supply.ack = 0
+    await env.reset(2)
+    way = env.rng.randrange(env.ways)
+    env.wake = 20
+    p = env.cycle + 5
+    await edge(env, way, p, 1)
+    await edge(env, way, p + 2, 0)
+    await fault_check(env, way, p - 4, [p + 3], "fall in the reset wake")
+    env.supply.hold = 0
+    env.supply.ack = env.built
+    await env.wait_ready()
+    env.check()
+
+
+@cocotb.test()
+async def faults_at_random(dut):
+    env = PowerEnv(dut, seed=16, rise=(0, 20), fall=(0, 20))
+    await env.start()
+    await env.wait_ready()
+    glitches = 0
+
+    async def glitch():
+        nonlocal glitches
+        while True:
+            await env.cycles(env.rng.randrange(3, 40))
+            way = env.rng.randrange(env.ways)
+            if env.supply.hold >> way & 1:
+                continue
+            level = env.supply.ack >> way & 1
+            env.supply.hold |= 1 << way
+            env.supply.set(way, 1 - level)
+            await env.cycles(env.rng.randrange(1, 12))
+            env.supply.hold &= ~(1 << way)
+            env.supply.set(way, env.supply.last_req >> way & 1)
+            glitches += 1
+
+    # Random writes and drains while pins glitch, every cycle checked against the rules
+    task = cocotb.start_soon(glitch())
+    for _ in range(30):
+        env.drain_delay = env.rng.choice([(1, 3), (1, 40)])
+        env.wake = env.rng.choice([0, 1, 5, 17])
+        enable = env.rng.randrange(1, 1 << 16)
+        if not enable & env.built:
+            enable |= 1
+        t = await env.write(enable)
+        q = await env.wait_done(t, limit=4000)
+        check_done(env, t, q)
+        await env.cycles(env.rng.randrange(1, 4))
+    task.cancel()
+    flagged = sum(1 for n in env.history if env.history[n]["fault"])
+    assert flagged > 0, "no fault was flagged"
+    env.check()
+    env.log.info("%d glitches, %d cycles with a fault pulse, %d cycles", glitches, flagged, env.cycle)
