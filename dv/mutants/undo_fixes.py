@@ -19,6 +19,10 @@ FAILURE_LINE = re.compile(r"\b(\w*Error): (.*)")
 FAILED_COUNT = re.compile(r"^1 failed\b", re.MULTILINE)
 
 
+def label(row):
+    return f"{row['module']}.{row['test']}" if row["test"] else row["module"]
+
+
 def read_table():
     rows = []
     for number, text in enumerate(TABLE.read_text().splitlines(), start=1):
@@ -84,7 +88,14 @@ def make_copy(work, how):
     return copy
 
 
-def first_failure(copy, build, module, test):
+def first_failure(copy, build, module, test, output=""):
+    if module.startswith("unit:"):
+        # A unit run prints its cocotb log into the pytest output when it fails
+        for line in output.splitlines():
+            match = FAILURE_LINE.search(line)
+            if match and match.group(1) not in ("RuntimeError", "CancelledError", "SystemExit"):
+                return f"{match.group(1)}: {match.group(2).strip()}"[:240]
+        return "no failure line in the output"
     log = copy / "build" / "tb" / build / "run" / f"{module}.{test}" / "sim.log"
     if not log.is_file():
         return "no simulation log"
@@ -105,6 +116,10 @@ def run_row(row, copy, build, timeout, logs):
     environment.update(row["environment"])
     command = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-q", "dv/tests/test_top.py", "-k",
                f"{build}-{row['module']}-{row['test']}"]
+    if row["module"].startswith("unit:"):
+        # A unit row runs every test of a unit testbench on one of its builds
+        unit = row["module"].removeprefix("unit:")
+        command = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-q", f"dv/unit/{unit}", "-k", build]
     log = logs / f"{row['id']}-{build}.log"
     start = time.monotonic()
     try:
@@ -120,7 +135,7 @@ def run_row(row, copy, build, timeout, logs):
         return "build error, not a catch", seconds
     if not FAILED_COUNT.search(result.stdout):
         return "did not run, not a catch", seconds
-    return "caught: " + first_failure(copy, build, row["module"], row["test"]), seconds
+    return "caught: " + first_failure(copy, build, row["module"], row["test"], result.stdout), seconds
 
 
 def list_rows(rows):
@@ -140,7 +155,7 @@ def list_rows(rows):
                     note, problems = f", {patch.relative_to(ROOT)} does not apply", problems + 1
                 else:
                     note = f", {patch.relative_to(ROOT)} applies"
-        print(f"undone fixes: {row['id']} {kind} {what} on {row['builds']}: {row['module']}.{row['test']}{note}",
+        print(f"undone fixes: {row['id']} {kind} {what} on {row['builds']}: {label(row)}{note}",
               flush=True)
     return 1 if problems else 0
 
@@ -167,7 +182,7 @@ def main():
     for row in rows:
         copy = make_copy(work, row["how"])
         for build in row["builds"].split(","):
-            print(f"undone fixes: {row['id']} ({row['fix']}) on {build}: running {row['module']}.{row['test']}",
+            print(f"undone fixes: {row['id']} ({row['fix']}) on {build}: running {label(row)}",
                   flush=True)
             outcome, seconds = run_row(row, copy, build, args.timeout, logs)
             print(f"undone fixes: {row['id']} on {build}: {outcome} ({seconds:.0f} s)", flush=True)
