@@ -1004,6 +1004,30 @@ the register block registers it once beside the slice walk status, so the
 ports open when both have finished. The synchronizer flops are not reset,
 so power-good passes through a reset of the block.
 
+Supply fault detector
+~~~~~~~~~~~~~~~~~~~~~
+
+One more flop per way holds the synchronized power-good of the cycle before,
+so each cycle the detector sees the edge between cycles ``c - 1`` and ``c``.
+A fall is a fault when the way's shutdown flop is low in cycle ``c``, which
+is the case for a way that is on, a draining way up to cycle ``X`` and a
+waking way from cycle ``P + 1``. A rise is a fault when the way is off. No
+other state or edge counts, so the expected fall after the drain and the
+expected rise of a waking way are never flagged.
+
+The result is registered per way and reaches the register block as
+``way_fault`` in cycle ``c + 1``. There each bit sets its ``WAY_FAULT`` flop,
+and any bit sets ``IRQ_STATUS`` bit 6, at the same edge, so both read set
+from cycle ``c + 2``. A clearing write and a pulse in the same cycle leave the
+bit set, as for every interrupt status bit. The detector has no path back
+into the way's state, shutdown or request flops, so a fault changes nothing
+but the two registers.
+
+The previous-value flop is not reset, like the synchronizer. That is safe
+because reset leaves every way waking with its RAMs shut down, where no edge
+is a fault, so the wake after reset reports nothing. The pulse flops and
+``WAY_FAULT`` are reset.
+
 Response path
 -------------
 

@@ -1200,6 +1200,14 @@ alone.
        only, read-only and unmapped offsets, ``WAY_WAKE`` with strobes and
        its output, ``INIT_STATUS`` bits 0 and 1, and a reset in
        mid-transition followed by a full drain
+   * - fault_register
+     - A fault pulse of the controller in cycle ``n`` sets the way's
+       ``WAY_FAULT`` bit and ``IRQ_STATUS`` bit 6 from ``n + 1``, pulses
+       above the build set nothing, the bit stays until a write of 1, which
+       acts in the cycle after its access phase, a pulse in that access
+       phase keeps the bit and one in its setup phase or the cycle after
+       does not, byte strobes clear their lane only, ``irq`` follows bit 6
+       and its enable, and reset clears both registers
 
 Way power controller testbench
 ------------------------------
@@ -1216,7 +1224,10 @@ way's power-good at a value.
 
 The expected value of every output in every cycle comes from the cycle rules
 of the interface specification, section "Way power-down", applied to the
-write cycles, the pins and the drain's done as driven. The synchronized
+write cycles, the pins and the drain's done as driven. The expected ``fault``
+pulse of cycle ``n`` is the supply fault of cycle ``c = n - 1`` by the rules of
+subsection "Supply faults", taken from the expected states of cycle ``c``,
+and is zero in the cycle after a reset edge. The synchronized
 power-good of cycle ``c`` is taken as the pin value driven in cycle ``c - 2``.
 Each test also checks the named cycles (``t + 1``, ``t + 2``, ``X + 1``,
 ``X + 2``, ``P + 1``, ``P + 1 + WAKE``, ``Q`` and ``W``) directly from the
@@ -1272,6 +1283,31 @@ outputs it sampled.
      - 40 random writes with random settle times, supply delays with late
        rises, drain lengths and resets of 1 to 3 cycles in mid-transition,
        every one with ``done`` in ``Q`` only
+   * - fault_fall_while_on
+     - A fall of one way and then of two ways in one cycle, each pulsed on
+       ``fault`` in ``c + 1`` only, the way still on and looked up, and no
+       pulse for the rise that follows while the way is on
+   * - fault_fall_while_draining
+     - Falls at ``X - 12`` and at ``X``, each pulsed in ``c + 1``, with the
+       way off from ``X + 2``. The expected fall at ``X + 1`` gives no pulse.
+   * - fault_fall_while_waking
+     - Falls at ``P + 1`` and ``P + 6``, each pulsed in ``c + 1``, with the
+       way still on from ``P + 1 + WAKE``. The expected rise at ``P`` and a
+       fall at ``t + 1``, before the RAMs leave shutdown, give no pulse.
+   * - fault_rise_while_off
+     - A rise while off is pulsed in ``c + 1`` and the way stays off, and a
+       later join has ``P`` at ``t + 1``. A rise at ``X + 2``, the first
+       cycle the way is off, is a fault. A fall at ``X`` (a fault), a rise at
+       ``X + 1`` with the RAMs shut down and the expected fall at ``X + 3``
+       give one pulse only, and the way is off from ``X + 4``.
+   * - fault_reset
+     - Falls of every way while on, pulsed in ``c + 1``, then a reset. No
+       pulse from the reset edges through the wake with late power-good. A
+       fall at ``P + 2`` of the wake after a second reset is pulsed in
+       ``P + 3``.
+   * - faults_at_random
+     - 30 random writes while random ways' power-good is flipped for 1 to 11
+       cycles every 3 to 40 cycles, with ``fault`` checked in every cycle
 
 RAM wrapper tests
 -----------------

@@ -63,6 +63,9 @@ Locality-Aware Cost-Sensitive Cache Replacement Algorithm", Section IV.
   supply switch. A joining way is used `WAY_WAKE` cycles (64 after reset)
   after its power-good is seen. `WAY_STATUS` and `WAY_POWER` show the
   transition and the pins, and `IRQ_STATUS` bit 5 is set when it completes.
+  A change of a way's power-good that the handshake does not expect sets
+  the way's bit of `WAY_FAULT` and `IRQ_STATUS` bit 6, and changes nothing
+  else.
 - APB4 register block with a C header (`sw/bw_llc_regs.h`).
 - Reset registered at the block's edge and sent to every unit as registered
   copies, so reset paths are timed like data.
@@ -310,7 +313,7 @@ weaknesses found by reasoning or review.
 | Reused test results rest on the commit and two tool versions | `make mutants` skips an unmutated test that passed in `make test` when the tree is the same commit without changes and the Python and Verilator versions are the same. Other packages and the C++ compiler are not compared, which holds in CI, where both targets run in one environment, but not for a record left by an older environment. |
 | The job server needs GNU Make 4.4 | The test runners find make's job server through its named pipe. With an older make, or one that passes the job server as open file descriptors, they do not see it and each target runs `JOBS` jobs, so `make -j ci` can run more jobs than `-j`. A runner that is killed while it holds a slot does not give it back, so the rest of that make run has one slot less. |
 | A mutant row's time-out stops only its shell | Found by reading `dv/mutants/run.py`, not tested: a row that passes its wall-clock limit counts as a time-out, but only the shell that runs its test command is stopped, so the test run under it goes on until it ends and keeps its job slot until then. Under `make ci` the limit also counts the time that the row's extra workers and compiles wait for job slots. |
-| A power-good that changes while its way is on or off is ignored | The controller reads power-good only for a draining way after its drain and for a waking way before its RAMs leave shutdown, and the interface specification (section "Way power-down") says that a change at any other time is ignored. A way whose supply fails while it is on therefore stays on, its RAMs are read without supply, and nothing is logged or raised. No test drives such a change. |
+| A supply fault is reported, not handled | As the interface specification says (section "Supply faults"), a fall of power-good while a way's RAMs run, or a rise while it is off, only sets `WAY_FAULT` and `IRQ_STATUS` bit 6. The way stays in use and its RAMs are read as they are until software writes `WAY_ENABLE` without it. A change on `way_power_ack` shorter than a clock period can be missed by the synchronizer, and a fall and rise that both land between two samples are not seen at all. The controller's unit tests drive every fault case and its neighbours at exact cycles (`make test TESTS=dv/unit/way_power`), and the maintenance unit tests the register (`make test TESTS=dv/unit/maint`). On this branch no top-level test drives a supply fault, and the reference model does not predict `WAY_FAULT` or `IRQ_STATUS` bit 6. |
 | A transition waits for power-good without a limit | As the interface specification says, a joining way waits for its power-good, and a leaving way for its power-good to fall, with no time limit. While it waits, `WAY_STATUS.BUSY` stays set and every `WAY_ENABLE` and `MAINT_CMD` write is refused, so a supply switch that never answers stops resizing and maintenance until reset. `WAY_STATE` and `WAY_POWER` show which way waits. |
 | The mid and max builds run few top-level tests | The mid build runs only the basic, order, reset, review, error and partition tests, and max the same without the partition tests. Way power-down (`top_waypower`), stash writes, maintenance, RAM errors, hazards and unexpected memory responses are therefore tested on the default, min and odd builds only. |
 | Performance is measured with every way on | The `top_perf` figures are taken with every way on. No figure is taken with ways powered down or during a drain, whose effect on port traffic is not measured. |
