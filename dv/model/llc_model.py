@@ -68,6 +68,9 @@ class Config:
     tolerance: int = TOLERANCE_RESET
     io_high: int = 0
     stash_enable: int = 1
+    thresh_init: int = THRESH_RESET
+    scope: int = 0
+    select: int = 0
     way_mask: list = field(default_factory=list)
     part_map: list = field(default_factory=lambda: [0] * NUM_REQUESTERS)
 
@@ -78,6 +81,9 @@ class Config:
 
     def live_threshold(self, threshold):
         return min(max(threshold, self.thresh_lo), self.thresh_hi)
+
+    def controller_of(self, part):
+        return part if self.scope else 0
 
 
 class Way:
@@ -185,12 +191,18 @@ class WriteBack:
 
 @dataclass
 class PeriodResult:
-    """High-cost count and average of a finished period, with the stored threshold and CS state it leaves."""
+    """High-cost count and average of a finished period, with the stored threshold and CS state it leaves.
+
+    A period end that a THRESH_SCOPE restart drops keeps its entry, marked dropped.
+    """
 
     high_count: int
     average: int
     threshold: int
     cs_auto: bool
+    commit_cycle: int = None
+    controller: int = 0
+    dropped: bool = False
 
 
 @dataclass
@@ -237,12 +249,11 @@ class LineLives:
         return sum(lives) / len(lives) if lives else None
 
 
-class CostLearning:
-    """History table, period counters, threshold and CS state of one slice."""
+class Controller:
+    """Period counters, stored threshold, previous average and automatic CS state of one threshold controller."""
 
-    def __init__(self, hist_bits):
-        self.hist_bits = hist_bits
-        self.history = {}
+    def __init__(self, index):
+        self.index = index
         self.threshold = THRESH_RESET
         self.period_count = 0
         self.high_count = 0
@@ -251,22 +262,18 @@ class CostLearning:
         self.cs_auto = True
         self.period_ends = 0
         self.period_results = []
+        self.status_log = [(-(1 << 62), THRESH_RESET, True)]
 
-    def counter(self, line):
-        return self.history.get(hist_index(line, self.hist_bits), HIST_RESET)
+    def count(self, issued, high):
+        self.period_count += 1
+        self.high_count += int(high)
+        self.issued_sum += issued
 
-    def train(self, line, high):
-        index = hist_index(line, self.hist_bits)
-        value = self.history.get(index, HIST_RESET)
-        value = min(value + 1, COST_MAX) if high else max(value - 1, 0)
-        self.history[index] = value
-        return value
-
-    def end_period(self, config):
+    def end_period(self, config, cycle=None):
         """Close the period with the settings of the commit cycle.
 
-        Returns the new stored threshold and automatic CS state, which take
-        effect two cycles later.
+        Returns the PeriodResult, whose stored threshold and automatic CS
+        state take effect two cycles later.
         """
         # Step from the live threshold in a signed, wider sum, then clamp
         live = config.live_threshold(self.threshold)
@@ -281,13 +288,81 @@ class CostLearning:
         average = self.issued_sum >> config.period_log2
         # Decide the automatic state in every mode
         cs_auto = abs(average - self.old_avg) <= config.tolerance
-        self.period_results.append(PeriodResult(self.high_count, average, threshold, cs_auto))
+        result = PeriodResult(self.high_count, average, threshold, cs_auto, cycle, self.index)
+        self.period_results.append(result)
         self.old_avg = average
         self.period_ends += 1
         self.period_count = 0
         self.high_count = 0
         self.issued_sum = 0
+        return result
+
+    def restart(self, value, cycle):
+        # Drop the ends that would take effect in the restart cycle or the one after
+        for result in self.period_results[-2:]:
+            if result.commit_cycle is not None and cycle - 2 <= result.commit_cycle <= cycle - 1:
+                result.dropped = True
+        self.threshold = value
+        self.old_avg = 0
+        self.cs_auto = True
+        self.period_count = 0
+        self.high_count = 0
+        self.issued_sum = 0
+
+    def log_status(self, cycle):
+        self.status_log.append((cycle, self.threshold, self.cs_auto))
+        if len(self.status_log) > 64:
+            del self.status_log[:32]
+
+    def status_at(self, cycle):
+        threshold, cs_auto = None, None
+        for when, stored, auto in self.status_log:
+            if when > cycle:
+                break
+            threshold, cs_auto = stored, auto
         return threshold, cs_auto
+
+
+def _controller_zero(name):
+    return property(lambda self: getattr(self.controllers[0], name),
+                    lambda self, value: setattr(self.controllers[0], name, value))
+
+
+class CostLearning:
+    """History table and threshold controllers of one slice.
+
+    The attributes of one controller (threshold, counts, CS state, period
+    results) read and write controller 0, the controller of slice scope.
+    """
+
+    threshold = _controller_zero("threshold")
+    period_count = _controller_zero("period_count")
+    high_count = _controller_zero("high_count")
+    issued_sum = _controller_zero("issued_sum")
+    old_avg = _controller_zero("old_avg")
+    cs_auto = _controller_zero("cs_auto")
+    period_ends = _controller_zero("period_ends")
+    period_results = _controller_zero("period_results")
+
+    def __init__(self, hist_bits, parts=1):
+        self.hist_bits = hist_bits
+        self.history = {}
+        self.controllers = [Controller(index) for index in range(max(1, parts))]
+
+    def counter(self, line):
+        return self.history.get(hist_index(line, self.hist_bits), HIST_RESET)
+
+    def train(self, line, high):
+        index = hist_index(line, self.hist_bits)
+        value = self.history.get(index, HIST_RESET)
+        value = min(value + 1, COST_MAX) if high else max(value - 1, 0)
+        self.history[index] = value
+        return value
+
+    def end_period(self, config, cycle=None):
+        """Close the period of controller 0; returns its stored threshold and automatic CS state."""
+        result = self.controllers[0].end_period(config, cycle)
+        return result.threshold, result.cs_auto
 
 
 class SliceModel:
@@ -303,9 +378,8 @@ class SliceModel:
         self.write_backs = {}
         self.live_write_backs = 0
         self.lfsr = (LFSR_SEED_BASE + index) & 0xFFFF
-        self.cost = CostLearning(self.build.hist_bits)
+        self.cost = CostLearning(self.build.hist_bits, self.build.parts)
         self.threshold_load_cycle = None
-        self.status_log = [(-(1 << 62), THRESH_RESET, True)]
         self.occupancy = [0] * 16
         self.line_replays = {}
         self.set_fences = {}
@@ -595,27 +669,27 @@ class SliceModel:
         line_data = (base & ~bits) | (mshr.merge_data & bits)
         poison &= ~words_covered(mshr.merge_mask)
 
-        # Learn the cost
+        # Learn the cost with the controller that the scope of the commit cycle gives
         cost_unit = self.cost
+        controller = cost_unit.controllers[config.controller_of(mshr.part)]
         high = None
         if mshr.kind == FK_TRAIN:
             issued = (mshr.now - mshr.snapshot) & COUNT_MASK
-            high = issued < config.live_threshold(cost_unit.threshold)
+            high = issued < config.live_threshold(controller.threshold)
             counter = cost_unit.train(mshr.line, high)
-            cost_unit.period_count += 1
-            cost_unit.high_count += int(high)
-            cost_unit.issued_sum += issued
+            controller.count(issued, high)
             self.model.lines.counted[mshr.requester] += 1
             self.model.lines.issued[mshr.requester] += issued
-            if cost_unit.period_count >= 1 << config.period_log2:
-                threshold, cs_auto = cost_unit.end_period(config)
-                self.model.schedule(cycle + 2, 0, self._period_end, (cycle, threshold, cs_auto))
+            if controller.period_count >= 1 << config.period_log2:
+                result = controller.end_period(config, cycle)
+                self.model.schedule(cycle + 2, 0, self._period_end, (controller, result))
         elif mshr.kind == FK_IO:
             high = bool(config.io_high)
             counter = cost_unit.train(mshr.line, high)
         else:
             counter = cost_unit.counter(mshr.line)
-        cost = counter if config.cs_on(cost_unit.cs_auto) else 1
+        cs_on = bool(config.cs_on(controller.cs_auto))
+        cost = counter if cs_on else 1
         if mshr.stash:
             cost = mshr.stash_cost
         if high:
@@ -640,7 +714,7 @@ class SliceModel:
             way.part = mshr.part
             way.owner = mshr.requester | mshr.io << 5
             way.born = self.set_allocations[self.set_of(mshr.line)]
-            way.learned = bool(config.cs_on(cost_unit.cs_auto))
+            way.learned = cs_on
             self.occupancy[mshr.part] += 1
             self.model.ecc.written(self.index, self.set_of(mshr.line), mshr.way, tag=True)
         self.data[mshr.line] = [line_data, stored_poison]
@@ -657,33 +731,35 @@ class SliceModel:
         self.model.stats["fills"] += 1
         return cost, high
 
-    def _period_end(self, result):
-        commit_cycle, threshold, cs_auto = result
+    def _period_end(self, event):
+        controller, result = event
+        if result.dropped:
+            return
         # A threshold write that took effect after the commit replaces the step
         loaded = self.threshold_load_cycle
+        commit_cycle = result.commit_cycle
         if loaded is None or not commit_cycle < loaded <= commit_cycle + 2:
-            self.cost.threshold = threshold
-        self.cost.cs_auto = cs_auto
-        self._log_status()
+            controller.threshold = result.threshold
+        controller.cs_auto = result.cs_auto
+        controller.log_status(self.model.now)
 
     def threshold_load(self, value):
-        self.cost.threshold = value
+        for controller in self.cost.controllers:
+            controller.threshold = value
+            controller.log_status(self.model.now)
         self.threshold_load_cycle = self.model.now
-        self._log_status()
 
-    def _log_status(self):
-        self.status_log.append((self.model.now, self.cost.threshold, self.cost.cs_auto))
-        if len(self.status_log) > 64:
-            del self.status_log[:32]
+    def restart(self, value):
+        """Restart every controller in the effect cycle of a THRESH_SCOPE write."""
+        for controller in self.cost.controllers:
+            controller.restart(value, self.model.now)
+            controller.log_status(self.model.now)
 
     def status_at(self, cycle):
-        """Live threshold and CS state in ``cycle`` (recent cycles only)."""
-        threshold, cs_auto = None, None
-        for when, stored, auto in self.status_log:
-            if when > cycle:
-                break
-            threshold, cs_auto = stored, auto
+        """Live threshold and CS state that SLICE_STATUS shows in ``cycle`` (recent cycles only)."""
         config = self.model.config_at(cycle)
+        controller = self.cost.controllers[config.controller_of(config.select)]
+        threshold, cs_auto = controller.status_at(cycle)
         return config.live_threshold(threshold), bool(config.cs_on(cs_auto))
 
 
@@ -766,8 +842,13 @@ class LlcModel:
                 for requester, part in value.items():
                     self.config.part_map[requester] = part
             elif name == "thresh_init":
+                self.config.thresh_init = value
                 for slice_model in self.slices:
                     slice_model.threshold_load(value)
+            elif name == "scope":
+                self.config.scope = value
+                for slice_model in self.slices:
+                    slice_model.restart(self.config.thresh_init)
             else:
                 setattr(self.config, name, value)
         self.config_log.append((self.now, replace(self.config, way_mask=list(self.config.way_mask), part_map=list(self.config.part_map))))

@@ -32,6 +32,8 @@ REG_IO_COST = 0x0028
 REG_STASH_ENABLE = 0x002C
 REG_IRQ_STATUS = 0x0030
 REG_IRQ_ENABLE = 0x0034
+REG_THRESH_SCOPE = 0x0038
+REG_THRESH_SELECT = 0x003C
 REG_WAY_MASK_BASE = 0x0040
 REG_PART_MAP_BASE = 0x0080
 REG_SLICE_STATUS_BASE = 0x00C0
@@ -122,6 +124,8 @@ class RegisterFile:
             REG_IO_COST: 0,
             REG_STASH_ENABLE: 1,
             REG_IRQ_ENABLE: 0,
+            REG_THRESH_SCOPE: 0,
+            REG_THRESH_SELECT: 0,
         }
         for part in range(16):
             self.values[REG_WAY_MASK_BASE + 4 * part] = (1 << self.build.ways) - 1 if part < self.build.parts else 0
@@ -228,6 +232,15 @@ class RegisterFile:
         elif addr == REG_STASH_ENABLE:
             value &= 0x1
             changes["stash_enable"] = value
+        elif addr == REG_THRESH_SCOPE:
+            # Every accepted write restarts the controllers, also with the value already held
+            value &= 0x1
+            changes["scope"] = value
+        elif addr == REG_THRESH_SELECT:
+            value &= 0xF
+            if value >= self.build.parts:
+                return True, {}
+            changes["select"] = value
         elif addr == REG_IRQ_ENABLE:
             value &= IRQ_BITS
         elif addr in MAINT_BOUNDS:

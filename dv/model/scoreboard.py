@@ -543,16 +543,17 @@ class Scoreboard:
         return self.registers.read_error(addr)
 
     def expected_slice_status(self, slice):
-        """Return the live threshold and CS state of a slice, as of the events processed so far.
+        """Return the live threshold and CS state that SLICE_STATUS of a slice shows, as of the events processed so far.
 
         There is no cycle-exact prediction for the readback path, so compare
         it only after several cycles without a fill commit in the slice.
         """
         slice_model = self.model.slices[slice]
         config = self.model.config
+        controller = slice_model.cost.controllers[config.controller_of(config.select)]
         return {
-            "threshold": config.live_threshold(slice_model.cost.threshold),
-            "cs_on": bool(config.cs_on(slice_model.cost.cs_auto)),
+            "threshold": config.live_threshold(controller.threshold),
+            "cs_on": bool(config.cs_on(controller.cs_auto)),
         }
 
     def expected_counters(self):
