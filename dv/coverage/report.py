@@ -20,8 +20,8 @@ class ReportError(Exception):
     pass
 
 
-def listed(path, count):
-    """Entries of a list file as field lists, with their line numbers."""
+def listed(path, count, optional=0):
+    """Entries of a list file as field lists, with their line numbers; the last ``optional`` fields may be left out."""
     if not path.is_file():
         raise ReportError(f"{path} is missing")
     entries = []
@@ -30,9 +30,9 @@ def listed(path, count):
         if not text or text.startswith("#"):
             continue
         fields = [field.strip() for field in text.split("|")]
-        if len(fields) != count or not all(fields):
+        if not count - optional <= len(fields) <= count or not all(fields):
             raise ReportError(f"{path.name}:{number}: expected {count} fields separated by '|'")
-        entries.append((number, fields))
+        entries.append((number, fields + [None] * (count - len(fields))))
     return entries
 
 
@@ -168,10 +168,17 @@ def user_counts(path):
 
 
 def reach(data_dir, cover_list, known):
-    """Hits of each cover point in the runs of the test that must reach it, one row per build."""
+    """Hits of each cover point in the runs of the test that must reach it, one row per build.
+
+    A point that names builds is judged on those builds only, because its case needs a build
+    parameter (two partitions, or fewer than 16).
+    """
     rows = []
-    for _, (name, _, test, _) in cover_list:
+    for _, (name, _, test, _, builds) in cover_list:
         files = sorted(data_dir.glob(f"top-*-{test}-seed*.dat"))
+        if builds is not None:
+            wanted = set(builds.split(","))
+            files = [path for path in files if path.name[len("top-"):].split("-")[0] in wanted]
         for path in files:
             build = path.name[len("top-"):].split("-")[0]
             node = f"dv/tests/test_top.py::test_top[{build}-{test.replace('.', '-')}]"
@@ -193,7 +200,7 @@ def main():
     try:
         run = read_run(args.data.resolve(), args.partial)
         exclusions = read_exclusions(HERE / "exclusions.txt")
-        cover_list = listed(HERE / "cover_points.txt", 4)
+        cover_list = listed(HERE / "cover_points.txt", 5, optional=1)
         cover_names = [fields[0] for _, fields in cover_list]
         merged, runs = merge(args.data.resolve(), args.out.resolve())
         totals, covers, excluded, stale, missing_covers, unlisted = judge(
@@ -231,7 +238,7 @@ def main():
                 report.append(f"  {file}: {file_hit} of {file_points}, {file_points - file_hit} missed")
         report.append("")
     report.append("Cover points:")
-    for _, (name, where, test, case) in cover_list:
+    for _, (name, where, test, case, _) in cover_list:
         report.append(f"  {name}: {'hit ' + str(covers[name]) + ' times' if covers.get(name) else 'MISSED'} ({case})")
     for name in missing_covers:
         failures.append(f"cover point {name} missed")

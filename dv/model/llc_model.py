@@ -206,6 +206,36 @@ class PeriodResult:
 
 
 @dataclass
+class FillNote:
+    """A fill as the cost learning saw it, kept while a test asks for the trace."""
+
+    slice: int
+    cycle: int
+    controller: int
+    part: int
+    scope: int
+    counted: bool
+    high: bool
+    line: int
+
+
+@dataclass
+class RestartNote:
+    """A controller restarted by a THRESH_SCOPE write.
+
+    dropped holds the offsets from the effect cycle of the period ends that the restart dropped, and
+    count_before the period count that the restart cleared.
+    """
+
+    slice: int
+    cycle: int
+    controller: int
+    dropped: list
+    count_before: int = 0
+    period: int = 0
+
+
+@dataclass
 class Decision:
     """What the model expects a committing request to do."""
 
@@ -690,6 +720,9 @@ class SliceModel:
             counter = cost_unit.counter(mshr.line)
         cs_on = bool(config.cs_on(controller.cs_auto))
         cost = counter if cs_on else 1
+        if self.model.fill_trace is not None:
+            self.model.fill_trace.append(FillNote(self.index, cycle, controller.index, mshr.part, config.scope,
+                                                  mshr.kind == FK_TRAIN, high, mshr.line))
         if mshr.stash:
             cost = mshr.stash_cost
         if high:
@@ -751,9 +784,15 @@ class SliceModel:
 
     def restart(self, value):
         """Restart every controller in the effect cycle of a THRESH_SCOPE write."""
+        cycle = self.model.now
         for controller in self.cost.controllers:
-            controller.restart(value, self.model.now)
-            controller.log_status(self.model.now)
+            count = controller.period_count
+            controller.restart(value, cycle)
+            controller.log_status(cycle)
+            dropped = [cycle - result.commit_cycle for result in controller.period_results[-2:] if result.dropped
+                       and result.commit_cycle is not None and result.commit_cycle >= cycle - 2]
+            self.model.restart_notes.append(RestartNote(self.index, cycle, controller.index, dropped, count,
+                                                        1 << self.config.period_log2))
 
     def status_at(self, cycle):
         """Live threshold and CS state that SLICE_STATUS shows in ``cycle`` (recent cycles only)."""
@@ -799,6 +838,8 @@ class LlcModel:
         self.part_high_fills = [0] * 16
         self.lines = LineLives()
         self.part_stashes = [0] * 16
+        self.fill_trace = None
+        self.restart_notes = []
         self.evictions = [[] for _ in range(self.build.slices)]
         self.slices = [SliceModel(index, self) for index in range(self.build.slices)]
         self.ecc = EccModel(self)

@@ -7,8 +7,9 @@ import cocotb
 
 from llc_agents import Txn
 from llc_defs import BURST_INCR, LINE_BYTES
-from llc_env import LlcEnv
+from llc_env import PART_MAP_PER_REG, LlcEnv
 from llc_stimulus import Stimulus
+from model_registers import REG_PART_MAP_BASE, REG_THRESH_SCOPE
 
 SCALE = float(os.environ.get("BW_TB_SCALE", "1"))
 LATENCY_TARGET = 12
@@ -23,6 +24,26 @@ def report(env, rows, header):
         env.log.info("  %s", row)
 
 
+async def start(dut, scope):
+    """Start the environment; in partition scope the requesters are spread over every partition."""
+    env = LlcEnv(dut)
+    env.watchdog_cycles = 3000
+    await env.start()
+    if scope:
+        parts = env.build.parts
+        for register in range(64 // PART_MAP_PER_REG):
+            value = sum(((register * PART_MAP_PER_REG + field) % parts) << 4 * field
+                        for field in range(PART_MAP_PER_REG))
+            assert not await env.reg_write(REG_PART_MAP_BASE + 4 * register, value)
+        assert not await env.reg_write(REG_THRESH_SCOPE, scope), "THRESH_SCOPE write refused"
+        env.log.info("partition scope, requesters spread over %d partitions", parts)
+    return env
+
+
+def scope_name(scope):
+    return ", partition scope" if scope else ""
+
+
 async def preload(env, stim, lines):
     """Make lines resident with full-line writes, which need no fetch."""
     for index, line in enumerate(lines):
@@ -33,11 +54,8 @@ async def preload(env, stim, lines):
     await env.drain_memory()
 
 
-@cocotb.test()
-async def idle_read_hit_latency(dut):
-    env = LlcEnv(dut)
-    env.watchdog_cycles = 3000
-    await env.start()
+async def read_hit_latency(dut, scope):
+    env = await start(dut, scope)
     stim = Stimulus(env, random.Random(env.seed))
 
     # One resident line per slice, read alone from every port
@@ -48,17 +66,28 @@ async def idle_read_hit_latency(dut):
     for port in range(4):
         figures = []
         for s, line in enumerate(lines):
-            txn = env.send(port, stim.full_line_read(line, ident=5))
+            txn = env.send(port, stim.full_line_read(line, ident=5, user=port + 4 * s))
             await env.drain()
             await env.cycles(20)
             latency = txn.first_cycle - txn.accept_cycle
             figures.append(latency)
             worst = max(worst, latency)
         rows.append(f"port {port}: " + " ".join(f"s{s}={value}" for s, value in enumerate(figures)))
-    report(env, rows, f"idle read-hit latency, AR handshake to first R beat (target at most {LATENCY_TARGET})")
-    env.log.info("idle read-hit latency: worst %d cycles, target %d", worst, LATENCY_TARGET)
+    report(env, rows, f"idle read-hit latency{scope_name(scope)}, AR handshake to first R beat "
+                      f"(target at most {LATENCY_TARGET})")
+    env.log.info("idle read-hit latency%s: worst %d cycles, target %d", scope_name(scope), worst, LATENCY_TARGET)
     await env.end()
     assert worst <= LATENCY_TARGET, f"read-hit latency {worst} cycles exceeds {LATENCY_TARGET}"
+
+
+@cocotb.test()
+async def idle_read_hit_latency(dut):
+    await read_hit_latency(dut, 0)
+
+
+@cocotb.test()
+async def idle_read_hit_latency_partition_scope(dut):
+    await read_hit_latency(dut, 1)
 
 
 async def hit_throughput(env, beats_per_read):
@@ -78,10 +107,12 @@ async def hit_throughput(env, beats_per_read):
     for index in range(per_port):
         for port in range(4):
             line = rng.choice(lines)
+            user = (4 * index + port) % 64
             if beats_per_read == 2:
-                txn = Txn(False, line * LINE_BYTES, 1, 5, BURST_INCR, id=rng.randrange(64))
+                txn = Txn(False, line * LINE_BYTES, 1, 5, BURST_INCR, id=rng.randrange(64), user=user)
             else:
-                txn = Txn(False, line * LINE_BYTES + 32 * rng.randrange(2), 0, 5, BURST_INCR, id=rng.randrange(64))
+                txn = Txn(False, line * LINE_BYTES + 32 * rng.randrange(2), 0, 5, BURST_INCR, id=rng.randrange(64),
+                          user=user)
             env.send(port, txn)
     start_cycle = env.cycle
     await env.drain()
@@ -99,15 +130,22 @@ async def hit_throughput(env, beats_per_read):
     return fraction, beats, window
 
 
+async def hit_throughput_64_byte(dut, scope):
+    env = await start(dut, scope)
+    fraction, beats, window = await hit_throughput(env, 2)
+    env.log.info("read-hit throughput, 64-byte reads%s: %.1f%% of 4 x 256 bits per cycle (%d beats in %d cycles), "
+                 "target %.0f%%", scope_name(scope), 100 * fraction, beats, window, 100 * HIT_THROUGHPUT_TARGET)
+    assert fraction >= HIT_THROUGHPUT_TARGET, f"64-byte read-hit throughput {100 * fraction:.1f}% below target"
+
+
 @cocotb.test()
 async def read_hit_throughput_64_byte(dut):
-    env = LlcEnv(dut)
-    env.watchdog_cycles = 3000
-    await env.start()
-    fraction, beats, window = await hit_throughput(env, 2)
-    env.log.info("read-hit throughput, 64-byte reads: %.1f%% of 4 x 256 bits per cycle (%d beats in %d cycles), "
-                 "target %.0f%%", 100 * fraction, beats, window, 100 * HIT_THROUGHPUT_TARGET)
-    assert fraction >= HIT_THROUGHPUT_TARGET, f"64-byte read-hit throughput {100 * fraction:.1f}% below target"
+    await hit_throughput_64_byte(dut, 0)
+
+
+@cocotb.test()
+async def read_hit_throughput_64_byte_partition_scope(dut):
+    await hit_throughput_64_byte(dut, 1)
 
 
 @cocotb.test()
@@ -121,11 +159,8 @@ async def read_hit_throughput_single_beat(dut):
     assert fraction >= HIT_THROUGHPUT_TARGET, f"single-beat read-hit throughput {100 * fraction:.1f}% below target"
 
 
-@cocotb.test()
-async def streaming_misses_every_slice(dut):
-    env = LlcEnv(dut)
-    env.watchdog_cycles = 3000
-    await env.start()
+async def streaming_misses(dut, scope):
+    env = await start(dut, scope)
     rng = random.Random(env.seed + 43)
     stim = Stimulus(env, rng)
     for mem in env.mems:
@@ -158,7 +193,19 @@ async def streaming_misses_every_slice(dut):
         worst = min(worst, fraction)
         rows.append(f"slice {s}: {100 * fraction:.1f}% of one R beat per cycle over {hi - lo} cycles "
                     f"({per_slice} lines, {env.cycle - start} cycles in all)")
-    report(env, rows, f"streaming misses, memory latency {MEMORY_LATENCY} (target {100 * STREAM_TARGET:.0f}%)")
-    env.log.info("streaming misses: worst slice %.1f%%, target %.0f%%", 100 * worst, 100 * STREAM_TARGET)
+    report(env, rows, f"streaming misses{scope_name(scope)}, memory latency {MEMORY_LATENCY} "
+                      f"(target {100 * STREAM_TARGET:.0f}%)")
+    env.log.info("streaming misses%s: worst slice %.1f%%, target %.0f%%", scope_name(scope), 100 * worst,
+                 100 * STREAM_TARGET)
     await env.end()
     assert worst >= STREAM_TARGET, f"streaming misses reach {100 * worst:.1f}%, below {100 * STREAM_TARGET:.0f}%"
+
+
+@cocotb.test()
+async def streaming_misses_every_slice(dut):
+    await streaming_misses(dut, 0)
+
+
+@cocotb.test()
+async def streaming_misses_every_slice_partition_scope(dut):
+    await streaming_misses(dut, 1)
