@@ -253,6 +253,7 @@ class Bench:
         self.stim = Stimulus(env, random.Random(env.seed + 71))
         self.next_line = {}
         self.last_line = None
+        self.recent = []
         self.set_tags = 0
 
     @property
@@ -311,10 +312,19 @@ class Bench:
     def miss(self, user, slice_index=SLICE, ident=0):
         return self.stim.full_line_read(self.new_line(slice_index), ident=ident, user=user)
 
+    async def settle(self, txns, limit=20000):
+        """Wait for the responses of these requests only, so that other traffic may go on."""
+        start = self.env.cycle
+        while any(txn.done_cycle is None for txn in txns):
+            await self.env.cycles(1)
+            if self.env.cycle - start > limit:
+                raise WatchdogError(f"{len(txns)} requests not answered after {limit} cycles")
+
     async def misses(self, user, count, slice_index=SLICE, port=None):
-        for index in range(count):
-            self.env.send(index % 4 if port is None else port, self.miss(user, slice_index, ident=index % 8))
-        await self.env.drain()
+        txns = [self.env.send(index % 4 if port is None else port, self.miss(user, slice_index, ident=index % 8))
+                for index in range(count)]
+        self.recent = [txn.addr // 64 for txn in txns][-8:] or self.recent
+        await self.settle(txns)
 
     async def count_to(self, part, count, user=None):
         """Bring the period count of a controller of slice 0 to ``count`` with misses of one partition."""
@@ -439,8 +449,9 @@ async def restart_case(env, bench, part, offset, value=PARTITION_SCOPE):
     user = bench.user_of(part)
     for attempt in range(AIM_ATTEMPTS):
         await bench.count_to(part, period - 1)
-        achieved = await bench.aim.land(bench.miss(user), offset, REG_THRESH_SCOPE, value)
-        await env.drain()
+        txn = bench.miss(user)
+        achieved = await bench.aim.land(txn, offset, REG_THRESH_SCOPE, value)
+        await bench.settle([txn])
         await env.cycles(8)
         status = await bench.status(part)
         env.log.info("restart at offset %s (wanted %d, attempt %d): partition %d threshold %d, CS %d", achieved,
@@ -578,14 +589,16 @@ async def period_boundary_while_another_controller_trains(dut):
     rng = random.Random(env.seed + 29)
     env.mems[SLICE].interleave = True
     parts = sorted({0, *other_parts(bench)})
-    for user in range(32):
-        env.cores.configure(user, rate=rng.choice([0.0, 0.5, 2.0, FAST_RATE]))
+    # The first requester of each partition gives high-cost misses, the second low-cost ones
+    for part in parts:
+        env.cores.configure(bench.user_of(part, 1), rate=FAST_RATE)
+        env.cores.configure(bench.user_of(part, 0), rate=0.0)
 
-    # Stream fills of several partitions across many period ends
+    # Stream fills of several partitions across many period ends, in bursts that do not end with a period
     for burst in range(scaled(8)):
-        for index in range(3 * PERIOD):
+        for index in range(3 * PERIOD + rng.randrange(1, PERIOD)):
             part = rng.choice(parts)
-            env.send(index % 4, bench.miss(bench.user_of(part, rng.randrange(2)), ident=index % 8))
+            env.send(index % 4, bench.miss(bench.user_of(part, int(rng.random() < 0.3)), ident=index % 8))
         await env.drain()
         for part in parts:
             await bench.status(part)
@@ -602,8 +615,10 @@ async def period_boundary_while_another_controller_trains(dut):
             other = [note for note in trace if note.controller != controller and end <= note.cycle <= end + 2]
             if own and (other or len(parts) == 1):
                 found += 1
-    env.log.info("%d period ends had a high-cost fill of their own controller in the two cycles after them and "
-                 "a fill of another controller beside it", found)
+    ends = sum(len(bench.controllers()[controller].period_results) for controller in parts)
+
+    env.log.info("%d counted fills, %d period ends, %d of them with a high-cost fill of their own controller in the "
+                 "two cycles after them and a fill of another controller beside it", len(trace), ends, found)
     await env.end()
     assert found, "no period end met a high-cost fill of its own controller next to a fill of another one"
 
@@ -717,19 +732,26 @@ async def waiting_fill_case(env, bench, part, kind, offset, stall):
 
     # Let the count move by 50 between the AR and the last memory beat
     base = env.cores.counts[user]
+    resident = list(bench.recent)
 
     async def bump():
         while txn.accept_cycle is None:
             await env.cycles(1)
         env.cores.jump(user, env.cycle + 8, base + 50)
+        if not stall:
+            return
+
+        # Reads behind the stalled R channel fill the response path before the memory data arrives
+        for index in range(48):
+            env.send(0, bench.stim.full_line_read(resident[index % len(resident)], ident=8 + index % 8,
+                                                  user=bench.user_of(0)))
+        await env.cycles(env.mems[SLICE].read_latency + 60)
+        port.rready_fn = None
 
     task = cocotb.start_soon(bump())
     bench.last_line = txn.addr // 64
     achieved = await bench.aim.land(txn, offset, addr, data, port=0)
     await task
-    if stall:
-        await env.cycles(24)
-        port.rready_fn = None
     await env.drain()
     return achieved
 
