@@ -212,6 +212,10 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - default
      - 600 new lines per slice, one slice at a time, 100-cycle memory
      - memory R beats at least 85% of one per cycle
+   * - top_perf.idle_read_hit_latency_partition_scope, top_perf.read_hit_throughput_64_byte_partition_scope, top_perf.streaming_misses_every_slice_partition_scope
+     - default
+     - as the tests above, after ``PART_MAP`` spreads the 64 ``AxUSER`` values over the 16 partitions and ``THRESH_SCOPE`` is written 1, with requests from many requesters
+     - the same targets
 
 
 Both reset tests drive the same traffic around every reset. A reset edge is
@@ -1336,7 +1340,18 @@ The cover points are cover properties bound into the design by
 and ``dv/coverage/cover_points.txt`` lists them with the test that must reach
 each one. Each is reported as hit or missed over the whole run, and again in
 the run of its own test on every build that test runs on. A miss in either
-fails the report, also where the run is a listed known issue.
+fails the report, also where the run is a listed known issue. A line may end
+with a fifth field that lists builds, and the point is then judged in the
+runs of its own test on those builds only, because its case needs a build
+parameter that the others lack.
+
+The points of the threshold controllers span several controllers and the
+register block, so the testbench finds them. ``dv/tb/bw_llc_tb.sv`` holds a
+cover property on each bit of ``tb_thresh_mark``, and ``top_thresh`` sets a
+bit for one cycle when the model's trace of fills and restarts shows the
+case. The trace is built from the ports, the register writes and the commit
+records, so these points are only as right as the model, which the
+scoreboard holds to the design in the same run.
 
 .. list-table::
    :header-rows: 1
@@ -1408,6 +1423,33 @@ fails the report, also where the run is a listed known issue.
    * - c_maint_refused_transition
      - a ``MAINT_CMD`` write is refused while a transition is busy
      - top_waypower.every_refused_write
+   * - c_thresh_fill_in_slice_scope
+     - a counted fill commits in slice scope
+     - top_thresh.config_write_while_fill_waits
+   * - c_thresh_fill_in_partition_scope
+     - a counted fill of a partition other than 0 commits in partition scope
+       (of partition 0 on the min build)
+     - top_thresh.scope_write_lands_on_a_period_end
+   * - c_thresh_restart_end_in_e_minus_2, c_thresh_restart_end_in_e_minus_1
+     - a ``THRESH_SCOPE`` restart in cycle ``e`` drops a period end whose
+       last miss committed in ``e - 2``, or in ``e - 1``
+     - top_thresh.scope_write_lands_on_a_period_end
+   * - c_thresh_restart_end_in_e
+     - the miss that would end a period commits in the restart cycle ``e``
+       and starts the new period
+     - top_thresh.scope_write_lands_on_a_period_end
+   * - c_thresh_restart_no_end_nearby
+     - a restart in cycle ``e`` with no counted fill of the slice in
+       ``e - 2`` to ``e``
+     - top_thresh.scope_write_lands_on_a_period_end
+   * - c_thresh_adjacent_period_ends
+     - the last misses of period ends of two controllers of one slice commit
+       in adjacent cycles (default, odd and mid builds)
+     - top_thresh.period_ends_of_two_controllers_in_adjacent_cycles
+   * - c_thresh_select_refused
+     - a ``THRESH_SELECT`` write at or above ``NUM_PARTS`` is refused (min,
+       odd and mid builds)
+     - top_thresh.thresh_select_readback_and_refusal
 
 Four-state run
 --------------
@@ -2282,6 +2324,130 @@ Not covered
   among them) and writes ``STASH_ENABLE`` under traffic, but its outcomes
   come from the same model, so it checks the scoreboard's bookkeeping and
   not the stash rules.
+
+Threshold controllers
+---------------------
+
+The module ``top_thresh`` tests the threshold controller of each partition.
+It runs on the default, odd, mid and min builds, which have 16, four, seven
+and one partition. Each test maps ``AxUSER`` value ``u`` to partition
+``(u mod 32) mod NUM_PARTS``, so core ``p`` is the first requester of
+partition ``p``, and writes ``THRESH_SCOPE`` 1 unless it says otherwise. The
+period is 16 counted misses and the band 1 to 4, except where a test gives
+others. Issued counts are frozen, so that every core read miss is high cost,
+and a test that needs low-cost misses runs a core at 20 instructions per
+cycle. Memory answers reads after 100 cycles.
+
+The reference model keeps a controller per partition in every slice and
+takes the partition of a miss entry from the ``PART_MAP`` value that it holds
+for the cycle of the allocating request's handshake. The scoreboard compares
+every commit record, read value and memory write with the model, and every
+``SLICE_STATUS`` read with the threshold and CS state of the selected
+controller in the cycle before the setup phase. A test's own checks come on
+top of these.
+
+Aimed register writes
+~~~~~~~~~~~~~~~~~~~~~
+
+Several cases need a register write to take effect in a given cycle relative
+to the commit of a fill. Such a test first measures, on an idle slice, the
+cycles from a miss's memory AR handshake to the commit record of its fill.
+For each aimed miss it then takes the AR handshake from the memory port,
+predicts the fill's commit cycle ``c``, and starts the APB transfer so that
+its access phase falls in ``c + k - 2`` and the write takes effect in
+``c + k``. After the fill, the commit record gives the offset that was
+achieved. A case that misses its offset is tried again up to six times, and
+the test fails when it is never reached, so a passing test has hit every
+offset that it lists.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``top_thresh``)
+     - What it drives
+     - What it checks
+   * - stalling_and_covering_partitions_diverge
+     - period 256, band 8 to 16, tolerance 64, 40-cycle memory, three
+       stalling core models (rate 1, window 0) in partition 1 and three
+       covering ones (rate 8, no window, depth 8) in partition 2, all into
+       slice 0, until each controller has ended two periods
+     - each ``SLICE_STATUS`` read through ``THRESH_SELECT`` after a period
+       end, the stalling partition below 128 and the covering one above it,
+       CS on for the stalling and off for the covering partition after the
+       first period, no other controller counted
+   * - scope_write_lands_on_a_period_end
+     - ``THRESH_INIT`` 200, writes of random shapes to every slice from
+       every partition in the background, and a ``THRESH_SCOPE`` write of 1
+       aimed at offsets 0 to 3 from the fill that ends a period of
+       partition 1. Then a restart with no fill near it, a period in slice
+       scope and a return to partition scope.
+     - every offset reached, the readback of every controller after each
+       restart
+   * - thresh_init_in_partition_scope
+     - a period that steps partition 1 down and one that steps partition 2
+       up, then ``THRESH_INIT`` 300, then ``THRESH_INIT`` writes aimed at
+       offsets 0 to 3 from a period end of partition 1
+     - every controller reads 300, every offset reached, the step taken from
+       the loaded value at offset 0 and replaced at offsets 1 and 2
+   * - period_ends_of_two_controllers_in_adjacent_cycles
+     - interleaved memory beats, partitions 1 and 2 one miss short of a
+       period end, then both last misses at once, repeated until their
+       ends commit in adjacent cycles
+     - adjacent ends reached, both controllers read back
+   * - period_boundary_while_another_controller_trains
+     - band 6 to 10, interleaved memory beats, bursts of 49 to 63 misses
+       from partitions 0, 1 and 2, three in ten from a fast core
+     - at least one period end with a high-cost fill of its own controller
+       in the two cycles after it and a fill of another controller beside it
+   * - issued_count_wraps_in_partition_scope
+     - 400-cycle memory, 16 misses of the last partition whose snapshot is
+       0xFFF0 and whose fill sees 0x0010
+     - that controller steps to 120, controller 0 stays at 128
+   * - requester_moved_while_miss_in_flight
+     - 300-cycle memory, the last miss of a period of partition 1, and a
+       ``PART_MAP`` write that moves its requester to partition 2 while the
+       miss is in flight
+     - the period of partition 1 ends, later misses count toward partition 2
+   * - forced_modes_in_partition_scope
+     - one period with a steady average in partition 1 and one with a jump
+       in partition 2, then each forced mode with misses of both
+     - CS on and off in automatic mode, both forced values read back for
+       both partitions, the automatic states again after the return
+   * - config_write_while_fill_waits
+     - slice scope, ``THRESH_INIT`` 60 and two periods that take controller
+       0 to 44, then a miss of the last partition with an issued delta of
+       exactly 50, and a write of the lower limit to 100, of forced-off mode
+       or of ``THRESH_SCOPE`` 1, aimed at offsets -3 to 1 from its fill, and
+       at -2 while the slave R channel of its port is held low with 48 reads
+       queued behind it. Afterwards ``NUM_WAYS + 2`` misses into the fill's
+       set.
+     - every offset reached, ``HCF`` of the partition against the model,
+       and the victims of the set, which depend on the cost that the fill
+       wrote
+   * - thresh_select_readback_and_refusal
+     - partitions 1 and 2 trained apart, ``THRESH_SELECT`` written with
+       every partition, with each value from ``NUM_PARTS`` to 15, and a
+       select and a scope write each followed at once by two
+       ``SLICE_STATUS`` reads
+     - readback of ``THRESH_SELECT``, PSLVERR and no change for each refused
+       value, the read set up in ``a + 1`` with the old choice and the one
+       set up in ``a + 3`` with the new one
+   * - same_traffic_in_both_scopes_with_one_partition
+     - the same reads and 8-byte writes of 24 lines per slice from every
+       core after a reset, once in slice scope and once in partition scope,
+       every requester in partition 0
+     - the same commit records, resident lines and costs, and
+       ``SLICE_STATUS[0]`` reads in both scopes
+   * - random_traffic_over_every_partition
+     - random shapes from all 64 ``AxUSER`` values into 64 lines per slice,
+       random R ready on every port, and between requests random writes of
+       ``THRESH_SCOPE``, ``THRESH_INIT``, the limits, the mode, ``PERIOD``,
+       the band, ``PART_MAP`` and ``THRESH_SELECT``, with status reads of
+       every slice. ``BW_TB_SCALE`` multiplies the rounds and requests.
+     - the scoreboard alone
 
 Way power-down
 --------------
