@@ -99,13 +99,16 @@ class Marks:
         self.waiting += model.restart_notes[self.notes_seen:]
         self.notes_seen = len(model.restart_notes)
         done = self.env.scoreboard.cycle or 0
+        groups = {}
         keep = []
         for note in self.waiting:
             if note.cycle >= done - 1:
                 keep.append(note)
-                continue
-            self._restart(note)
+            else:
+                groups.setdefault((note.slice, note.cycle), []).append(note)
         self.waiting = keep
+        for notes in groups.values():
+            self._restart(notes)
 
     def _end(self, slice_index, controller, cycle):
         ends = self.recent.setdefault(("ends", slice_index), [])
@@ -115,19 +118,21 @@ class Marks:
         ends.append((controller, cycle))
         del ends[:-32]
 
-    def _restart(self, note):
-        fills = [fill for fill in self.recent.get(note.slice, ()) if fill.counted and
-                 note.cycle - 2 <= fill.cycle <= note.cycle]
-        if 2 in note.dropped:
+    def _restart(self, notes):
+        """Judge the restart of every controller of one slice in one effect cycle."""
+        first = notes[0]
+        fills = [fill for fill in self.recent.get(first.slice, ()) if first.cycle - 2 <= fill.cycle <= first.cycle]
+        dropped = set()
+        for note in notes:
+            dropped.update(note.dropped)
+            if note.count_before == note.period - 1 and any(
+                    fill.cycle == note.cycle and fill.controller == note.controller for fill in fills):
+                self.hit(MARK_END_E)
+        if 2 in dropped:
             self.hit(MARK_END_E_MINUS_2)
-        if 1 in note.dropped:
+        if 1 in dropped:
             self.hit(MARK_END_E_MINUS_1)
-        if note.count_before == note.period - 1 and any(
-                fill.cycle == note.cycle and fill.controller == note.controller for fill in fills):
-            self.hit(MARK_END_E)
-        if note.controller == 0 and not fills and not any(
-                other.dropped for other in self.env.scoreboard.model.restart_notes[-64:]
-                if other.cycle == note.cycle and other.slice == note.slice):
+        if not fills and not dropped:
             self.hit(MARK_NO_END_NEARBY)
 
     def _tick(self, cycle):
@@ -665,8 +670,10 @@ async def requester_moved_while_miss_in_flight(dut):
     moved = dict((u, bench.part_of(u)) for u in range(64))
     moved[user] = new
     await bench.map_users(lambda u: moved[u])
+    written = env.cycle
     await env.drain()
     fill = txn.done_cycle
+    assert fill > written, f"the miss was answered in cycle {fill}, before the PART_MAP writes ended in {written}"
     env.log.info("requester %d moved from partition %d to %d while its miss was in flight, answered in cycle %d",
                  user, old, new, fill)
     assert units[old].period_ends == 1, "the fill did not end the period of the partition it was looked up in"
