@@ -354,6 +354,10 @@ async def setup(dut, scope=PARTITION_SCOPE, period_log2=PERIOD_LOG2, band=(1, 4)
         raise AssertionError("the threshold tests compare against the reference model, which is switched off")
     bench = Bench(env)
     bench.rates(0.0)
+
+    # Read the reset values of the scope and the select, which the scoreboard compares
+    for addr in (REG_THRESH_SCOPE, REG_THRESH_SELECT):
+        await env.reg_read(addr)
     for mem in env.mems:
         mem.read_latency = latency
         mem.read_jitter = 0
