@@ -376,3 +376,32 @@ def test_partition_is_taken_at_the_port_and_kept_through_a_map_write():
     assert (units[2].period_count, units[2].high_count, units[2].issued_sum) == (1, 1, 40)
     assert [unit.period_count for unit in units] == [0, 0, 1, 0]
     assert model.part_high_fills[2] == 1 and model.part_high_fills[3] == 0
+
+
+def test_every_fill_kind_takes_the_cs_state_of_its_own_controller():
+    model = partition_model()
+    slice_model = model.slices[0]
+    units = controllers(model)
+    units[1].cs_auto = False
+    model.set_config({"io_high": 1})
+
+    # An I/O read miss trains the history but counts toward no period, and its cost follows its controller
+    line = 0x6100
+    commit(model, read(line, io=1, part=1), 100, mshr_index=2)
+    assert fill(model, 0, 2, 150) == (1, True)
+    assert slice_model.cost.counter(line) == 2
+    assert units[1].period_count == 0 and units[1].high_count == 0
+
+    # A stash keeps its own cost with CS off
+    line = 0x6200
+    commit(model, write(line, LINE_ALL, 0, io=1, part=1, stash=True, stash_cost=3), 160, mshr_index=3)
+    assert slice_model.fill(slice_model.mshr_by_index[3], 161)[0] == 3
+
+    # A self-fill takes nothing from a controller and keeps the way's cost and partition
+    way = slice_model.set_ways(line)[slice_model.find_way(line)]
+    commit(model, write(line, 0x1, 0xAB, part=2), 170, mshr_index=4)
+    assert way.cost == 3 and way.part == 1
+    slice_model.fill(slice_model.mshr_by_index[4], 180)
+    assert way.cost == 3 and way.part == 1
+    assert [unit.period_count for unit in units] == [0, 0, 0, 0]
+    assert [unit.threshold for unit in units] == [THRESH_RESET] * 4
