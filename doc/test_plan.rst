@@ -1336,8 +1336,9 @@ listed.
 
 The cover points are cover properties bound into the design by
 ``dv/checkers/bw_tag_pipe_cover.sv``, ``dv/checkers/bw_cost_cover.sv``,
-``dv/checkers/bw_way_power_chk.sv`` and ``dv/checkers/bw_regs_chk.sv``,
-and ``dv/coverage/cover_points.txt`` lists them with the test that must reach
+``dv/checkers/bw_way_power_chk.sv`` and ``dv/checkers/bw_regs_chk.sv``, and
+cover properties of the testbench in ``dv/tb/bw_llc_tb.sv``.
+``dv/coverage/cover_points.txt`` lists them with the test that must reach
 each one. Each is reported as hit or missed over the whole run, and again in
 the run of its own test on every build that test runs on. A miss in either
 fails the report, also where the run is a listed known issue. A line may end
@@ -1345,8 +1346,9 @@ with a fifth field that lists builds, and the point is then judged in the
 runs of its own test on those builds only, because its case needs a build
 parameter that the others lack.
 
-The points of the threshold controllers span several controllers and the
-register block, so the testbench finds them. ``dv/tb/bw_llc_tb.sv`` holds a
+The cost unit's cover module also has points of the threshold
+controllers. Others span several controllers and the register block, so the
+testbench finds them. ``dv/tb/bw_llc_tb.sv`` holds a
 cover property on each bit of ``tb_thresh_mark``, and ``top_thresh`` sets a
 bit for one cycle when the model's trace of fills and restarts shows the
 case. The trace is built from the ports, the register writes and the commit
@@ -1423,30 +1425,44 @@ scoreboard holds to the design in the same run.
    * - c_maint_refused_transition
      - a ``MAINT_CMD`` write is refused while a transition is busy
      - top_waypower.every_refused_write
-   * - c_thresh_fill_in_slice_scope
+   * - c_thresh_partition_controller
+     - a controller other than 0 trains in partition scope (default, odd and
+       mid builds)
+     - top_thresh.scope_write_lands_on_a_period_end
+   * - c_thresh_adjacent_period_ends
+     - a period end takes effect while the last miss of another
+       controller's period commits (default, odd and mid builds)
+     - top_thresh.period_ends_of_two_controllers_in_adjacent_cycles
+   * - c_thresh_restart_with_fill, c_thresh_restart_drops_step,
+       c_thresh_restart_drops_average
+     - a trained fill commits in the cycle a scope write restarts the
+       controllers, and a restart meets a period end whose last miss
+       committed two cycles or one cycle before
+     - top_thresh.scope_write_lands_on_a_period_end
+   * - c_tb_thresh_fill_in_slice_scope
      - a counted fill commits in slice scope
      - top_thresh.config_write_while_fill_waits
-   * - c_thresh_fill_in_partition_scope
+   * - c_tb_thresh_fill_in_partition_scope
      - a counted fill of a partition other than 0 commits in partition scope
        (of partition 0 on the min build)
      - top_thresh.scope_write_lands_on_a_period_end
-   * - c_thresh_restart_end_in_e_minus_2, c_thresh_restart_end_in_e_minus_1
+   * - c_tb_thresh_restart_end_in_e_minus_2, c_tb_thresh_restart_end_in_e_minus_1
      - a ``THRESH_SCOPE`` restart in cycle ``e`` drops a period end whose
        last miss committed in ``e - 2``, or in ``e - 1``
      - top_thresh.scope_write_lands_on_a_period_end
-   * - c_thresh_restart_end_in_e
+   * - c_tb_thresh_restart_end_in_e
      - the miss that would end a period commits in the restart cycle ``e``
        and starts the new period
      - top_thresh.scope_write_lands_on_a_period_end
-   * - c_thresh_restart_no_end_nearby
+   * - c_tb_thresh_restart_no_end_nearby
      - a restart in cycle ``e`` with no counted fill of the slice in
        ``e - 2`` to ``e``
      - top_thresh.scope_write_lands_on_a_period_end
-   * - c_thresh_adjacent_period_ends
+   * - c_tb_thresh_adjacent_period_ends
      - the last misses of period ends of two controllers of one slice commit
        in adjacent cycles (default, odd and mid builds)
      - top_thresh.period_ends_of_two_controllers_in_adjacent_cycles
-   * - c_thresh_select_refused
+   * - c_tb_thresh_select_refused
      - a ``THRESH_SELECT`` write at or above ``NUM_PARTS`` is refused (min,
        odd and mid builds)
      - top_thresh.thresh_select_readback_and_refusal

@@ -376,14 +376,14 @@ module bw_llc_tb
   // show the case, because it spans several controllers and the register block.
   logic [7:0] tb_thresh_mark = '0;
 
-  c_thresh_fill_in_slice_scope : cover property (@(posedge clk) tb_thresh_mark[0]);
-  c_thresh_fill_in_partition_scope : cover property (@(posedge clk) tb_thresh_mark[1]);
-  c_thresh_restart_end_in_e_minus_2 : cover property (@(posedge clk) tb_thresh_mark[2]);
-  c_thresh_restart_end_in_e_minus_1 : cover property (@(posedge clk) tb_thresh_mark[3]);
-  c_thresh_restart_end_in_e : cover property (@(posedge clk) tb_thresh_mark[4]);
-  c_thresh_restart_no_end_nearby : cover property (@(posedge clk) tb_thresh_mark[5]);
-  c_thresh_adjacent_period_ends : cover property (@(posedge clk) tb_thresh_mark[6]);
-  c_thresh_select_refused : cover property (@(posedge clk) tb_thresh_mark[7]);
+  c_tb_thresh_fill_in_slice_scope : cover property (@(posedge clk) tb_thresh_mark[0]);
+  c_tb_thresh_fill_in_partition_scope : cover property (@(posedge clk) tb_thresh_mark[1]);
+  c_tb_thresh_restart_end_in_e_minus_2 : cover property (@(posedge clk) tb_thresh_mark[2]);
+  c_tb_thresh_restart_end_in_e_minus_1 : cover property (@(posedge clk) tb_thresh_mark[3]);
+  c_tb_thresh_restart_end_in_e : cover property (@(posedge clk) tb_thresh_mark[4]);
+  c_tb_thresh_restart_no_end_nearby : cover property (@(posedge clk) tb_thresh_mark[5]);
+  c_tb_thresh_adjacent_period_ends : cover property (@(posedge clk) tb_thresh_mark[6]);
+  c_tb_thresh_select_refused : cover property (@(posedge clk) tb_thresh_mark[7]);
 
   // Hold the block in reset until an edge has sampled rst_n low
   // The simulator starts clk and rst_n at random values and may take an edge at time 0, before cocotb
