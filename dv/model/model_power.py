@@ -2,7 +2,7 @@
 
 from __future__ import annotations
 
-from bisect import bisect_right
+from bisect import bisect_right, insort
 from collections import deque
 
 # Way states, as WAY_STATE shows them
@@ -22,10 +22,13 @@ REG_WAY_STATUS = 0x0184
 REG_WAY_STATE = 0x0188
 REG_WAY_POWER = 0x018C
 REG_WAY_WAKE = 0x0190
-POWER_REGS = (REG_WAY_ENABLE, REG_WAY_STATUS, REG_WAY_STATE, REG_WAY_POWER, REG_WAY_WAKE)
+REG_WAY_FAULT = 0x0194
+POWER_REGS = (REG_WAY_ENABLE, REG_WAY_STATUS, REG_WAY_STATE, REG_WAY_POWER, REG_WAY_WAKE, REG_WAY_FAULT)
 STATUS_BUSY = 0x1
 STATUS_DONE = 0x2
 IRQ_WAY_POWER = 1 << 5
+IRQ_SUPPLY_FAULT = 1 << 6
+IRQ_PREDICTED = IRQ_WAY_POWER | IRQ_SUPPLY_FAULT
 INIT_WAYS_ON = 0x2
 WAKE_RESET = 64
 WAKE_MASK = 0xFFFF
@@ -159,6 +162,7 @@ class WayPowerModel:
         self.horizon = None if awake else 0
         self.log = [(FAR_PAST, first)]
         self.now = first
+        self.faults = SupplyFaults(self, self.check_from)
 
     def start_reset(self, ack=None, start=RESET_WAKE_START):
         """Begin the wake after a reset: every way waking from cycle ``start``, WAKE at its reset value.
@@ -171,6 +175,7 @@ class WayPowerModel:
         self._reset(awake=False, ack=ack)
         self.horizon = start - 1
         self.check_from = start
+        self.faults = SupplyFaults(self, start)
         transition = Transition(start, 0, self.all_ways, reset=True)
         self.pending.append(transition)
         self.transitions.append(transition)
@@ -223,11 +228,13 @@ class WayPowerModel:
                 self.report(cycle, "way_power_req mismatch", self._context(cycle),
                             f"{snapshot.request:#x}", f"{request & self.all_ways:#x}")
             enable = self._logged(self.irq_enable_log, cycle)
-            if irq is not None and not enable & ~IRQ_WAY_POWER:
-                want = int(bool(enable & IRQ_WAY_POWER and snapshot.irq))
+            if irq is not None and not enable & ~IRQ_PREDICTED:
+                fault = self.faults.irq(cycle)
+                want = int(bool(enable & IRQ_WAY_POWER and snapshot.irq) or bool(enable & IRQ_SUPPLY_FAULT and fault))
                 if int(bool(irq)) != want:
                     self.report(cycle, "irq mismatch", f"IRQ_ENABLE {enable:#x}, {self._context(cycle)}",
-                                f"irq {want} (IRQ_STATUS bit 5 {int(snapshot.irq)})", f"irq {int(bool(irq))}")
+                                f"irq {want} (IRQ_STATUS bit 5 {int(snapshot.irq)}, bit 6 {int(fault)})",
+                                f"irq {int(bool(irq))}")
 
     def _context(self, cycle):
         transition = self.transition_at(cycle)
@@ -261,6 +268,7 @@ class WayPowerModel:
                     continue
             self._step(self.horizon + 1)
             self.horizon += 1
+        self.faults.update(self.horizon)
         self._check_pins()
 
     def _step(self, cycle):
@@ -466,6 +474,9 @@ class WayPowerModel:
             if strb & 0x1 and data & STATUS_DONE:
                 self._effect(cycle + 1, "clear_done")
             return False
+        if addr == REG_WAY_FAULT:
+            self.faults.clear(cycle + 1, ways=_merge(0, data, strb) & self.all_ways)
+            return False
         if addr == REG_WAY_WAKE:
             value = _merge(self._logged(self.wake_log, cycle), data, strb) & WAKE_MASK
             self.wake_log.append((cycle + 1, value))
@@ -509,9 +520,11 @@ class WayPowerModel:
         self.effects.setdefault(cycle, []).append(action)
 
     def irq_status_write(self, cycle, data, strb=0xF):
-        """A write to IRQ_STATUS: a 1 in bit 5 clears it from the next cycle."""
+        """A write to IRQ_STATUS: a 1 in bit 5 or 6 clears that bit from the next cycle."""
         if strb & 0x1 and data & IRQ_WAY_POWER:
             self._effect(cycle + 1, "clear_irq")
+        if strb & 0x1 and data & IRQ_SUPPLY_FAULT:
+            self.faults.clear(cycle + 1, irq=True)
 
     def irq_enable_write(self, cycle, value):
         self.irq_enable_log.append((cycle + 1, value))
@@ -539,7 +552,9 @@ class WayPowerModel:
         if addr == REG_WAY_WAKE:
             return self._logged(self.wake_log, setup), ALL_BITS
         if addr == REG_IRQ_STATUS:
-            return int(snapshot.irq) * IRQ_WAY_POWER, IRQ_WAY_POWER
+            return int(snapshot.irq) * IRQ_WAY_POWER | self.faults.irq(setup) * IRQ_SUPPLY_FAULT, IRQ_PREDICTED
+        if addr == REG_WAY_FAULT:
+            return self.faults.ways(setup), ALL_BITS
         if addr == REG_INIT_STATUS:
             return self.ways_on_after_reset(setup) * INIT_WAYS_ON, INIT_WAYS_ON
         raise KeyError(f"{addr:#x} is not a way power register")
@@ -556,3 +571,106 @@ def _merge(old, data, strb):
         if strb >> lane & 1:
             value = (value & ~(0xFF << (8 * lane))) | (data & (0xFF << (8 * lane)))
     return value & 0xFFFFFFFF
+
+
+# Kinds of power-good change, as the supply fault rules sort them
+FAULT_FALL_ON = "fall while on"
+FAULT_FALL_DRAINING = "fall while draining before the drain is done"
+FAULT_FALL_WAKING = "fall while waking after the RAMs left shutdown"
+FAULT_RISE_OFF = "rise while off"
+EXPECTED_FALL_DRAINED = "fall while draining after the drain is done"
+EXPECTED_RISE_WAKING = "rise while waking with the RAMs shut down"
+IGNORED_FALL_WAKING = "fall while waking with the RAMs shut down"
+IGNORED_FALL_OFF = "fall while off"
+IGNORED_RISE = "rise while on or draining"
+FAULT_KINDS = (FAULT_FALL_ON, FAULT_FALL_DRAINING, FAULT_FALL_WAKING, FAULT_RISE_OFF)
+
+
+class SupplyFaults:
+    """WAY_FAULT and IRQ_STATUS bit 6 of one reset, from the power-good pins and the way states.
+
+    A change of the synchronized power-good of a way between cycles c - 1 and c is sorted by the state of
+    the way in cycle c. A fault sets its WAY_FAULT bit and IRQ_STATUS bit 6 from cycle c + 2. A write of 1
+    clears a bit from the cycle after its access phase, and a set in that same cycle wins. Changes before
+    ``first`` (cycle 1 after reset) meet the reset and count for nothing.
+
+    ``changes`` lists every change seen as (c, way, kind), faults and expected ones alike.
+    """
+
+    def __init__(self, power, first):
+        self.power = power
+        self.first = first
+        self.done = first - 1
+        self.changes = []
+        self.events = []
+
+    @property
+    def faults(self):
+        return [change for change in self.changes if change[2] in FAULT_KINDS]
+
+    def update(self, horizon):
+        """Sort every change of power-good up to cycle ``horizon``, whose states the model has worked out."""
+        if horizon is None or horizon <= self.done:
+            return
+        power = self.power
+        log = power.ack_log
+        index = max(bisect_right(log, (self.done - 2, 1 << 62)), 1)
+        for when, _ in log[index:]:
+            cycle = when + 2
+            if cycle > horizon:
+                break
+            if cycle <= self.done or cycle < self.first:
+                continue
+            changed = power.power_good(cycle - 1) ^ power.power_good(cycle)
+            for way in way_list(changed):
+                kind = self._kind(way, cycle, power.power_good(cycle) >> way & 1)
+                self.changes.append((cycle, way, kind))
+                if kind in FAULT_KINDS:
+                    insort(self.events, (cycle + 2, 1, 1 << way, True))
+        self.done = horizon
+
+    def _kind(self, way, cycle, rise):
+        power = self.power
+        state = power.at(cycle).states[way]
+        transition = power.transition_at(cycle)
+        if rise:
+            return FAULT_RISE_OFF if state == STATE_OFF else \
+                EXPECTED_RISE_WAKING if state == STATE_WAKING else IGNORED_RISE
+        if state == STATE_ON:
+            return FAULT_FALL_ON
+        if state == STATE_DRAINING:
+            done = transition.drain_done
+            return FAULT_FALL_DRAINING if done is None or cycle <= done else EXPECTED_FALL_DRAINED
+        if state == STATE_WAKING:
+            good = transition.power_good.get(way)
+            return FAULT_FALL_WAKING if good is not None and cycle >= good + 1 else IGNORED_FALL_WAKING
+        return IGNORED_FALL_OFF
+
+    def clear(self, cycle, ways=0, irq=False):
+        """A write of 1 to WAY_FAULT bits or IRQ_STATUS bit 6 that acts in ``cycle``."""
+        if ways or irq:
+            insort(self.events, (cycle, 0, ways, irq))
+
+    def _state(self, cycle):
+        power = self.power
+        power.at(cycle)
+        self.update(cycle if power.horizon is None else min(cycle, power.horizon))
+        ways, irq = 0, False
+        for when, order, bits, flag in self.events:
+            if when > cycle:
+                break
+            if order:
+                ways |= bits
+                irq = irq or flag
+            else:
+                ways &= ~bits
+                irq = irq and not flag
+        return ways, irq
+
+    def ways(self, cycle):
+        """WAY_FAULT in ``cycle``."""
+        return self._state(cycle)[0]
+
+    def irq(self, cycle):
+        """IRQ_STATUS bit 6 in ``cycle``."""
+        return int(self._state(cycle)[1])

@@ -6,11 +6,21 @@ from model_defs import OP_MAINT, OUT_MAINT, OUT_REPLAY, lfsr_start_way
 from model_maint import OP_CLEAN_INVALIDATE, REG_MAINT_CMD, SCOPE_ALL, command
 from model_power import (
     INIT_WAYS_ON,
+    EXPECTED_FALL_DRAINED,
+    EXPECTED_RISE_WAKING,
+    FAULT_FALL_DRAINING,
+    FAULT_FALL_ON,
+    FAULT_FALL_WAKING,
+    FAULT_RISE_OFF,
+    IGNORED_FALL_WAKING,
+    IRQ_PREDICTED,
+    IRQ_SUPPLY_FAULT,
     IRQ_WAY_POWER,
     REG_INIT_STATUS,
     REG_IRQ_ENABLE,
     REG_IRQ_STATUS,
     REG_WAY_ENABLE,
+    REG_WAY_FAULT,
     REG_WAY_MASK_BASE,
     REG_WAY_POWER,
     REG_WAY_STATE,
@@ -84,7 +94,7 @@ def test_reset_wakes_every_way_and_sets_init_bit_one_after_w():
     assert scoreboard.reg_read(71, REG_WAY_POWER) == ALL | ALL << 16
     assert scoreboard.reg_read(72, REG_WAY_STATUS) == 0
     assert scoreboard.reg_read(73, REG_WAY_WAKE) == 64
-    assert scoreboard.reg_read_bits(74, REG_IRQ_STATUS) == (0, IRQ_WAY_POWER)
+    assert scoreboard.reg_read_bits(74, REG_IRQ_STATUS) == (0, IRQ_PREDICTED)
 
 
 def test_late_power_good_at_reset_delays_the_first_accept():
@@ -135,7 +145,7 @@ def test_leaving_way_timeline_follows_the_drain_and_power_good():
     assert transition.power_low[7] == 332 and transition.off[7] == 333 and transition.complete == 333
     assert power.state(7, 332) == STATE_DRAINING and power.state(7, 333) == STATE_OFF
     assert scoreboard.reg_read(335, REG_WAY_STATUS) == STATUS_DONE
-    assert scoreboard.reg_read_bits(336, REG_IRQ_STATUS) == (IRQ_WAY_POWER, IRQ_WAY_POWER)
+    assert scoreboard.reg_read_bits(336, REG_IRQ_STATUS) == (IRQ_WAY_POWER, IRQ_PREDICTED)
     assert scoreboard.reg_read(337, REG_WAY_STATE) == 0x3FFF
     assert scoreboard.reg_read(338, REG_WAY_POWER) == 0x7F | 0x7F << 16
     assert scoreboard.reg_read(339, REG_WAY_ENABLE) == 0x7F
@@ -338,12 +348,12 @@ def test_done_and_irq_bit_five_clear_by_write_and_stay_set_when_they_meet():
     assert scoreboard.reg_write(299, REG_WAY_ENABLE, ALL, pslverr=False) is False
     assert scoreboard.reg_read(302, REG_WAY_STATUS) == STATUS_DONE
     assert scoreboard.reg_write(305, REG_IRQ_STATUS, IRQ_WAY_POWER) is False
-    assert scoreboard.reg_read_bits(307, REG_IRQ_STATUS) == (0, IRQ_WAY_POWER)
+    assert scoreboard.reg_read_bits(307, REG_IRQ_STATUS) == (0, IRQ_PREDICTED)
 
     # Completion in cycle 310 and a clear in its access phase leave the bit set
     assert scoreboard.reg_write(309, REG_WAY_ENABLE, ALL, pslverr=False) is False
     assert scoreboard.reg_write(310, REG_IRQ_STATUS, IRQ_WAY_POWER) is False
-    assert scoreboard.reg_read_bits(313, REG_IRQ_STATUS) == (IRQ_WAY_POWER, IRQ_WAY_POWER)
+    assert scoreboard.reg_read_bits(313, REG_IRQ_STATUS) == (IRQ_WAY_POWER, IRQ_PREDICTED)
     assert scoreboard.reg_write(320, REG_WAY_STATUS, STATUS_DONE) is False
     assert scoreboard.reg_read(322, REG_WAY_STATUS) == 0
     scoreboard.finish(400)
@@ -418,3 +428,153 @@ def test_ram_error_in_a_way_that_is_not_on_is_refused():
     scoreboard.ram_error(340, 0, "data", 3, 7, 1)
     with pytest.raises(ScoreboardError, match="has no specified outcome"):
         scoreboard.reg_read(342, REG_WAY_STATUS)
+
+
+# Supply faults
+
+
+def fault_reads(power, cycle, addr=REG_WAY_FAULT):
+    """Values of a register read with its setup phase in cycle - 1 and in cycle."""
+    return power.read(cycle, addr)[0], power.read(cycle + 1, addr)[0]
+
+
+def test_fall_while_on_sets_way_fault_and_irq_bit_six_from_c_plus_two():
+    model = one_slice_model()
+    power = model.power
+    power.record_pins(198, ack=ALL & ~0x04)
+    assert fault_reads(power, 202) == (0, 0x04)
+    assert fault_reads(power, 202, REG_IRQ_STATUS) == (0, IRQ_SUPPLY_FAULT)
+    assert power.faults.changes == [(200, 2, FAULT_FALL_ON)]
+    assert power.state(2, 300) == STATE_ON and power.read(300, REG_WAY_FAULT) == (0x04, 0xFFFFFFFF)
+
+
+def test_fall_at_x_is_a_fault_and_at_x_plus_one_is_not():
+    model = one_slice_model()
+    power = model.power
+    power.write(100, REG_WAY_ENABLE, 0x3F)
+    power.advance(101)
+    power.set_drain_done(power.transitions[-1], 150)
+    power.record_pins(148, ack=0xBF)
+    power.record_pins(149, ack=0x3F)
+    power.advance(160)
+    assert power.faults.changes == [(150, 6, FAULT_FALL_DRAINING), (151, 7, EXPECTED_FALL_DRAINED)]
+    assert fault_reads(power, 152) == (0, 0x40)
+    assert fault_reads(power, 160) == (0x40, 0x40)
+
+    # Both ways are off in X + 2, the faulty one because its power-good is already low
+    assert power.state(6, 151) == STATE_DRAINING and power.state(6, 152) == STATE_OFF
+    assert power.state(7, 152) == STATE_OFF and power.transitions[-1].complete == 152
+
+
+def test_fall_while_waking_counts_from_p_plus_one():
+    model = one_slice_model()
+    power = model.power
+    power.record_pins(130, ack=0x7F)
+    power.write(100, REG_WAY_ENABLE, 0x7F)
+    power.advance(101)
+    power.set_drain_done(power.transitions[-1], 120)
+    power.write(190, REG_WAY_WAKE, 10)
+
+    # Power-good high for one cycle: the rise in P is expected, the fall in P + 1 is not
+    power.record_pins(208, ack=ALL)
+    power.record_pins(209, ack=0x7F)
+    power.write(200, REG_WAY_ENABLE, ALL)
+    power.advance(230)
+    transition = power.transitions[-1]
+    assert transition.power_good[7] == 210 and transition.on[7] == 221
+    assert power.faults.changes == [(132, 7, EXPECTED_FALL_DRAINED), (210, 7, EXPECTED_RISE_WAKING),
+                                    (211, 7, FAULT_FALL_WAKING)]
+    assert fault_reads(power, 213) == (0, 0x80)
+
+    # The fault changes nothing else
+    assert power.state(7, 220) == STATE_WAKING and power.state(7, 221) == STATE_ON
+
+
+def test_fall_while_waking_before_power_good_is_not_a_fault():
+    model = one_slice_model()
+    power = model.power
+    power.record_pins(130, ack=0x7F)
+    power.write(100, REG_WAY_ENABLE, 0x7F)
+    power.advance(101)
+    power.set_drain_done(power.transitions[-1], 120)
+
+    # A rise while off in cycle 200, the write's cycle t, then a fall in t + 1 before any power-good
+    power.record_pins(198, ack=ALL)
+    power.record_pins(199, ack=0x7F)
+    power.record_pins(240, ack=ALL)
+    power.write(200, REG_WAY_ENABLE, ALL)
+    power.advance(260)
+    assert power.faults.changes == [(132, 7, EXPECTED_FALL_DRAINED), (200, 7, FAULT_RISE_OFF),
+                                    (201, 7, IGNORED_FALL_WAKING), (242, 7, EXPECTED_RISE_WAKING)]
+    assert power.transitions[-1].power_good[7] == 242
+
+
+def test_rise_while_off_and_a_join_that_finds_power_good_high():
+    model = one_slice_model()
+    power = model.power
+    power.record_pins(130, ack=0x7F)
+    power.write(100, REG_WAY_ENABLE, 0x7F)
+    power.advance(101)
+    power.set_drain_done(power.transitions[-1], 120)
+
+    # The rise in cycle 133 is the first cycle the way is off
+    power.record_pins(131, ack=ALL)
+    assert power.state(7, 132) == STATE_DRAINING and power.state(7, 133) == STATE_OFF
+    assert fault_reads(power, 135) == (0, 0x80)
+    assert power.faults.changes == [(132, 7, EXPECTED_FALL_DRAINED), (133, 7, FAULT_RISE_OFF)]
+    power.write(200, REG_WAY_ENABLE, ALL)
+    power.advance(300)
+    assert power.transitions[-1].power_good[7] == 201 and power.state(7, 266) == STATE_ON
+
+
+def test_clear_by_write_and_a_fault_in_the_same_cycle_leave_the_bit_set():
+    scoreboard = board()
+    feed(scoreboard, -1, 400, request=ALL, irq=0, ack=lambda cycle: ALL & ~(0x02 if cycle >= 198 else 0)
+         & ~(0x10 if cycle >= 218 else 0) & ~(0x20 if cycle >= 238 else 0))
+    assert scoreboard.reg_read(150, REG_WAY_FAULT) == 0
+
+    # Faults in 200, 220 and 240 set their bits in 202, 222 and 242, clears act in 202, 222 and 243
+    assert scoreboard.reg_write(201, REG_WAY_FAULT, 0x02) is False
+    assert scoreboard.reg_read(204, REG_WAY_FAULT) == 0x02
+    assert scoreboard.reg_write(221, REG_IRQ_STATUS, IRQ_SUPPLY_FAULT) is False
+    assert scoreboard.reg_read(224, REG_WAY_FAULT) == 0x12
+    assert scoreboard.reg_read_bits(226, REG_IRQ_STATUS) == (IRQ_SUPPLY_FAULT, IRQ_PREDICTED)
+    assert scoreboard.reg_write(242, REG_WAY_FAULT, 0x32) is False
+    assert scoreboard.reg_read(244, REG_WAY_FAULT) == 0
+    assert scoreboard.reg_read_bits(246, REG_IRQ_STATUS) == (IRQ_SUPPLY_FAULT, IRQ_PREDICTED)
+
+    # A write whose byte strobe is low clears nothing
+    assert scoreboard.reg_write(250, REG_IRQ_STATUS, IRQ_SUPPLY_FAULT, strb=0x2) is False
+    assert scoreboard.reg_read_bits(253, REG_IRQ_STATUS) == (IRQ_SUPPLY_FAULT, IRQ_PREDICTED)
+    assert scoreboard.power.faults.faults == [(200, 1, FAULT_FALL_ON), (220, 4, FAULT_FALL_ON),
+                                              (240, 5, FAULT_FALL_ON)]
+    scoreboard.finish(400)
+
+
+def test_irq_pin_follows_bit_six_and_an_early_rise_is_an_error():
+    for rise, fails in ((302, False), (301, True)):
+        scoreboard = board()
+        feed(scoreboard, -1, 340, request=ALL, irq=lambda cycle: int(cycle >= rise),
+             ack=lambda cycle: ALL if cycle < 298 else ALL & ~0x80)
+        assert scoreboard.reg_write(290, REG_IRQ_ENABLE, IRQ_SUPPLY_FAULT | IRQ_WAY_POWER) is False
+        if fails:
+            with pytest.raises(ScoreboardError, match="irq mismatch"):
+                scoreboard.finish(340)
+        else:
+            scoreboard.finish(340)
+
+
+def test_reset_clears_way_fault_and_changes_around_it_do_not_report():
+    scoreboard = board()
+    feed(scoreboard, -1, 120, request=ALL, ack=lambda cycle: ALL if cycle < 98 else ALL & ~0x08)
+    assert scoreboard.reg_read(104, REG_WAY_FAULT) == 0x08
+
+    # Power-good of way 3 stays low through the reset and comes back in cycle 40 after it
+    scoreboard.reset(0)
+    feed(scoreboard, -1, 200, request=lambda cycle: ALL if cycle >= 1 else 0, irq=0,
+         ack=lambda cycle: ALL if cycle >= 40 else ALL & ~0x08)
+    assert scoreboard.reg_read(20, REG_WAY_FAULT) == 0
+    assert scoreboard.reg_read(160, REG_WAY_FAULT) == 0
+    assert scoreboard.power.faults.changes == [(42, 3, EXPECTED_RISE_WAKING)]
+    assert scoreboard.power.all_on_cycle == 42 + 65
+    scoreboard.finish(200)
