@@ -15,7 +15,8 @@ FAR_PAST = -(1 << 62)
 class Switch:
     """Supply and power-good of one way."""
 
-    __slots__ = ("way", "request", "supply", "good", "pending", "held", "rise", "fall", "late", "late_range")
+    __slots__ = ("way", "request", "supply", "good", "pending", "held", "forced", "rise", "fall", "late",
+                 "late_range")
 
     def __init__(self, way):
         self.way = way
@@ -24,6 +25,7 @@ class Switch:
         self.good = True
         self.pending = None
         self.held = None
+        self.forced = None
         self.rise = None
         self.fall = None
         self.late = None
@@ -53,6 +55,12 @@ class PowerSwitches:
     never rise while the request is low and the supply is off, and the
     switches raise TestbenchError when a hold would do that.
 
+    ``fault(way, value, cycle)`` is a supply fault: it forces power-good of
+    one way to a value from a cycle on, whatever the request, the supply or
+    a hold, until ``restore(way, cycle)``. A forced rise while the request
+    is low is allowed. The switch itself goes on following its request, so
+    power-good takes the switch's value again at the restore.
+
     The pins are driven right after the clock edge, like every other input.
     ``ack`` is the value driven now, and ``ack_at(cycle)`` the value driven
     in a cycle since the last release of reset.
@@ -73,7 +81,8 @@ class PowerSwitches:
         self.ack = self.all_ways
         self.changes = [(FAR_PAST, self.all_ways)]
         self.events = []
-        self.stats = {"rises": 0, "falls": 0, "cancelled": 0, "late": 0}
+        self.scheduled = []
+        self.stats = {"rises": 0, "falls": 0, "cancelled": 0, "late": 0, "faults": 0}
 
     # Test interface
 
@@ -102,6 +111,19 @@ class PowerSwitches:
     def release(self, way):
         """Let power-good of ``way`` follow its supply again."""
         self.switches[way].held = None
+
+    def fault(self, way, value, cycle=None):
+        """Drive power-good of ``way`` at ``value`` from ``cycle`` on, or from the next cycle when None."""
+        self.scheduled.append((cycle, way, int(bool(value))))
+
+    def restore(self, way, cycle=None):
+        """End the fault of ``way`` from ``cycle`` on, or from the next cycle when None."""
+        self.scheduled.append((cycle, way, None))
+
+    @property
+    def faulty(self):
+        """Ways whose power-good a fault drives now."""
+        return sum(1 << switch.way for switch in self.switches if switch.forced is not None)
 
     @property
     def supply(self):
@@ -153,6 +175,7 @@ class PowerSwitches:
         """
         self.step_count += 1
         now = self.step_count
+        self._apply_faults(cycle)
         ack = 0
         for switch in self.switches:
             want = bool(request >> switch.way & 1)
@@ -164,7 +187,9 @@ class PowerSwitches:
             if switch.pending is not None and switch.pending[1] <= now:
                 self._apply(switch)
             value = switch.good if switch.held is None else bool(switch.held)
-            if value and not self.ack >> switch.way & 1 and not switch.request and not switch.supply:
+            if switch.forced is not None:
+                value = bool(switch.forced)
+            elif value and not self.ack >> switch.way & 1 and not switch.request and not switch.supply:
                 raise TestbenchError(f"way {switch.way}: power-good would rise while its request is low and its "
                                      f"supply is off (cycle {cycle})")
             ack |= int(value) << switch.way
@@ -180,6 +205,20 @@ class PowerSwitches:
     def start(self):
         """Drive every power-good high before the first clock edge."""
         self.dut.way_power_ack.value = self.ack
+
+    def _apply_faults(self, cycle):
+        due = [entry for entry in self.scheduled if entry[0] is None or (cycle is not None and entry[0] <= cycle)]
+        if not due:
+            return
+        self.scheduled = [entry for entry in self.scheduled if entry not in due]
+        for when, way, value in due:
+            self.switches[way].forced = value
+            if value is not None:
+                self.stats["faults"] += 1
+            if self.log is not None:
+                what = "restored" if value is None else f"forced to {value}"
+                self.log.info("supply of way %d: power-good %s in cycle %s", way, what,
+                              "of reset" if cycle is None else cycle)
 
     def _request_changed(self, switch, want, now):
         if want:

@@ -81,3 +81,34 @@ def test_power_good_held_high_with_the_supply_off_is_refused():
     switches.hold(7, 1)
     with pytest.raises(llc_agents.TestbenchError, match="would rise while its request is low"):
         run(switches, [0x7F], first=3)
+
+
+def test_fault_forces_power_good_and_restore_returns_it_to_the_supply():
+    switches = PowerSwitches(FakeDut(), 8, random.Random(13))
+    switches.configure(rise=0, fall=0)
+    switches.fault(2, 0, cycle=3)
+    switches.restore(2, cycle=6)
+    acks = run(switches, [0xFF] * 8)
+    assert [ack >> 2 & 1 for ack in acks] == [1, 1, 1, 0, 0, 0, 1, 1]
+    assert switches.ack_at(3) == 0xFB and switches.stats["faults"] == 1 and not switches.faulty
+
+
+def test_fault_may_raise_power_good_while_the_request_is_low():
+    switches = PowerSwitches(FakeDut(), 8, random.Random(15))
+    switches.configure(rise=0, fall=0)
+    run(switches, [0x7F] * 3)
+    switches.fault(7, 1, cycle=4)
+    switches.restore(7, cycle=6)
+    acks = run(switches, [0x7F] * 5, first=3)
+    assert [ack >> 7 for ack in acks] == [0, 1, 1, 0, 0]
+    assert switches.supply == 0x7F
+
+
+def test_fault_through_a_request_fall_keeps_the_switch_following_its_request():
+    switches = PowerSwitches(FakeDut(), 8, random.Random(17))
+    switches.configure(rise=(2, 2), fall=0)
+    switches.fault(5, 0, cycle=1)
+    acks = run(switches, [0xFF] * 3 + [0xDF] * 3)
+    switches.restore(5)
+    acks += run(switches, [0xDF] * 2 + [0xFF] * 4, first=6)
+    assert [ack >> 5 & 1 for ack in acks] == [1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1]
