@@ -19,3 +19,4 @@ checkers/bw_writeback_chk.sv
 checkers/bw_way_power_chk.sv
 checkers/bw_tag_pipe_cover.sv
 checkers/bw_cost_cover.sv
+checkers/bw_way_fault_cover.sv
