@@ -582,7 +582,7 @@ EXPECTED_FALL_DRAINED = "fall while draining after the drain is done"
 EXPECTED_RISE_WAKING = "rise while waking with the RAMs shut down"
 IGNORED_FALL_WAKING = "fall while waking with the RAMs shut down"
 IGNORED_FALL_OFF = "fall while off"
-IGNORED_RISE = "rise while on or draining"
+IGNORED_RISE = "rise while on, draining, or waking after power-good"
 FAULT_KINDS = (FAULT_FALL_ON, FAULT_FALL_DRAINING, FAULT_FALL_WAKING, FAULT_RISE_OFF)
 
 
@@ -634,8 +634,10 @@ class SupplyFaults:
         state = power.at(cycle).states[way]
         transition = power.transition_at(cycle)
         if rise:
-            return FAULT_RISE_OFF if state == STATE_OFF else \
-                EXPECTED_RISE_WAKING if state == STATE_WAKING else IGNORED_RISE
+            if state == STATE_OFF:
+                return FAULT_RISE_OFF
+            first = transition.power_good.get(way) if state == STATE_WAKING else None
+            return EXPECTED_RISE_WAKING if first == cycle else IGNORED_RISE
         if state == STATE_ON:
             return FAULT_FALL_ON
         if state == STATE_DRAINING:

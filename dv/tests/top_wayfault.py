@@ -15,7 +15,7 @@ from model_power import (
     FAULT_RISE_OFF,
     FAULT_KINDS,
 )
-from top_maint import check_model_memory
+from top_maint import check_model_memory, final_outcome
 from top_waypower import (
     IRQ_STATUS,
     IRQ_WAYS,
@@ -167,6 +167,18 @@ def reads_only(env, stim, rng, sets, tag_base):
 def mixed(env, stim, rng, sets, tag_base):
     """Random reads, writes and partial writes."""
     return Stream(env, stim, rng, traffic_pool(env, sets, tag_base), list(range(64)), gap=(4, 16), batch=(1, 2))
+
+
+async def expect_outcomes(env, stim, lines, expected):
+    """Read lines and wait for those reads alone, so that traffic may go on."""
+    reads = {line: env.send(index % 4, stim.full_line_read(line, ident=8 + index % 8))
+             for index, line in enumerate(lines)}
+    while not all(txn.done for txn in reads.values()):
+        await env.cycles(4)
+    for line, txn in reads.items():
+        seen = final_outcome(txn)
+        if seen not in expected:
+            raise TestbenchError(f"read of line {line:#x} was a {seen}, expected {sorted(expected)}")
 
 
 async def wait_settled(env, ways):
@@ -426,7 +438,7 @@ async def recovery_after_fall_while_on(dut):
     c = env.cycle + 20
     faults.fall(failed, c)
     await faults.expect_fault_bits((c + 1, 0, "the cycle before c + 2"), (c + 3, bit, "set from c + 2"))
-    await read_back(env, stim, clean[:4], {"hit"})
+    await expect_outcomes(env, stim, clean, {"hit"})
     await faults.clear_irq()
 
     # Take the way out: its drain writes back what the RAMs return, and it is off in X + 2
@@ -437,6 +449,7 @@ async def recovery_after_fall_while_on(dut):
     if x is None or transition.off.get(failed) != x + 2:
         raise TestbenchError(f"way {failed} off in cycle {transition.off.get(failed)} with X {x}, expected X + 2")
     env.log.info("WAY_ENABLE in cycle %d, X %d, way %d off in %d", t, x, failed, x + 2)
+    await stream.stop()
     await settle(env)
     await env.drain_memory()
     check_drained(env, dirty, "dirty in the way whose supply failed")
@@ -457,7 +470,6 @@ async def recovery_after_fall_while_on(dut):
         raise TestbenchError(f"misses after the wake took ways {sorted(set(placed.values()))}, expected {failed}")
     faults.check_changes([(c, failed, FAULT_FALL_ON)])
     await faults.expect_clear(0, "recovery reports nothing")
-    await stream.stop()
     await settle(env)
     check_model_memory(env)
     await end(env, ways, faults, stream)
