@@ -11,12 +11,16 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-TABLE = ROOT / "dv" / "mutants" / "undone_fixes.txt"
+TABLE = ROOT / "dv" / "tests" / "cases" / "undone" / "undone_fixes.txt"
 IGNORED = shutil.ignore_patterns("build", ".git", "__pycache__", ".pytest_cache", "sim_build")
 TESTBENCH_PATHS = ["rtl", "dv/tb", "dv/checkers", "dv/dv.f"]
 TEST_PATHS = ["dv/tests", "dv/model"]
 FAILURE_LINE = re.compile(r"\b(\w*Error): (.*)")
 FAILED_COUNT = re.compile(r"^1 failed\b", re.MULTILINE)
+
+
+def label(row):
+    return f"{row['module']}.{row['test']}" if row["test"] else row["module"]
 
 
 def read_table():
@@ -57,7 +61,7 @@ def make_copy(work, how):
                        check=True, text=True, stdout=subprocess.DEVNULL)
     elif kind == "patch":
         # A fix that no single commit holds is undone by a patch kept beside the table
-        change = (TABLE.parent / "undone" / commit).read_text()
+        change = (TABLE.parent / commit).read_text()
         subprocess.run(["patch", "-p1", "--forward", "--no-backup-if-mismatch"], cwd=copy, input=change,
                        check=True, text=True, stdout=subprocess.DEVNULL)
     elif kind == "rtl-at":
@@ -84,7 +88,14 @@ def make_copy(work, how):
     return copy
 
 
-def first_failure(copy, build, module, test):
+def first_failure(copy, build, module, test, output=""):
+    if module.startswith("unit:"):
+        # A unit run prints its cocotb log into the pytest output when it fails
+        for line in output.splitlines():
+            match = FAILURE_LINE.search(line)
+            if match and match.group(1) not in ("RuntimeError", "CancelledError", "SystemExit"):
+                return f"{match.group(1)}: {match.group(2).strip()}"[:240]
+        return "no failure line in the output"
     log = copy / "build" / "tb" / build / "run" / f"{module}.{test}" / "sim.log"
     if not log.is_file():
         return "no simulation log"
@@ -105,6 +116,10 @@ def run_row(row, copy, build, timeout, logs):
     environment.update(row["environment"])
     command = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-q", "dv/tests/test_top.py", "-k",
                f"{build}-{row['module']}-{row['test']}"]
+    if row["module"].startswith("unit:"):
+        # A unit row runs every test of a unit testbench on one of its builds
+        unit = row["module"].removeprefix("unit:")
+        command = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-q", f"dv/unit/{unit}", "-k", build]
     log = logs / f"{row['id']}-{build}.log"
     start = time.monotonic()
     try:
@@ -120,19 +135,45 @@ def run_row(row, copy, build, timeout, logs):
         return "build error, not a catch", seconds
     if not FAILED_COUNT.search(result.stdout):
         return "did not run, not a catch", seconds
-    return "caught: " + first_failure(copy, build, row["module"], row["test"]), seconds
+    return "caught: " + first_failure(copy, build, row["module"], row["test"], result.stdout), seconds
+
+
+def list_rows(rows):
+    """Print each row, and check that each patch is there and still applies to the tree."""
+    problems = 0
+    for row in rows:
+        kind, what = row["how"]
+        note = ""
+        if kind == "patch":
+            patch = TABLE.parent / what
+            if not patch.is_file():
+                note, problems = f", {patch.relative_to(ROOT)} is missing", problems + 1
+            else:
+                check = subprocess.run(["patch", "-p1", "--dry-run", "--forward", "--silent"], cwd=ROOT,
+                                       input=patch.read_text(), text=True, capture_output=True)
+                if check.returncode:
+                    note, problems = f", {patch.relative_to(ROOT)} does not apply", problems + 1
+                else:
+                    note = f", {patch.relative_to(ROOT)} applies"
+        print(f"undone fixes: {row['id']} {kind} {what} on {row['builds']}: {label(row)}{note}",
+              flush=True)
+    return 1 if problems else 0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--ids", nargs="*", help="rows to run, all by default")
     parser.add_argument("--timeout", type=float, default=3600, help="wall-clock limit of one run, s")
+    parser.add_argument("--list", action="store_true", help="list the rows and check their patches, run nothing")
     args = parser.parse_args()
 
     rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
     if not rows:
         print("undone fixes: no rows selected")
         return 1
+    print(f"undone fixes: {len(rows)} rows from {TABLE.relative_to(ROOT)}", flush=True)
+    if args.list:
+        return list_rows(rows)
     work = ROOT / "build" / "undone_fixes"
     logs = work / "logs"
     logs.mkdir(parents=True, exist_ok=True)
@@ -141,7 +182,7 @@ def main():
     for row in rows:
         copy = make_copy(work, row["how"])
         for build in row["builds"].split(","):
-            print(f"undone fixes: {row['id']} ({row['fix']}) on {build}: running {row['module']}.{row['test']}",
+            print(f"undone fixes: {row['id']} ({row['fix']}) on {build}: running {label(row)}",
                   flush=True)
             outcome, seconds = run_row(row, copy, build, args.timeout, logs)
             print(f"undone fixes: {row['id']} on {build}: {outcome} ({seconds:.0f} s)", flush=True)
