@@ -132,6 +132,14 @@ module bw_maint_chk
   a_drain_walks_sets :
   assert property (@(posedge clk) disable iff (checks_off) run && drain |-> !line_mode);
 
+  // End a drain on its last report, and later on a write-back
+  c_drain_done_after_last_report :
+  cover property (@(posedge clk) disable iff (checks_off) drain_done && $past(report != '0));
+
+  c_drain_done_after_quiet_reports :
+  cover property (@(posedge clk) disable iff (checks_off)
+      drain_done && $past(report == '0) && $past(report == '0, 2) && $past(report == '0, 3));
+
 endmodule
 
 bind bw_maint bw_maint_chk #(

@@ -297,6 +297,42 @@ module bw_regs_chk
       refused_write && paddr == REG_MAINT_CMD &&
       $past(way_busy && !maint_busy && init_ok && command_formed));
 
+  // Write WAY_ENABLE around the completion of a transition and in the last busy cycle of an operation
+  c_way_enable_refused_at_completion :
+  cover property (@(posedge clk) disable iff (checks_off)
+      refused_write && paddr == REG_WAY_ENABLE &&
+      $past(way_busy && way_done && !maint_busy && init_ok && enable_value != '0 && !enable_stranded));
+
+  c_way_enable_accepted_after_completion :
+  cover property (@(posedge clk) disable iff (checks_off)
+      accepted_write && paddr == REG_WAY_ENABLE && $past(way_busy && way_done, 2));
+
+  c_way_enable_refused_before_maint_done :
+  cover property (@(posedge clk) disable iff (checks_off)
+      refused_write && paddr == REG_WAY_ENABLE && !maint_busy &&
+      $past(maint_busy && !way_busy && init_ok && enable_value != '0 && !enable_stranded));
+
+  // Raise the way and maintenance causes under several enables
+  localparam int unsigned MAINT_DONE_BIT = 2;
+  localparam int unsigned WAY_DONE_BIT = 5;
+  localparam logic [IRQ_BITS-1:0] BOTH_DONE_BITS = IRQ_BITS'((1 << MAINT_DONE_BIT) | (1 << WAY_DONE_BIT));
+
+  c_irq_way_done_every_cause_enabled :
+  cover property (@(posedge clk) disable iff (checks_off)
+      $rose(irq_status[WAY_DONE_BIT]) && irq_enable == '1);
+
+  c_irq_way_done_with_maint_enabled :
+  cover property (@(posedge clk) disable iff (checks_off)
+      $rose(irq_status[WAY_DONE_BIT]) && irq_enable == BOTH_DONE_BITS);
+
+  c_irq_maint_done_with_way_enabled :
+  cover property (@(posedge clk) disable iff (checks_off)
+      $rose(irq_status[MAINT_DONE_BIT]) && irq_enable == BOTH_DONE_BITS);
+
+  c_irq_way_done_nothing_enabled :
+  cover property (@(posedge clk) disable iff (checks_off)
+      $rose(irq_status[WAY_DONE_BIT]) && irq_enable == '0);
+
 endmodule
 
 bind bw_regs bw_regs_chk #(

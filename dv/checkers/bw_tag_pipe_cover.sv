@@ -22,6 +22,7 @@ module bw_tag_pipe_cover
     input logic                        fetch_valid,
     input fill_src_e                   fetch_src,
     input logic                        repl_advance,
+    input logic         [   WAY_W-1:0] repl_victim,
     input logic         [NUM_WAYS-1:0] repl_valid,
     input logic         [NUM_WAYS-1:0] repl_pending,
     input logic         [NUM_WAYS-1:0] repl_mask,
@@ -124,6 +125,40 @@ module bw_tag_pipe_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       stash_write && commit_outcome == OUT_MERGE && core_read_entry[commit_mshr]);
 
+  // Keep the allocation of the cycle before, with its mask and its view of the ways that are on
+  logic [NUM_WAYS-1:0] victim_bit;
+  logic alloc_q;
+  logic [NUM_WAYS-1:0] alloc_victim_q;
+  logic [NUM_WAYS-1:0] alloc_mask_q;
+  logic [NUM_WAYS-1:0] on_q;
+
+  assign victim_bit = NUM_WAYS'(1) << repl_victim;
+
+  always_ff @(posedge clk) begin
+    alloc_q <= repl_advance;
+    alloc_victim_q <= victim_bit;
+    alloc_mask_q <= repl_mask;
+    on_q <= repl_on;
+  end
+
+  // Allocate in the last cycle a leaving way is on, and in the first cycle after it
+  c_way_miss_takes_leaving_way_last_cycle :
+  cover property (@(posedge clk) disable iff (checks_off)
+      alloc_q && |(alloc_victim_q & on_q & ~repl_on));
+
+  c_way_miss_after_leaving_way_left :
+  cover property (@(posedge clk) disable iff (checks_off)
+      repl_advance && |(repl_mask & on_q & ~repl_on));
+
+  // Allocate in the last cycle before a joining way is on, and take it in its first cycle
+  c_way_miss_before_joining_way_on :
+  cover property (@(posedge clk) disable iff (checks_off)
+      alloc_q && |(alloc_mask_q & ~on_q & repl_on));
+
+  c_way_miss_takes_joining_way_first_cycle :
+  cover property (@(posedge clk) disable iff (checks_off)
+      repl_advance && |(victim_bit & repl_on & ~on_q));
+
   // Write back a dirty line of a leaving way in the drain
   c_way_drain_with_dirty_line :
   cover property (@(posedge clk) disable iff (checks_off)
@@ -152,6 +187,7 @@ bind bw_tag_pipe bw_tag_pipe_cover #(
     .fetch_valid       (fetch.valid),
     .fetch_src         (fetch.fetch.src),
     .repl_advance      (repl_advance),
+    .repl_victim       (repl_victim),
     .repl_valid        (repl_valid),
     .repl_pending      (repl_pending),
     .repl_mask         (repl_mask),

@@ -29,6 +29,8 @@ SCOPE_ALL = 2
 SCOPE_WAYS = 3
 SCOPE_NAMES = {SCOPE_RANGE: "range", SCOPE_PART: "partition", SCOPE_ALL: "all", SCOPE_WAYS: "leaving ways"}
 
+IRQ_MAINT_DONE = 1 << 2
+
 SRC_LINE_OP = 0
 SRC_SET_OP = 1
 
@@ -174,6 +176,7 @@ class MaintModel:
         self.done_bit = False
         self.done_clear_cycle = None
         self.unknown_start = None
+        self.irq_clears = []
 
     # Registers
 
@@ -219,6 +222,56 @@ class MaintModel:
                 if entry.evict_cycle <= last and entry.b_cycle is not None and entry.b_cycle > last:
                     done = max(done, entry.b_cycle + 1)
         return done
+
+    def exact_done(self, operation):
+        """The cycle of done by the rule of the specification, or None while an op or a B is still to come.
+
+        Done is the second cycle after the last commit or, when later, the cycle after the last B of the
+        write-back entries that held a line in the cycle after that commit. The events of every cycle
+        before the one asked about must have been processed.
+        """
+        done = getattr(operation, "rule_done", None)
+        if done is not None:
+            return done
+        if operation.missing():
+            return None
+        last = operation.last_commit if operation.last_commit is not None else operation.start_cycle
+        done = last + 2
+        for entries in self.model.evictions:
+            for entry in entries:
+                if entry.evict_cycle <= last and (entry.b_cycle is None or entry.b_cycle > last):
+                    if entry.b_cycle is None:
+                        return None
+                    done = max(done, entry.b_cycle + 1)
+        operation.rule_done = done
+        return done
+
+    def busy_exact(self, cycle):
+        """MAINT_STATUS.BUSY in ``cycle`` from the done rule alone, or None after a start that was not followed."""
+        operation = self.operation
+        if self.unknown_start is not None:
+            return None
+        if operation is None or cycle <= operation.start_cycle:
+            return False
+        done = self.exact_done(operation)
+        return done is None or cycle < done
+
+    def irq_bit(self, cycle):
+        """IRQ_STATUS bit 2 in ``cycle``: set in the cycle of done, cleared from the cycle after a write of 1."""
+        if self.unknown_start is not None:
+            return None
+        raised = None
+        for operation in self.history:
+            done = self.exact_done(operation)
+            if done is not None and done <= cycle:
+                raised = done if raised is None else max(raised, done)
+        if raised is None:
+            return False
+        return not any(raised < clear <= cycle for clear in self.irq_clears)
+
+    def irq_status_write(self, cycle, data, strb):
+        if strb & 0x1 and data & IRQ_MAINT_DONE:
+            self.irq_clears.append(cycle + 1)
 
     def _must_wait(self, operation, cycle):
         """What keeps the operation from being done in ``cycle``, or None."""

@@ -129,6 +129,9 @@ class WayPowerModel:
         self.ways = self.build.ways
         self.all_ways = (1 << self.ways) - 1
         self.report = report or self._raise
+        # Optional callable(cycle) -> (IRQ_STATUS bits of the other causes, mask of the bits it knows) or None
+        self.other_irq = None
+        self.irq_compared = 0
         self._reset(awake=True, ack=self.all_ways)
 
     @staticmethod
@@ -223,11 +226,21 @@ class WayPowerModel:
                 self.report(cycle, "way_power_req mismatch", self._context(cycle),
                             f"{snapshot.request:#x}", f"{request & self.all_ways:#x}")
             enable = self._logged(self.irq_enable_log, cycle)
-            if irq is not None and not enable & ~IRQ_WAY_POWER:
-                want = int(bool(enable & IRQ_WAY_POWER and snapshot.irq))
+            other = self.other_irq(cycle) if self.other_irq is not None and irq is not None else None
+            if irq is not None and (other is not None or not enable & ~IRQ_WAY_POWER):
+                status = int(snapshot.irq) * IRQ_WAY_POWER
+                if other is not None:
+                    status |= other[0] & ~IRQ_WAY_POWER
+                    unknown = enable & ~IRQ_WAY_POWER & ~other[1]
+                    if unknown:
+                        self.report(cycle, "irq with an enabled cause that the model cannot predict",
+                                    f"IRQ_ENABLE {enable:#x}", f"IRQ_STATUS bits {unknown:#x} predicted",
+                                    "not predicted")
+                want = int(bool(status & enable))
+                self.irq_compared += 1
                 if int(bool(irq)) != want:
                     self.report(cycle, "irq mismatch", f"IRQ_ENABLE {enable:#x}, {self._context(cycle)}",
-                                f"irq {want} (IRQ_STATUS bit 5 {int(snapshot.irq)})", f"irq {int(bool(irq))}")
+                                f"irq {want} (IRQ_STATUS {status:#x})", f"irq {int(bool(irq))}")
 
     def _context(self, cycle):
         transition = self.transition_at(cycle)

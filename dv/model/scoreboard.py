@@ -57,6 +57,9 @@ from model_registers import (
 )
 
 BUS_MASK = (1 << 256) - 1
+IRQ_MAINT_BIT = 1 << 2
+IRQ_WAY_DONE = 1 << 5
+IRQ_ERROR_BITS = 0x1B
 LINE_ORDER_WINDOW = 4
 COUNTER_QUIET_CYCLES = 12
 
@@ -244,6 +247,9 @@ class Scoreboard:
         self.errors = []
         # A test that sends unexpected memory responses on purpose sets this
         self.expect_strays = False
+        # A test that sets this gets the maintenance done cycle from the done rule alone and irq compared
+        # under every IRQ_ENABLE value
+        self.exact_done = False
         self.last_ack = None
         self._reset_state()
 
@@ -275,6 +281,7 @@ class Scoreboard:
         self.release_cycle = -(1 << 62)
         self.maint = MaintModel(self)
         self.model.power.report = self._error
+        self.model.power.other_irq = self._other_irq
 
     # Error reporting
 
@@ -423,6 +430,7 @@ class Scoreboard:
             self.model.ecc.register_write(addr, data & byte_mask_bits(strb), cycle)
             if addr == REG_IRQ_STATUS:
                 power.irq_status_write(cycle, data, strb)
+                self.maint.irq_status_write(cycle, data, strb)
             elif addr == REG_IRQ_ENABLE:
                 power.irq_enable_write(cycle, self.registers.values[REG_IRQ_ENABLE])
         if changes:
@@ -434,7 +442,8 @@ class Scoreboard:
         power = self.model.power
         masks = [self.registers.values[REG_WAY_MASK_BASE + 4 * part] for part in range(self.build.parts)]
         count = len(power.transitions)
-        refused = power.write(cycle, addr, data, strb, maint_busy=self.maint.busy_at(cycle - 1),
+        maint_busy = self.maint.busy_exact(cycle - 1) if self.exact_done else self.maint.busy_at(cycle - 1)
+        refused = power.write(cycle, addr, data, strb, maint_busy=maint_busy,
                               init_done=self._init_done(cycle - 1), masks=masks, pslverr=pslverr)
         if addr == REG_WAY_ENABLE and refused:
             self.stats["way_enable_refused"] += 1
@@ -446,6 +455,29 @@ class Scoreboard:
             if transition.leaving:
                 transition.drain = self.maint.start_drain(transition.leaving, transition.start)
         return refused
+
+    def _other_irq(self, cycle):
+        """IRQ_STATUS bits other than bit 5 in ``cycle`` and the mask of those predicted, or None.
+
+        Only with ``exact_done``. Bit 2 follows the done rule. The error causes are predicted low while
+        the model has seen no error, no unexpected response and no injection, and are unknown after.
+        """
+        if not self.exact_done:
+            return None
+        known = ALL_BITS & ~IRQ_WAY_DONE
+        value = 0
+        maint = self.maint.irq_bit(cycle)
+        if maint is None:
+            known &= ~IRQ_MAINT_BIT
+        elif maint:
+            value |= IRQ_MAINT_BIT
+        ecc = self.model.ecc
+        errors = any(count for name, count in self.stats.items()
+                     if name.startswith(("ram_errors", "stray_", "stuck_tag", "mem_write_errors")))
+        errors = errors or any(ecc.stats.values()) or ecc.irq_status or ecc.pending or self.expect_strays
+        if errors:
+            known &= ~IRQ_ERROR_BITS
+        return value, known
 
     def _init_done(self, cycle):
         """INIT_STATUS bit 0 in ``cycle``: True, False, or None when the model cannot tell."""

@@ -276,6 +276,7 @@ class LlcEnv:
         self.commit_hooks = []
         self.cycle_hooks = []
         self.drive_hooks = []
+        self.event_hooks = []
         self.work_checks = []
         self.events = []
         self.record_events = True
@@ -691,6 +692,8 @@ class LlcEnv:
                 del self.events[:5000]
         if self.scoreboard is not None:
             getattr(self.scoreboard, name)(*args)
+        for hook in self.event_hooks:
+            hook(name, *args)
 
     def read_misses_outstanding(self, core):
         return self.misses_by_core.get(core, 0) > 0

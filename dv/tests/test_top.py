@@ -12,12 +12,15 @@ BUILDS, BUILD_SOURCE = load_builds()
 SUITES = {
     "default": ["top_basic", "top_bursts", "top_order", "top_regs", "top_reset", "top_partition",
                 "top_cost", "top_cost_cores", "top_review", "top_perf", "top_errors", "top_maint", "top_ecc",
-                "top_ecc_log", "top_hazards", "top_stash", "top_stray", "top_waypower"],
+                "top_ecc_log", "top_hazards", "top_stash", "top_stray", "top_waypower",
+                "top_waypower_cycles"],
     "min": ["top_basic", "top_bursts", "top_order", "top_regs", "top_reset", "top_partition", "top_cost",
             "top_cost_cores", "top_review", "top_errors", "top_maint", "top_ecc", "top_ecc_log", "top_hazards",
-            "top_soak", "top_stash", "top_stray", "top_waypower"],
+            "top_soak", "top_stash", "top_stray", "top_waypower",
+            "top_waypower_cycles"],
     "odd": ["top_basic", "top_order", "top_reset", "top_partition", "top_cost_cores", "top_review", "top_errors",
-            "top_maint", "top_ecc", "top_hazards", "top_stash", "top_stray", "top_waypower"],
+            "top_maint", "top_ecc", "top_hazards", "top_stash", "top_stray", "top_waypower",
+            "top_waypower_cycles"],
     "max": ["top_basic", "top_order", "top_reset", "top_review", "top_errors"],
     "mid": ["top_basic", "top_order", "top_reset", "top_partition", "top_review", "top_errors"],
 }
