@@ -19,7 +19,6 @@ from top_waypower import (
     finish,
     load_lines,
     setup,
-    way_list,
 )
 
 IRQ_ENABLE = REGS["irq_enable"]
