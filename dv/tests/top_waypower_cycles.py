@@ -312,22 +312,22 @@ async def miss_commits_in_last_wake_cycle_and_after(dut):
     """A miss that commits in P + 1 + WAKE cannot take a joining way, and one in P + 2 + WAKE can.
 
     The test pins P + 2 + WAKE, the first commit cycle in which a joining way may be a victim, with WAY_WAKE
-    29 and 0. Power-good is held low and given in a planned cycle, so P is known before the write.
-    Partition 0 holds way 0 and the joining way, and way 0 holds the only valid line of each target set. A
-    design that counts WAKE one cycle short gives the joining way to the miss of P + 1 + WAKE, and one that
-    counts a cycle long gives way 0 to the miss of P + 2 + WAKE.
+    29 for the last way and 0 for the way below it, which leave in one drain. Power-good is held low and given
+    in a planned cycle, so P is known before the write. Partition 0 holds way 0 and the joining way, and way 0
+    holds the only valid line of each target set. A design that counts WAKE one cycle short gives the joining
+    way to the miss of P + 1 + WAKE, and one that counts a cycle long gives way 0 to the miss of P + 2 + WAKE.
     """
     env, ways, supply, stim, rng, timeline, ports = await start_cycles(dut, 433)
     build = env.build
-    stable, joining = 0, build.ways - 1
+    stable = 0
     supply.delays(rise=(1, 4), fall=(1, 4))
     first, second = 0, 1 % env.slices
     probes = {s: env.addr_for(s, 1, 0x7E1) // LINE_BYTES for s in {first, second}}
     await resident(env, ways, stim, stable, list(probes.values()))
     assert not await ways.set_mask(0, ways.all)
+    await ways.change(ways.all & ~(3 << (build.ways - 2)))
 
-    for index, wake in enumerate((29, 0)):
-        await ways.change(ways.all & ~(1 << joining))
+    for index, (wake, joining) in enumerate(((29, build.ways - 1), (0, build.ways - 2))):
         for attempt in range(ATTEMPTS):
             # Fill way 0 of both target sets
             set_a, set_b = 2 + 2 * attempt, 3 + 2 * attempt
@@ -346,7 +346,7 @@ async def miss_commits_in_last_wake_cycle_and_after(dut):
             release = t + 12 + max(latency_a, latency_b)
             power_good = release + 2
             write = pinned(ways, timeline, setup_cycle,
-                           lambda: checked_write(ways, WAY_ENABLE, ways.all, expect=False))
+                           lambda: checked_write(ways, WAY_ENABLE, ways.enable | 1 << joining, expect=False))
             timeline.at(release, lambda: env.power.release(joining))
             txns = {}
             aim(env, timeline, stim, 0, env.addr_for(first, set_a, tag + 1) // LINE_BYTES,
@@ -365,7 +365,7 @@ async def miss_commits_in_last_wake_cycle_and_after(dut):
             await ways.wait_done(4000)
             if record_a["cycle"] == seen + 1 + wake and record_b["cycle"] == seen + 2 + wake:
                 break
-            await ways.change(ways.all & ~(1 << joining))
+            await ways.change(ways.enable & ~(1 << joining))
         else:
             raise TestbenchError(f"no miss committed exactly in P + 1 + WAKE and P + 2 + WAKE in {ATTEMPTS} attempts")
 
