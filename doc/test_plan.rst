@@ -1332,7 +1332,8 @@ listed.
 
 The cover points are cover properties bound into the design by
 ``dv/checkers/bw_tag_pipe_cover.sv``, ``dv/checkers/bw_cost_cover.sv``,
-``dv/checkers/bw_way_power_chk.sv`` and ``dv/checkers/bw_regs_chk.sv``,
+``dv/checkers/bw_way_power_chk.sv``, ``dv/checkers/bw_regs_chk.sv`` and
+``dv/checkers/bw_maint_chk.sv``,
 and ``dv/coverage/cover_points.txt`` lists them with the test that must reach
 each one. Each is reported as hit or missed over the whole run, and again in
 the run of its own test on every build that test runs on. A miss in either
@@ -1408,6 +1409,43 @@ fails the report, also where the run is a listed known issue.
    * - c_maint_refused_transition
      - a ``MAINT_CMD`` write is refused while a transition is busy
      - top_waypower.every_refused_write
+   * - c_way_miss_takes_leaving_way_last_cycle
+     - an allocation takes a way that the tag pipeline's view of the ways
+       that are on drops in the next cycle (a miss of ``t + 1``)
+     - top_waypower_cycles.miss_commits_in_t_plus_one_and_t_plus_two
+   * - c_way_miss_after_leaving_way_left
+     - an allocation in the first cycle after a way of its mask left that
+       view (a miss of ``t + 2``)
+     - top_waypower_cycles.miss_commits_in_t_plus_one_and_t_plus_two
+   * - c_way_miss_before_joining_way_on
+     - an allocation in the last cycle before a way of its mask joins that
+       view (a miss of ``P + 1 + WAKE``)
+     - top_waypower_cycles.miss_commits_in_last_wake_cycle_and_after
+   * - c_way_miss_takes_joining_way_first_cycle
+     - an allocation takes a way in the first cycle it is in that view (a
+       miss of ``P + 2 + WAKE``)
+     - top_waypower_cycles.miss_commits_in_last_wake_cycle_and_after
+   * - c_way_enable_refused_at_completion, c_way_enable_accepted_after_completion
+     - a ``WAY_ENABLE`` write set up in the cycle in which the controller
+       reports completion is refused, and one set up in the cycle after it
+       is accepted
+     - top_waypower_cycles.way_enable_written_around_completion
+   * - c_way_enable_refused_before_maint_done
+     - a ``WAY_ENABLE`` write set up in the last cycle in which the register
+       block holds ``MAINT_STATUS.BUSY`` is refused
+     - top_waypower_cycles.way_enable_written_around_maintenance_done
+   * - c_irq_way_done_every_cause_enabled, c_irq_way_done_with_maint_enabled,
+       c_irq_way_done_nothing_enabled
+     - ``IRQ_STATUS`` bit 5 rises with ``IRQ_ENABLE`` at every cause, at bits
+       5 and 2, and at none
+     - top_waypower_cycles.irq_follows_every_enable_value_in_transitions
+   * - c_irq_maint_done_with_way_enabled
+     - ``IRQ_STATUS`` bit 2 rises with ``IRQ_ENABLE`` at bits 5 and 2
+     - top_waypower_cycles.irq_follows_every_enable_value_in_maintenance
+   * - c_drain_done_after_last_report, c_drain_done_after_quiet_reports
+     - the engine ends a drain in the cycle after the last report of its
+       ops, and three or more cycles after it, held by a write-back
+     - top_waypower_cycles.drain_done_from_the_ports
 
 Four-state run
 --------------
@@ -2295,12 +2333,13 @@ checks the request pins, the way power registers, ``irq``, every refusal,
 every victim and read value and every memory write against it. An unknown
 bit on ``way_power_req`` or ``irq`` from cycle 1 after a reset is an error.
 
-The scoreboard compares ``irq`` in every cycle whose ``IRQ_ENABLE`` holds
-bit 5 alone. Each test therefore enables that bit first, so that the pin
-fixes the completion cycle ``Q + 1`` of every transition, and with it the
-cycle in which the last joining way is on or the last leaving way is off. A
-test that later enables the maintenance interrupt gives this check up from
-then on.
+In ``top_waypower`` the scoreboard compares ``irq`` in every cycle whose
+``IRQ_ENABLE`` holds bit 5 alone. Each test therefore enables that bit first,
+so that the pin fixes the completion cycle ``Q + 1`` of every transition, and
+with it the cycle in which the last joining way is on or the last leaving way
+is off. A test that later enables the maintenance interrupt gives this check
+up from then on. The module ``top_waypower_cycles`` (see `Aimed transition
+cycles`_) compares ``irq`` under every ``IRQ_ENABLE`` value.
 
 The tests make their own checks beside the scoreboard, from the pins and the
 commit record alone:
@@ -2423,6 +2462,116 @@ commit record alone:
        + 3, W + 2)`` with ``W`` from the power-good pin, the write refused,
        no transition and no interrupt after the reset, every way on
 
+Aimed transition cycles
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The module ``top_waypower_cycles`` runs on the default, min and odd builds.
+Each of its tests places an event in a cycle that the specification names,
+in which a design that is one cycle early or late gives another result, and
+checks from the ports that the event landed in that cycle. An aim that
+misses fails the test. The tests place their events in three ways:
+
+* An APB transfer is submitted from a cycle hook of the testbench, so that
+  its setup phase falls in a planned cycle. The access phase that the
+  transfer reports must be the cycle after it.
+* A read is sent from a cycle hook so that it commits in a planned cycle.
+  The latency from the hook to the commit is measured twice on a line that
+  hits, right before each aim, and must not change. The aimed read's commit
+  record must show the planned cycle. A test makes up to three attempts in
+  new sets and fails when none lands.
+* Power-good of a joining way is held low and released in a planned cycle
+  ``r``, so ``P`` is ``r + 2``. Power-good of a leaving way is held high
+  until its request has fallen and released in a planned cycle ``r``, so the
+  way is off from ``r + 3``, which is then ``Q``. The memory of a slice can
+  hold its Bs up to a planned cycle, in which the B handshake then falls.
+
+The scoreboard runs with its switch ``exact_done`` set in this module. It
+then takes ``MAINT_STATUS.BUSY`` for a ``WAY_ENABLE`` refusal from the done
+rule alone, clear from the done cycle ``D`` on, where the other modules
+leave the cycle of done to the PSLVERR seen. It also compares ``irq`` in
+every cycle under any ``IRQ_ENABLE`` value. ``IRQ_STATUS`` bit 2 is set in
+``D`` and cleared from the cycle after the access phase of a write of 1,
+and the error causes are taken as low while the model has seen no error,
+no unexpected response and no injection. An enabled cause that the model
+cannot predict is an error, never a skipped compare.
+
+Beside the scoreboard, the tests work ``D`` and the drain's done cycle
+``X`` out from the ports, as ``C + 2`` or, when later, the cycle after the
+last B handshake of the memory ports, where ``C`` is the last maintenance
+op with outcome maintenance in the commit record. No traffic runs while an
+operation or a drain runs, and it starts with idle memory, so every B in
+that window belongs to one of its write-backs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``top_waypower_cycles``)
+     - What it drives
+     - What it pins, and why a shift by one fails
+   * - miss_commits_in_t_plus_one_and_t_plus_two
+     - way 0 and the last way in the mask of partition 0, way 0 holding the
+       only valid line of two target sets, a ``WAY_ENABLE`` write that
+       clears the last way, and a read miss aimed at ``t + 1`` in one set
+       and at ``t + 2`` in the other (in slices 0 and 1 where there are two)
+     - the miss of ``t + 1`` takes the leaving way and the one of ``t + 2``
+       takes way 0, as the model's victims. A way dropped one cycle early
+       gives way 0 to the first miss, and one dropped a cycle late gives the
+       leaving way to the second
+   * - miss_commits_in_last_wake_cycle_and_after
+     - the last two ways off in one drain, then the last set again with
+       ``WAY_WAKE`` 29 and the one below it with 0, each with its power-good
+       released in a planned cycle, and way 0 holding the only valid line of
+       two target sets of the mask of way 0 and the joining way
+     - ``P`` read off the pin as planned, the miss of ``P + 1 + WAKE`` takes
+       way 0 and the one of ``P + 2 + WAKE`` takes the joining way. A wake
+       one cycle short gives the joining way to the first miss, and one a
+       cycle long gives way 0 to the second
+   * - way_enable_written_around_completion
+     - a shrink whose power-good fall is held and released in a planned
+       cycle, with a ``WAY_ENABLE`` write set up in its ``Q``, then a grow
+       whose power-good comes in a planned cycle, with a write set up in its
+       ``Q + 1``
+     - the first write refused and the second accepted, as the model
+       predicts, and the model's ``Q`` equal to the planned one. ``BUSY``
+       clear one cycle early accepts the first, one cycle late refuses the
+       second
+   * - way_enable_written_around_maintenance_done
+     - clean range ops of four absent lines (``D`` is ``C + 2``) and
+       clean-invalidate range ops of one dirty line whose B memory holds
+       for 150 cycles (``D`` is that B's cycle plus one), each with a
+       ``WAY_ENABLE`` write set up in ``D - 1`` or in ``D``
+     - ``D`` from the ports, the writes of ``D - 1`` refused and those of
+       ``D`` accepted, as the model predicts. ``MAINT_STATUS.BUSY`` clear one
+       cycle early accepts a write of ``D - 1``, one cycle late refuses a
+       write of ``D``
+   * - irq_follows_every_enable_value_in_transitions
+     - a shrink of two ways with every cause enabled, a grow with bits 5 and
+       2 enabled, a grow with none, then bit 5 enabled while it is set
+     - ``irq`` in every cycle against the model, its rise in ``Q + 1`` of
+       each enabled transition, low through the last one, and its rise in the
+       cycle after the access phase of the ``IRQ_ENABLE`` write. The test
+       also checks that the scoreboard compared ``irq`` in every cycle
+   * - irq_follows_every_enable_value_in_maintenance
+     - clean range ops of three dirty lines with bits 5 and 2, with every
+       cause and with none enabled, a shrink while bit 2 is set, and the
+       grow and an ``IRQ_ENABLE`` write of bits 5 and 2 while both causes
+       are set
+     - ``irq`` in every cycle against the model, its rise in ``D`` from the
+       ports, high while either cause is set and enabled, low throughout
+       with none enabled, and its rise in the cycle after the access phase
+       of the ``IRQ_ENABLE`` write
+   * - drain_done_from_the_ports
+     - a drain of the last way holding clean lines of two sets per slice,
+       then one holding a dirty line per slice whose B memory holds until
+       12 cycles after the drain's last op, each with its power-good fall
+       held and released in a planned cycle
+     - one drain op per set and slice, ``X`` from the ports equal to the
+       model's, ``C + 2`` for the clean drain and the B's cycle plus one for
+       the dirty one, the request low from ``X + 2``, ``WAY_STATUS`` read
+       busy when set up in ``Q`` and done when set up in ``Q + 1``, and
+       ``irq`` rising in ``Q + 1``. A done one cycle early or late moves the
+       request's fall
+
 Results
 ~~~~~~~
 
@@ -2455,32 +2604,92 @@ the first version of the tests, found the failure in the table below.
        right and the check was not: it now holds while the engine runs
        (``a_drain_walks_sets``), and the test passes on all three builds
 
+On the RTL of commit ``abb9be2`` with the tests of commit ``1763e61``,
+``make test JOBS=2 TESTS=dv/tests/test_top.py BW_TB_BUILDS=min,odd
+BW_TB_MODULES=top_waypower_cycles`` ran the seven tests of
+``top_waypower_cycles`` on both builds, 14 runs in 29 seconds with both
+builds compiled. Ten passed, and the four runs of
+``way_enable_written_around_maintenance_done`` and
+``irq_follows_every_enable_value_in_maintenance`` failed as listed in
+``dv/known_issues.txt``. The same command with ``BW_TB_BUILDS=default`` ran
+the seven tests in 108 seconds with the build compiled, five passed and the
+same two failed as listed. On the default build the longest test,
+``drain_done_from_the_ports``, simulates 6,818 cycles, of which about 2,100
+are the reset walk. Every aimed read and write landed in its first attempt
+on all three builds, and each cover point of the module was hit in its own
+test on all three.
+
+.. list-table:: Failures found by ``top_waypower_cycles``
+   :header-rows: 1
+
+   * - Case
+     - Expected
+     - Seen
+   * - Min build, seed 1, ``way_enable_written_around_maintenance_done``. A
+       clean-invalidate range op of one dirty line commits its op in cycle
+       592, and memory holds the B of its write-back to cycle 722, so ``D``
+       is 723. ``WAY_ENABLE`` is written 0xFF with its setup phase in cycle
+       723
+     - accepted, because ``MAINT_STATUS.BUSY`` has fallen. The interface
+       specification, section "Maintenance", says: "In the cycle of done,
+       MAINT_STATUS.BUSY falls, MAINT_STATUS.DONE is set and IRQ_STATUS bit 2
+       is set."
+     - PSLVERR. Writes set up in ``D - 1`` (cycles 234 and 478) are refused
+       as expected. The odd build gives the same with ``D`` = 863 and the
+       default build with ``D`` = 2648. A run of an earlier version of the
+       test, which wrote in ``D = C + 2`` of a clean range op (``C`` = 437),
+       was refused too
+   * - Min build, seed 1, ``irq_follows_every_enable_value_in_maintenance``.
+       ``IRQ_ENABLE`` holds bits 5 and 2, and a clean range op of three
+       dirty lines is done in ``D`` = 268 by the ports
+     - ``irq`` rises in cycle 268, by the same sentence
+     - ``irq`` rises in cycle 269. The odd build gives 409 for 408 and the
+       default build 2194 for 2193
+
+Both cases show ``MAINT_STATUS.BUSY`` and ``IRQ_STATUS`` bit 2 one cycle
+after the cycle of done, while a drain, whose done the specification
+decides by the same rule, drops its request in ``X + 2`` as specified. The
+design was not changed. Until the register block or the specification
+changes, the later steps of both tests do not run: the writes set up in
+``D`` of the other op kind, and ``irq`` of maintenance with every cause and
+with no cause enabled.
+
 Not covered
 ~~~~~~~~~~~
 
-* The tests check the cycles of a transition only as bounds (no victim too
-  early, busy while a power-good is held). The exact cycles of the request
-  pins, of ``WAY_STATE``, of done and of ``irq`` are checked by the
-  scoreboard alone.
-* ``irq`` is compared only in cycles whose ``IRQ_ENABLE`` holds bit 5
-  alone. ``every_refused_write``, ``transition_and_maintenance_in_turn``
-  and ``drain_after_a_range_operation`` enable the maintenance interrupt
-  before their first transition, so their transitions are checked through
-  ``IRQ_STATUS`` reads only.
+* The tests of ``top_waypower`` check the cycles of a transition only as
+  bounds (no victim too early, busy while a power-good is held), and the
+  scoreboard checks the exact cycles of the request pins, of ``WAY_STATE``,
+  of done and of ``irq``. ``top_waypower_cycles`` pins ``t + 2``,
+  ``P + 2 + WAKE``, ``Q + 1``, ``D`` and ``X`` in directed cases of its own,
+  with idle ports and one or two aimed reads, so none of them is pinned
+  under traffic.
+* In ``top_waypower`` ``irq`` is compared only in cycles whose
+  ``IRQ_ENABLE`` holds bit 5 alone. ``every_refused_write``,
+  ``transition_and_maintenance_in_turn`` and
+  ``drain_after_a_range_operation`` enable the maintenance interrupt before
+  their first transition, so their transitions are checked through
+  ``IRQ_STATUS`` reads only. The error causes of ``IRQ_STATUS`` are not
+  compared through ``irq`` in any way power test.
 * The drain's done cycle ``X`` is taken from the cycles in which the
   drain's ops commit in the commit record and from the B handshakes of the
   memory ports, as the specification defines it. The model decides what
-  each op does, but not the cycle in which the engine sends it, so a drain
-  that is slow but correct passes.
-* When the model cannot tell ``MAINT_STATUS.BUSY`` (in the cycle of a
-  maintenance done) or ``INIT_STATUS`` bit 0 (before the test has read it
-  set), it follows the PSLVERR of a ``WAY_ENABLE`` write. No test aims a
-  write at those cycles.
-* Nothing aims a miss at cycle ``t + 1`` of a ``WAY_ENABLE`` write, the last
-  cycle in which it may still take a leaving way, nor a ``WAY_WAKE`` write
-  whose value the register holds first in the cycle ``P`` of a joining way,
-  nor a ``WAY_ENABLE`` write at the cycle in which a transition completes. The scoreboard checks each of them
-  exactly when random traffic reaches it, and no test counts whether it did.
+  each op does, but not the cycle in which the engine sends it, and the
+  specification gives no drain rate, so a drain that is slow but correct
+  passes.
+* Outside ``top_waypower_cycles``, when the model cannot tell
+  ``MAINT_STATUS.BUSY`` (in the cycle of a maintenance done) or
+  ``INIT_STATUS`` bit 0 (before the test has read it set), it follows the
+  PSLVERR of a ``WAY_ENABLE`` write. No test aims a write at the cycle in
+  which ``INIT_STATUS`` bit 0 is set.
+* No test writes ``WAY_WAKE`` so that the register holds its new value
+  first in the cycle ``P`` of a joining way, where the register and the
+  slices see the write one cycle apart. The scoreboard checks it exactly
+  when random traffic reaches it, and no test counts whether it did.
+* The done rule of a drain or an operation counts the write-back entries
+  that held a line in ``C + 1``. The model and the tests count those
+  evicted by cycle ``C``, and no test evicts a dirty line in ``C + 1``,
+  where the two could differ.
 * Nothing checks that requests are still in flight at the cycle of each
   ``WAY_ENABLE`` write of ``shrink_and_grow_under_random_traffic``. The
   test sends 60 to 160 requests shortly before each write and more after
