@@ -5,7 +5,7 @@ from collections import defaultdict
 import cocotb
 
 from llc_agents import TestbenchError
-from llc_defs import LINE_BYTES, REGS
+from llc_defs import LINE_BYTES, REGS, resolve_bits
 from llc_env import WatchdogError
 from top_maint import CLEAN, CLEAN_INVALIDATE, IRQ_MAINT, RANGE, command
 from top_waypower import (
@@ -79,8 +79,9 @@ class Ports:
 
     def _pins(self, cycle):
         # Outputs read at an edge hold the values of the cycle that the edge ends
-        self.irq[cycle - 1] = int(self.env.dut.irq.value)
-        self.req[cycle - 1] = int(self.env.dut.way_power_req.value)
+        # Unknown bits read as low here, because the scoreboard reports them from cycle 1 on
+        self.irq[cycle - 1] = resolve_bits(str(self.env.dut.irq.value))[0]
+        self.req[cycle - 1] = resolve_bits(str(self.env.dut.way_power_req.value))[0]
 
     def ops_after(self, start):
         return [record for record in self.maint if record["cycle"] > start]
