@@ -2617,7 +2617,10 @@ same two failed as listed. On the default build the longest test,
 ``drain_done_from_the_ports``, simulates 6,818 cycles, of which about 2,100
 are the reset walk. Every aimed read and write landed in its first attempt
 on all three builds, and each cover point of the module was hit in its own
-test on all three.
+test on all three. ``make four-state FOUR_STATE_PLAN=min:top_waypower_cycles
+JOBS=2`` ran the seven tests on the four-state simulator of the min build,
+and all seven ended as expected: five passed and the two listed tests failed
+in the same cycles as on the two-state simulator.
 
 .. list-table:: Failures found by ``top_waypower_cycles``
    :header-rows: 1
