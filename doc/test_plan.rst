@@ -2604,20 +2604,20 @@ the first version of the tests, found the failure in the table below.
        right and the check was not: it now holds while the engine runs
        (``a_drain_walks_sets``), and the test passes on all three builds
 
-On the RTL of commit ``abb9be2`` with the tests of commit ``1763e61``,
+On the RTL of commit ``abb9be2`` with the tests of commit ``fa9115c``,
 ``make test JOBS=2 TESTS=dv/tests/test_top.py BW_TB_BUILDS=min,odd
 BW_TB_MODULES=top_waypower_cycles`` ran the seven tests of
-``top_waypower_cycles`` on both builds, 14 runs in 29 seconds with both
+``top_waypower_cycles`` on both builds, 14 runs in 62 seconds with both
 builds compiled. Ten passed, and the four runs of
 ``way_enable_written_around_maintenance_done`` and
 ``irq_follows_every_enable_value_in_maintenance`` failed as listed in
 ``dv/known_issues.txt``. The same command with ``BW_TB_BUILDS=default`` ran
-the seven tests in 108 seconds with the build compiled, five passed and the
-same two failed as listed. On the default build the longest test,
-``drain_done_from_the_ports``, simulates 6,818 cycles, of which about 2,100
-are the reset walk. Every aimed read and write landed in its first attempt
-on all three builds, and each cover point of the module was hit in its own
-test on all three. ``make four-state FOUR_STATE_PLAN=min:top_waypower_cycles
+the seven tests in 276 seconds with the build compiled and other jobs on the
+machine, five passed and the same two failed as listed. On the default build
+the longest test, ``drain_done_from_the_ports``, simulates 6,818 cycles, of
+which about 2,100 are the reset walk. Every aimed read and write landed in
+its first attempt on all three builds, and each cover point of the module
+was hit in its own test on all three. ``make four-state FOUR_STATE_PLAN=min:top_waypower_cycles
 JOBS=2`` ran the seven tests on the four-state simulator of the min build,
 and all seven ended as expected: five passed and the two listed tests failed
 in the same cycles as on the two-state simulator.
