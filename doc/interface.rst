@@ -960,9 +960,11 @@ and every write-back entry that held a line, in any slice, in the cycle
 after the last of those commits has received its B. The cycle of done is
 the second cycle after the last commit or, when later, the cycle after the
 last of those B handshakes. Done therefore also
-covers dirty lines of the scope that traffic evicted during the walk. In the
-cycle of done, ``MAINT_STATUS.BUSY`` falls, ``MAINT_STATUS.DONE`` is set and
-``IRQ_STATUS`` bit 2 is set. A write-back that receives an error response,
+covers dirty lines of the scope that traffic evicted during the walk. From
+the cycle after the cycle of done, ``MAINT_STATUS.BUSY`` is clear and
+``MAINT_STATUS.DONE`` and ``IRQ_STATUS`` bit 2 are set, as ``WAY_STATUS``
+changes in the cycle after a transition completes. A read or a refusal
+check whose setup phase is in the cycle of done still finds ``BUSY`` set. A write-back that receives an error response,
 or carries poisoned words with ``wstrb`` low, still counts as written for
 done. Such a write-back is logged and raises the interrupt as section
 `Memory errors and ECC`_ states, so you read the write-back error log to

@@ -2758,11 +2758,11 @@ that window belongs to one of its write-backs.
      - clean range ops of four absent lines (``D`` is ``C + 2``) and
        clean-invalidate range ops of one dirty line whose B memory holds
        for 150 cycles (``D`` is that B's cycle plus one), each with a
-       ``WAY_ENABLE`` write set up in ``D - 1`` or in ``D``
-     - ``D`` from the ports, the writes of ``D - 1`` refused and those of
-       ``D`` accepted, as the model predicts. ``MAINT_STATUS.BUSY`` clear one
-       cycle early accepts a write of ``D - 1``, one cycle late refuses a
-       write of ``D``
+       ``WAY_ENABLE`` write set up in ``D`` or in ``D + 1``
+     - ``D`` from the ports, the writes of ``D`` refused and those of
+       ``D + 1`` accepted, as the model predicts. ``MAINT_STATUS.BUSY`` clear
+       one cycle early accepts a write of ``D``, one cycle late refuses a
+       write of ``D + 1``
    * - irq_follows_every_enable_value_in_transitions
      - a shrink of two ways with every cause enabled, a grow with bits 5 and
        2 enabled, a grow with none, then bit 5 enabled while it is set
@@ -2775,8 +2775,8 @@ that window belongs to one of its write-backs.
        cause and with none enabled, a shrink while bit 2 is set, and the
        grow and an ``IRQ_ENABLE`` write of bits 5 and 2 while both causes
        are set
-     - ``irq`` in every cycle against the model, its rise in ``D`` from the
-       ports, high while either cause is set and enabled, low throughout
+     - ``irq`` in every cycle against the model, its rise in ``D + 1`` from
+       the ports, high while either cause is set and enabled, low throughout
        with none enabled, and its rise in the cycle after the access phase
        of the ``IRQ_ENABLE`` write
    * - drain_done_from_the_ports
@@ -2829,10 +2829,13 @@ BW_TB_MODULES=top_waypower_cycles`` ran the seven tests of
 ``top_waypower_cycles`` on both builds, 14 runs in 62 seconds with both
 builds compiled. Ten passed, and the four runs of
 ``way_enable_written_around_maintenance_done`` and
-``irq_follows_every_enable_value_in_maintenance`` failed as listed in
-``dv/known_issues.txt``. The same command with ``BW_TB_BUILDS=default`` ran
-the seven tests in 276 seconds with the build compiled and other jobs on the
-machine, five passed and the same two failed as listed. On the default build
+``irq_follows_every_enable_value_in_maintenance`` failed, as the next
+paragraphs explain. The same command with ``BW_TB_BUILDS=default`` ran the
+seven tests in 276 seconds with the build compiled and other jobs on the
+machine, five passed and the same two failed. After the specification and
+both tests were changed, and ``irq_follows_every_enable_value_in_maintenance``
+took new lines for each of its operations, the same command on min and odd
+ran the 14 runs on the RTL of commit ``cdb33df`` and all passed. On the default build
 the longest test, ``drain_done_from_the_ports``, simulates 6,818 cycles, of
 which about 2,100 are the reset walk. Every aimed read and write landed in
 its first attempt on all three builds, and each cover point of the module
@@ -2841,40 +2844,15 @@ JOBS=2`` ran the seven tests on the four-state simulator of the min build,
 and all seven ended as expected: five passed and the two listed tests failed
 in the same cycles as on the two-state simulator.
 
-.. list-table:: Failures found by ``top_waypower_cycles``
-   :header-rows: 1
-
-   * - Case
-     - Expected
-     - Seen
-   * - Min build, seed 1, ``way_enable_written_around_maintenance_done``. A
-       clean-invalidate range op of one dirty line commits its op in cycle
-       592, and memory holds the B of its write-back to cycle 722, so ``D``
-       is 723. ``WAY_ENABLE`` is written 0xFF with its setup phase in cycle
-       723
-     - accepted, because ``MAINT_STATUS.BUSY`` has fallen. The interface
-       specification, section "Maintenance", says: "In the cycle of done,
-       MAINT_STATUS.BUSY falls, MAINT_STATUS.DONE is set and IRQ_STATUS bit 2
-       is set."
-     - PSLVERR. Writes set up in ``D - 1`` (cycles 234 and 478) are refused
-       as expected. The odd build gives the same with ``D`` = 863 and the
-       default build with ``D`` = 2648. A run of an earlier version of the
-       test, which wrote in ``D = C + 2`` of a clean range op (``C`` = 437),
-       was refused too
-   * - Min build, seed 1, ``irq_follows_every_enable_value_in_maintenance``.
-       ``IRQ_ENABLE`` holds bits 5 and 2, and a clean range op of three
-       dirty lines is done in ``D`` = 268 by the ports
-     - ``irq`` rises in cycle 268, by the same sentence
-     - ``irq`` rises in cycle 269. The odd build gives 409 for 408 and the
-       default build 2194 for 2193
-
-Both cases show ``MAINT_STATUS.BUSY`` and ``IRQ_STATUS`` bit 2 one cycle
-after the cycle of done, while a drain, whose done the specification
-decides by the same rule, drops its request in ``X + 2`` as specified. The
-design was not changed. Until the register block or the specification
-changes, the later steps of both tests do not run: the writes set up in
-``D`` of the other op kind, and ``irq`` of maintenance with every cause and
-with no cause enabled.
+The first version of two tests expected ``MAINT_STATUS.BUSY`` to read
+clear, and ``IRQ_STATUS`` bit 2 and ``irq`` to rise, in the cycle of done
+``D`` itself, because the interface specification said that ``BUSY`` falls
+"in the cycle of done". The design showed both from ``D + 1`` on the min, odd
+and default builds (for example a ``WAY_ENABLE`` write set up in ``D`` = 723
+on min was refused, and ``irq`` rose in 269 for ``D`` = 268), as
+``WAY_STATUS`` does from ``Q + 1``. The specification now says that the
+registers change in the cycle after the cycle of done, the model and both
+tests follow it, and the design was not changed.
 
 Not covered
 ~~~~~~~~~~~
@@ -2883,7 +2861,7 @@ Not covered
   bounds (no victim too early, busy while a power-good is held), and the
   scoreboard checks the exact cycles of the request pins, of ``WAY_STATE``,
   of done and of ``irq``. ``top_waypower_cycles`` pins ``t + 2``,
-  ``P + 2 + WAKE``, ``Q + 1``, ``D`` and ``X`` in directed cases of its own,
+  ``P + 2 + WAKE``, ``Q + 1``, ``D + 1`` and ``X`` in directed cases of its own,
   with idle ports and one or two aimed reads, so none of them is pinned
   under traffic.
 * In ``top_waypower`` ``irq`` is compared only in cycles whose

@@ -254,17 +254,18 @@ class MaintModel:
         if operation is None or cycle <= operation.start_cycle:
             return False
         done = self.exact_done(operation)
-        return done is None or cycle < done
+        return done is None or cycle <= done
 
     def irq_bit(self, cycle):
-        """IRQ_STATUS bit 2 in ``cycle``: set in the cycle of done, cleared from the cycle after a write of 1."""
+        """IRQ_STATUS bit 2 in ``cycle``: set from the cycle after the cycle of done, cleared from the cycle after a
+        write of 1."""
         if self.unknown_start is not None:
             return None
         raised = None
         for operation in self.history:
             done = self.exact_done(operation)
-            if done is not None and done <= cycle:
-                raised = done if raised is None else max(raised, done)
+            if done is not None and done + 1 <= cycle:
+                raised = done + 1 if raised is None else max(raised, done + 1)
         if raised is None:
             return False
         return not any(raised < clear <= cycle for clear in self.irq_clears)

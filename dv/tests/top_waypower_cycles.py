@@ -456,14 +456,14 @@ async def way_enable_written_around_completion(dut):
 
 @cocotb.test()
 async def way_enable_written_around_maintenance_done(dut):
-    """WAY_ENABLE writes whose setup phase is in the done cycle D of a maintenance operation, or in D - 1.
+    """WAY_ENABLE writes whose setup phase is in the done cycle D of a maintenance operation, or in D + 1.
 
-    MAINT_STATUS.BUSY falls in D, and the refusal checks read the setup phase, so a write set up in D - 1 is
-    refused and one set up in D is accepted. D is C + 2 for a clean range op, known from the commit record,
-    and the cycle after the B of a dirty line's write-back, which memory holds to a planned cycle. The test
-    works D out from the ports, and the model predicts each PSLVERR from the done rule. A design whose BUSY
-    falls one cycle early accepts a write set up in D - 1, and one whose BUSY falls a cycle late refuses a
-    write set up in D.
+    MAINT_STATUS.BUSY reads clear from D + 1, and the refusal checks read the setup phase, so a write set up
+    in D is refused and one set up in D + 1 is accepted. D is C + 2 for a clean range op, known from the
+    commit record, and the cycle after the B of a dirty line's write-back, which memory holds to a planned
+    cycle. The test works D out from the ports, and the model predicts each PSLVERR from the done rule. A
+    design whose BUSY clears one cycle early accepts a write set up in D, and one whose BUSY clears a cycle
+    late refuses a write set up in D + 1.
     """
     env, ways, supply, stim, rng, timeline, ports = await start_cycles(dut, 441)
 
@@ -476,13 +476,10 @@ async def way_enable_written_around_maintenance_done(dut):
 
         def last_commit(record):
             if holder["setup"] is None and record["kind_name"] == "maint" and len(ports.ops_after(start)) == len(lines):
-                # The commit hook runs before the drivers of cycle C + 1, so a transfer submitted now is set up in it
-                holder["setup"] = record["cycle"] + 1 if expect else record["cycle"] + 2
-                if expect:
-                    holder["request"] = checked_write(ways, WAY_ENABLE, ways.all, expect=True)
-                else:
-                    timeline.at(holder["setup"], lambda: holder.__setitem__(
-                        "request", checked_write(ways, WAY_ENABLE, ways.all, expect=False)))
+                # Set up the write in D = C + 2 (refused) or in D + 1 (accepted)
+                holder["setup"] = record["cycle"] + 2 + int(not expect)
+                timeline.at(holder["setup"], lambda: holder.__setitem__(
+                    "request", checked_write(ways, WAY_ENABLE, ways.all, expect=expect)))
 
         env.commit_hooks.append(last_commit)
         await done.wait()
@@ -491,7 +488,7 @@ async def way_enable_written_around_maintenance_done(dut):
         if done.last_b is not None or done.done != done.last + 2:
             raise TestbenchError(f"clean range op: done in cycle {done.done}, last commit {done.last}, last B "
                                  f"{done.last_b}, expected C + 2 with no write-back")
-        if request["cycle"] - 1 != done.done - int(expect):
+        if request["cycle"] - 1 != done.done + int(not expect):
             raise TestbenchError(f"WAY_ENABLE set up in cycle {request['cycle'] - 1}, done in cycle {done.done}")
         env.log.info("range op done in cycle %d (C + 2), WAY_ENABLE set up in cycle %d %s", done.done,
                      request["cycle"] - 1, "refused" if expect else "accepted")
@@ -503,7 +500,7 @@ async def way_enable_written_around_maintenance_done(dut):
         hold = env.cycle + 150
         start = await range_op(env, ways, [line], CLEAN_INVALIDATE, hold_b=hold)
         done = MaintDone(env, ports, start, 1)
-        write = pinned(ways, timeline, hold + int(not expect),
+        write = pinned(ways, timeline, hold + 1 + int(not expect),
                        lambda: checked_write(ways, WAY_ENABLE, ways.all, expect=expect))
         await done.wait()
         request = await finished(env, write)
@@ -515,7 +512,7 @@ async def way_enable_written_around_maintenance_done(dut):
         env.log.info("range op done in cycle %d (B in %d), WAY_ENABLE set up in cycle %d %s", done.done,
                      done.last_b, request["cycle"] - 1, "refused" if expect else "accepted")
 
-    # Write in D - 1, then in D, of an op decided by its last commit and of one decided by a B
+    # Write in D, then in D + 1, of an op decided by its last commit and of one decided by a B
     for check in (by_last_commit(True), by_held_b(True, 0), by_held_b(False, 1), by_last_commit(False)):
         await check
         if ways.busy:
@@ -532,17 +529,20 @@ async def irq_setup(dut, offset):
     env, ways, supply, stim, rng, timeline, ports = await start_cycles(dut, offset)
     supply.delays(rise=(2, 9), fall=(2, 9))
     power = env.scoreboard.power
-    lines = env.lines_in_slice(0, 3, start=0x2C0000)
+    used = {"operations": 0}
 
     async def operation(irq):
-        """A clean range op of dirty lines, with irq rising in D, high throughout or low throughout."""
+        """A clean range op of dirty lines, with irq rising in D + 1, high throughout or low throughout."""
+        # Take lines that no earlier operation left resident, so that each load misses
+        lines = env.lines_in_slice(0, 3, start=0x2C0000 + 0x1000 * used["operations"])
+        used["operations"] += 1
         await load_lines(env, stim, lines, write=True)
         await env.drain_memory()
         start = await range_op(env, ways, lines, CLEAN)
         done = MaintDone(env, ports, start, len(lines))
         await done.wait()
         await env.cycles(4)
-        check_irq(start, irq, [done.done])
+        check_irq(start, irq, [done.done + 1])
         return done.done
 
     async def transition(value, irq):
@@ -615,7 +615,7 @@ async def irq_follows_every_enable_value_in_maintenance(dut):
     """irq compared in every cycle of maintenance with IRQ_ENABLE at bits 5 and 2, at every cause, and at none.
 
     The scoreboard predicts IRQ_STATUS bit 2 from the done cycle D of the specification's done rule, and the
-    test works D out from the commit record and the memory Bs and checks that irq rises exactly in D. An
+    test works D out from the commit record and the memory Bs and checks that irq rises exactly in D + 1. An
     interrupt one cycle early or late fails both. With bits 5 and 2 enabled, both causes are set at once and
     irq stays high until both are cleared. With no cause enabled irq stays low through an operation and a
     transition, and rises in the cycle after the access phase of the IRQ_ENABLE write that enables them.

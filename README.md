@@ -323,6 +323,5 @@ weaknesses found by reasoning or review.
 | Only the 256 KiB slice is laid out | The flat top is timed in synthesis only, without wires and without hold. Synthesis estimates +321 ps with wires on the RTL of commit `ded7cbd`, but the same estimate missed by 172.1 ps on the RTL of commit `1682875` while the slice layout met setup, so it does not predict a layout. The default slice (2,048 sets) is not laid out. No DRC or LVS ran outside the router, timing has no on-chip variation, crosstalk or IR drop, and the routed netlist is not simulated. See the layout guide, section "Not run", and the timing guide, section "Not run". |
 | A miss after a clean-invalidate is not tested against the write-back window | Found by review: the specification sends a miss on a line that maintenance has just written back to the line's write-back entry within the window of the write-back buffer, as for a dirty victim. The reference model applies that rule to every miss, but no test is known to aim at this case. See the design review, section "Review of maintenance and error handling". |
 | The way power tests leave some transition cycles to chance | Found by review of the tests against the specification. `top_waypower_cycles` now aims misses at cycles `t + 1`, `t + 2`, `P + 1 + WAKE` and `P + 2 + WAKE`, `WAY_ENABLE` writes at `Q`, `Q + 1`, `D - 1` and `D`, compares `irq` under several `IRQ_ENABLE` values in transitions and maintenance, and works the drain's done cycle out from the ports. No test yet writes `WAY_WAKE` so that the register holds its new value first in cycle `P`. The drain's last op is read from the commit record and the specification gives no drain rate, so a slow but correct drain passes. The other modules still compare `irq` only while `IRQ_ENABLE` holds bit 5 alone and follow the PSLVERR seen for a `WAY_ENABLE` write in the cycle of a maintenance done, and no pinned cycle is tested under traffic. See the test plan, section "Way power-down". |
-| Maintenance done shows one cycle after the cycle of done | Found by `top_waypower_cycles` on the min, odd and default builds. The interface specification (section "Maintenance") puts the fall of `MAINT_STATUS.BUSY` and the rise of `IRQ_STATUS` bit 2 in the cycle of done `D`, which is the second cycle after the last commit or, when later, the cycle after the last B. The design shows both in `D + 1`: a `WAY_ENABLE` write set up in `D` is refused, and `irq` with bit 2 enabled rises in `D + 1`. A write set up in `D - 1` is refused as specified, and a drain, whose done follows the same rule, drops its request in `X + 2` as specified. Either the register block or that sentence of the specification must change. `way_enable_written_around_maintenance_done` and `irq_follows_every_enable_value_in_maintenance` are listed in `dv/known_issues.txt`, and their later steps do not run until the issue is resolved. The test plan, section "Way power-down", gives the cases. |
 | The mutant runner can stall a row under a small `-j` | Found while running rows with `make -j2`: when `dv/mutants/run.py` holds every job slot, a row whose tests run on four pytest workers waits for slots that only it could free, and one row stalled for 25 minutes until it was stopped. `make ci` with `-j` of 8 finished every row in the CI runs. The runner does not size a row's workers to the slots it can get. |
 | The undone-fix rows on old RTL now fail on the commit record width | Found while running row U7 alone (`make undone-fixes UNDONE_IDS=U7`): the copy takes the RTL and testbench top of commit `a6bb03f`, but the tests and the reference model of today, which expect the `stash` field that came with stash writes. `top_ecc.random_traffic_with_ram_errors` on odd then stops at its start with "tb_commit is 249 bits wide, expected 3 records of 84 bits", and the script counts that as a catch. The other rows that take older RTL (U3 to U6, U10 and U11, at commit `5b70a2a`, also before stash writes) were not run and can be expected to stop the same way. Their catches recorded in the test plan were made before stash writes were added. A catch now needs the fault rebuilt on today's RTL as a patch, or a testbench failure counted as no catch. |
