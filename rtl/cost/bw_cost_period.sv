@@ -97,18 +97,25 @@ module bw_cost_period
   assign fill_index = ctrl_t'(fill_ctrl);
   assign read_index = cfg.thresh_scope ? ctrl_t'(cfg.thresh_select) : '0;
 
+
+  // Read a controller only by an index within the controllers, a compare that folds away for a
+  // power of two
+
   // Apply a restart or a pending THRESH_INIT load ahead of the register
   logic init_bypass;
 
   assign init_bypass = cfg.thresh_restart || cfg.thresh_load;
-  assign threshold_base = init_bypass ? cfg.thresh_init : threshold_q[fill_index];
+  count_t fill_stored;
+
+  assign fill_stored = 32'(fill_index) < NUM_PARTS ? threshold_q[fill_index] : '0;
+  assign threshold_base = init_bypass ? cfg.thresh_init : fill_stored;
 
   // Select the effective on/off state, a restart turns the automatic state on
   logic fill_auto_on;
   logic read_auto_on;
 
-  assign fill_auto_on = cfg.thresh_restart || auto_on_q[fill_index];
-  assign read_auto_on = cfg.thresh_restart || auto_on_q[read_index];
+  assign fill_auto_on = cfg.thresh_restart || (32'(fill_index) < NUM_PARTS && auto_on_q[fill_index]);
+  assign read_auto_on = cfg.thresh_restart || (32'(read_index) < NUM_PARTS && auto_on_q[read_index]);
 
   always_comb begin
     case (cfg.mode)
@@ -129,9 +136,11 @@ module bw_cost_period
 
   // Clamp into the limits every cycle
   count_t fill_thresh;
+  count_t read_stored;
   count_t read_base;
 
-  assign read_base = init_bypass ? cfg.thresh_init : threshold_q[read_index];
+  assign read_stored = 32'(read_index) < NUM_PARTS ? threshold_q[read_index] : '0;
+  assign read_base = init_bypass ? cfg.thresh_init : read_stored;
 
   always_comb begin
     fill_thresh = threshold_base;
@@ -161,9 +170,9 @@ module bw_cost_period
   period_count_t fill_high_next;
 
   assign fill_ending = end_q && end_ctrl_q == fill_index;
-  assign fill_count = period_count_q[fill_index];
+  assign fill_count = 32'(fill_index) < NUM_PARTS ? period_count_q[fill_index] : '0;
   assign fill_count_next = fill_count + 1'b1;
-  assign fill_high_next = high_count_q[fill_index] + 1'b1;
+  assign fill_high_next = (32'(fill_index) < NUM_PARTS ? high_count_q[fill_index] : '0) + 1'b1;
   assign period_last = train_valid && !fill_ending && !cfg.thresh_restart &&
       fill_count >= (period_count_t'(1) << cfg.period_log2) - period_count_t'(1);
 
@@ -188,7 +197,10 @@ module bw_cost_period
   end
 
   // Sum issued counts one cycle behind the commit
-  assign sum_next = sum_q[delta_ctrl_q] + ISSUED_SUM_W'(delta_q);
+  logic [ISSUED_SUM_W-1:0] delta_sum;
+
+  assign delta_sum = 32'(delta_ctrl_q) < NUM_PARTS ? sum_q[delta_ctrl_q] : '0;
+  assign sum_next = delta_sum + ISSUED_SUM_W'(delta_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -240,7 +252,7 @@ module bw_cost_period
   count_t                     stepped;
   period_count_t              end_high;
 
-  assign end_high = high_count_q[end_ctrl_q];
+  assign end_high = 32'(end_ctrl_q) < NUM_PARTS ? high_count_q[end_ctrl_q] : '0;
   assign step_up = STEP_W'(live_end_q) + STEP_W'(THRESH_STEP);
   assign up_value = step_up > STEP_W'(limit_hi_end_q) ? limit_hi_end_q : CNT_W'(step_up);
   assign down_value = STEP_W'(live_end_q) < STEP_W'(limit_lo_end_q) + STEP_W'(THRESH_STEP) ?
@@ -262,8 +274,12 @@ module bw_cost_period
       threshold_q <= {NUM_PARTS{THRESH_RESET}};
     end else if (init_bypass) begin
       threshold_q <= {NUM_PARTS{cfg.thresh_init}};
-    end else if (end_q) begin
-      threshold_q[end_ctrl_q] <= stepped;
+    end else begin
+      for (int unsigned i = 0; i < NUM_PARTS; i++) begin
+        if (end_q && end_ctrl_q == ctrl_t'(i)) begin
+          threshold_q[i] <= stepped;
+        end
+      end
     end
   end
 
@@ -272,7 +288,7 @@ module bw_cost_period
   logic [AVG_W:0] lower_average;
   logic [AVG_W:0] upper_average;
 
-  assign fill_average = old_average_q[fill_index];
+  assign fill_average = 32'(fill_index) < NUM_PARTS ? old_average_q[fill_index] : '0;
 
   always_comb begin
     lower_average = {1'b0, fill_average} - (AVG_W + 1)'(cfg.tolerance);
@@ -297,10 +313,10 @@ module bw_cost_period
   logic below_upper;
 
   assign below_window = difference_negative(
-      CHECK_W'(sum_q[delta_ctrl_q]), CHECK_W'(delta_q), CHECK_W'(lower_bound_q)
+      CHECK_W'(delta_sum), CHECK_W'(delta_q), CHECK_W'(lower_bound_q)
   );
   assign below_upper = difference_negative(
-      CHECK_W'(sum_q[delta_ctrl_q]), CHECK_W'(delta_q), CHECK_W'(upper_bound_q)
+      CHECK_W'(delta_sum), CHECK_W'(delta_q), CHECK_W'(upper_bound_q)
   );
 
   always_ff @(posedge clk) begin
@@ -308,8 +324,12 @@ module bw_cost_period
       auto_on_q <= '1;
     end else if (cfg.thresh_restart) begin
       auto_on_q <= '1;
-    end else if (end_q) begin
-      auto_on_q[end_ctrl_q] <= !below_window && below_upper;
+    end else begin
+      for (int unsigned i = 0; i < NUM_PARTS; i++) begin
+        if (end_q && end_ctrl_q == ctrl_t'(i)) begin
+          auto_on_q[i] <= !below_window && below_upper;
+        end
+      end
     end
   end
 
@@ -328,10 +348,12 @@ module bw_cost_period
         closing_sum_q  <= sum_next;
         closing_log2_q <= period_log2_end_q;
       end
-      if (cfg.thresh_restart) begin
-        old_average_q <= '0;
-      end else if (closing_q) begin
-        old_average_q[closing_ctrl_q] <= AVG_W'(closing_sum_q >> closing_log2_q);
+      for (int unsigned i = 0; i < NUM_PARTS; i++) begin
+        if (cfg.thresh_restart) begin
+          old_average_q[i] <= '0;
+        end else if (closing_q && closing_ctrl_q == ctrl_t'(i)) begin
+          old_average_q[i] <= AVG_W'(closing_sum_q >> closing_log2_q);
+        end
       end
     end
   end
