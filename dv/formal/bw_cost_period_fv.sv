@@ -26,6 +26,8 @@ module bw_cost_period_fv
 );
 
   localparam int unsigned CTRL_W = NUM_PARTS > 1 ? $clog2(NUM_PARTS) : 1;
+  localparam int unsigned AVG_W = ISSUED_SUM_W - PERIOD_LOG2_MIN;
+  localparam int unsigned PERIOD_COUNT_W = PERIOD_LOG2_MAX + 1;
 
   cfg_t cfg;
   count_t threshold_base;
@@ -73,6 +75,33 @@ module bw_cost_period_fv
     started_q <= 1'b1;
   end
 
+  // Keep the last cycle's settings and controller state
+  logic past_valid_q;
+  logic past_quiet_q;
+  logic past_restart_q;
+  logic past_scope_q;
+  count_t past_init_q;
+  count_t [NUM_PARTS-1:0] past_threshold_q;
+  logic [NUM_PARTS-1:0] past_auto_on_q;
+  logic [NUM_PARTS-1:0][AVG_W-1:0] past_average_q;
+  logic [NUM_PARTS-1:0][ISSUED_SUM_W-1:0] past_sum_q;
+  logic [NUM_PARTS-1:0][PERIOD_COUNT_W-1:0] past_count_q;
+  logic [NUM_PARTS-1:0][PERIOD_COUNT_W-1:0] past_high_q;
+
+  always_ff @(posedge clk) begin
+    past_valid_q <= started_q && rst_n;
+    past_quiet_q <= !thresh_scope && !thresh_restart && !thresh_load;
+    past_restart_q <= thresh_restart;
+    past_scope_q <= thresh_scope;
+    past_init_q <= thresh_init;
+    past_threshold_q <= u_period.threshold_q;
+    past_auto_on_q <= u_period.auto_on_q;
+    past_average_q <= u_period.old_average_q;
+    past_sum_q <= u_period.sum_q;
+    past_count_q <= u_period.period_count_q;
+    past_high_q <= u_period.high_count_q;
+  end
+
   // Environment: the register block refuses a select, a partition and a period outside their
   // ranges and the reserved mode, and in slice scope the cost unit gives controller 0
   always_comb begin
@@ -84,6 +113,9 @@ module bw_cost_period_fv
     assume (thresh_scope || fill_ctrl == '0);
     assume (32'(period_log2) >= PERIOD_LOG2_MIN && 32'(period_log2) <= PERIOD_LOG2_MAX);
     assume (mode != policy_mode_e'(2'd3));
+    if (past_valid_q && thresh_scope != past_scope_q) begin
+      assume (thresh_restart);
+    end
   end
 
   // Live threshold of each controller as a fill of its partition would use it
@@ -132,6 +164,9 @@ module bw_cost_period_fv
         a_closing_index : assert (32'(u_period.closing_ctrl_q) < NUM_PARTS);
       end
       a_delta_index : assert (32'(u_period.delta_ctrl_q) < NUM_PARTS);
+      if (past_valid_q && past_restart_q) begin
+        a_restart_drops_ends : assert (!u_period.end_q && !u_period.closing_q);
+      end
     end
   end
 
@@ -139,6 +174,19 @@ module bw_cost_period_fv
     always_comb begin
       if (started_q && rst_n && limits_ordered) begin
         a_live : assert (live[i] >= thresh_lo && live[i] <= thresh_hi);
+      end
+      if (started_q && rst_n && past_valid_q && past_restart_q) begin
+        a_restart_state : assert (u_period.threshold_q[i] == past_init_q &&
+                                  u_period.auto_on_q[i] && u_period.old_average_q[i] == '0 &&
+                                  u_period.sum_q[i] == '0 && u_period.period_count_q[i] <= 1);
+      end
+      if (started_q && rst_n && past_valid_q && past_quiet_q && i > 0) begin
+        a_slice_quiet : assert (u_period.threshold_q[i] == past_threshold_q[i] &&
+                                u_period.auto_on_q[i] == past_auto_on_q[i] &&
+                                u_period.old_average_q[i] == past_average_q[i] &&
+                                u_period.sum_q[i] == past_sum_q[i] &&
+                                u_period.period_count_q[i] == past_count_q[i] &&
+                                u_period.high_count_q[i] == past_high_q[i]);
       end
     end
   end
