@@ -4,7 +4,8 @@ Formal proof guide
 A few rules of the cache are hard to break in simulation and easy to state as
 safety properties: one live MSHR per line, legal victims, same-ID response
 order, one answer per reorder entry, no write-back entry reused before its
-B and stash fields that a live MSHR keeps from its allocation. SymbiYosys proves them on small instances of the RTL. Each harness in
+B, stash fields that a live MSHR keeps from its allocation and threshold
+controllers whose live thresholds stay within ``THRESH_LIMITS``. SymbiYosys proves them on small instances of the RTL. Each harness in
 ``dv/formal`` instantiates one unit, drives its inputs freely within the
 assumptions listed below and keeps a shadow of the unit's bookkeeping from its
 ports. The same properties are also concurrent assertions in the bound
@@ -107,6 +108,16 @@ Results
      - unbounded
      - proved
      - under 1 s each (1 s each)
+   * - Live threshold of every controller, of the fill and of the readback
+       within ``THRESH_LIMITS``, threshold step within the limits of its
+       period end, controller indices of the end pipeline valid, restart of
+       every controller, controllers 1 and up unchanged in slice scope
+     - ``bw_cost_period`` (``cost_parts2``, ``cost_parts3``)
+     - 2 and 3 controllers
+     - smtbmc bitwuzla
+     - unbounded (k-induction, depth 4)
+     - proved
+     - 3 s and 5 s (31 s and 38 s)
    * - One live MSHR per line, allocation of a free MSHR, victim legality in
        the pipeline
      - ``bw_tag_pipe`` with ``bw_mshr``, ``bw_replay_q`` and ``bw_repl``
@@ -131,6 +142,12 @@ come from one run of ``make formal FORMAL_JOBS=2`` on the RTL of commit
 time while a synthesis run ended beside it on the shared build machine
 (8 cores, load average 3 to 5). The reach of the tag pipeline bound is the
 longest job, at 139 seconds of processor time.
+
+The two threshold controller jobs were run on their own, through their rules
+in ``dv/formal/formal.mk`` (``make build/formal/cost_parts2.pass
+build/formal/cost_parts3.pass``), on the RTL of commit ``dbd6fd4`` with the
+harness of commit ``935ce71``, while the load average of the shared machine
+stood near 40. The whole target has not been run with them.
 
 The runs below were made on earlier RTL, mostly on a heavily loaded machine,
 and show why each job has a limit of 900 seconds. The first, before stage O
@@ -327,6 +344,51 @@ holds fewer than four. Every field of an allocation, the read indices and the
 line compared are free. Sizes 3 and 4 take in a file whose size is not a power
 of two, where an index can name no entry.
 
+Threshold controllers
+~~~~~~~~~~~~~~~~~~~~~
+
+The harness runs ``bw_cost_period`` alone and drives every setting, the
+restart and load pulses, the scope and select, the fill's controller and the
+trained fill freely in every cycle. It proves, whenever the lower limit is at
+most the upper one, that the live threshold of each controller (the stored
+threshold, or ``THRESH_INIT`` in a load or restart cycle, clamped into the
+limits), the threshold of the fill being classified and the readback all lie
+within ``THRESH_LIMITS`` (``a_live``, ``a_fill_live``, ``a_read_live``). The
+fill and readback properties are also written as clocked ``assert property``
+statements of one expression. The proof also shows that the captured live
+threshold and the stepped threshold of a period end lie within the limits
+captured with them (``a_end_live``, ``a_step_live``), that the readback of the
+fill's own controller equals the fill's threshold and CS state
+(``a_read_is_fill``), and that the controller index of each end pipeline stage
+and of the delayed issued sum names a controller (``a_end_index``,
+``a_closing_index``, ``a_delta_index``).
+
+The harness keeps the previous cycle's settings and controller state. After a
+restart cycle, every controller holds the ``THRESH_INIT`` value of that cycle,
+the automatic CS state on, a previous average and a sum of 0 and a count of
+at most one, and neither end stage is busy (``a_restart_state``,
+``a_restart_drops_ends``). After a cycle in slice scope with neither a restart
+nor a load, controllers 1 and up hold the state of that cycle
+(``a_slice_quiet``).
+
+The environment follows the register block and the cost unit. The select and
+the fill's controller are below ``NUM_PARTS``, because the register block
+refuses a larger ``THRESH_SELECT`` or ``PART_MAP`` field. The fill's
+controller is 0 in slice scope, as ``bw_cost`` chooses it. ``PERIOD`` lies
+within 4 to 16 and the mode is never 3, because both are refused. The scope
+changes only in a cycle with a restart, because the register block sends the
+new scope and the restart pulse to the slices in the same cycle. The limits
+are not ordered by an assumption, because every property states its own
+condition. Three controllers take in a count whose index can name no
+controller.
+
+The proof is by k-induction of depth 4. Its base case covers only the first 4
+cycles after reset, in which no period can end, so a fault in the step shows
+as a failed induction step and an undecided result, which fails ``make
+formal`` as every result other than a pass does. The classification compare
+of ``bw_cost``, which does not build the clamped threshold, is checked in
+simulation only (``a_class_against_live`` in ``bw_cost_chk``).
+
 Tag pipeline
 ~~~~~~~~~~~~
 
@@ -451,6 +513,26 @@ formal``.
      - adding a target clears the entry's stash flag
      - ``mshr3``
      - ``a_stash_fixed``, at cycle 3
+   * - ``bw_cost_period``
+     - the fill's threshold is clamped to one above the upper limit
+     - ``cost_parts3``
+     - ``a_fill_live``, in the base case
+   * - ``bw_cost_period``
+     - the downward step is not clamped to the lower limit
+     - ``cost_parts3``
+     - ``a_step_live``, in the induction step (undecided)
+   * - ``bw_cost_period``
+     - the end stage takes the index one above the fill's controller
+     - ``cost_parts3``
+     - ``a_end_index``, in the induction step (undecided)
+   * - ``bw_cost_period``
+     - a restart leaves the issued sums alone
+     - ``cost_parts3``
+     - ``a_restart_state``, in the base case
+   * - ``bw_cost_period``
+     - the fill takes controller 1 whenever ``THRESH_SELECT`` is not 0
+     - ``cost_parts3``
+     - ``a_read_is_fill``, in the base case
 
 The late release in the second ``bw_rob_order`` row keeps order and the
 starvation bound, because the new entry is released when the slot of the
@@ -567,6 +649,18 @@ Checkers in simulation
        ``a_release_live``
    * - Stash fields of a live MSHR unchanged after allocation
      - ``bw_mshr_chk``: ``a_stash_fixed``
+   * - Live threshold of every controller within ``THRESH_LIMITS``,
+       classification against the fill controller's live threshold, valid
+       controller indices, restart and load of every controller, controllers
+       1 and up unchanged in slice scope
+     - ``bw_cost_chk``: ``a_live_thresh_within_limits``,
+       ``a_fill_thresh_within_limits``, ``a_thresh_within_limits``,
+       ``a_class_against_live``, ``a_fill_controller``,
+       ``a_commit_part_in_range``, ``a_end_index_valid``,
+       ``a_closing_index_valid``, ``a_delta_index_valid``,
+       ``a_end_pipeline_distinct``, ``a_restart_drops_ends``,
+       ``a_restart_state``, ``a_load_state``, ``a_slice_scope_readback``,
+       ``a_slice_scope_quiet``
    * - Victim legality, victim never a way that is not on
      - ``bw_repl_chk``: ``a_found``, ``a_victim_legal``, ``a_victim_on``, and
        ``bw_tag_pipe_chk``: ``a_victim_legal``

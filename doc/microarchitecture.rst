@@ -98,7 +98,7 @@ Units
      - 1
      - ``regs/bw_regs.sv``, ``regs/bw_regs_counters.sv``,
        ``regs/bw_regs_errlog.sv``, ``regs/bw_regs_maint.sv``,
-       ``regs/bw_regs_ways.sv``
+       ``regs/bw_regs_ways.sv``, ``regs/bw_regs_cost.sv``
      - APB4 ports, ``cfg_t``, ``slice_status_t``, ``slice_evt_t``,
        ``tag_err_t``, ``data_err_t``, ``wb_err_t``, ``mem_stray_t``,
        maintenance start and status, way power start and status
@@ -843,31 +843,34 @@ within the queue depth.
        registered with the beat in ``bw_writeback``
    * - Classification
      - in the fill's commit cycle, ``now - snapshot`` compared with the lower
-       limit, the stored threshold and the upper limit separately, which
-       equals a compare with the clamped threshold
+       limit, the stored threshold of the fill's controller and the upper
+       limit separately, which equals a compare with the clamped threshold
    * - Fill cost
      - registered at the commit (``cls.cost``), inserted into the row in M.
        The register takes the stash cost of the fill's MSHR when its stash
-       flag is set, otherwise the counter while CS is on and 1 while CS is
-       off. The stash select is one 2-bit multiplexer in front of the
+       flag is set, otherwise the counter while the effective CS state of
+       the fill's controller is on and 1 while it is off. The stash select is one 2-bit multiplexer in front of the
        register, whose select comes from the fill op's registered fields.
    * - Stash fill
      - fill kind ``FK_LOOKUP``, as for every write miss, so the counter is
        read and not changed, and the fill counts toward neither the period
        nor the high-cost events
    * - Period end
-     - detected at the commit of the counted fill that reaches
-       ``2^PERIOD``, with the live threshold, limits, band and ``PERIOD`` of
-       that cycle captured. The step is computed 17 bits wide, clamped and
-       stored at the end of the next cycle, so the new threshold is live in
-       the second cycle after the commit. A ``THRESH_INIT`` load in the same
-       cycle wins.
+     - detected at the commit of the counted fill that brings its
+       controller's count to ``2^PERIOD``, with the controller's index and
+       the live threshold, limits, band and ``PERIOD`` of that cycle
+       captured. The step is computed 17 bits wide, clamped and stored at
+       the end of the next cycle, so the new threshold is live in the second
+       cycle after the commit. A ``THRESH_INIT`` load or a restart in the
+       same cycle wins.
    * - CS state
      - the averaging window is kept as two sum bounds, the previous average
        minus ``TOLERANCE`` and the previous average plus ``TOLERANCE`` plus
-       one, each shifted left by ``PERIOD`` and recomputed every cycle. The
+       one, each shifted left by ``PERIOD``. They are registered in every
+       cycle from the previous average of the controller of that cycle's
+       fill, so a period end finds the bounds of its own controller. The
        period end compares the closing sum with each bound through one
-       carry-save row and one carry chain. Forced modes select the output
+       carry-save row and one carry chain. Forced modes select the outputs
        only.
    * - Reset values
      - ``THRESH_RESET`` (128), ``THRESH_LO_RESET`` (16),
@@ -875,6 +878,87 @@ within the queue depth.
        ``BAND_HI_RESET`` (1024), ``PERIOD_LOG2_RESET`` (14),
        ``TOLERANCE_RESET`` (1), automatic CS state on, every history
        counter 1
+
+Threshold controllers
+^^^^^^^^^^^^^^^^^^^^^
+
+``bw_cost_period`` holds ``NUM_PARTS`` controllers, and only their state is
+replicated. The settings in ``cfg_t`` are shared.
+
+.. list-table:: State of one controller
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Contents
+   * - ``period_count_q``
+     - 17
+     - counted misses of the period
+   * - ``high_count_q``
+     - 17
+     - high-cost misses of the period
+   * - ``sum_q``
+     - 32
+     - issued sum, one cycle behind the commit
+   * - ``threshold_q``
+     - 16
+     - stored threshold ``T``
+   * - ``old_average_q``
+     - 28
+     - previous period's average
+   * - ``auto_on_q``
+     - 1
+     - automatic CS state
+
+A controller holds 111 bits, so the default slice (16 partitions) holds 1,776
+bits of controller state, against 111 before.
+
+A slice commits at most one fill per cycle, so one update datapath serves
+every controller. The controller index of a fill is its miss entry's
+partition (``cls.commit.part``) in partition scope and 0 in slice scope. In
+the commit cycle this index selects the stored threshold, the automatic CS
+state, the period count, the high-cost count and the previous average of the
+fill's controller. One incrementer for each count writes the selected entry.
+The issued sum is added one cycle behind the commit, as before, and the
+delta register carries the controller index with it.
+
+The threshold and CS state are selected in the commit cycle, not ahead of
+it. The index comes from stage D's registered fill fields and the scope from
+the registered configuration, so the selection adds one multiplexer level in
+front of the existing compare. The clamp into ``THRESH_LIMITS``, the forced
+modes and the scope are applied in the same cycle, so a fill that waited in
+the pipeline always uses the settings of its commit cycle. Selecting in the
+commit cycle met the clock in the unit synthesis (see the timing guide), so
+nothing is selected ahead.
+
+The end pipeline is the same two stages as before. Each stage carries the
+index of its controller: ``end_ctrl_q`` with the captured step inputs, and
+``closing_ctrl_q`` with the closing sum and the ``PERIOD`` of the end
+(``closing_log2_q``). Ends of two controllers can therefore follow in
+adjacent cycles, each stage holding its own controller's values. A fill of
+the controller whose end is in the first stage counts toward the new period
+and cannot end it.
+
+The restart pulse (``cfg.thresh_restart``) reaches the slices in the effect
+cycle of a ``THRESH_SCOPE`` write, registered like ``thresh_load``. In that
+cycle the fill's threshold and the readback are bypassed to ``THRESH_INIT``,
+the automatic CS state reads as on, and the fill cannot end a period. At the
+end of the cycle every controller takes ``T = THRESH_INIT``, average 0,
+automatic CS state on, zero sums, and counts that hold only that cycle's
+fill. The restart clears both end stages, so an end whose last miss committed
+one or two cycles before neither stores its step or CS state nor writes its
+average.
+
+The readback in ``slice_status_t`` comes from a second multiplexer on the
+same state, indexed by ``THRESH_SELECT`` in partition scope and by 0 in slice
+scope. It shows the clamped threshold and the effective CS state with the
+same ``THRESH_INIT`` and restart bypass as a fill, so it equals what a fill
+of the selected partition would use in that cycle. The register block
+registers it once, as before.
+
+The cost settings, ``THRESH_SCOPE`` and ``THRESH_SELECT`` live in
+``bw_regs_cost``, which decodes offsets 0x010 to 0x028, 0x038 and 0x03C for
+the register block.
 
 The high-cost event for the partition counters pulses in the cycle after the
 commit. The stash allocation event (``slice_evt_t.stash_alloc``) pulses in the
