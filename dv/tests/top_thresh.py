@@ -910,6 +910,11 @@ async def same_traffic_in_both_scopes_with_one_partition(dut):
     for scope in (SLICE_SCOPE, PARTITION_SCOPE):
         if runs:
             await env.reset()
+            # Start memory again from its pattern, as the first run did, since the reset lost the dirty lines
+            for mem in env.mems:
+                mem.lines.clear()
+            env.shadow.bytes.clear()
+            env.shadow.reset_inflight()
             bench.select = 0
             assert not await bench.regs.write("period", PERIOD_LOG2)
             assert not await bench.regs.set_band(1, 4)
