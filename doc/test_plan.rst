@@ -2465,8 +2465,37 @@ Tests
        every slice. ``BW_TB_SCALE`` multiplies the rounds and requests.
      - the scoreboard alone
 
-Way power-down
---------------
+On the min build every requester is in partition 0, so the tests that need
+two partitions (the first, the adjacent period ends, the moved requester and
+the forced modes) drive the same traffic into controller 0 and check only its
+own state and readback. Each such test says so in its log. On the default
+build ``THRESH_SELECT`` has 16 partitions, so no 4-bit value is refused and
+the refusal is checked on the other three builds. The soak list should hold
+``top_thresh.random_traffic_over_every_partition``.
+
+Not covered
+~~~~~~~~~~~
+
+* A fill that waits between stages A and D was not seen. In
+  ``config_write_while_fill_waits`` the slave R channel of the fill's port
+  is held low with 48 reads queued behind the fill, and the fill still
+  committed in the cycle predicted for an idle slice. The review case of a
+  write that takes effect after the fill was picked at stage A is therefore
+  reached by aiming the write at offsets -3 to -1 from the commit alone.
+* The aimed writes land on fills of slice 0 only, and the background
+  traffic of ``scope_write_lands_on_a_period_end`` is writes, so that no
+  other miss counts toward the aimed controller.
+* A ``PART_MAP`` write that takes effect in the cycle of a request's
+  handshake is not aimed, and neither is a ``THRESH_SELECT`` write at the
+  cycle of a period end.
+* No scope write meets a maintenance operation, a way power transition, a
+  stash or an I/O read miss on purpose. The random test may meet the last
+  two.
+* The testbench's cover points come from the model's trace, so a case that
+  the model gets wrong in the same way as the design would be counted as
+  reached.
+* The period of 256 misses is used only by the first test, and the longer
+  periods and the reset period of 2^14 misses are not run per partition.
 
 The module ``top_waypower`` runs on the default, min and odd builds, which
 give 16, 8 and 12 ways and 16, one and four partitions. Power-good comes from
