@@ -2469,9 +2469,8 @@ On the min build every requester is in partition 0, so the tests that need
 two partitions (the first, the adjacent period ends, the moved requester and
 the forced modes) drive the same traffic into controller 0 and check only its
 own state and readback. Each such test says so in its log. On the default
-build ``THRESH_SELECT`` has 16 partitions, so no 4-bit value is refused and
-the refusal is checked on the other three builds. The soak list should hold
-``top_thresh.random_traffic_over_every_partition``.
+build every 4-bit ``THRESH_SELECT`` value names a partition, so none is
+refused, and the refusal is checked on the other three builds.
 
 Not covered
 ~~~~~~~~~~~
