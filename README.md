@@ -310,6 +310,9 @@ weaknesses found by reasoning or review.
 | The way power review cases are not shown to be caught | The design review of way power-down names the tests that cover each of its three cases, and they pass, but none was run with its fix undone (`make undone-fixes` has no row for them), so they are not shown to catch those faults. |
 | The layout switches no supply | The ASAP7 platform has no supply switch cell, so the layout has one supply, and a way that is shut down differs only in its logic, with its macros still powered. The switches, their control and the power intent belong to the integration. The power saved by powering ways down is not measured, and the macro models keep their contents while shut down, so the loss of contents is modelled only by the behavioural RAMs of the tests. |
 | Only the 256 KiB slice is laid out | The flat top is timed in synthesis only, without wires and without hold. Synthesis estimates +321 ps with wires on the RTL of commit `ded7cbd`, but the same estimate missed by 172.1 ps on the RTL of commit `1682875` while the slice layout met setup, so it does not predict a layout. The default slice (2,048 sets) is not laid out. No DRC or LVS ran outside the router, timing has no on-chip variation, crosstalk or IR drop, and the routed netlist is not simulated. See the layout guide, section "Not run", and the timing guide, section "Not run". |
+| No fill was seen to wait between stages A and D | Found while testing the threshold controllers: with the slave R channel of its port held low and 48 reads queued behind it, a fill still committed in the cycle predicted for an idle slice. `top_thresh.config_write_while_fill_waits` therefore reaches the review case of a limits, mode or scope write that takes effect after the fill was picked at stage A only by aiming the write three, two and one cycles before the commit, and a fill that waits longer is not tested. See the test plan, section "Threshold controllers". |
+| The testbench's threshold cover points rest on the reference model | The points `c_tb_thresh_*` are set by `top_thresh` from the model's trace of fills and restarts, which the scoreboard holds to the commit records in the same run, so a case that the model and the design get wrong alike would still count as reached. The cost unit's own points `c_thresh_*` are bound into the design. |
+| Two-partition threshold cases are not run on the min build | With one partition every requester uses controller 0, so the tests of diverging partitions, adjacent period ends, a moved requester and forced modes check only controller 0 there, and the refusal of `THRESH_SELECT` cannot occur on the default build. The adjacent-end and refusal cover points are judged only on the builds where they can occur. |
 | A miss after a clean-invalidate is not tested against the write-back window | Found by review: the specification sends a miss on a line that maintenance has just written back to the line's write-back entry within the window of the write-back buffer, as for a dirty victim. The reference model applies that rule to every miss, but no test is known to aim at this case. See the design review, section "Review of maintenance and error handling". |
 | The way power tests leave some transition cycles to chance | Found by review of the tests against the specification. Nothing aims a miss at cycle `t + 1` of a `WAY_ENABLE` write, a `WAY_WAKE` value at cycle `P`, or a `WAY_ENABLE` write at the completion cycle or at a maintenance done, where the model follows the PSLVERR seen. `irq` is compared only while `IRQ_ENABLE` holds bit 5 alone, which three of the 12 tests give up for the maintenance interrupt. The drain's done cycle comes from the commit record, so a slow but correct drain passes. See the test plan, section "Way power-down". |
 | The mutant runner can stall a row under a small `-j` | Found while running rows with `make -j2`: when `dv/mutants/run.py` holds every job slot, a row whose tests run on four pytest workers waits for slots that only it could free, and one row stalled for 25 minutes until it was stopped. `make ci` with `-j` of 8 finished every row in the CI runs. The runner does not size a row's workers to the slots it can get. |
