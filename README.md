@@ -158,7 +158,8 @@ commit and the Python and Verilator versions.
 `build/coverage/annotated/`), and `make coverage` runs the suite first. The
 report fails when line or branch coverage of `rtl/` is below 90%, when a cover
 point of `dv/coverage/cover_points.txt` is missed in the whole run or in a run
-of the test that must reach it, when the data comes from a run narrowed by
+of the test that must reach it (on the builds that the point lists, or on
+every build of the test when it lists none), when the data comes from a run narrowed by
 `TESTS`, `BW_TB_BUILDS` or `BW_TB_MODULES` or one that did not finish, or when
 the data folder is missing. `dv/coverage/exclusions.txt` lists exclusions with
 their reasons and is empty. A point counts as hit when any instance in any
