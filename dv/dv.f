@@ -20,3 +20,4 @@ checkers/bw_way_power_chk.sv
 checkers/bw_tag_pipe_cover.sv
 checkers/bw_cost_cover.sv
 checkers/bw_way_fault_cover.sv
+checkers/bw_way_fault_irq_cover.sv

@@ -29,14 +29,12 @@ module bw_way_fault_cover
   end
 
   // Sort the ways by state
-  logic [MAX_WAYS-1:0] on;
   logic [MAX_WAYS-1:0] off;
   logic [MAX_WAYS-1:0] draining;
   logic [MAX_WAYS-1:0] waking;
 
   always_comb begin
     for (int unsigned w = 0; w < MAX_WAYS; w++) begin
-      on[w] = state[w] == WAY_ON;
       off[w] = state[w] == WAY_OFF;
       draining[w] = state[w] == WAY_DRAINING;
       waking[w] = state[w] == WAY_WAKING;
@@ -47,7 +45,6 @@ module bw_way_fault_cover
   logic [MAX_WAYS-1:0] good_q;
   logic [MAX_WAYS-1:0] shutdown_q;
   logic [MAX_WAYS-1:0] fell;
-  logic [MAX_WAYS-1:0] rose;
 
   always_ff @(posedge clk) begin
     good_q <= power_good;
@@ -55,20 +52,6 @@ module bw_way_fault_cover
   end
 
   assign fell = good_q & ~power_good;
-  assign rose = ~good_q & power_good;
-
-  // Cover each kind of fault
-  c_supply_fall_while_on :
-  cover property (@(posedge clk) disable iff (checks_off) (fell & on) != '0);
-
-  c_supply_fall_while_draining :
-  cover property (@(posedge clk) disable iff (checks_off) (fell & draining & ~shutdown) != '0);
-
-  c_supply_fall_while_waking :
-  cover property (@(posedge clk) disable iff (checks_off) (fell & waking & ~shutdown) != '0);
-
-  c_supply_rise_while_off :
-  cover property (@(posedge clk) disable iff (checks_off) (rose & off) != '0);
 
   // Cover the expected fall in the first cycle of shutdown, X + 1
   c_supply_fall_at_drain_shutdown :
