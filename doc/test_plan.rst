@@ -1444,6 +1444,27 @@ fails the report, also where the run is a listed known issue.
    * - c_maint_refused_transition
      - a ``MAINT_CMD`` write is refused while a transition is busy
      - top_waypower.every_refused_write
+   * - c_fault_fall_on, c_fault_fall_draining, c_fault_fall_waking,
+       c_fault_rise_off
+     - power-good falls while its way is on, drains with its RAMs running or
+       wakes with its RAMs out of shutdown, or rises while its way is off
+     - the four fault tests of top_wayfault, one point each (see `Supply
+       faults`_)
+   * - c_supply_fall_at_drain_shutdown
+     - power-good falls in ``X + 1``, which is no fault
+     - top_wayfault.fall_while_draining_around_drain_done
+   * - c_way_off_right_after_shutdown
+     - a way whose power-good fell in its drain is off in ``X + 2``
+     - top_wayfault.recovery_after_fall_while_on
+   * - c_way_joins_with_power_good_high
+     - a joining way finds its power-good high in ``t + 1``
+     - top_wayfault.rise_while_off_and_join_with_power_good_high
+   * - c_supply_fault_meets_irq_clear
+     - a fault sets ``IRQ_STATUS`` bit 6 in the cycle its clear acts
+     - top_wayfault.fall_while_on_sets_its_bit_and_clears
+   * - c_supply_fault_irq_at_reset
+     - a reset while ``IRQ_STATUS`` bit 6 is set
+     - top_wayfault.reset_clears_faults_and_reports_nothing
 
 Four-state run
 --------------
@@ -2537,3 +2558,136 @@ Not covered
 * The mid and max builds do not run ``top_waypower``.
 * The performance figures of ``top_perf`` are measured with every way on.
   No figure is taken with ways powered down.
+
+Supply faults
+~~~~~~~~~~~~~
+
+The module ``top_wayfault`` tests the supply fault rules of the interface
+specification (section "Supply faults") on the default, min and odd builds. A
+test forces a way's power-good with ``env.power.fault(way, value, cycle)``
+and ends the fault with ``env.power.restore(way, cycle)``, which drive the
+``way_power_ack`` pin from the given cycle on, whatever the way's request
+and supply. A change aimed at the synchronized power-good of cycle ``c`` is
+therefore driven in cycle ``c - 2``. The supply switch goes on following its
+request during a fault, so after a restore the pin takes the switch's value.
+Without a fault the switches behave as `Testbench structure`_ describes.
+
+The testbench RAM models keep their contents when power-good falls without
+a shutdown, because no RAM sees power-good and only a shutdown clears them.
+A way whose power-good fell therefore still returns the data last written,
+so the reference model predicts every read value, victim and write-back
+exactly, also for the drain of a way whose supply failed. The loss of
+contents in a real supply failure, and the tag and data errors it would
+cause, are not modelled.
+
+The reference model sorts every change of the synchronized power-good by
+the state of its way in the cycle of the change, with ``X`` and ``P`` of the
+way's transition, and predicts ``WAY_FAULT``, ``IRQ_STATUS`` bit 6 and
+``irq`` from the faults and the clearing writes. The scoreboard compares
+every read of ``WAY_FAULT`` and bits 5 and 6 of every ``IRQ_STATUS`` read,
+and ``irq`` in every cycle whose ``IRQ_ENABLE`` holds no bit but bits 5 and
+6. Each test enables both bits and clears bit 6 after its faults, so that
+``irq`` still fixes the completion cycle ``Q + 1`` of a transition.
+
+The tests make their own checks beside the scoreboard. A read aimed at cycle
+``s`` has its setup phase in cycle ``s`` and returns the contents of that
+cycle. Each fault case is read in the first cycle in which its bit must be
+set and in the cycle before, usually by two faults one cycle apart and one
+read that must show the first bit only. After each test the faults that the
+model found must be exactly the ones the test aimed at, so a fault that
+missed its cycle fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``top_wayfault``)
+     - What it drives
+     - What it checks
+     - Cover points
+   * - fall_while_on_sets_its_bit_and_clears
+     - random traffic, falls of two ways that are on in cycles ``c`` and
+       ``c + 1``, a write of 1 to one bit, a write of 1 to ``IRQ_STATUS``
+       bit 6, a fault in the cycle before the access phase of a write that
+       clears its bit, the same for ``IRQ_STATUS`` bit 6, then the supply
+       restored
+     - ``WAY_FAULT`` in cycle ``c + 2`` holds the first bit only, each
+       write of 1 clears its bit from the next transfer, both bits that met
+       a clear stay set, the ways stay on, and the rises while on report
+       nothing
+     - ``c_fault_fall_on``, ``c_supply_fault_meets_irq_clear``
+   * - fall_while_draining_around_drain_done
+     - one dirty line per slice in a leaving way, read traffic, three ways
+       cleared from ``WAY_ENABLE`` with every B held, the Bs given in one
+       chosen cycle once the drain's last op has committed, which puts
+       ``X`` in the next cycle, and falls of the three ways in ``X - 1``,
+       ``X`` and ``X + 1``
+     - ``WAY_FAULT`` in ``X + 1`` holds the first way alone, in ``X + 3``
+       the first two, and never the third. The model's ``X`` is the one aimed
+       at, every leaving way is off in ``X + 2``, and memory holds the dirty
+       lines
+     - ``c_fault_fall_draining``, ``c_supply_fall_at_drain_shutdown``
+   * - fall_while_waking_during_wake_count
+     - two ways off, then joining with ``WAY_WAKE`` 40 and power-good held
+       low up to a chosen ``P``, falls in ``P + 1`` and ``P + 2``, random
+       traffic
+     - ``WAY_FAULT`` in ``P + 3`` holds the first way alone, the rise in
+       ``P`` reports nothing, and both ways are on from ``P + 1 + WAKE``
+     - ``c_fault_fall_waking``
+   * - rise_while_off_and_join_with_power_good_high
+     - two ways off, rises in ``c`` and ``c + 1`` and falls while off, then
+       a ``WAY_ENABLE`` write with its access phase in ``t`` that makes
+       both join, with rises in ``t`` and ``t + 1``, random traffic
+     - ``WAY_FAULT`` in ``c + 2`` holds the first way alone, the states
+       stay off, the falls while off report nothing, the rise in ``t`` is a
+       fault seen from ``t + 2``, the rise in ``t + 1`` is none, and ``P`` of
+       both ways is ``t + 1``
+     - ``c_fault_rise_off``, ``c_way_joins_with_power_good_high``
+   * - recovery_after_fall_while_on
+     - dirty and clean lines in one way, random traffic, a fall while on,
+       then the recovery of the specification: ``WAY_ENABLE`` without the
+       way, a clear of its bit once it is off, the supply restored and
+       ``WAY_ENABLE`` with the way
+     - ``WAY_FAULT`` in ``c + 1`` and ``c + 3``, clean lines still hit after
+       the fault, the way is off in ``X + 2``, its dirty lines were written
+       back by the drain and memory holds them, its lines miss after the
+       wake and new misses take it, memory against the model
+     - ``c_way_off_right_after_shutdown``
+   * - reset_clears_faults_and_reports_nothing
+     - a fall while on, then a reset of 8 cycles while one way's power-good
+       stays low until cycle 40 after it and another's is low during the
+       reset only, then a fall while on
+     - ``WAY_FAULT`` and ``IRQ_STATUS`` read 0 after the reset, ``irq``
+       stays low, ``P`` of the late way is cycle 40 and no fault is found,
+       and the fault after the reset is seen in ``c + 2``
+     - ``c_supply_fault_irq_at_reset``
+
+The model's own tests in ``dv/model/test_model_power.py`` cover each kind of
+change, the boundaries ``X`` and ``X + 1``, ``P`` and ``P + 1``, ``t`` and
+``t + 1``, a fall while waking before ``P``, a clear that meets a fault,
+byte strobes, the ``irq`` pin and a reset. ``dv/tests/test_power_switches.py``
+tests the fault and restore of the supply switches.
+
+On the RTL of branch ``faultrtl`` merged at commit ``33f1bd4``, ``make test
+TESTS=dv/tests/test_top.py BW_TB_BUILDS=min,odd BW_TB_MODULES=top_wayfault
+JOBS=2`` ran the six tests on both builds, and all 12 runs passed. Each test
+simulates in about 10 seconds. Before that merge the RTL had no
+``WAY_FAULT``, and every test failed at its first fault, with ``irq`` low in
+cycle ``c + 2`` or PSLVERR on the read of ``WAY_FAULT``.
+
+Not covered by the supply fault tests:
+
+* Cycle ``X`` is aimed at through the B of the drain's only write-back in
+  each slice, and the test fails when the model's ``X`` differs. A drain that
+  ends with ``C + 2`` is not aimed at.
+* A fault whose bit would be set in a cycle that a reset edge ends, and a
+  fault in the two cycles after ``rst_n`` falls, are not aimed at. The reset
+  test only checks that nothing is left after the reset.
+* Two faults of one way close together, faults of several ways in one cycle,
+  and a fall while draining in a slice with several write-backs are not aimed
+  at.
+* No cover point marks a fault that meets a clear of its ``WAY_FAULT`` bit,
+  nor a reset with a ``WAY_FAULT`` bit set, because no checker binds the
+  register block's ``WAY_FAULT`` register or the fault pulse it takes. The
+  points of ``IRQ_STATUS`` bit 6 stand in for them, and the tests read
+  ``WAY_FAULT`` itself.
+* The mid and max builds do not run ``top_wayfault``.
