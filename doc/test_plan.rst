@@ -1489,7 +1489,7 @@ and test, and ``build/soak/results.jsonl`` one line per run.
        (``BW_TB_SCALE``)
    * - ``SOAK_BUILDS``
      - every build
-     - builds to run, each test only on the builds whose suite holds it
+     - builds to run, each with every test of the list
    * - ``SOAK_TESTS``
      - every test of the soak list
      - tests of the list to run, as ``module.test`` separated by commas
@@ -1503,7 +1503,8 @@ and test, and ``build/soak/results.jsonl`` one line per run.
      - all cores
      - runs at a time
 
-The tests below are run. They are listed one ``module.test`` a line in
+The tests below are run on every build, whatever the build's suite in
+``make test`` holds. They are listed one ``module.test`` a line in
 ``dv/tests/cases/soak.txt``, and a line that names no test stops the run
 before anything is built. The random mix, partition, maintenance, error and
 stash tests confine their addresses to two or three sets per slice with more
@@ -1517,79 +1518,124 @@ other traffic, but their length is fixed by the period count and
    :header-rows: 1
 
    * - Test
-     - Builds
      - Traffic
      - Scaled count
    * - top_basic.smoke_every_port_and_slice
-     - all
      - one line per port and slice, from random initial state
      - none
    * - top_basic.random_mix_with_backpressure
-     - all
      - random shapes, memory latency and stalls, R and B backpressure
      - 1,200 requests
    * - top_reset.reset_in_mid_traffic
-     - all
      - reset with up to 160 requests in flight
      - 4 rounds
    * - top_order.same_id_over_slices_keeps_order
-     - all
      - one ID per port over every slice, memory latency up to 160 cycles
      - 3 rounds
+   * - top_bursts.supported_shapes_read_and_write
+     - one random offset for each supported (length, size, burst) class
+     - none
+   * - top_bursts.unsupported_bursts_answer_slverr
+     - 60 random unsupported shapes between same-ID supported requests
+     - none
    * - top_partition.victims_stay_inside_masks
-     - default, min, odd, mid
      - misses from every partition
      - 600 requests
    * - top_partition.masks_change_under_random_traffic
-     - default, min, odd, mid
      - way masks and requester map rewritten under traffic, backpressure
      - 800 requests
    * - top_maint.operations_under_random_traffic
-     - default, min, odd
      - clean and clean-invalidate of the whole cache and of a partition
        under traffic, backpressure
      - 3 operations with 500 requests each
    * - top_errors.random_traffic_with_memory_errors
-     - all
      - read and write-back errors at the memory ports, backpressure
      - 800 requests
    * - top_stray.stray_responses_under_traffic
-     - default, min, odd
      - R beats and Bs that no request waits for at every memory port,
        backpressure
      - 600 requests
    * - top_ecc.random_traffic_with_ram_errors
-     - default, min, odd
      - single and double errors in tag and data rows between rounds of
        traffic, read errors at the memory ports
      - 12 rounds
    * - top_ecc.error_log_read_under_traffic
-     - default, min, odd
      - error log registers read while the erroneous lines are read
      - 8 rounds
-   * - top_hazards (all three tests)
-     - default, min, odd
+   * - top_ecc_log (both tests)
+     - directed tag and data errors and their counters, memory timing
+       from the seed
+     - none
+   * - top_hazards (three tests)
      - directed replay and write-back cases, random data
      - none
    * - top_stash.random_traffic_with_stashes
-     - default, min, odd
      - reads, partial and full writes and stashes at random costs, random
        ``POLICY_MODE`` and ``STASH_ENABLE`` writes, memory latency and
        backpressure
      - 800 requests
+   * - top_cost.period_boundary_under_streaming_fills
+     - core rates, stalls and requesters drawn from the seed over many
+       period ends
+     - none
    * - top_cost_cores (both tests)
-     - default, min, odd
      - six core models in three phases of two periods, periods of 256 and
        512 misses
      - none
    * - top_waypower.shrink_and_grow_under_random_traffic
-     - default, min, odd
      - ways powered down and up under traffic, random power-good delays,
        way masks and ``WAY_WAKE`` rewritten between transitions
      - 4 transitions
 
 Results
 ~~~~~~~
+
+The mid and max builds had never run the maintenance, RAM error, error log,
+hazard, unexpected response, stash, cost, core cost, burst and way power
+tests of the list, nor max the partition tests, because the soak used to
+follow the suites of ``make test``. On the RTL of commit ``abb9be2`` (the
+same RTL, testbench and tests as release commit ``7f80297``), ``make soak
+SOAK_SEEDS=1-4 SOAK_SCALE=4 SOAK_BUILDS=mid,max SOAK_TIMEOUT=1800 JOBS=2``
+with ``SOAK_TESTS`` set to the 18 tests of the list outside ``top_basic``,
+``top_order``, ``top_reset`` and ``top_errors`` ran those tests on both
+builds. All 144 runs passed. The partition tests on mid had run before and
+are counted with the rest.
+
+.. list-table:: Soak run of the new build and test pairs at scale 4 on ``abb9be2`` (``make soak``)
+   :header-rows: 1
+
+   * - Build
+     - Tests
+     - Runs
+     - Failed runs
+     - Transactions
+     - Simulation time (min, summed over runs)
+   * - mid
+     - 18
+     - 72
+     - 0
+     - 148,813
+     - 45.4
+   * - max
+     - 18
+     - 72
+     - 0
+     - 152,530
+     - 80.2
+   * - all
+     - 18
+     - 144
+     - 0
+     - 301,343
+     - 125.6
+
+The run took 70.2 minutes of wall time, two runs at a time, on a machine
+whose load average read between 20 and 58 while it ran, and that includes
+compiling both builds. The longest run (``top_ecc.error_log_read_under_traffic``
+on max, seed 4) took 235 seconds. No run crashed, timed out or left no
+result, and every run logged a transaction count above zero. Only seeds 1 to
+4 were run, not the 20 seeds of the default, and the other tests of the list
+were not run again on mid and max.
 
 On the RTL of commit ``ded7cbd``, which has way power-down and a data RAM
 per way, ``make soak JOBS=3 SOAK_SEEDS=1-4 SOAK_SCALE=2
@@ -1777,9 +1823,6 @@ Not covered
 
 The soak run leaves these out:
 
-* The maintenance, RAM error, hazard, unexpected response, stash, core cost
-  and way power tests on the mid and max builds, and the partition tests on
-  max, because their suites leave those builds out.
 * Tag and data RAM errors injected while traffic is in flight. The RAM error
   tests of the soak list inject between rounds while every slice is idle.
   The stuck tag bit, write-back log, state row and maintenance tag error
@@ -1788,8 +1831,10 @@ The soak run leaves these out:
 * Reset during a maintenance operation or with RAM errors pending. Only
   ``top_reset`` resets in mid-traffic.
 * Memory errors together with maintenance or RAM errors in one test.
-* Unsupported and exclusive bursts, the cost and threshold tests, the error
-  log counting tests and the cocotbext-axi masters.
+* Exclusive bursts, the test of every burst offset, the cost and threshold
+  tests other than ``period_boundary_under_streaming_fills``, the register
+  tests, the review cases, the directed tests of the way power, stash,
+  maintenance and RAM error modules, and the cocotbext-axi masters.
 * The four-state simulator, which runs only the fixed seeds of ``make
   four-state``.
 
