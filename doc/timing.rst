@@ -80,6 +80,9 @@ changing), and ``SYNTH_THREADS`` sets the thread count (4 by default).
    * - ``maint``
      - ``bw_maint``
      - 8 slices, 16 ways, 2048 sets
+   * - ``cost``
+     - ``bw_cost``
+     - 16 partitions, 16,384 history entries
 
 The flat ``llc`` needs about 19 GB of memory (18.9 GB at its peak on the RTL
 of commit ``db7846e``) and took 21 minutes on 4 threads, so you need a
@@ -1334,6 +1337,77 @@ beat valid into the lookup queue of any slice (section "Results"). The
 second route into the queue is now the worst path between registers of the
 flat top, with +114.9 ps in slice 7.
 
+Threshold controllers
+---------------------
+
+The threshold controllers select the fill's controller in the commit cycle
+(microarchitecture guide, section "Threshold controllers"). ``make
+synth-cost`` and ``make synth-slice`` were run on two commits with
+``SYNTH_THREADS=3`` on the shared build machine. Commit ``420f0fe`` holds
+the first RTL of the controllers, and commit ``dbd6fd4`` adds the index
+guards, which fold away at 16 partitions. The ``cost`` unit is new, so it has
+no figure from before the change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Cells
+     - Worst slack (ps)
+     - Estimate (ps)
+     - Register to register (ps)
+     - Stage D (ps)
+   * - ``cost``
+     - ``420f0fe``
+     - 11,622
+     - +114.5
+     - +165
+     - +288.7
+     - not timed
+   * - ``cost``
+     - ``dbd6fd4``
+     - 11,532
+     - +123.1
+     - +159
+     - +332.7
+     - not timed
+   * - ``slice``
+     - ``420f0fe``
+     - 380,204
+     - +53.1
+     - +314
+     - +53.1
+     - +53.1
+   * - ``slice``
+     - ``dbd6fd4``
+     - 378,579
+     - +248.2
+     - +356
+     - +270.8
+     - +339.9
+
+The worst path of ``cost`` alone runs from the configuration input into the
+captured live threshold of the end stage (``u_period.live_end_q``). In the
+slice the configuration comes from the slice's own register, so this path
+does not occur there.
+
+On commit ``420f0fe`` the worst path of ``slice`` ran from the partition
+field of stage D's fill op (``u_pipe.u_lookup.d_op``) through the choice of
+the fill's controller, the previous average of that controller, the
+tolerance subtraction and the shift by ``PERIOD`` into the lower bound of the
+average window (``u_cost.u_period.lower_bound_q``), with +53.1 ps over 36
+cells. Two nets of fan-out 32 and 33 on it, each driven by an ``INVx1`` cell,
+took 365 ps. On commit ``dbd6fd4`` the same unit has its worst path at the
+memory B ID input, as on commit ``ded7cbd``, and stage D's worst path runs
+from the fill op into a high-cost count (``u_cost.u_period.high_count_q``)
+with +339.9 ps. The window bound path was not timed on its own in that run.
+The two runs differ by 195 ps on the same logic at 16 partitions, so the
+margin of the controller selection in the slice lies between these figures,
+and the flat top, which drives such nets with ``INVx1`` cells, may come
+closer to the clock. Before the change, the slice had +88.7 ps of worst slack
+and +190.3 ps between registers (section "Results", commit ``ded7cbd``).
+
 Not run
 -------
 
@@ -1347,6 +1421,7 @@ The following were not run, and their results are not known:
   ``llc`` and ``top_shell``.
 * Timing of builds other than the default and the 256 KiB slice.
 * A layout of the flat top, so its slack includes no placed wires.
+* ``llc``, ``top_shell`` and ``slice_256k`` with the threshold controllers.
 
 The layout of the 256 KiB slice and its equivalence check, and the
 simulations of the ``min`` build's netlist, are described in the layout
