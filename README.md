@@ -314,4 +314,3 @@ weaknesses found by reasoning or review.
 | The way power tests leave some transition cycles to chance | Found by review of the tests against the specification. Nothing aims a miss at cycle `t + 1` of a `WAY_ENABLE` write, a `WAY_WAKE` value at cycle `P`, or a `WAY_ENABLE` write at the completion cycle or at a maintenance done, where the model follows the PSLVERR seen. `irq` is compared only while `IRQ_ENABLE` holds bit 5 alone, which three of the 12 tests give up for the maintenance interrupt. The drain's done cycle comes from the commit record, so a slow but correct drain passes. See the test plan, section "Way power-down". |
 | The mutant runner can stall a row under a small `-j` | Found while running rows with `make -j2`: when `dv/mutants/run.py` holds every job slot, a row whose tests run on four pytest workers waits for slots that only it could free, and one row stalled for 25 minutes until it was stopped. `make ci` with `-j` of 8 finished every row in the CI runs. The runner does not size a row's workers to the slots it can get. |
 | The threshold controllers are synthesized in the slice and cost units only | `make synth-slice` and `make synth-cost` met the clock on the RTL with per-partition threshold controllers (commits `420f0fe` and `dbd6fd4`), but the flat top, the top without slices and the 256 KiB slice were not synthesized again, and the slice was not laid out or checked for equivalence again. In the first slice run the worst path ran from stage D's fill op through the choice of the fill's controller into the average window bound, with +53.1 ps, and in the second run the worst path of stage D had +339.9 ps. See the timing guide, section "Threshold controllers". |
-| The proof of mutant M017 was not rerun on the threshold controllers | M017 lies in `bw_cost_period`, which now holds 16 controllers at its default size. Its row follows the renamed line, and its equivalence proof in `dv/mutants/equivalent.txt` was not run on the new module. |
