@@ -330,3 +330,4 @@ weaknesses found by reasoning or review.
 | The way power tests leave some transition cycles to chance | Found by review of the tests against the specification. `top_waypower_cycles` now aims misses at cycles `t + 1`, `t + 2`, `P + 1 + WAKE` and `P + 2 + WAKE`, `WAY_ENABLE` writes at `Q`, `Q + 1`, `D - 1` and `D`, compares `irq` under several `IRQ_ENABLE` values in transitions and maintenance, and works the drain's done cycle out from the ports. No test yet writes `WAY_WAKE` so that the register holds its new value first in cycle `P`. The drain's last op is read from the commit record and the specification gives no drain rate, so a slow but correct drain passes. The other modules still compare `irq` only while `IRQ_ENABLE` holds bit 5 alone and follow the PSLVERR seen for a `WAY_ENABLE` write in the cycle of a maintenance done, and no pinned cycle is tested under traffic. See the test plan, section "Way power-down". |
 | The mutant runner can stall a row under a small `-j` | Found while running rows with `make -j2`: when `dv/mutants/run.py` holds every job slot, a row whose tests run on four pytest workers waits for slots that only it could free, and one row stalled for 25 minutes until it was stopped. `make ci` with `-j` of 8 finished every row in the CI runs. The runner does not size a row's workers to the slots it can get. |
 | The undone-fix rows on old RTL now fail on the commit record width | Found while running row U7 alone (`make undone-fixes UNDONE_IDS=U7`): the copy takes the RTL and testbench top of commit `a6bb03f`, but the tests and the reference model of today, which expect the `stash` field that came with stash writes. `top_ecc.random_traffic_with_ram_errors` on odd then stops at its start with "tb_commit is 249 bits wide, expected 3 records of 84 bits", and the script counts that as a catch. The other rows that take older RTL (U3 to U6, U10 and U11, at commit `5b70a2a`, also before stash writes) were not run and can be expected to stop the same way. Their catches recorded in the test plan were made before stash writes were added. A catch now needs the fault rebuilt on today's RTL as a patch, or a testbench failure counted as no catch. |
+| The threshold controllers are synthesized in the slice and cost units only | `make synth-slice` and `make synth-cost` met the clock on the RTL with per-partition threshold controllers (commits `420f0fe` and `dbd6fd4`), but the flat top, the top without slices and the 256 KiB slice were not synthesized again, and the slice was not laid out or checked for equivalence again. In the first slice run the worst path ran from stage D's fill op through the choice of the fill's controller into the average window bound, with +53.1 ps, and in the second run the worst path of stage D had +339.9 ps. See the timing guide, section "Threshold controllers". |
