@@ -2472,6 +2472,28 @@ own state and readback. Each such test says so in its log. On the default
 build every 4-bit ``THRESH_SELECT`` value names a partition, so none is
 refused, and the refusal is checked on the other three builds.
 
+Results
+~~~~~~~
+
+On the RTL of branch ``costrtl`` merged at commit ``fb835e7``, ``make test
+JOBS=2 TESTS=dv/tests/test_top.py BW_TB_BUILDS=min,odd
+BW_TB_MODULES=top_thresh`` passed 23 of the 24 runs. The failure was
+``same_traffic_in_both_scopes_with_one_partition`` on min, whose second run
+found memory holding the data of the first run's write-backs after the reset
+had lost the dirty lines. The test now starts memory from its pattern again,
+and passed on min in a run of its own. ``make test JOBS=2
+TESTS=dv/tests/test_top.py BW_TB_BUILDS=default,mid
+BW_TB_MODULES=top_thresh,top_perf`` passed all 12 runs on mid.
+
+Every aimed offset was reached at the first attempt on every build, and
+every predicted fill commit matched the commit record, also under the
+background writes and behind the stalled R channel. The last misses of
+partitions 1 and 2 committed in adjacent cycles at the second attempt on
+odd and mid. On odd the stalling partition stepped to 120 and 112 in its two
+periods, while the covering partition stepped up by 8 in each of its eleven
+periods, to 216, with CS off after its first period and on after the later
+ones.
+
 Not covered
 ~~~~~~~~~~~
 
