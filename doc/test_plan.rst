@@ -2667,12 +2667,12 @@ change, the boundaries ``X`` and ``X + 1``, ``P`` and ``P + 1``, ``t`` and
 byte strobes, the ``irq`` pin and a reset. ``dv/tests/test_power_switches.py``
 tests the fault and restore of the supply switches.
 
-On the RTL of branch ``faultrtl`` merged at commit ``33f1bd4``, ``make test
-TESTS=dv/tests/test_top.py BW_TB_BUILDS=min,odd BW_TB_MODULES=top_wayfault
-JOBS=2`` ran the six tests on both builds, and all 12 runs passed. Each test
-simulates in about 10 seconds. Before that merge the RTL had no
-``WAY_FAULT``, and every test failed at its first fault, with ``irq`` low in
-cycle ``c + 2`` or PSLVERR on the read of ``WAY_FAULT``.
+On the RTL of commit ``69ecf41``, ``make test TESTS=dv/tests/test_top.py
+BW_TB_BUILDS=min,odd BW_TB_MODULES=top_wayfault JOBS=2`` ran the six tests on
+both builds, and all 12 runs passed. Each test simulates in about 10 seconds.
+On the RTL of commit ``198b1ca``, which has no ``WAY_FAULT``, every test
+failed on the min build at its first fault, with ``irq`` low in cycle
+``c + 2`` or PSLVERR on the read of ``WAY_FAULT``.
 
 Not covered by the supply fault tests:
 
