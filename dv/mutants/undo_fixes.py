@@ -88,15 +88,19 @@ def make_copy(work, how):
     return copy
 
 
-def first_failure(copy, build, module, test, output=""):
+def first_failure(copy, build, module, test, output="", tb_root="build/tb"):
     if module.startswith("unit:"):
-        # A unit run prints its cocotb log into the pytest output when it fails
+        # A unit run logs to its build folder when its test asks for a log file, and into the pytest
+        # output otherwise
+        log = copy / "build" / "unit" / module.removeprefix("unit:") / build / "test.log"
+        if log.is_file():
+            output = log.read_text(errors="replace") + "\n" + output
         for line in output.splitlines():
             match = FAILURE_LINE.search(line)
             if match and match.group(1) not in ("RuntimeError", "CancelledError", "SystemExit"):
                 return f"{match.group(1)}: {match.group(2).strip()}"[:240]
         return "no failure line in the output"
-    log = copy / "build" / "tb" / build / "run" / f"{module}.{test}" / "sim.log"
+    log = copy / tb_root / build / "run" / f"{module}.{test}" / "sim.log"
     if not log.is_file():
         return "no simulation log"
     for line in log.read_text(errors="replace").splitlines():
@@ -114,6 +118,10 @@ def run_row(row, copy, build, timeout, logs):
     environment["BW_TB_BUILDS"] = build
     environment["BW_TB_MODULES"] = row["module"]
     environment.update(row["environment"])
+    # Paths that a row gives for the testbench are relative to the copy
+    for key in ("BW_TB_BUILD_ROOT", "BW_TB_DV_FILELIST", "BW_TB_RTL_FILELIST"):
+        if key in row["environment"] and not Path(row["environment"][key]).is_absolute():
+            environment[key] = str(copy / row["environment"][key])
     command = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-q", "dv/tests/test_top.py", "-k",
                f"{build}-{row['module']}-{row['test']}"]
     if row["module"].startswith("unit:"):
@@ -135,7 +143,8 @@ def run_row(row, copy, build, timeout, logs):
         return "build error, not a catch", seconds
     if not FAILED_COUNT.search(result.stdout):
         return "did not run, not a catch", seconds
-    return "caught: " + first_failure(copy, build, row["module"], row["test"], result.stdout), seconds
+    tb_root = row["environment"].get("BW_TB_BUILD_ROOT", "build/tb")
+    return "caught: " + first_failure(copy, build, row["module"], row["test"], result.stdout, tb_root), seconds
 
 
 def list_rows(rows):
