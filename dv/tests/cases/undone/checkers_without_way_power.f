@@ -1,0 +1,20 @@
+// Bound checkers without the way power checker, for undone-fix rows that must be caught by the others
+../../../checkers/bw_cost_chk.sv
+../../../checkers/bw_data_array_chk.sv
+../../../checkers/bw_data_read_chk.sv
+../../../checkers/bw_fifo_chk.sv
+../../../checkers/bw_fill_buf_chk.sv
+../../../checkers/bw_ingress_chk.sv
+../../../checkers/bw_maint_chk.sv
+../../../checkers/bw_mshr_chk.sv
+../../../checkers/bw_ram_1rw_chk.sv
+../../../checkers/bw_regs_chk.sv
+../../../checkers/bw_repl_chk.sv
+../../../checkers/bw_replay_q_chk.sv
+../../../checkers/bw_resp_chk.sv
+../../../checkers/bw_rob_order_chk.sv
+../../../checkers/bw_rsp_xbar_chk.sv
+../../../checkers/bw_tag_pipe_chk.sv
+../../../checkers/bw_writeback_chk.sv
+../../../checkers/bw_tag_pipe_cover.sv
+../../../checkers/bw_cost_cover.sv
