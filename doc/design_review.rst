@@ -540,9 +540,11 @@ block's specification and found the cases below. The plan was fixed for
 each of them. The ``top_waypower`` tests named here passed on the default,
 min and odd builds, with every bound checker, in ``make test`` on the RTL of
 commit ``ded7cbd`` (the CI run given in the README), and so did the
-``tag_pipe`` power tests and the controller's unit tests. None of them was
-run with a fix undone, so they are not shown to catch these faults in a
-design.
+``tag_pipe`` power tests and the controller's unit tests. Each fix was then
+undone in copies of the tree by ``make undone-fixes`` (rows U14 to U41, two
+faults per fix, each a deliberate test bug applied to a copy), and the
+tests were run there on the min and odd builds. The test plan (section "Way
+power-down", "Undone fixes of the review") gives every row.
 
 .. list-table::
    :header-rows: 1
@@ -567,7 +569,13 @@ design.
        maintenance start in the transfer right after an accepted
        ``WAY_ENABLE`` write, both refused),
        ``top_waypower::partition_keeps_its_only_stable_way`` and
-       ``top_waypower::transition_and_maintenance_in_turn``
+       ``top_waypower::transition_and_maintenance_in_turn``. Undone (U14 to
+       U21, min and odd): with the mask check one cycle late, or busy seen
+       one cycle late, ``every_refused_write`` fails (a write accepted that
+       the model refuses) and so do the maintenance unit tests
+       (``a_way_mask_refusal`` and ``a_way_enable_refusal`` of
+       ``bw_regs_chk``). ``partition_keeps_its_only_stable_way`` and
+       ``transition_and_maintenance_in_turn`` pass with both faults.
    * - A write clears way 3 and sets way 12, and both reach the slices as
        "not eligible, not shut down". If the slice reads both tag RAMs, it
        reads way 12 while it wakes. If it reads neither, a read of a dirty
@@ -582,7 +590,16 @@ design.
        ``bw_tag_pipe_chk`` (``a_tag_no_access_in_shutdown``,
        ``a_tag_write_looked_up``, ``a_data_way_looked_up``) and
        ``bw_ram_1rw_chk`` (``a_no_request_in_shutdown``) in every
-       simulation
+       simulation. Undone (U22 to U28 and U38 to U41, min and odd): a
+       leaving way that is not looked up from ``t + 1`` fails both
+       ``top_waypower`` tests and the way power unit tests at
+       ``a_lookup_when_on_or_draining`` of ``bw_way_power_chk``, and without
+       that checker the scoreboard fails both tests on a hit that became a
+       miss. A waking way that is looked up fails every test at the same
+       assertion in the wake after reset, and without that checker at
+       ``a_no_request_in_shutdown``. ``tag_pipe::line_in_way_not_looked_up``
+       was not run with these faults, because the slice testbench does not
+       hold the controller.
    * - No build could power anything down. The RAM macros had no shutdown
        pin, the ports had no supply request or power-good, a switched-off
        macro's outputs would float into the way multiplexer and the tag
@@ -600,4 +617,12 @@ design.
        ``bw_ram_1rw_chk`` (``a_no_request_in_shutdown``) bound to every RAM
        wrapper in these runs, ``bw_tag_pipe_chk`` (``a_tag_write_looked_up``
        and ``a_data_way_looked_up``, which flag an access in the wake time),
-       and the controller's unit tests in ``dv/unit/way_power``
+       and the controller's unit tests in ``dv/unit/way_power``. Undone (U29
+       to U37, min and odd): with the settle count started at the write,
+       every named test and the unit tests fail (a miss into the joining way
+       before ``P + 2 + WAKE``, ports open during initialization, ways on
+       early in the reset wake). With the read data clamp removed, all four
+       ``top_waypower`` tests pass on both builds, because a way that is not
+       looked up is masked from the tag results in stage C and the data RAMs
+       are read through a one-hot way select. No test catches that fault
+       (see the known issues in the README).

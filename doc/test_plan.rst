@@ -2493,6 +2493,178 @@ the first version of the tests, found the failure in the table below.
        right and the check was not: it now holds while the engine runs
        (``a_drain_walks_sets``), and the test passes on all three builds
 
+Undone fixes of the review
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The three fixes of the design review of way power-down were undone in copies
+of the tree by ``make undone-fixes`` (rows U14 to U41 of
+``dv/tests/cases/undone/undone_fixes.txt``), and the tests that the review
+names for each, with the way power unit tests, were run there on the min and
+odd builds. No single commit holds these fixes, so each is undone by a patch
+beside the table. The patches are deliberate test bugs applied to copies,
+never switches in the design. Two faults are given for each fix:
+
+.. list-table:: Faults of the undone-fix rows
+   :header-rows: 1
+
+   * - Patch
+     - Fault
+   * - ``way_checks_read_states.diff``
+     - The ``WAY_MASK`` check takes the ways that are on and not draining one
+       cycle late, as the slices use the way states, so the transfer right
+       after an accepted ``WAY_ENABLE`` write still sees a leaving way on
+   * - ``way_busy_late.diff``
+     - The ``WAY_ENABLE`` and ``MAINT_CMD`` checks see the transition busy
+       one cycle late, so the transfer right after the write is not refused
+   * - ``way_lookup_stops_at_write.diff``
+     - A leaving way stops being looked up from ``t + 1`` instead of
+       ``X + 1``
+   * - ``way_lookup_while_waking.diff``
+     - A waking way is looked up, also while its RAMs are shut down
+   * - ``way_settle_from_request.diff``
+     - The settle count is loaded at the write (or at reset) instead of at
+       ``P``, so a way with a late power-good is on at ``P + 1``
+   * - ``ram_clamp_removed.diff``
+     - The RAM wrapper drives its held read data while shut down instead of
+       zero
+
+Rows U38 to U41 build the testbench without ``bw_way_power_chk``
+(``checkers_without_way_power.f``), because that checker states the lookup
+rule itself and stops the two lookup faults at their first cycle, so that
+these rows show what the other checkers and the scoreboard find. A
+``unit:NAME`` row runs every test of ``dv/unit/NAME`` on the build. The
+slice test ``tag_pipe::line_in_way_not_looked_up`` that the review names was
+not run with the lookup faults, because the slice testbench drives the three
+vectors itself and does not hold the controller that the patches change.
+
+.. list-table:: Results of ``make undone-fixes`` for way power-down
+   :header-rows: 1
+
+   * - Rows
+     - Patch
+     - Test
+     - min
+     - odd
+   * - U14
+     - ``way_checks_read_states``
+     - ``every_refused_write``
+     - fails, ``WAY_MASK`` write accepted where the model refuses it
+     - fails, the same
+   * - U15
+     - ``way_checks_read_states``
+     - ``partition_keeps_its_only_stable_way``
+     - passes
+     - passes
+   * - U16
+     - ``way_checks_read_states``
+     - ``transition_and_maintenance_in_turn``
+     - passes
+     - passes
+   * - U17
+     - ``way_checks_read_states``
+     - maintenance unit tests
+     - fails, ``a_way_mask_refusal`` of ``bw_regs_chk``
+     - fails, the same
+   * - U18
+     - ``way_busy_late``
+     - ``every_refused_write``
+     - fails, ``WAY_ENABLE`` write accepted where the model refuses it
+     - fails, the same
+   * - U19
+     - ``way_busy_late``
+     - ``partition_keeps_its_only_stable_way``
+     - passes
+     - passes
+   * - U20
+     - ``way_busy_late``
+     - ``transition_and_maintenance_in_turn``
+     - passes
+     - passes
+   * - U21
+     - ``way_busy_late``
+     - maintenance unit tests
+     - fails, ``a_way_enable_refusal`` of ``bw_regs_chk``
+     - fails, the same
+   * - U22, U23
+     - ``way_lookup_stops_at_write``
+     - ``set_and_clear_at_once_with_traffic_to_leaving_way``,
+       ``draining_way_hits_before_its_set_is_walked``
+     - fails, ``a_lookup_when_on_or_draining`` of ``bw_way_power_chk``
+     - fails, the same
+   * - U24
+     - ``way_lookup_stops_at_write``
+     - way power unit tests
+     - fails, ``a_lookup_when_on_or_draining``
+     - fails, the same
+   * - U38, U39
+     - ``way_lookup_stops_at_write``, without ``bw_way_power_chk``
+     - ``set_and_clear_at_once_with_traffic_to_leaving_way``,
+       ``draining_way_hits_before_its_set_is_walked``
+     - fails, commit mismatch (outcome, way): a hit in the draining way
+       becomes a miss
+     - fails, the same
+   * - U25 to U27
+     - ``way_lookup_while_waking``
+     - ``set_and_clear_at_once_with_traffic_to_leaving_way``,
+       ``draining_way_hits_before_its_set_is_walked``,
+       ``drop_to_one_way_and_back``
+     - fails, ``a_lookup_when_on_or_draining``, in the wake after reset
+     - fails, the same
+   * - U28
+     - ``way_lookup_while_waking``
+     - way power unit tests
+     - fails, ``a_lookup_when_on_or_draining``
+     - fails, the same
+   * - U40, U41
+     - ``way_lookup_while_waking``, without ``bw_way_power_chk``
+     - ``set_and_clear_at_once_with_traffic_to_leaving_way``,
+       ``drop_to_one_way_and_back``
+     - fails, ``a_no_request_in_shutdown`` of ``bw_ram_1rw_chk`` on a tag RAM
+     - fails, the same
+   * - U29 to U31
+     - ``way_settle_from_request``
+     - ``late_power_good_and_wake_times``,
+       ``shrink_and_grow_under_random_traffic``,
+       ``drop_to_one_way_and_back``
+     - fails, a miss takes the joining way before ``P + 2 + WAKE`` (the
+       test's own victim check)
+     - fails, the same
+   * - U32
+     - ``way_settle_from_request``
+     - ``reset_in_mid_transition``
+     - fails, AR accepted during initialization
+     - fails, the same
+   * - U33
+     - ``way_settle_from_request``
+     - way power unit tests
+     - fails, every way on in cycle 70 of the reset wake
+     - fails, the same
+   * - U34 to U37
+     - ``ram_clamp_removed``
+     - ``shrink_and_grow_under_random_traffic``,
+       ``drop_to_one_way_and_back``, ``late_power_good_and_wake_times``,
+       ``reset_in_mid_transition``
+     - passes
+     - passes
+
+Every fault but the removed clamp fails at least one of its tests on both
+builds. No test fails with the clamp removed. Stage C masks the tag compare
+and the decoder results of every way with its looked-up bit, and the data
+RAMs are read through a registered one-hot way select, so the read data of a
+shut-down RAM never reaches a result in simulation. The clamp is kept for a
+macro whose outputs float while its supply is off, which no simulation here
+models. This is listed among the known issues in the README.
+
+The lookup rows with the way power checker, and the refusal rows of the
+maintenance unit tests, are caught by an assertion that states the fix
+itself (``a_lookup_when_on_or_draining``, ``a_way_mask_refusal``,
+``a_way_enable_refusal``). Without the way power checker the scoreboard
+catches a leaving way that is not looked up, and the RAM checker a waking
+way that is. Of the refusal tests, only ``every_refused_write`` aims a write
+at the transfer right after an accepted ``WAY_ENABLE`` write, so
+``partition_keeps_its_only_stable_way`` and
+``transition_and_maintenance_in_turn`` pass with either refusal fault.
+
 Not covered
 ~~~~~~~~~~~
 

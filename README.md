@@ -232,7 +232,8 @@ of the product. A row counts as caught only when its test fails on the copy,
 and a build error or a wall-clock time-out does not count. `UNDONE_IDS`
 (for example `UNDONE_IDS="U1 U7"`) runs only the rows named, and
 `dv/mutants/undo_fixes.py --list` lists the rows and checks that each patch
-still applies, without running a test.
+still applies, without running a test. A row whose test is `unit:NAME` runs every test of
+`dv/unit/NAME` on the build instead of one top-level test.
 
 `make soak` runs the random top-level tests of `dv/tests/cases/soak.txt` over
 many seeds and with longer traffic, outside CI, as the test plan's section
@@ -318,7 +319,8 @@ weaknesses found by reasoning or review.
 | The mid and max builds run few top-level tests | The mid build runs only the basic, order, reset, review, error and partition tests, and max the same without the partition tests. Way power-down (`top_waypower`), stash writes, maintenance, RAM errors, hazards and unexpected memory responses are therefore tested on the default, min and odd builds only. |
 | Performance is measured with every way on | The `top_perf` figures are taken with every way on. No figure is taken with ways powered down or during a drain, whose effect on port traffic is not measured. |
 | A tag lookup of a waking way is not checked | Found by reasoning over the checkers: the RAM checkers flag a request while a way's RAMs are shut down, but they do not know `WAY_WAKE`. A request in the wake cycles after shutdown ends and before the way is on is caught when it allocates (by the victim check of the tests) or when it writes a tag or reads data, not when it is a tag read. The tag RAM request of each way is gated with its looked-up bit in the RTL, which was read, not checked. See the test plan, section "Way power-down". |
-| The way power review cases are not shown to be caught | The design review of way power-down names the tests that cover each of its three cases, and they pass, but none was run with its fix undone (`make undone-fixes` has no row for them), so they are not shown to catch those faults. |
+| No test catches the removal of the RAM read data clamp | Rows U34 to U37 of `make undone-fixes` apply a patch (a deliberate test bug, in a copy) that drives a shut-down RAM's held read data instead of zero. `top_waypower.shrink_and_grow_under_random_traffic`, `drop_to_one_way_and_back`, `late_power_good_and_wake_times` and `reset_in_mid_transition` all pass on min and odd. Stage C masks the tag results of a way that is not looked up, and the data RAMs are read through a one-hot way select, so the clamp only matters for a macro whose outputs float while its supply is off, which no simulation here models. The other faults of the way power review are caught on both builds (test plan, section "Way power-down"), but `partition_keeps_its_only_stable_way` and `transition_and_maintenance_in_turn` pass with both refusal faults, and the lookup faults are caught first by `bw_way_power_chk`, which states the lookup rule itself. |
+| The undone-fix script counts any failed test as a catch | Found while running row U38: a run that stopped on a testbench error (a relative build folder, which the runner refuses) was reported as caught. Rows now give testbench paths relative to their copy, which the script resolves, and every catch recorded in the test plan for rows U14 to U41 was read from its failure line. A testbench error of any other kind still counts as a catch. |
 | The layout switches no supply | The ASAP7 platform has no supply switch cell, so the layout has one supply, and a way that is shut down differs only in its logic, with its macros still powered. The switches, their control and the power intent belong to the integration. The power saved by powering ways down is not measured, and the macro models keep their contents while shut down, so the loss of contents is modelled only by the behavioural RAMs of the tests. |
 | Only the 256 KiB slice is laid out | The flat top is timed in synthesis only, without wires and without hold. Synthesis estimates +321 ps with wires on the RTL of commit `ded7cbd`, but the same estimate missed by 172.1 ps on the RTL of commit `1682875` while the slice layout met setup, so it does not predict a layout. The default slice (2,048 sets) is not laid out. No DRC or LVS ran outside the router, timing has no on-chip variation, crosstalk or IR drop, and the routed netlist is not simulated. See the layout guide, section "Not run", and the timing guide, section "Not run". |
 | A miss after a clean-invalidate is not tested against the write-back window | Found by review: the specification sends a miss on a line that maintenance has just written back to the line's write-back entry within the window of the write-back buffer, as for a dirty victim. The reference model applies that rule to every miss, but no test is known to aim at this case. See the design review, section "Review of maintenance and error handling". |
