@@ -24,7 +24,7 @@ def report(env, rows, header):
         env.log.info("  %s", row)
 
 
-async def start(dut, scope):
+async def start_env(dut, scope):
     """Start the environment; in partition scope the requesters are spread over every partition."""
     env = LlcEnv(dut)
     env.watchdog_cycles = 3000
@@ -55,7 +55,7 @@ async def preload(env, stim, lines):
 
 
 async def read_hit_latency(dut, scope):
-    env = await start(dut, scope)
+    env = await start_env(dut, scope)
     stim = Stimulus(env, random.Random(env.seed))
 
     # One resident line per slice, read alone from every port
@@ -131,7 +131,7 @@ async def hit_throughput(env, beats_per_read):
 
 
 async def hit_throughput_64_byte(dut, scope):
-    env = await start(dut, scope)
+    env = await start_env(dut, scope)
     fraction, beats, window = await hit_throughput(env, 2)
     env.log.info("read-hit throughput, 64-byte reads%s: %.1f%% of 4 x 256 bits per cycle (%d beats in %d cycles), "
                  "target %.0f%%", scope_name(scope), 100 * fraction, beats, window, 100 * HIT_THROUGHPUT_TARGET)
@@ -160,7 +160,7 @@ async def read_hit_throughput_single_beat(dut):
 
 
 async def streaming_misses(dut, scope):
-    env = await start(dut, scope)
+    env = await start_env(dut, scope)
     rng = random.Random(env.seed + 43)
     stim = Stimulus(env, rng)
     for mem in env.mems:
