@@ -2483,7 +2483,16 @@ found memory holding the data of the first run's write-backs after the reset
 had lost the dirty lines. The test now starts memory from its pattern again,
 and passed on min in a run of its own. ``make test JOBS=2
 TESTS=dv/tests/test_top.py BW_TB_BUILDS=default,mid
-BW_TB_MODULES=top_thresh,top_perf`` passed all 12 runs on mid.
+BW_TB_MODULES=top_thresh,top_perf`` passed all 12 runs on mid and all 12
+threshold runs on default. On default it also measured, in partition scope,
+an idle read-hit latency of 10 cycles, a 64-byte read-hit throughput of
+100.0% and streaming misses at 87.0% in the worst slice, the same figures as
+in slice scope. The two streaming tests first failed on a name clash in the
+test module and passed after its fix, in ``make test ... BW_TB_BUILDS=default
+BW_TB_MODULES=top_perf`` narrowed to them with ``PYTEST_ADDOPTS="-k
+streaming"``. The machine's load average was about 40 on 8 cores in these
+runs, and the slowest threshold test, the first one, took 257 seconds on
+default.
 
 Every aimed offset was reached at the first attempt on every build, and
 every predicted fill commit matched the commit record, also under the

@@ -238,7 +238,10 @@ The performance figures below come from `make test JOBS=2
 TESTS=dv/tests/test_top.py BW_TB_BUILDS=default BW_TB_MODULES=top_perf`,
 whose `top_perf` tests run on the default build (8 slices, 16 ways, 2,048
 sets, 48 MSHRs) with every way on, against a memory model with a fixed
-100-cycle read latency. The coverage figures come from the CI run described
+100-cycle read latency. The tests whose names end in `_partition_scope` first
+spread the 64 `AxUSER` values over the 16 partitions and write `THRESH_SCOPE`
+1, and they were run on the threshold controller RTL before it was merged
+into the release branch. The coverage figures come from the CI run described
 above. Timing figures come from `make synth` and `make pnr` and are explained
 in the timing guide (Synthesis and timing) and the layout guide (Layout and
 netlist checks). The RTL and constraints of commits `ded7cbd` and `7f80297`
@@ -250,6 +253,9 @@ are the same, so figures of either commit hold for the release.
 | Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% (RTL of commit `ded7cbd`) | `make test` |
 | Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% (RTL of commit `ded7cbd`) | `make test` |
 | Streaming misses, every slice | 85% of the memory R peak | 87.0% (RTL of commit `ded7cbd`) | `make test` |
+| Idle read-hit latency in partition scope, requesters spread over the 16 partitions | at most 12 cycles | 10 cycles (RTL of branch `costrtl` merged at commit `fb835e7`) | `make test` |
+| Read-hit throughput in partition scope, 64-byte reads | 90% | 100.0% (RTL of branch `costrtl` merged at commit `fb835e7`) | `make test` |
+| Streaming misses in partition scope, every slice | 85% of the memory R peak | 87.0% (RTL of branch `costrtl` merged at commit `fb835e7`) | `make test` |
 | Soak, random top-level tests, seeds 1 to 4 at scale 2 on the min, odd, mid, max and default builds | no failure | 264 runs, 386,986 transactions, none failed, 33.6 minutes (RTL of commit `ded7cbd`) | `make soak JOBS=3 SOAK_SEEDS=1-4 SOAK_SCALE=2 SOAK_BUILDS=min,odd,mid,max,default SOAK_TIMEOUT=2400` |
 | Line coverage of `rtl/`, whole suite | at least 90% | 97.3% (573 of 589 points, commit `7f80297`) | `make test coverage-report` |
 | Branch coverage of `rtl/`, whole suite | at least 90% | 96.3% (732 of 760 points, commit `7f80297`) | `make test coverage-report` |
