@@ -240,8 +240,7 @@ whose `top_perf` tests run on the default build (8 slices, 16 ways, 2,048
 sets, 48 MSHRs) with every way on, against a memory model with a fixed
 100-cycle read latency. The tests whose names end in `_partition_scope` first
 spread the 64 `AxUSER` values over the 16 partitions and write `THRESH_SCOPE`
-1, and they were run on the threshold controller RTL before it was merged
-into the release branch. The coverage figures come from the CI run described
+1. The coverage figures come from the CI run described
 above. Timing figures come from `make synth` and `make pnr` and are explained
 in the timing guide (Synthesis and timing) and the layout guide (Layout and
 netlist checks). The RTL and constraints of commits `ded7cbd` and `7f80297`
