@@ -856,8 +856,7 @@ async def thresh_select_readback_and_refusal(dut):
 
     # The transfer right after a select write shows the old choice, a read set up in a + 3 the new one
     for part in (high, low):
-        for write_addr, write_value in ((REG_THRESH_SELECT, part),):
-            await around_write(env, bench, write_addr, write_value)
+        await around_write(env, bench, REG_THRESH_SELECT, part)
         bench.select = part
     await around_write(env, bench, REG_THRESH_SCOPE, PARTITION_SCOPE)
     await env.end()
