@@ -2573,10 +2573,12 @@ request during a fault, so after a restore the pin takes the switch's value.
 Without a fault the switches behave as `Testbench structure`_ describes.
 
 The testbench RAM models keep their contents when power-good falls without
-a shutdown, because no RAM sees power-good and only a shutdown clears them.
-A way whose power-good fell therefore still returns the data last written,
-so the reference model predicts every read value, victim and write-back
-exactly, also for the drain of a way whose supply failed. The loss of
+a shutdown, because power-good reaches the RAMs only through the shutdown
+that the controller drives. A way whose power-good fell therefore still
+returns the data last written, so the reference model predicts every read
+value, victim and write-back exactly, also for the drain of a way whose
+supply failed. The recovery test relies on this, and every value it read and
+drained matched the model. The loss of
 contents in a real supply failure, and the tag and data errors it would
 cause, are not modelled.
 
