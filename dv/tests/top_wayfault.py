@@ -200,7 +200,7 @@ async def fall_while_on_sets_its_bit_and_clears(dut):
     await env.cycles(200)
     first, second, third, fourth = 1, 2, ways.ways - 2, ways.ways - 1
 
-    # Two falls one cycle apart, read in the first cycle of the first bit
+    # Drop two ways one cycle apart and read in the first cycle of the first bit
     c = env.cycle + 20
     faults.fall(first, c)
     faults.fall(second, c + 1)
@@ -214,21 +214,21 @@ async def fall_while_on_sets_its_bit_and_clears(dut):
     await faults.clear_irq()
     await faults.expect_irq_bit(False, "bit 6 cleared")
 
-    # A clear that acts in the cycle in which a new fault sets the same bit
+    # Clear a bit in the cycle in which a new fault sets it
     a_third = env.cycle + 30
     faults.fall(third, a_third - 1)
     write = faults.aim(a_third - 1, True, WAY_FAULT, 1 << second | 1 << third, expect=False)
     await faults.expect_fault_bits((a_third + 1, 1 << third, f"fault and clear of way {third} met in this cycle"))
     await faults.done(write)
 
-    # The same for IRQ_STATUS bit 6
+    # Clear IRQ_STATUS bit 6 in the cycle in which a new fault sets it
     a_fourth = env.cycle + 30
     faults.fall(fourth, a_fourth - 1)
     await faults.done(faults.aim(a_fourth - 1, True, IRQ_STATUS, IRQ_FAULT, expect=False))
     await faults.expect_irq_bit(True, f"fault and clear of bit 6 met in cycle {a_fourth + 1}")
     await faults.expect_clear(1 << third | 1 << fourth, "both new faults kept")
 
-    # The ways stay on and the supply comes back without a report
+    # Check the ways stay on, then restore the supply without a report
     states = decode_states(await ways.read(WAY_STATE), ways.ways)
     if any(state != STATE_ON for state in states):
         raise TestbenchError(f"a fault changed the way states to {states}")
@@ -250,7 +250,7 @@ async def fall_while_draining_around_drain_done(dut):
     early, at_x, after_x = build.ways - 3, build.ways - 2, build.ways - 1
     leaving = 1 << early | 1 << at_x | 1 << after_x
 
-    # One dirty line per slice in a leaving way, so that the drain's done waits for its B
+    # Place one dirty line per slice in a leaving way, so that the drain's done waits for its B
     dirty_set = 4 % build.sets
     assert not await ways.set_mask(0, 1 << early)
     dirty = [env.addr_for(s, dirty_set, 0x700) // LINE_BYTES for s in range(env.slices)]
@@ -259,7 +259,7 @@ async def fall_while_draining_around_drain_done(dut):
     if set(ways_of.values()) != {early}:
         raise TestbenchError(f"dirty lines landed in ways {ways_of}, expected way {early}")
 
-    # Reads only from here, so that no other write-back is in flight when the drain ends
+    # Send reads only from here, so that no other write-back is in flight when the drain ends
     stream = reads_only(env, stim, rng, (1, 9), 0x680)
     stream.start()
     await env.cycles(150)
@@ -346,7 +346,7 @@ async def fall_while_waking_during_wake_count(dut):
                                    (p + 5, joining, "both falls while waking out of shutdown"))
     await faults.clear_irq()
 
-    # The ways go on at P + 1 + WAKE all the same
+    # Check that the ways go on at P + 1 + WAKE all the same
     transition = env.scoreboard.power.transitions[-1]
     await env.cycles(p + WAKE + 10 - env.cycle)
     states = decode_states(await ways.read(WAY_STATE), ways.ways)
@@ -375,7 +375,7 @@ async def rise_while_off_and_join_with_power_good_high(dut):
     stream.start()
     await ways.change(ways.all & ~off)
 
-    # Two rises one cycle apart while off, then the supply off again
+    # Raise two ways one cycle apart while off, then drop them again
     c = env.cycle + 20
     faults.rise(first, c)
     faults.rise(second, c + 1)
@@ -421,7 +421,7 @@ async def recovery_after_fall_while_on(dut):
     failed = build.ways - 1
     bit = 1 << failed
 
-    # Dirty and clean lines in the way whose supply will fail
+    # Load dirty and clean lines into the way whose supply will fail
     assert not await ways.set_mask(0, bit)
     dirty = [env.addr_for(s, set_index, 0x720) // LINE_BYTES for s in range(env.slices) for set_index in (6, 8)]
     clean = [env.addr_for(s, set_index, 0x720) // LINE_BYTES for s in range(env.slices) for set_index in (10, 13)]
@@ -434,7 +434,7 @@ async def recovery_after_fall_while_on(dut):
     stream.start()
     await env.cycles(100)
 
-    # The supply fails while the way is on, and its lines still hit
+    # Fail the supply while the way is on and hit its lines
     c = env.cycle + 20
     faults.fall(failed, c)
     await faults.expect_fault_bits((c + 1, 0, "the cycle before c + 2"), (c + 3, bit, "set from c + 2"))
@@ -481,12 +481,12 @@ async def reset_clears_faults_and_reports_nothing(dut):
     build = env.build
     through, inside = build.ways - 1, build.ways - 2
 
-    # A fault before the reset
+    # Set a fault before the reset
     c = env.cycle + 20
     faults.fall(through, c)
     await faults.expect_fault_bits((c + 2, 1 << through, "fault before the reset"))
 
-    # Power-good of one way low through the reset and back in cycle 40, of another low only in reset
+    # Hold one way's power-good low through the reset up to cycle 40, another's in the reset only
     faults.fall(inside, env.cycle + 3)
     await env.cycles(2)
 
@@ -506,7 +506,7 @@ async def reset_clears_faults_and_reports_nothing(dut):
                              f"expected 40")
     faults.check_changes([(40, through, EXPECTED_RISE_WAKING)])
 
-    # The block reports a fault again after the reset
+    # Check a fault after the reset
     assert not await ways.write(REGS["irq_enable"], IRQ_WAYS | IRQ_FAULT, expect=False)
     c = env.cycle + 20
     faults.fall(inside, c)
