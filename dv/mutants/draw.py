@@ -2,6 +2,7 @@
 """Draw RTL lines with shuf and add one-line mutants for them to the mutant table."""
 
 import argparse
+import fnmatch
 import re
 import subprocess
 import sys
@@ -154,10 +155,12 @@ def added_lines(root, since):
     return added
 
 
-def candidates(root, unit, added=None):
+def candidates(root, unit, added=None, patterns=None):
     """Lines of a unit that some operator can change, split into control and other lines."""
     control, other = [], []
     for path in unit.files(root):
+        if patterns and not any(fnmatch.fnmatch(str(path.relative_to(root)), pattern) for pattern in patterns):
+            continue
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             if added is not None and number not in added.get(str(path.relative_to(root)), ()):
                 continue
@@ -185,6 +188,7 @@ def main():
     parser.add_argument("--count", type=int, default=30, help="rows to add")
     parser.add_argument("--seed", default="1", help="seed of the shuf random source")
     parser.add_argument("--since", help="draw only from lines added or changed after this git revision")
+    parser.add_argument("--files", nargs="+", help="draw only from files that match these globs")
     args = parser.parse_args()
 
     units = table.read_units(args.root)
@@ -202,7 +206,7 @@ def main():
     pools = {"control": [], "other": []}
     owner = {}
     for unit in units.values():
-        control, other = candidates(args.root, unit, added)
+        control, other = candidates(args.root, unit, added, args.files)
         pools["control"] += control
         pools["other"] += other
         for entry in control + other:
