@@ -601,3 +601,45 @@ design.
        wrapper in these runs, ``bw_tag_pipe_chk`` (``a_tag_write_looked_up``
        and ``a_data_way_looked_up``, which flag an access in the wake time),
        and the controller's unit tests in ``dv/unit/way_power``
+
+Review of per-partition threshold controllers
+---------------------------------------------
+
+A review of the plan for per-partition threshold controllers found the case
+below, and the plan was fixed for it. The fix was then undone in copies of
+the tree by ``make undone-fixes``, and
+``top_thresh::config_write_while_fill_waits`` was run there on the min and
+odd builds. The test plan lists these runs with the other undone fixes, in
+section "Top-level maintenance tests".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Stage A picks fill F of partition 2, whose ``now - snapshot`` is 300,
+       and a first timing option selected controller 2's live threshold
+       (128) and CS state ahead, in that cycle. A ``THRESH_LIMITS`` write
+       with a lower limit of 400 takes effect in the next cycle, and F
+       commits one cycle later. The specified rule classifies F against 400
+       (high cost), the design against 128 (low cost), so the counter, the
+       high-cost count and later victims diverge, and F is classified
+       against a threshold outside the limits. A ``POLICY_MODE`` write that
+       forces CS off in the same window gives F the counter where its cost
+       must be 1. A stalled pipeline widens the window without bound.
+     - medium
+     - Only the stored threshold and the automatic CS state may be selected
+       ahead, with a bypass, and the limits clamp and the forced modes are
+       applied in the commit cycle, with the scope taken from the commit
+       cycle. The design selects all of them in the commit cycle
+       (microarchitecture guide, section "Cost learning").
+     - ``top_thresh::config_write_while_fill_waits``. With the fix undone
+       (U38) it fails on min and odd at the limits write aimed at offset -2,
+       in the checker ``bw_cost_chk`` (``a_class_against_live``). With that
+       checker also left out of the copy (U40) it fails there on the
+       scoreboard's check of the ``HCF_LO`` read of the fill's partition,
+       one high-cost fill short. The test stops at that first failure, so
+       the mode and scope writes were not reached in these two runs.

@@ -2181,6 +2181,35 @@ corrected tag in slice 1. The slice test ``tag_errors_in_four_sets_at_once``
 was also run on that RTL by hand and fails with two and three replays of
 the ops behind the first correction.
 
+The fix of the threshold review (design review, section "Review of
+per-partition threshold controllers") is undone by a patch that makes the
+cost unit keep the limits, the policy mode and the scope of the cycle in
+which stage A picks a fill, and classify and cost the fill with them at its
+commit. Row U40 applies the same patch and also leaves the cost unit checker
+``bw_cost_chk`` out of the copy, to show what the test itself sees.
+
+.. list-table:: Undone threshold fix, ``top_thresh.config_write_while_fill_waits``
+   :header-rows: 1
+
+   * - Row
+     - min
+     - odd
+   * - U38, limits, mode and scope taken at the pick
+     - fails at the limits write aimed at offset -2, ``a_class_against_live``
+       of ``bw_cost_chk``
+     - fails at the limits write aimed at offset -2, ``a_class_against_live``
+       of ``bw_cost_chk``
+   * - U40, as U38 without ``bw_cost_chk``
+     - fails at the limits write aimed at offset -2, ``HCF_LO`` of partition
+       0 read as 0x4c where the model counts 0x4d
+     - fails at the limits write aimed at offset -2, ``HCF_LO`` of partition
+       3 read as 2 where the model counts 3
+
+The limits write aimed at offset -3 passes on both builds, because it takes
+effect in the cycle in which stage A picks the fill, which the patch also
+samples. The test stops at its first failure, so in these runs the mode and
+scope writes never meet the undone fix.
+
 .. list-table:: Model tests of maintenance (``dv/model/test_model_maint.py``)
    :header-rows: 1
 
