@@ -1539,6 +1539,27 @@ scoreboard holds to the design in the same run.
      - the engine ends a drain in the cycle after the last report of its
        ops, and three or more cycles after it, held by a write-back
      - top_waypower_cycles.drain_done_from_the_ports
+   * - c_fault_fall_on, c_fault_fall_draining, c_fault_fall_waking,
+       c_fault_rise_off
+     - power-good falls while its way is on, drains with its RAMs running or
+       wakes with its RAMs out of shutdown, or rises while its way is off
+     - the four fault tests of top_wayfault, one point each (see `Supply
+       faults`_)
+   * - c_supply_fall_at_drain_shutdown
+     - power-good falls in ``X + 1``, which is no fault
+     - top_wayfault.fall_while_draining_around_drain_done
+   * - c_way_off_right_after_shutdown
+     - a way whose power-good fell in its drain is off in ``X + 2``
+     - top_wayfault.recovery_after_fall_while_on
+   * - c_way_joins_with_power_good_high
+     - a joining way finds its power-good high in ``t + 1``
+     - top_wayfault.rise_while_off_and_join_with_power_good_high
+   * - c_supply_fault_meets_irq_clear
+     - a fault sets ``IRQ_STATUS`` bit 6 in the cycle its clear acts
+     - top_wayfault.fall_while_on_sets_its_bit_and_clears
+   * - c_supply_fault_irq_at_reset
+     - a reset while ``IRQ_STATUS`` bit 6 is set
+     - top_wayfault.reset_clears_faults_and_reports_nothing
 
 Four-state run
 --------------
@@ -1620,7 +1641,7 @@ and test, and ``build/soak/results.jsonl`` one line per run.
        (``BW_TB_SCALE``)
    * - ``SOAK_BUILDS``
      - every build
-     - builds to run, each test only on the builds whose suite holds it
+     - builds to run, each with every test of the list
    * - ``SOAK_TESTS``
      - every test of the soak list
      - tests of the list to run, as ``module.test`` separated by commas
@@ -1634,7 +1655,8 @@ and test, and ``build/soak/results.jsonl`` one line per run.
      - all cores
      - runs at a time
 
-The tests below are run. They are listed one ``module.test`` a line in
+The tests below are run on every build, whatever the build's suite in
+``make test`` holds. They are listed one ``module.test`` a line in
 ``dv/tests/cases/soak.txt``, and a line that names no test stops the run
 before anything is built. The random mix, partition, maintenance, error and
 stash tests confine their addresses to two or three sets per slice with more
@@ -1648,79 +1670,124 @@ other traffic, but their length is fixed by the period count and
    :header-rows: 1
 
    * - Test
-     - Builds
      - Traffic
      - Scaled count
    * - top_basic.smoke_every_port_and_slice
-     - all
      - one line per port and slice, from random initial state
      - none
    * - top_basic.random_mix_with_backpressure
-     - all
      - random shapes, memory latency and stalls, R and B backpressure
      - 1,200 requests
    * - top_reset.reset_in_mid_traffic
-     - all
      - reset with up to 160 requests in flight
      - 4 rounds
    * - top_order.same_id_over_slices_keeps_order
-     - all
      - one ID per port over every slice, memory latency up to 160 cycles
      - 3 rounds
+   * - top_bursts.supported_shapes_read_and_write
+     - one random offset for each supported (length, size, burst) class
+     - none
+   * - top_bursts.unsupported_bursts_answer_slverr
+     - 60 random unsupported shapes between same-ID supported requests
+     - none
    * - top_partition.victims_stay_inside_masks
-     - default, min, odd, mid
      - misses from every partition
      - 600 requests
    * - top_partition.masks_change_under_random_traffic
-     - default, min, odd, mid
      - way masks and requester map rewritten under traffic, backpressure
      - 800 requests
    * - top_maint.operations_under_random_traffic
-     - default, min, odd
      - clean and clean-invalidate of the whole cache and of a partition
        under traffic, backpressure
      - 3 operations with 500 requests each
    * - top_errors.random_traffic_with_memory_errors
-     - all
      - read and write-back errors at the memory ports, backpressure
      - 800 requests
    * - top_stray.stray_responses_under_traffic
-     - default, min, odd
      - R beats and Bs that no request waits for at every memory port,
        backpressure
      - 600 requests
    * - top_ecc.random_traffic_with_ram_errors
-     - default, min, odd
      - single and double errors in tag and data rows between rounds of
        traffic, read errors at the memory ports
      - 12 rounds
    * - top_ecc.error_log_read_under_traffic
-     - default, min, odd
      - error log registers read while the erroneous lines are read
      - 8 rounds
-   * - top_hazards (all three tests)
-     - default, min, odd
+   * - top_ecc_log (both tests)
+     - directed tag and data errors and their counters, memory timing
+       from the seed
+     - none
+   * - top_hazards (three tests)
      - directed replay and write-back cases, random data
      - none
    * - top_stash.random_traffic_with_stashes
-     - default, min, odd
      - reads, partial and full writes and stashes at random costs, random
        ``POLICY_MODE`` and ``STASH_ENABLE`` writes, memory latency and
        backpressure
      - 800 requests
+   * - top_cost.period_boundary_under_streaming_fills
+     - core rates, stalls and requesters drawn from the seed over many
+       period ends
+     - none
    * - top_cost_cores (both tests)
-     - default, min, odd
      - six core models in three phases of two periods, periods of 256 and
        512 misses
      - none
    * - top_waypower.shrink_and_grow_under_random_traffic
-     - default, min, odd
      - ways powered down and up under traffic, random power-good delays,
        way masks and ``WAY_WAKE`` rewritten between transitions
      - 4 transitions
 
 Results
 ~~~~~~~
+
+The mid and max builds had never run the maintenance, RAM error, error log,
+hazard, unexpected response, stash, cost, core cost, burst and way power
+tests of the list, nor max the partition tests, because the soak used to
+follow the suites of ``make test``. On the RTL of commit ``abb9be2`` (the
+same RTL, testbench and tests as release commit ``7f80297``), ``make soak
+SOAK_SEEDS=1-4 SOAK_SCALE=4 SOAK_BUILDS=mid,max SOAK_TIMEOUT=1800 JOBS=2``
+with ``SOAK_TESTS`` set to the 18 tests of the list outside ``top_basic``,
+``top_order``, ``top_reset`` and ``top_errors`` ran those tests on both
+builds. All 144 runs passed. The partition tests on mid had run before and
+are counted with the rest.
+
+.. list-table:: Soak run of the new build and test pairs at scale 4 on ``abb9be2`` (``make soak``)
+   :header-rows: 1
+
+   * - Build
+     - Tests
+     - Runs
+     - Failed runs
+     - Transactions
+     - Simulation time (min, summed over runs)
+   * - mid
+     - 18
+     - 72
+     - 0
+     - 148,813
+     - 45.4
+   * - max
+     - 18
+     - 72
+     - 0
+     - 152,530
+     - 80.2
+   * - all
+     - 18
+     - 144
+     - 0
+     - 301,343
+     - 125.6
+
+The run took 70.2 minutes of wall time, two runs at a time, on a machine
+whose load average read between 20 and 58 while it ran, and that includes
+compiling both builds. The longest run (``top_ecc.error_log_read_under_traffic``
+on max, seed 4) took 235 seconds. No run crashed, timed out or left no
+result, and every run logged a transaction count above zero. Only seeds 1 to
+4 were run, not the 20 seeds of the default, and the other tests of the list
+were not run again on mid and max.
 
 On the RTL of commit ``ded7cbd``, which has way power-down and a data RAM
 per way, ``make soak JOBS=3 SOAK_SEEDS=1-4 SOAK_SCALE=2
@@ -1908,9 +1975,6 @@ Not covered
 
 The soak run leaves these out:
 
-* The maintenance, RAM error, hazard, unexpected response, stash, core cost
-  and way power tests on the mid and max builds, and the partition tests on
-  max, because their suites leave those builds out.
 * Tag and data RAM errors injected while traffic is in flight. The RAM error
   tests of the soak list inject between rounds while every slice is idle.
   The stuck tag bit, write-back log, state row and maintenance tag error
@@ -1919,8 +1983,10 @@ The soak run leaves these out:
 * Reset during a maintenance operation or with RAM errors pending. Only
   ``top_reset`` resets in mid-traffic.
 * Memory errors together with maintenance or RAM errors in one test.
-* Unsupported and exclusive bursts, the cost and threshold tests, the error
-  log counting tests and the cocotbext-axi masters.
+* Exclusive bursts, the test of every burst offset, the cost and threshold
+  tests other than ``period_boundary_under_streaming_fills``, the register
+  tests, the review cases, the directed tests of the way power, stash,
+  maintenance and RAM error modules, and the cocotbext-axi masters.
 * The four-state simulator, which runs only the fixed seeds of ``make
   four-state``.
 
@@ -2569,8 +2635,58 @@ Tests
        every slice. ``BW_TB_SCALE`` multiplies the rounds and requests.
      - the scoreboard alone
 
-Way power-down
---------------
+On the min build every requester is in partition 0, so the tests that need
+two partitions (the first, the adjacent period ends, the moved requester and
+the forced modes) drive the same traffic into controller 0 and check only its
+own state and readback. Each such test says so in its log. On the default
+build every 4-bit ``THRESH_SELECT`` value names a partition, so none is
+refused, and the refusal is checked on the other three builds.
+
+Results
+~~~~~~~
+
+On the RTL of branch ``costrtl`` merged at commit ``fb835e7``, ``make test
+JOBS=2 TESTS=dv/tests/test_top.py BW_TB_BUILDS=min,odd
+BW_TB_MODULES=top_thresh`` passed 23 of the 24 runs. The failure was
+``same_traffic_in_both_scopes_with_one_partition`` on min, whose second run
+found memory holding the data of the first run's write-backs after the reset
+had lost the dirty lines. The test now starts memory from its pattern again,
+and passed on min in a run of its own. ``make test JOBS=2
+TESTS=dv/tests/test_top.py BW_TB_BUILDS=default,mid
+BW_TB_MODULES=top_thresh,top_perf`` passed all 12 runs on mid.
+
+Every aimed offset was reached at the first attempt on every build, and
+every predicted fill commit matched the commit record, also under the
+background writes and behind the stalled R channel. The last misses of
+partitions 1 and 2 committed in adjacent cycles at the second attempt on
+odd and mid. On odd the stalling partition stepped to 120 and 112 in its two
+periods, while the covering partition stepped up by 8 in each of its eleven
+periods, to 216, with CS off after its first period and on after the later
+ones.
+
+Not covered
+~~~~~~~~~~~
+
+* A fill that waits between stages A and D was not seen. In
+  ``config_write_while_fill_waits`` the slave R channel of the fill's port
+  is held low with 48 reads queued behind the fill, and the fill still
+  committed in the cycle predicted for an idle slice. The review case of a
+  write that takes effect after the fill was picked at stage A is therefore
+  reached by aiming the write at offsets -3 to -1 from the commit alone.
+* The aimed writes land on fills of slice 0 only, and the background
+  traffic of ``scope_write_lands_on_a_period_end`` is writes, so that no
+  other miss counts toward the aimed controller.
+* A ``PART_MAP`` write that takes effect in the cycle of a request's
+  handshake is not aimed, and neither is a ``THRESH_SELECT`` write at the
+  cycle of a period end.
+* No scope write meets a maintenance operation, a way power transition, a
+  stash or an I/O read miss on purpose. The random test may meet the last
+  two.
+* The testbench's cover points come from the model's trace, so a case that
+  the model gets wrong in the same way as the design would be counted as
+  reached.
+* The period of 256 misses is used only by the first test, and the longer
+  periods and the reset period of 2^14 misses are not run per partition.
 
 The module ``top_waypower`` runs on the default, min and odd builds, which
 give 16, 8 and 12 ways and 16, one and four partitions. Power-good comes from
@@ -2787,11 +2903,11 @@ that window belongs to one of its write-backs.
      - clean range ops of four absent lines (``D`` is ``C + 2``) and
        clean-invalidate range ops of one dirty line whose B memory holds
        for 150 cycles (``D`` is that B's cycle plus one), each with a
-       ``WAY_ENABLE`` write set up in ``D - 1`` or in ``D``
-     - ``D`` from the ports, the writes of ``D - 1`` refused and those of
-       ``D`` accepted, as the model predicts. ``MAINT_STATUS.BUSY`` clear one
-       cycle early accepts a write of ``D - 1``, one cycle late refuses a
-       write of ``D``
+       ``WAY_ENABLE`` write set up in ``D`` or in ``D + 1``
+     - ``D`` from the ports, the writes of ``D`` refused and those of
+       ``D + 1`` accepted, as the model predicts. ``MAINT_STATUS.BUSY`` clear
+       one cycle early accepts a write of ``D``, one cycle late refuses a
+       write of ``D + 1``
    * - irq_follows_every_enable_value_in_transitions
      - a shrink of two ways with every cause enabled, a grow with bits 5 and
        2 enabled, a grow with none, then bit 5 enabled while it is set
@@ -2804,8 +2920,8 @@ that window belongs to one of its write-backs.
        cause and with none enabled, a shrink while bit 2 is set, and the
        grow and an ``IRQ_ENABLE`` write of bits 5 and 2 while both causes
        are set
-     - ``irq`` in every cycle against the model, its rise in ``D`` from the
-       ports, high while either cause is set and enabled, low throughout
+     - ``irq`` in every cycle against the model, its rise in ``D + 1`` from
+       the ports, high while either cause is set and enabled, low throughout
        with none enabled, and its rise in the cycle after the access phase
        of the ``IRQ_ENABLE`` write
    * - drain_done_from_the_ports
@@ -2852,55 +2968,36 @@ the first version of the tests, found the failure in the table below.
        right and the check was not: it now holds while the engine runs
        (``a_drain_walks_sets``), and the test passes on all three builds
 
-On the RTL of commit ``abb9be2`` with the tests of commit ``1763e61``,
+On the RTL of commit ``abb9be2`` with the tests of commit ``fa9115c``,
 ``make test JOBS=2 TESTS=dv/tests/test_top.py BW_TB_BUILDS=min,odd
 BW_TB_MODULES=top_waypower_cycles`` ran the seven tests of
-``top_waypower_cycles`` on both builds, 14 runs in 29 seconds with both
+``top_waypower_cycles`` on both builds, 14 runs in 62 seconds with both
 builds compiled. Ten passed, and the four runs of
 ``way_enable_written_around_maintenance_done`` and
-``irq_follows_every_enable_value_in_maintenance`` failed as listed in
-``dv/known_issues.txt``. The same command with ``BW_TB_BUILDS=default`` ran
-the seven tests in 108 seconds with the build compiled, five passed and the
-same two failed as listed. On the default build the longest test,
-``drain_done_from_the_ports``, simulates 6,818 cycles, of which about 2,100
-are the reset walk. Every aimed read and write landed in its first attempt
-on all three builds, and each cover point of the module was hit in its own
-test on all three.
+``irq_follows_every_enable_value_in_maintenance`` failed, as the next
+paragraphs explain. The same command with ``BW_TB_BUILDS=default`` ran the
+seven tests in 276 seconds with the build compiled and other jobs on the
+machine, five passed and the same two failed. After the specification and
+both tests were changed, and ``irq_follows_every_enable_value_in_maintenance``
+took new lines for each of its operations, the same command on min and odd
+ran the 14 runs on the RTL of commit ``cdb33df`` and all passed. On the default build
+the longest test, ``drain_done_from_the_ports``, simulates 6,818 cycles, of
+which about 2,100 are the reset walk. Every aimed read and write landed in
+its first attempt on all three builds, and each cover point of the module
+was hit in its own test on all three. ``make four-state FOUR_STATE_PLAN=min:top_waypower_cycles
+JOBS=2`` ran the seven tests on the four-state simulator of the min build,
+and all seven ended as expected: five passed and the two listed tests failed
+in the same cycles as on the two-state simulator.
 
-.. list-table:: Failures found by ``top_waypower_cycles``
-   :header-rows: 1
-
-   * - Case
-     - Expected
-     - Seen
-   * - Min build, seed 1, ``way_enable_written_around_maintenance_done``. A
-       clean-invalidate range op of one dirty line commits its op in cycle
-       592, and memory holds the B of its write-back to cycle 722, so ``D``
-       is 723. ``WAY_ENABLE`` is written 0xFF with its setup phase in cycle
-       723
-     - accepted, because ``MAINT_STATUS.BUSY`` has fallen. The interface
-       specification, section "Maintenance", says: "In the cycle of done,
-       MAINT_STATUS.BUSY falls, MAINT_STATUS.DONE is set and IRQ_STATUS bit 2
-       is set."
-     - PSLVERR. Writes set up in ``D - 1`` (cycles 234 and 478) are refused
-       as expected. The odd build gives the same with ``D`` = 863 and the
-       default build with ``D`` = 2648. A run of an earlier version of the
-       test, which wrote in ``D = C + 2`` of a clean range op (``C`` = 437),
-       was refused too
-   * - Min build, seed 1, ``irq_follows_every_enable_value_in_maintenance``.
-       ``IRQ_ENABLE`` holds bits 5 and 2, and a clean range op of three
-       dirty lines is done in ``D`` = 268 by the ports
-     - ``irq`` rises in cycle 268, by the same sentence
-     - ``irq`` rises in cycle 269. The odd build gives 409 for 408 and the
-       default build 2194 for 2193
-
-Both cases show ``MAINT_STATUS.BUSY`` and ``IRQ_STATUS`` bit 2 one cycle
-after the cycle of done, while a drain, whose done the specification
-decides by the same rule, drops its request in ``X + 2`` as specified. The
-design was not changed. Until the register block or the specification
-changes, the later steps of both tests do not run: the writes set up in
-``D`` of the other op kind, and ``irq`` of maintenance with every cause and
-with no cause enabled.
+The first version of two tests expected ``MAINT_STATUS.BUSY`` to read
+clear, and ``IRQ_STATUS`` bit 2 and ``irq`` to rise, in the cycle of done
+``D`` itself, because the interface specification said that ``BUSY`` falls
+"in the cycle of done". The design showed both from ``D + 1`` on the min, odd
+and default builds (for example a ``WAY_ENABLE`` write set up in ``D`` = 723
+on min was refused, and ``irq`` rose in 269 for ``D`` = 268), as
+``WAY_STATUS`` does from ``Q + 1``. The specification now says that the
+registers change in the cycle after the cycle of done, the model and both
+tests follow it, and the design was not changed.
 
 Not covered
 ~~~~~~~~~~~
@@ -2909,7 +3006,7 @@ Not covered
   bounds (no victim too early, busy while a power-good is held), and the
   scoreboard checks the exact cycles of the request pins, of ``WAY_STATE``,
   of done and of ``irq``. ``top_waypower_cycles`` pins ``t + 2``,
-  ``P + 2 + WAKE``, ``Q + 1``, ``D`` and ``X`` in directed cases of its own,
+  ``P + 2 + WAKE``, ``Q + 1``, ``D + 1`` and ``X`` in directed cases of its own,
   with idle ports and one or two aimed reads, so none of them is pinned
   under traffic.
 * In ``top_waypower`` ``irq`` is compared only in cycles whose
@@ -2956,3 +3053,136 @@ Not covered
 * The mid and max builds do not run ``top_waypower``.
 * The performance figures of ``top_perf`` are measured with every way on.
   No figure is taken with ways powered down.
+
+Supply faults
+~~~~~~~~~~~~~
+
+The module ``top_wayfault`` tests the supply fault rules of the interface
+specification (section "Supply faults") on the default, min and odd builds. A
+test forces a way's power-good with ``env.power.fault(way, value, cycle)``
+and ends the fault with ``env.power.restore(way, cycle)``, which drive the
+``way_power_ack`` pin from the given cycle on, whatever the way's request
+and supply. A change aimed at the synchronized power-good of cycle ``c`` is
+therefore driven in cycle ``c - 2``. The supply switch goes on following its
+request during a fault, so after a restore the pin takes the switch's value.
+Without a fault the switches behave as `Testbench structure`_ describes.
+
+The testbench RAM models keep their contents when power-good falls without
+a shutdown, because no RAM sees power-good and only a shutdown clears them.
+A way whose power-good fell therefore still returns the data last written,
+so the reference model predicts every read value, victim and write-back
+exactly, also for the drain of a way whose supply failed. The loss of
+contents in a real supply failure, and the tag and data errors it would
+cause, are not modelled.
+
+The reference model sorts every change of the synchronized power-good by
+the state of its way in the cycle of the change, with ``X`` and ``P`` of the
+way's transition, and predicts ``WAY_FAULT``, ``IRQ_STATUS`` bit 6 and
+``irq`` from the faults and the clearing writes. The scoreboard compares
+every read of ``WAY_FAULT`` and bits 5 and 6 of every ``IRQ_STATUS`` read,
+and ``irq`` in every cycle whose ``IRQ_ENABLE`` holds no bit but bits 5 and
+6. Each test enables both bits and clears bit 6 after its faults, so that
+``irq`` still fixes the completion cycle ``Q + 1`` of a transition.
+
+The tests make their own checks beside the scoreboard. A read aimed at cycle
+``s`` has its setup phase in cycle ``s`` and returns the contents of that
+cycle. Each fault case is read in the first cycle in which its bit must be
+set and in the cycle before, usually by two faults one cycle apart and one
+read that must show the first bit only. After each test the faults that the
+model found must be exactly the ones the test aimed at, so a fault that
+missed its cycle fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``top_wayfault``)
+     - What it drives
+     - What it checks
+     - Cover points
+   * - fall_while_on_sets_its_bit_and_clears
+     - random traffic, falls of two ways that are on in cycles ``c`` and
+       ``c + 1``, a write of 1 to one bit, a write of 1 to ``IRQ_STATUS``
+       bit 6, a fault in the cycle before the access phase of a write that
+       clears its bit, the same for ``IRQ_STATUS`` bit 6, then the supply
+       restored
+     - ``WAY_FAULT`` in cycle ``c + 2`` holds the first bit only, each
+       write of 1 clears its bit from the next transfer, both bits that met
+       a clear stay set, the ways stay on, and the rises while on report
+       nothing
+     - ``c_fault_fall_on``, ``c_supply_fault_meets_irq_clear``
+   * - fall_while_draining_around_drain_done
+     - one dirty line per slice in a leaving way, read traffic, three ways
+       cleared from ``WAY_ENABLE`` with every B held, the Bs given in one
+       chosen cycle once the drain's last op has committed, which puts
+       ``X`` in the next cycle, and falls of the three ways in ``X - 1``,
+       ``X`` and ``X + 1``
+     - ``WAY_FAULT`` in ``X + 1`` holds the first way alone, in ``X + 3``
+       the first two, and never the third. The model's ``X`` is the one aimed
+       at, every leaving way is off in ``X + 2``, and memory holds the dirty
+       lines
+     - ``c_fault_fall_draining``, ``c_supply_fall_at_drain_shutdown``
+   * - fall_while_waking_during_wake_count
+     - two ways off, then joining with ``WAY_WAKE`` 40 and power-good held
+       low up to a chosen ``P``, falls in ``P + 1`` and ``P + 2``, random
+       traffic
+     - ``WAY_FAULT`` in ``P + 3`` holds the first way alone, the rise in
+       ``P`` reports nothing, and both ways are on from ``P + 1 + WAKE``
+     - ``c_fault_fall_waking``
+   * - rise_while_off_and_join_with_power_good_high
+     - two ways off, rises in ``c`` and ``c + 1`` and falls while off, then
+       a ``WAY_ENABLE`` write with its access phase in ``t`` that makes
+       both join, with rises in ``t`` and ``t + 1``, random traffic
+     - ``WAY_FAULT`` in ``c + 2`` holds the first way alone, the states
+       stay off, the falls while off report nothing, the rise in ``t`` is a
+       fault seen from ``t + 2``, the rise in ``t + 1`` is none, and ``P`` of
+       both ways is ``t + 1``
+     - ``c_fault_rise_off``, ``c_way_joins_with_power_good_high``
+   * - recovery_after_fall_while_on
+     - dirty and clean lines in one way, random traffic, a fall while on,
+       then the recovery of the specification: ``WAY_ENABLE`` without the
+       way, a clear of its bit once it is off, the supply restored and
+       ``WAY_ENABLE`` with the way
+     - ``WAY_FAULT`` in ``c + 1`` and ``c + 3``, clean lines still hit after
+       the fault, the way is off in ``X + 2``, its dirty lines were written
+       back by the drain and memory holds them, its lines miss after the
+       wake and new misses take it, memory against the model
+     - ``c_way_off_right_after_shutdown``
+   * - reset_clears_faults_and_reports_nothing
+     - a fall while on, then a reset of 8 cycles while one way's power-good
+       stays low until cycle 40 after it and another's is low during the
+       reset only, then a fall while on
+     - ``WAY_FAULT`` and ``IRQ_STATUS`` read 0 after the reset, ``irq``
+       stays low, ``P`` of the late way is cycle 40 and no fault is found,
+       and the fault after the reset is seen in ``c + 2``
+     - ``c_supply_fault_irq_at_reset``
+
+The model's own tests in ``dv/model/test_model_power.py`` cover each kind of
+change, the boundaries ``X`` and ``X + 1``, ``P`` and ``P + 1``, ``t`` and
+``t + 1``, a fall while waking before ``P``, a clear that meets a fault,
+byte strobes, the ``irq`` pin and a reset. ``dv/tests/test_power_switches.py``
+tests the fault and restore of the supply switches.
+
+On the RTL of commit ``69ecf41``, ``make test TESTS=dv/tests/test_top.py
+BW_TB_BUILDS=min,odd BW_TB_MODULES=top_wayfault JOBS=2`` ran the six tests on
+both builds, and all 12 runs passed. Each test simulates in about 10 seconds.
+On the RTL of commit ``198b1ca``, which has no ``WAY_FAULT``, every test
+failed on the min build at its first fault, with ``irq`` low in cycle
+``c + 2`` or PSLVERR on the read of ``WAY_FAULT``.
+
+Not covered by the supply fault tests:
+
+* Cycle ``X`` is aimed at through the B of the drain's only write-back in
+  each slice, and the test fails when the model's ``X`` differs. A drain that
+  ends with ``C + 2`` is not aimed at.
+* A fault whose bit would be set in a cycle that a reset edge ends, and a
+  fault in the two cycles after ``rst_n`` falls, are not aimed at. The reset
+  test only checks that nothing is left after the reset.
+* Two faults of one way close together, faults of several ways in one cycle,
+  and a fall while draining in a slice with several write-backs are not aimed
+  at.
+* No cover point marks a fault that meets a clear of its ``WAY_FAULT`` bit,
+  nor a reset with a ``WAY_FAULT`` bit set, because no checker binds the
+  register block's ``WAY_FAULT`` register or the fault pulse it takes. The
+  points of ``IRQ_STATUS`` bit 6 stand in for them, and the tests read
+  ``WAY_FAULT`` itself.
+* The mid and max builds do not run ``top_wayfault``.

@@ -163,7 +163,8 @@ commit and the Python and Verilator versions.
 `build/coverage/annotated/`), and `make coverage` runs the suite first. The
 report fails when line or branch coverage of `rtl/` is below 90%, when a cover
 point of `dv/coverage/cover_points.txt` is missed in the whole run or in a run
-of the test that must reach it, when the data comes from a run narrowed by
+of the test that must reach it (on the builds that the point lists, or on
+every build of the test when it lists none), when the data comes from a run narrowed by
 `TESTS`, `BW_TB_BUILDS` or `BW_TB_MODULES` or one that did not finish, or when
 the data folder is missing. `dv/coverage/exclusions.txt` lists exclusions with
 their reasons and is empty. A point counts as hit when any instance in any
@@ -313,7 +314,8 @@ weaknesses found by reasoning or review.
 | Reused test results rest on the commit and two tool versions | `make mutants` skips an unmutated test that passed in `make test` when the tree is the same commit without changes and the Python and Verilator versions are the same. Other packages and the C++ compiler are not compared, which holds in CI, where both targets run in one environment, but not for a record left by an older environment. |
 | The job server needs GNU Make 4.4 | The test runners find make's job server through its named pipe. With an older make, or one that passes the job server as open file descriptors, they do not see it and each target runs `JOBS` jobs, so `make -j ci` can run more jobs than `-j`. A runner that is killed while it holds a slot does not give it back, so the rest of that make run has one slot less. |
 | A mutant row's time-out stops only its shell | Found by reading `dv/mutants/run.py`, not tested: a row that passes its wall-clock limit counts as a time-out, but only the shell that runs its test command is stopped, so the test run under it goes on until it ends and keeps its job slot until then. Under `make ci` the limit also counts the time that the row's extra workers and compiles wait for job slots. |
-| A supply fault is reported, not handled | As the interface specification says (section "Supply faults"), a fall of power-good while a way's RAMs run, or a rise while it is off, only sets `WAY_FAULT` and `IRQ_STATUS` bit 6. The way stays in use and its RAMs are read as they are until software writes `WAY_ENABLE` without it. A change on `way_power_ack` shorter than a clock period can be missed by the synchronizer, and a fall and rise that both land between two samples are not seen at all. The controller's unit tests drive every fault case and its neighbours at exact cycles (`make test TESTS=dv/unit/way_power`), and the maintenance unit tests the register (`make test TESTS=dv/unit/maint`). On this branch no top-level test drives a supply fault, and the reference model does not predict `WAY_FAULT` or `IRQ_STATUS` bit 6. |
+| A supply fault is reported, not handled | As the interface specification says (section "Supply faults"), a fall of power-good while a way's RAMs run, or a rise while it is off, only sets `WAY_FAULT` and `IRQ_STATUS` bit 6. The way stays in use and its RAMs are read as they are until software writes `WAY_ENABLE` without it. A change on `way_power_ack` shorter than a clock period can be missed by the synchronizer, and a fall and rise that both land between two samples are not seen at all. The controller's unit tests drive every fault case and its neighbours at exact cycles (`make test TESTS=dv/unit/way_power`), and the maintenance unit tests the register (`make test TESTS=dv/unit/maint`). |
+| Supply faults are tested with RAMs that keep their contents | The testbench RAM models keep their contents when power-good falls without a shutdown, so `top_wayfault` checks the reporting of every kind of supply fault and the recovery with exact data, but not the tag and data errors that a real loss of contents would cause. Faults of several ways in one cycle, two faults of one way close together, a fault that meets a reset edge and a drain whose done is `C + 2` are not aimed at. A fault that meets a clear of its `WAY_FAULT` bit or of `IRQ_STATUS` bit 6, and a reset with a fault bit set, have no cover point, because no checker binds the register block's fault register. See the test plan, section "Supply faults". |
 | A transition waits for power-good without a limit | As the interface specification says, a joining way waits for its power-good, and a leaving way for its power-good to fall, with no time limit. While it waits, `WAY_STATUS.BUSY` stays set and every `WAY_ENABLE` and `MAINT_CMD` write is refused, so a supply switch that never answers stops resizing and maintenance until reset. `WAY_STATE` and `WAY_POWER` show which way waits. |
 | The mid and max builds run few top-level tests | The mid build runs only the basic, order, reset, review, error and partition tests, and max the same without the partition tests. Way power-down (`top_waypower`), stash writes, maintenance, RAM errors, hazards and unexpected memory responses are therefore tested on the default, min and odd builds only. |
 | Performance is measured with every way on | The `top_perf` figures are taken with every way on. No figure is taken with ways powered down or during a drain, whose effect on port traffic is not measured. |
@@ -321,8 +323,11 @@ weaknesses found by reasoning or review.
 | The way power review cases are not shown to be caught | The design review of way power-down names the tests that cover each of its three cases, and they pass, but none was run with its fix undone (`make undone-fixes` has no row for them), so they are not shown to catch those faults. |
 | The layout switches no supply | The ASAP7 platform has no supply switch cell, so the layout has one supply, and a way that is shut down differs only in its logic, with its macros still powered. The switches, their control and the power intent belong to the integration. The power saved by powering ways down is not measured, and the macro models keep their contents while shut down, so the loss of contents is modelled only by the behavioural RAMs of the tests. |
 | Only the 256 KiB slice is laid out | The flat top is timed in synthesis only, without wires and without hold. Synthesis estimates +321 ps with wires on the RTL of commit `ded7cbd`, but the same estimate missed by 172.1 ps on the RTL of commit `1682875` while the slice layout met setup, so it does not predict a layout. The default slice (2,048 sets) is not laid out. No DRC or LVS ran outside the router, timing has no on-chip variation, crosstalk or IR drop, and the routed netlist is not simulated. See the layout guide, section "Not run", and the timing guide, section "Not run". |
+| No fill was seen to wait between stages A and D | Found while testing the threshold controllers: with the slave R channel of its port held low and 48 reads queued behind it, a fill still committed in the cycle predicted for an idle slice. `top_thresh.config_write_while_fill_waits` therefore reaches the review case of a limits, mode or scope write that takes effect after the fill was picked at stage A only by aiming the write three, two and one cycles before the commit, and a fill that waits longer is not tested. See the test plan, section "Threshold controllers". |
+| The testbench's threshold cover points rest on the reference model | The points `c_tb_thresh_*` are set by `top_thresh` from the model's trace of fills and restarts, which the scoreboard holds to the commit records in the same run, so a case that the model and the design get wrong alike would still count as reached. The cost unit's own points `c_thresh_*` are bound into the design. |
+| Two-partition threshold cases are not run on the min build | With one partition every requester uses controller 0, so the tests of diverging partitions, adjacent period ends, a moved requester and forced modes check only controller 0 there, and the refusal of `THRESH_SELECT` cannot occur on the default build. The adjacent-end and refusal cover points are judged only on the builds where they can occur. |
 | A miss after a clean-invalidate is not tested against the write-back window | Found by review: the specification sends a miss on a line that maintenance has just written back to the line's write-back entry within the window of the write-back buffer, as for a dirty victim. The reference model applies that rule to every miss, but no test is known to aim at this case. See the design review, section "Review of maintenance and error handling". |
 | The way power tests leave some transition cycles to chance | Found by review of the tests against the specification. `top_waypower_cycles` now aims misses at cycles `t + 1`, `t + 2`, `P + 1 + WAKE` and `P + 2 + WAKE`, `WAY_ENABLE` writes at `Q`, `Q + 1`, `D - 1` and `D`, compares `irq` under several `IRQ_ENABLE` values in transitions and maintenance, and works the drain's done cycle out from the ports. No test yet writes `WAY_WAKE` so that the register holds its new value first in cycle `P`. The drain's last op is read from the commit record and the specification gives no drain rate, so a slow but correct drain passes. The other modules still compare `irq` only while `IRQ_ENABLE` holds bit 5 alone and follow the PSLVERR seen for a `WAY_ENABLE` write in the cycle of a maintenance done, and no pinned cycle is tested under traffic. See the test plan, section "Way power-down". |
-| Maintenance done shows one cycle after the cycle of done | Found by `top_waypower_cycles` on the min, odd and default builds. The interface specification (section "Maintenance") puts the fall of `MAINT_STATUS.BUSY` and the rise of `IRQ_STATUS` bit 2 in the cycle of done `D`, which is the second cycle after the last commit or, when later, the cycle after the last B. The design shows both in `D + 1`: a `WAY_ENABLE` write set up in `D` is refused, and `irq` with bit 2 enabled rises in `D + 1`. A write set up in `D - 1` is refused as specified, and a drain, whose done follows the same rule, drops its request in `X + 2` as specified. Either the register block or that sentence of the specification must change. `way_enable_written_around_maintenance_done` and `irq_follows_every_enable_value_in_maintenance` are listed in `dv/known_issues.txt`, and their later steps do not run until the issue is resolved. The test plan, section "Way power-down", gives the cases. |
 | The mutant runner can stall a row under a small `-j` | Found while running rows with `make -j2`: when `dv/mutants/run.py` holds every job slot, a row whose tests run on four pytest workers waits for slots that only it could free, and one row stalled for 25 minutes until it was stopped. `make ci` with `-j` of 8 finished every row in the CI runs. The runner does not size a row's workers to the slots it can get. |
 | The undone-fix rows on old RTL now fail on the commit record width | Found while running row U7 alone (`make undone-fixes UNDONE_IDS=U7`): the copy takes the RTL and testbench top of commit `a6bb03f`, but the tests and the reference model of today, which expect the `stash` field that came with stash writes. `top_ecc.random_traffic_with_ram_errors` on odd then stops at its start with "tb_commit is 249 bits wide, expected 3 records of 84 bits", and the script counts that as a catch. The other rows that take older RTL (U3 to U6, U10 and U11, at commit `5b70a2a`, also before stash writes) were not run and can be expected to stop the same way. Their catches recorded in the test plan were made before stash writes were added. A catch now needs the fault rebuilt on today's RTL as a patch, or a testbench failure counted as no catch. |
+| The threshold controllers are synthesized in the slice and cost units only | `make synth-slice` and `make synth-cost` met the clock on the RTL with per-partition threshold controllers (commits `420f0fe` and `dbd6fd4`), but the flat top, the top without slices and the 256 KiB slice were not synthesized again, and the slice was not laid out or checked for equivalence again. In the first slice run the worst path ran from stage D's fill op through the choice of the fill's controller into the average window bound, with +53.1 ps, and in the second run the worst path of stage D had +339.9 ps. See the timing guide, section "Threshold controllers". |
