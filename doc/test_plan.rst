@@ -2610,12 +2610,12 @@ missed its cycle fails the test.
      - random traffic, falls of two ways that are on in cycles ``c`` and
        ``c + 1``, a write of 1 to one bit, a write of 1 to ``IRQ_STATUS``
        bit 6, a fault in the cycle before the access phase of a write that
-       clears its bit, the same for ``IRQ_STATUS`` bit 6, then the supply
-       restored
+       clears its bit, the same for ``IRQ_STATUS`` bit 6, a write of ones
+       with every byte strobe low, then the supply restored
      - ``WAY_FAULT`` in cycle ``c + 2`` holds the first bit only, each
        write of 1 clears its bit from the next transfer, both bits that met
-       a clear stay set, the ways stay on, and the rises while on report
-       nothing
+       a clear stay set, the write without strobes clears nothing, the ways
+       stay on, and the rises while on report nothing
      - ``c_fault_fall_on``, ``c_supply_fault_meets_irq_clear``
    * - fall_while_draining_around_drain_done
      - one dirty line per slice in a leaving way, read traffic, three ways
@@ -2671,7 +2671,9 @@ tests the fault and restore of the supply switches.
 
 On the RTL of commit ``69ecf41``, ``make test TESTS=dv/tests/test_top.py
 BW_TB_BUILDS=min,odd BW_TB_MODULES=top_wayfault JOBS=2`` ran the six tests on
-both builds, and all 12 runs passed. Each test simulates in about 10 seconds
+both builds, and all 12 runs passed. The write without strobes was added
+later, and the same command with ``BW_TB_BUILDS=min,odd,default`` then passed
+all 18 runs. Each test simulates in about 10 seconds
 there. The same command with ``BW_TB_BUILDS=default`` ran the six tests on the
 default build, and all passed, in 36 to 56 seconds each. In the data of that
 run, every cover point of the table above was hit by its own test, and the

@@ -228,6 +228,10 @@ async def fall_while_on_sets_its_bit_and_clears(dut):
     await faults.expect_irq_bit(True, f"fault and clear of bit 6 met in cycle {a_fourth + 1}")
     await faults.expect_clear(1 << third | 1 << fourth, "both new faults kept")
 
+    # Write ones with every byte strobe low, which clears nothing
+    assert not await ways.write(WAY_FAULT, ways.all, strb=0, expect=False)
+    await faults.expect_clear(1 << third | 1 << fourth, "a write without strobes keeps every bit")
+
     # Check the ways stay on, then restore the supply without a report
     states = decode_states(await ways.read(WAY_STATE), ways.ways)
     if any(state != STATE_ON for state in states):
