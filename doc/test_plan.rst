@@ -2671,17 +2671,18 @@ tests the fault and restore of the supply switches.
 
 On the RTL of commit ``69ecf41``, ``make test TESTS=dv/tests/test_top.py
 BW_TB_BUILDS=min,odd BW_TB_MODULES=top_wayfault JOBS=2`` ran the six tests on
-both builds, and all 12 runs passed. The write without strobes was added
-later, and the same command with ``BW_TB_BUILDS=min,odd,default`` then passed
-all 18 runs. Each test simulates in about 10 seconds
-there. The same command with ``BW_TB_BUILDS=default`` ran the six tests on the
-default build, and all passed, in 36 to 56 seconds each. In the data of that
-run, every cover point of the table above was hit by its own test, and the
-same holds for the min build in a later run of ``top_wayfault`` with
-``top_waypower``, ``top_regs``, ``top_reset`` and ``top_errors``, whose 32 runs
-all passed. ``make four-state FOUR_STATE_PLAN=min:top_wayfault JOBS=2`` ran
-the six tests from unknown state on the min build, and all passed, in 12 to 18
-seconds each. The mid and max builds were not run.
+both builds, and all 12 runs passed, in about 10 seconds each. The same
+command with ``BW_TB_BUILDS=default`` passed all six on the default build, in
+36 to 56 seconds each. In the data of that run, every cover point of the
+table above was hit by its own test, and the same holds for the min build in
+a later run of ``top_wayfault`` with ``top_waypower``, ``top_regs``,
+``top_reset`` and ``top_errors``, whose 32 runs all passed. ``make four-state
+FOUR_STATE_PLAN=min:top_wayfault JOBS=2`` ran the six tests from unknown state
+on the min build, and all passed, in 12 to 18 seconds each. The write without
+strobes was added after these runs, and the first command with
+``BW_TB_BUILDS=min,odd,default`` then passed all 18 runs. The mid and max
+builds were not run.
+
 On the RTL of commit ``198b1ca``, which has no ``WAY_FAULT``, every test
 failed on the min build at its first fault, with ``irq`` low in cycle
 ``c + 2`` or PSLVERR on the read of ``WAY_FAULT``.
