@@ -2852,8 +2852,9 @@ a later run of ``top_wayfault`` with ``top_waypower``, ``top_regs``,
 FOUR_STATE_PLAN=min:top_wayfault JOBS=2`` ran the six tests from unknown state
 on the min build, and all passed, in 12 to 18 seconds each. The write without
 strobes was added after these runs, and the first command with
-``BW_TB_BUILDS=min,odd,default`` then passed all 18 runs. The mid and max
-builds were not run.
+``BW_TB_BUILDS=min,odd,default`` then passed all 18 runs. A run of
+``top_wayfault`` alone on the odd build after that hit every cover point of
+the table in its own test as well. The mid and max builds were not run.
 
 On the RTL of commit ``198b1ca``, which has no ``WAY_FAULT``, every test
 failed on the min build at its first fault, with ``irq`` low in cycle
