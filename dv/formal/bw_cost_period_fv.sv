@@ -143,7 +143,8 @@ module bw_cost_period_fv
   always_comb begin
     if (started_q && rst_n) begin
       if (limits_ordered) begin
-        a_fill_live : assert (u_period.fill_thresh >= thresh_lo && u_period.fill_thresh <= thresh_hi);
+        a_fill_live : assert (u_period.fill_thresh >= thresh_lo &&
+                              u_period.fill_thresh <= thresh_hi);
         a_read_live : assert (thresh >= thresh_lo && thresh <= thresh_hi);
       end
       if (thresh_scope && fill_ctrl == thresh_select) begin
