@@ -117,7 +117,7 @@ Results
      - smtbmc bitwuzla
      - unbounded (k-induction, depth 4)
      - proved
-     - 3 s and 5 s (31 s and 38 s)
+     - 4 s and 5 s (6 s and 8 s)
    * - One live MSHR per line, allocation of a free MSHR, victim legality in
        the pipeline
      - ``bw_tag_pipe`` with ``bw_mshr``, ``bw_replay_q`` and ``bw_repl``
@@ -143,11 +143,11 @@ time while a synthesis run ended beside it on the shared build machine
 (8 cores, load average 3 to 5). The reach of the tag pipeline bound is the
 longest job, at 139 seconds of processor time.
 
-The two threshold controller jobs were run on their own, through their rules
-in ``dv/formal/formal.mk`` (``make build/formal/cost_parts2.pass
-build/formal/cost_parts3.pass``), on the RTL of commit ``dbd6fd4`` with the
-harness of commit ``935ce71``, while the load average of the shared machine
-stood near 40. The whole target has not been run with them.
+The threshold controller rows come from a later run of ``make formal
+FORMAL_JOBS=2`` on commit ``c63b4ae``, which passed all 16 jobs in 415
+seconds of wall time while the load average of the shared machine stood
+between 14 and 25. In that run ``tag_pipe`` used 140 s of processor time
+(218 s wall) and ``tag_pipe_reach`` 265 s (375 s).
 
 The runs below were made on earlier RTL, mostly on a heavily loaded machine,
 and show why each job has a limit of 900 seconds. The first, before stage O
