@@ -45,6 +45,14 @@ Locality-Aware Cost-Sensitive Cache Replacement Algorithm", Section IV.
   and a 16-entry write-back buffer that serves reads of lines still in it.
 - Cost-sensitive replacement with a per-slice history table, adaptive
   threshold and automatic on/off switch, and 16 partitions with way masks.
+- Per-partition threshold controllers. Each slice holds one threshold
+  controller per partition (period, high-cost count, issued sum, threshold,
+  previous average and CS state). In partition scope (`THRESH_SCOPE`) a fill
+  is classified and costed by the controller of its miss entry's partition,
+  so each partition learns a threshold of its own. Slice scope, the reset
+  value, uses controller 0 for every fill as a single controller did. A scope
+  write restarts every controller, and `THRESH_SELECT` chooses the controller
+  that `SLICE_STATUS` shows.
 - I/O stash writes: an I/O write that asks for a stash allocates its line at
   the cost given in AWUSER, with an enable and per-partition stash counters.
 - SECDED on tags and on every 64-bit data word, with poison that is never
