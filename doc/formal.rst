@@ -636,6 +636,51 @@ With the third bug, both copies take every eligible way as an invalid
 candidate, whatever stage C sorted. The fourth leaves M053 equal because
 stage D gates every valid bit with the lookup, forwarded row or not.
 
+Five rows drawn on the threshold controllers and on supply faults survive,
+and each is proved equal to the design.
+
+.. list-table:: Proofs of rows M062 to M065 and M074 (``dv/mutants/run.py --ids M062 M063 M064 M065 M074``)
+   :header-rows: 1
+
+   * - Row
+     - Mutant
+     - Method and sizes
+     - Why it is equal
+   * - M062, M063
+     - ``bw_cost_period`` declares one period count (M062) or one high-cost
+       count (M063) more than there are controllers
+     - ``netlist``, 16, 7, 4 and 1 partitions
+     - every read of a controller compares its index with ``NUM_PARTS``,
+       and no write reaches the extra entry, so it stays at its reset value
+       and is never read
+   * - M064
+     - the lower clamp of the fill's threshold also replaces a threshold
+       equal to the lower limit
+     - ``rtl``, 16, 7, 4 and 1 partitions
+     - the replacement writes the value that is already there
+   * - M065
+     - ``delta_ctrl_q`` resets to all ones instead of 0
+     - ``netlist``, 16, 7, 4 and 1 partitions
+     - the index differs only in the first cycle after reset, when
+       ``delta_q`` is 0, so the sum written back is unchanged whichever
+       controller it names, and no period end, which reads that sum, can
+       fall in that cycle
+   * - M074
+     - ``bw_way_power`` drives a fault of 1 for every way that the build
+       lacks
+     - ``reset`` on ``dv/mutants/bw_way_power_seen.sv``, 1 slice and 8
+       ways, 3 and 12, 5 and 10
+     - the register block masks the fault vector with the built ways, and
+       it is the only reader of the vector
+
+The controller index of ``bw_cost_period`` is a free input in these proofs,
+so they also cover indices that name no controller. The view of M074 masks
+the fault vector as ``bw_regs_ways`` does before ``WAY_FAULT`` and
+``IRQ_STATUS`` bit 6. The ``rtl`` method cannot prove it, because that method
+compares every internal signal by name, and the unmasked vector inside the
+view differs. On the default and max builds, which have 16 ways, the mutated
+line is not elaborated.
+
 Checkers in simulation
 ----------------------
 
