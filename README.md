@@ -194,8 +194,16 @@ stash tests (`top_stash`), and response rows the port tests alone. Rows of
 the way power controller run its unit tests and then the top-level way power
 tests (`top_waypower`). Slice, register, engine and common rows drawn after
 way power-down was added run `top_waypower` as well, and the slice and common
-rows also the way power unit tests of the slice or of the controller. The
-unmutated
+rows also the way power unit tests of the slice or of the controller. Rows
+drawn after the threshold controllers and supply faults were added (M061 to
+M074) run more. Cost rows also run `top_thresh` on the odd build, which has
+four partitions, without `stalling_and_covering_partitions_diverge` and
+`same_traffic_in_both_scopes_with_one_partition`. Register rows add
+`top_wayfault` to their min build tests and then run five `top_thresh` tests
+on the odd build (`thresh_select_readback_and_refusal`,
+`forced_modes_in_partition_scope`, `thresh_init_in_partition_scope`,
+`scope_write_lands_on_a_period_end` and `config_write_while_fill_waits`).
+Power rows add `top_wayfault`. The unmutated
 tests of every unit run first in one shared copy, except the tests that the
 record of `make test` shows passed. The record is used only when the tree is
 still its commit with no change and the Python and Verilator versions match,
@@ -227,6 +235,45 @@ error or a wall-clock time-out is not a kill, and the testbench's cycle
 watchdog is. In the CI run above, 47 of the 57 rows were killed, 8 were proved
 equal (M017, M027, M030, M034, M039, M052, M053 and M057) and 2 survived and
 are waived (M002 and M028). The unmutated tests were all taken from the record of `make test`.
+
+Rows M061 to M074 were drawn after that run with `dv/mutants/draw.py --since
+198b1ca`, ten on the lines that the threshold controllers added
+(`--files 'rtl/cost/*.sv' rtl/regs/bw_regs_cost.sv --seed thresh`) and four on
+those that supply faults added (`--files rtl/top/bw_way_power.sv
+rtl/regs/bw_regs_ways.sv --seed fault`). Each was applied to a copy of the tree
+and run against its row's test outside CI, on a machine shared with other
+runs. Nine were killed and five survive and are proved equal to the design
+(formal proof guide, section "Mutants proved equal"). Every kill below was a
+failed test or checker in a simulation that had built.
+
+| Row | Mutated line | Result | Failing test |
+|---|---|---|---|
+| M061 | `bw_regs_cost.sv`, `THRESH_SELECT` resets to all ones | killed | `top_thresh.scope_write_lands_on_a_period_end` on odd, after the min build tests passed |
+| M062 | `bw_cost_period.sv`, one period count more than there are controllers | proved equal | |
+| M063 | `bw_cost_period.sv`, one high-cost count more than there are controllers | proved equal | |
+| M064 | `bw_cost_period.sv`, the fill threshold's lower clamp taken at equality too | proved equal | |
+| M065 | `bw_cost_period.sv`, `delta_ctrl_q` resets to all ones | proved equal | |
+| M066 | `bw_regs_cost.sv`, upper limit tied to 0 | killed | maintenance unit tests, `a_limits_ordered` of `bw_regs_chk` |
+| M067 | `bw_regs_cost.sv`, lower band tied to all ones | killed | maintenance unit tests, `a_band_ordered` of `bw_regs_chk` |
+| M068 | `bw_regs_cost.sv`, every cost register written as 0 | killed | `top_regs.reset_values_and_write_back` on min |
+| M069 | `bw_cost_period.sv`, a `THRESH_INIT` write neither bypasses nor loads the stored threshold | killed | `top_thresh.scope_write_lands_on_a_period_end` on odd, after the slice's stash tests and `top_cost` on min passed |
+| M070 | `bw_regs_cost.sv`, upper band tied to 0 | killed | maintenance unit tests, `a_band_ordered` of `bw_regs_chk` |
+| M071 | `bw_way_power.sv`, fault flag resets to 1 | killed | way power unit tests on min |
+| M072 | `bw_regs_ways.sv`, fault event inverted | killed | maintenance unit tests (`reset_mid_operation`, `registers_read_back` and others) |
+| M073 | `bw_way_power.sv`, fault of every built way tied to 1 | killed | way power unit tests on min |
+| M074 | `bw_way_power.sv`, fault of every way that the build lacks tied to 1 | proved equal | |
+
+The rows were run one at a time with the row function of `dv/mutants/run.py`
+and a row limit of 5,400 s, because the runner's unmutated check of the cost
+and register commands did not finish (see the known issues). The failing tests
+above were each run unmutated on the merged tree instead and passed: the
+maintenance unit tests, `top_regs.reset_values_and_write_back` on min,
+`top_thresh.scope_write_lands_on_a_period_end` on odd, and the way power unit tests and the slice's stash tests with
+`top_cost` on min within the runner's unmutated check of the power and cost
+commands. M061, M066 to M068 and M070 to M073 ran on the tree before the
+controller reads were guarded against non-power-of-two partition counts,
+which changed `bw_cost_period.sv` alone. M069 ran after that change, and the
+five proofs on the merged tree.
 
 `make formal` runs the SymbiYosys proofs described in the formal proof guide. `make four-state` runs the top-level tests on a
 four-state simulator from unknown register and RAM contents with every bound
@@ -323,10 +370,12 @@ weaknesses found by reasoning or review.
 | The reference model leaves some outcomes open | It does not model a valid or dirty bit set on an invalid way, whose stored line it does not keep. It lets each of the three ops committed after a tag correction replay for it, because it cannot tell which of them read the tags before the write. For the same reason it may place the drop of a held tag bit, or the log entry of a second error of the set, a few commits away from the design, and then takes the design's handling, so reads of the log under traffic leave the tag fields and the interrupt status unchecked until the slices are idle again. Under traffic the log is predicted only while no write to the log is in progress, and the write-back fields are not predicted under traffic or within 32 cycles of a write-back error report. |
 | No test is known to catch the bounds fault of the maintenance review | With the bounds fix undone in a copy (`make undone-fixes`), `top_maint.start_uses_the_bounds_it_checked`, `top_maint.bounds_written_around_the_start`, `top_maint.bounds_written_while_busy` and `top_maint.bounds_written_just_before_the_start` all pass on min and odd, although between them they write every bound register in the transfer just before the start and in the four transfers after it. By the register timing of the specification a bound write can land between the refusal check and the start only if its access phase falls in the setup or access phase of the `MAINT_CMD` write, which one APB master cannot do, so the fault may not be visible at the ports at all. Catching it needs a checker inside the register block or a proof. The hot-writer and miss-stream tests fail on a copy with the start way, the fence and the replay slots undone, on the min, odd and default builds, which cannot tell the three fixes apart. |
 | One test of a second replay does not catch its fault | Rows U12 and U13 of `make undone-fixes` apply a patch (a deliberate test bug, in a copy) that puts an op that replays again behind every waiting op of the replay queue. `top_hazards.fifth_read_replayed_twice_keeps_its_place` catches it on the min, odd and default builds (missing replay). `top_hazards.write_replayed_twice_keeps_its_place` passes on all three, because in that test the younger write also replays after each replay of the older one, so it goes behind it again and the two still commit in order. No test was found that catches the fault with a write. |
-| Two mutants are waived and three are proved only at small sizes | `make mutants` runs all 57 rows. M011 left the table because its mutant did not build, and M016 and M023 because their lines were removed or replaced. M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/tests/cases/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M053 is proved at up to 8 ways with 2 sets, and at 16 ways with 2 sets and at 8 ways with 16 sets it was undecided after 600 seconds. The tag arrays in that proof hold only encoded words, so uncorrectable ways are not reached there; the victim choice proofs of `make formal` drive them against a stage C sort without lookup gating. M057 is proved at 1 slice, 8 ways and 16 sets only. M027 is proved at all five MSHR counts. |
+| Two mutants are waived and three are proved only at small sizes | `make mutants` runs all 71 rows. M011 left the table because its mutant did not build, and M016 and M023 because their lines were removed or replaced. M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/tests/cases/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M053 is proved at up to 8 ways with 2 sets, and at 16 ways with 2 sets and at 8 ways with 16 sets it was undecided after 600 seconds. The tag arrays in that proof hold only encoded words, so uncorrectable ways are not reached there; the victim choice proofs of `make formal` drive them against a stage C sort without lookup gating. M057 is proved at 1 slice, 8 ways and 16 sets only. M027 is proved at all five MSHR counts, and M062 to M065 at all four partition counts of the builds. M074 is proved at the way counts of the min, odd and mid builds, on a view that masks the fault vector as the register block does, so the proof rests on `WAY_FAULT` being the only reader of that vector. |
 | The soak run is shallow | `make soak` ran seeds 1 to 4 at scale 2 of every test in its list on all five builds on the RTL of commit `ded7cbd` (264 runs, 386,986 transactions, none failed), the random stash, core cost and way power tests among them. Four seeds is the minimum asked for. The mid and max builds run only their suites' tests, so the way power, stash, core cost, maintenance, ECC, hazard and unexpected-response tests never run there, nor the partition tests on max. The soak also leaves out RAM errors injected under traffic and reset during maintenance (test plan, section "Soak run"). |
 | Reused test results rest on the commit and two tool versions | `make mutants` skips an unmutated test that passed in `make test` when the tree is the same commit without changes and the Python and Verilator versions are the same. Other packages and the C++ compiler are not compared, which holds in CI, where both targets run in one environment, but not for a record left by an older environment. |
 | The job server needs GNU Make 4.4 | The test runners find make's job server through its named pipe. With an older make, or one that passes the job server as open file descriptors, they do not see it and each target runs `JOBS` jobs, so `make -j ci` can run more jobs than `-j`. A runner that is killed while it holds a slot does not give it back, so the rest of that make run has one slot less. |
+| The mutant rows of the threshold controllers have long tests, and their unmutated run did not finish | Found while running rows M061 to M074 with `dv/mutants/run.py --ids ... --jobs 2` on a machine shared with other runs (load average near 50 on 8 cores). The unmutated cost command ran past the row limit of 1,800 s: the slice's stash tests took 562 s and `top_cost` on min 453 s, and `top_thresh` on odd had not finished. The unmutated power command passed in 1,291 s. The register command's unmutated run was stopped before it ended, to free its job slot, so the rows were run without the runner's unmutated check, and the tests that killed them were checked one by one instead (section "Running"). A survivor runs every test of its command, and the cost and register commands each compile the odd build as well as min, so how much the new rows add to `make ci` on 8 free cores was not measured. |
+| The older cost mutant row never writes `THRESH_INIT` | Found by row M069, whose `THRESH_INIT` write neither bypasses nor loads the stored threshold: it passed the slice's stash tests and all seven `top_cost` tests on min, and only `top_thresh` on odd killed it. M017, the only cost row drawn before the threshold controllers, runs only those two, and `top_cost` writes no `THRESH_INIT`, so a fault in the load path would survive its command. |
 | A mutant row's time-out stops only its shell | Found by reading `dv/mutants/run.py`, not tested: a row that passes its wall-clock limit counts as a time-out, but only the shell that runs its test command is stopped, so the test run under it goes on until it ends and keeps its job slot until then. Under `make ci` the limit also counts the time that the row's extra workers and compiles wait for job slots. |
 | A supply fault is reported, not handled | As the interface specification says (section "Supply faults"), a fall of power-good while a way's RAMs run, or a rise while it is off, only sets `WAY_FAULT` and `IRQ_STATUS` bit 6. The way stays in use and its RAMs are read as they are until software writes `WAY_ENABLE` without it. A change on `way_power_ack` shorter than a clock period can be missed by the synchronizer, and a fall and rise that both land between two samples are not seen at all. The controller's unit tests drive every fault case and its neighbours at exact cycles (`make test TESTS=dv/unit/way_power`), and the maintenance unit tests the register (`make test TESTS=dv/unit/maint`). |
 | Supply faults are tested with RAMs that keep their contents | The testbench RAM models keep their contents when power-good falls without a shutdown, so `top_wayfault` checks the reporting of every kind of supply fault and the recovery with exact data, but not the tag and data errors that a real loss of contents would cause. Faults of several ways in one cycle, two faults of one way close together, a fault that meets a reset edge and a drain whose done is `C + 2` are not aimed at. A fault that meets a clear of its `WAY_FAULT` bit or of `IRQ_STATUS` bit 6, and a reset with a fault bit set, have no cover point, because no checker binds the register block's fault register. See the test plan, section "Supply faults". |
