@@ -681,6 +681,13 @@ compares every internal signal by name, and the unmasked vector inside the
 view differs. On the default and max builds, which have 16 ways, the mutated
 line is not elaborated.
 
+In that run the five rows took 25, 28, 5, 165 and 30 seconds, every size
+included. As a check that the methods see a fault in these units, the
+``netlist`` method finds M069 (a ``THRESH_INIT`` write that neither bypasses
+nor loads, which ``top_thresh`` kills) not equal at 4 partitions, and the
+``reset`` method finds M073 (the fault of every built way tied to 1) not equal
+on the view at 1 slice and 8 ways.
+
 Checkers in simulation
 ----------------------
 
