@@ -632,7 +632,7 @@ Review of per-partition threshold controllers
 
 A review of the plan for per-partition threshold controllers found the case
 below, and the plan was fixed for it. The fix was then undone in copies of
-the tree by ``make undone-fixes``, and
+the tree by ``make undone-fixes``, whole and in parts, and
 ``top_thresh::config_write_while_fill_waits`` was run there on the min and
 odd builds. The test plan lists these runs with the other undone fixes, in
 section "Top-level maintenance tests".
@@ -666,5 +666,10 @@ section "Top-level maintenance tests".
        in the checker ``bw_cost_chk`` (``a_class_against_live``). With that
        checker also left out of the copy (U44) it fails there on the
        scoreboard's check of the ``HCF_LO`` read of the fill's partition,
-       one high-cost fill short. The test stops at that first failure, so
-       the mode and scope writes were not reached in these two runs.
+       one high-cost fill short. With the mode alone taken at the pick
+       (U45) it fails on min and odd in ``a_slice_scope_readback`` of
+       ``bw_cost_chk``, and without that checker (U47) on min through a
+       victim, but it passes on odd. With the scope alone (U46, odd) it
+       fails in ``a_fill_controller``, and without the checker (U48) it
+       passes. The mode and scope parts are therefore caught at the ports
+       only on min, for the mode (README, known issues).

@@ -2251,8 +2251,11 @@ The fix of the threshold review (design review, section "Review of
 per-partition threshold controllers") is undone by a patch that makes the
 cost unit keep the limits, the policy mode and the scope of the cycle in
 which stage A picks a fill, and classify and cost the fill with them at its
-commit. Row U44 applies the same patch and also leaves the cost unit checker
-``bw_cost_chk`` out of the copy, to show what the test itself sees.
+commit. Two more patches keep only the mode or only the scope, because the
+test stops at its first failure and the limits cases come first. Rows U44,
+U47 and U48 also leave the cost unit checker ``bw_cost_chk`` out of the copy,
+to show what the test itself sees. Row U43 runs
+``random_traffic_over_every_partition`` on the first patch and was not run.
 
 .. list-table:: Undone threshold fix, ``top_thresh.config_write_while_fill_waits``
    :header-rows: 1
@@ -2270,11 +2273,34 @@ commit. Row U44 applies the same patch and also leaves the cost unit checker
        0 read as 0x4c where the model counts 0x4d
      - fails at the limits write aimed at offset -2, ``HCF_LO`` of partition
        3 read as 2 where the model counts 3
+   * - U45, mode alone
+     - fails in the first mode case, ``a_slice_scope_readback`` of
+       ``bw_cost_chk``
+     - fails in the first mode case, ``a_slice_scope_readback`` of
+       ``bw_cost_chk``, in slice 2
+   * - U46, scope alone
+     - not run, one partition
+     - fails at the scope write aimed at offset -2, ``a_fill_controller`` of
+       ``bw_cost_chk``
+   * - U47, as U45 without ``bw_cost_chk``
+     - fails after the mode write aimed at offset -2, commit mismatch on
+       the way of a later miss into the fill's set
+     - passes, every mode offset reached
+   * - U48, as U46 without ``bw_cost_chk``
+     - not run, one partition
+     - passes, every scope offset reached
 
-The limits write aimed at offset -3 passes on both builds, because it takes
-effect in the cycle in which stage A picks the fill, which the patch also
-samples. The test stops at its first failure, so in these runs the mode and
-scope writes never meet the undone fix.
+The limits write aimed at offset -3 passes on every build, because it takes
+effect in the cycle in which stage A picks the fill, which the patches also
+sample. ``a_slice_scope_readback`` compares the CS state of the fill path with
+the readback in every cycle of slice scope, so with the mode patch it also
+fires in a slice with no fill waiting, and U45 shows the checker rather than
+the aimed window. Without the checker, the mode fault is seen on min only
+through the victims of the fill's set, and on odd the test passes, so there
+the victims of the later misses did not show the cost that the fill wrote.
+Why the two builds differ was not studied. The scope fault changes only which
+controller counts the fill, and the test reads neither the period state nor
+``SLICE_STATUS`` afterwards, so only the checker sees it.
 
 .. list-table:: Model tests of maintenance (``dv/model/test_model_maint.py``)
    :header-rows: 1
