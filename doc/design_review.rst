@@ -671,5 +671,5 @@ section "Top-level maintenance tests".
        ``bw_cost_chk``, and without that checker (U47) on min through a
        victim, but it passes on odd. With the scope alone (U46, odd) it
        fails in ``a_fill_controller``, and without the checker (U48) it
-       passes. The mode and scope parts are therefore caught at the ports
-       only on min, for the mode (README, known issues).
+       passes. At the ports the mode part is therefore caught on min only,
+       and the scope part not at all (README, known issues).
