@@ -656,7 +656,7 @@ and each is proved equal to the design.
    * - M064
      - the lower clamp of the fill's threshold also replaces a threshold
        equal to the lower limit
-     - ``rtl``, 16, 7, 4 and 1 partitions
+     - ``netlist``, 16, 7, 4 and 1 partitions
      - the replacement writes the value that is already there
    * - M065
      - ``delta_ctrl_q`` resets to all ones instead of 0
@@ -668,7 +668,7 @@ and each is proved equal to the design.
    * - M074
      - ``bw_way_power`` drives a fault of 1 for every way that the build
        lacks
-     - ``reset`` on ``dv/mutants/bw_way_power_seen.sv``, 1 slice and 8
+     - ``netlist`` on ``dv/mutants/bw_way_power_seen.sv``, 1 slice and 8
        ways, 3 and 12, 5 and 10
      - the register block masks the fault vector with the built ways, and
        it is the only reader of the vector
@@ -676,17 +676,18 @@ and each is proved equal to the design.
 The controller index of ``bw_cost_period`` is a free input in these proofs,
 so they also cover indices that name no controller. The view of M074 masks
 the fault vector as ``bw_regs_ways`` does before ``WAY_FAULT`` and
-``IRQ_STATUS`` bit 6. The ``rtl`` method cannot prove it, because that method
+``IRQ_STATUS`` bit 6. The ``rtl`` method fails on it, because that method
 compares every internal signal by name, and the unmasked vector inside the
-view differs. On the default and max builds, which have 16 ways, the mutated
+view differs. The ``reset`` method also proved M074 at the three sizes, and
+the ``rtl`` method M064 at the four. On the default and max builds, which have 16 ways, the mutated
 line is not elaborated.
 
-In that run the five rows took 25, 28, 5, 165 and 30 seconds, every size
-included. As a check that the methods see a fault in these units, the
-``netlist`` method finds M069 (a ``THRESH_INIT`` write that neither bypasses
-nor loads, which ``top_thresh`` kills) not equal at 4 partitions, and the
-``reset`` method finds M073 (the fault of every built way tied to 1) not equal
-on the view at 1 slice and 8 ways.
+The five rows took 25, 28, 28, 165 and 11 seconds, every size included. As
+a check that the method sees a fault in these units, it finds M069 (a
+``THRESH_INIT`` write that neither bypasses nor loads, which ``top_thresh``
+kills) not equal at 4 partitions, and M073 (the fault of every built way
+tied to 1) not equal on the view at 1 slice and 8 ways. The ``reset`` method
+also finds M073 not equal there.
 
 Checkers in simulation
 ----------------------
