@@ -673,3 +673,5 @@ section "Top-level maintenance tests".
        fails in ``a_fill_controller``, and without the checker (U48) it
        passes. At the ports the mode part is therefore caught on min only,
        and the scope part not at all (README, known issues).
+       ``top_thresh::random_traffic_over_every_partition`` passes on min and
+       odd with the whole fix undone (U43).

@@ -2255,7 +2255,9 @@ commit. Two more patches keep only the mode or only the scope, because the
 test stops at its first failure and the limits cases come first. Rows U44,
 U47 and U48 also leave the cost unit checker ``bw_cost_chk`` out of the copy,
 to show what the test itself sees. Row U43 runs
-``random_traffic_over_every_partition`` on the first patch and was not run.
+``random_traffic_over_every_partition`` on the first patch, which passes on
+min and odd with ``bw_cost_chk`` in place, so its random register writes
+never met a waiting fill in a way that changed its class or cost.
 
 .. list-table:: Undone threshold fix, ``top_thresh.config_write_while_fill_waits``
    :header-rows: 1

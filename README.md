@@ -375,7 +375,7 @@ weaknesses found by reasoning or review.
 | Reused test results rest on the commit and two tool versions | `make mutants` skips an unmutated test that passed in `make test` when the tree is the same commit without changes and the Python and Verilator versions are the same. Other packages and the C++ compiler are not compared, which holds in CI, where both targets run in one environment, but not for a record left by an older environment. |
 | The job server needs GNU Make 4.4 | The test runners find make's job server through its named pipe. With an older make, or one that passes the job server as open file descriptors, they do not see it and each target runs `JOBS` jobs, so `make -j ci` can run more jobs than `-j`. A runner that is killed while it holds a slot does not give it back, so the rest of that make run has one slot less. |
 | The mutant rows of the threshold controllers have long tests, and their unmutated run did not finish | Found while running rows M061 to M074 with `dv/mutants/run.py --ids ... --jobs 2` on a machine shared with other runs (load average near 50 on 8 cores). The unmutated cost command ran past the row limit of 1,800 s: the slice's stash tests took 562 s and `top_cost` on min 453 s, and `top_thresh` on odd had not finished. The unmutated power command passed in 1,291 s. The register command's unmutated run was stopped before it ended, to free its job slot, so the rows were run without the runner's unmutated check, and the tests that killed them were checked one by one instead (section "Running"). A survivor runs every test of its command, and the cost and register commands each compile the odd build as well as min, so how much the new rows add to `make ci` on 8 free cores was not measured. |
-| The mode and scope parts of the threshold review fix are seen at the ports only in part | Found with `make undone-fixes` rows U42 to U48 (design review, section "Review of per-partition threshold controllers"). With the whole fix undone, `top_thresh.config_write_while_fill_waits` fails on min and odd, and without the cost unit checker it still fails there on the `HCF_LO` read, so the limits part is caught at the ports. With only the policy mode taken at the pick and the checker left out, the test fails on min through a victim but passes on odd. With only the scope taken at the pick and the checker left out, it passes on odd. Both parts are caught by `bw_cost_chk` (`a_slice_scope_readback` and `a_fill_controller`), which runs in every simulation, but `a_slice_scope_readback` compares in every cycle and also fires in a slice with no waiting fill. A port-level check of the scope part needs a test that reads the period state or `SLICE_STATUS` of both controllers after the fill. `random_traffic_over_every_partition` (row U43) was not run on the undone fix. |
+| The mode and scope parts of the threshold review fix are seen at the ports only in part | Found with `make undone-fixes` rows U42 to U48 (design review, section "Review of per-partition threshold controllers"). With the whole fix undone, `top_thresh.config_write_while_fill_waits` fails on min and odd, and without the cost unit checker it still fails there on the `HCF_LO` read, so the limits part is caught at the ports. With only the policy mode taken at the pick and the checker left out, the test fails on min through a victim but passes on odd. With only the scope taken at the pick and the checker left out, it passes on odd. Both parts are caught by `bw_cost_chk` (`a_slice_scope_readback` and `a_fill_controller`), which runs in every simulation, but `a_slice_scope_readback` compares in every cycle and also fires in a slice with no waiting fill. A port-level check of the scope part needs a test that reads the period state or `SLICE_STATUS` of both controllers after the fill. `random_traffic_over_every_partition` (row U43) passes on min and odd with the whole fix undone and the checker in place. |
 | The older cost mutant row never writes `THRESH_INIT` | Found by row M069, whose `THRESH_INIT` write neither bypasses nor loads the stored threshold: it passed the slice's stash tests and all seven `top_cost` tests on min, and only `top_thresh` on odd killed it. M017, the only cost row drawn before the threshold controllers, runs only those two, and `top_cost` writes no `THRESH_INIT`, so a fault in the load path would survive its command. |
 | A mutant row's time-out stops only its shell | Found by reading `dv/mutants/run.py`, not tested: a row that passes its wall-clock limit counts as a time-out, but only the shell that runs its test command is stopped, so the test run under it goes on until it ends and keeps its job slot until then. Under `make ci` the limit also counts the time that the row's extra workers and compiles wait for job slots. |
 | A supply fault is reported, not handled | As the interface specification says (section "Supply faults"), a fall of power-good while a way's RAMs run, or a rise while it is off, only sets `WAY_FAULT` and `IRQ_STATUS` bit 6. The way stays in use and its RAMs are read as they are until software writes `WAY_ENABLE` without it. A change on `way_power_ack` shorter than a clock period can be missed by the synchronizer, and a fall and rise that both land between two samples are not seen at all. The controller's unit tests drive every fault case and its neighbours at exact cycles (`make test TESTS=dv/unit/way_power`), and the maintenance unit tests the register (`make test TESTS=dv/unit/maint`). |
