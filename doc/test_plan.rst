@@ -73,15 +73,15 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - 16 resident lines read from port 0 as single-beat reads with distinct IDs, AR held valid
      - all 16 AR handshakes within 32 cycles, so a port does not wait for earlier R beats before it accepts the next read
    * - top_regs.reset_values_and_write_back
-     - default, min
+     - default, min, mid, max
      - reads of every configuration register, writes, PSTRB
      - reset values, BUILD fields, absent slices and partitions read zero
    * - top_regs.refused_writes_answer_pslverr
-     - default, min
+     - default, min, mid, max
      - limits and band inverted, PERIOD 3 and 17, mode 3, partition beyond NUM_PARTS, empty mask, read-only, unmapped and unaligned offsets, maintenance commands that break a field rule, all-ones writes to the maintenance bounds
      - PSLVERR and unchanged value, bound fields
    * - top_regs.threshold_readback_follows_limits
-     - default, min
+     - default, min, mid, max
      - limit writes, THRESH_INIT
      - SLICE_STATUS threshold clamped at once in every slice
    * - top_reset.reset_alone
@@ -276,6 +276,232 @@ of cycle 0 to be held into cycle 1.
 Every test also checks, on every cycle, that a valid that met a low ready stays high with the same payload (slave R and B, memory AR, AW and W), that no slave port takes AR or AW during reset, and that the run makes progress: a test fails when no request, response or non-replay commit happens for its stated number of cycles while work is outstanding.
 
 Changed state bits and tag errors met by maintenance ops are tested in ``top_ecc``, and maintenance has its own module, both described below.
+
+Suites per build
+~~~~~~~~~~~~~~~~
+
+``SUITES`` in ``dv/tests/test_top.py`` gives what each build runs in ``make
+test``. An entry is a whole module or a single test (``module.test``). The
+default and min builds run every module but ``top_soak`` (min only) and
+``top_perf`` (default only). The odd build runs every module but
+``top_bursts``, ``top_regs``, ``top_cost``, ``top_ecc_log``, ``top_perf`` and
+``top_soak``. The mid and max builds run the modules below. ``make soak``
+runs the random tests of every module on every build, whatever these suites
+hold (section "Soak run").
+
+.. list-table:: Suites of the mid and max builds in ``make test``
+   :header-rows: 1
+
+   * - Build
+     - Modules
+   * - mid
+     - ``top_basic``, ``top_order``, ``top_reset``, ``top_partition``,
+       ``top_review``, ``top_errors``, ``top_regs``, ``top_ecc_log``,
+       ``top_stray``, ``top_waypower``
+   * - max
+     - ``top_basic``, ``top_order``, ``top_reset``, ``top_review``,
+       ``top_errors``, ``top_regs``, ``top_ecc_log``
+
+``top_regs``, ``top_ecc_log``, ``top_stray`` and ``top_waypower`` are new on
+mid, and ``top_regs`` and ``top_ecc_log`` on max. They were chosen among the
+modules that mid and max did not run by their value and their cost in CI.
+Way power-down at ten ways and unexpected responses at five slices were
+never tested on those builds, and the register and error log modules are
+cheap. Each candidate module was timed on its own with ``make test
+TESTS=dv/tests/test_top.py BW_TB_BUILDS=<build> BW_TB_MODULES=<module>
+JOBS=2``, with the module added to the build's suite for the run. CPU time
+is the user and system time of make and every process under it. The machine
+was shared, with a load average between 20 and 58, so the wall times are
+longer than on an idle machine and CPU time is the better guide. Every timed
+module passed on both builds. ``top_ecc`` on max was not timed, because its
+mid figure was already the largest. Divided by the 8 cores of the CI
+machine, 60 CPU seconds cost about 7.5 seconds of the test target, if the
+target keeps every core busy.
+
+.. list-table:: Candidate modules on mid and max (``make test``, ``JOBS=2``, seconds)
+   :header-rows: 1
+
+   * - Module
+     - Tests
+     - mid wall
+     - mid CPU
+     - max wall
+     - max CPU
+     - Added to CI
+   * - ``top_regs``
+     - 3
+     - 12
+     - 12
+     - 53
+     - 47
+     - mid, max
+   * - ``top_ecc_log``
+     - 2
+     - 7
+     - 8
+     - 15
+     - 26
+     - mid, max
+   * - ``top_stray``
+     - 2
+     - 21
+     - 26
+     - 66
+     - 64
+     - mid
+   * - ``top_waypower``
+     - 12
+     - 98
+     - 102
+     - 418
+     - 372
+     - mid
+   * - ``top_hazards``
+     - 4
+     - 44
+     - 51
+     - 110
+     - 141
+     - no
+   * - ``top_stash``
+     - 13
+     - 70
+     - 73
+     - 363
+     - 332
+     - no
+   * - ``top_maint``
+     - 18
+     - 136
+     - 170
+     - 649
+     - 667
+     - no
+   * - ``top_ecc``
+     - 17
+     - 386
+     - 452
+     - not timed
+     - not timed
+     - no
+   * - ``top_partition``
+     - 4
+     - in CI before
+     - in CI before
+     - 123
+     - 133
+     - no (on mid before)
+   * - ``top_cost``
+     - 7
+     - 70
+     - 69
+     - 225
+     - 182
+     - no
+   * - ``top_cost_cores``
+     - 2
+     - 145
+     - 146
+     - 277
+     - 229
+     - no
+   * - ``top_bursts``
+     - 4
+     - 88
+     - 86
+     - 243
+     - 215
+     - no
+
+A second run at a load average of about 15 timed the first, larger choice
+for mid in one ``make test`` (the four modules above with ``top_maint``,
+``top_hazards``, ``top_stash`` and 15 tests of ``top_ecc``), 69 tests that
+all passed in 341 seconds of wall time and 623 seconds of CPU time. Split by
+the tests' own times, the four modules now added to mid took 128 of those
+CPU seconds, ``top_hazards`` 49, ``top_stash`` 70, ``top_maint`` 187 and the
+15 ``top_ecc`` tests 189. A run of the first choice for max (``top_regs``, ``top_partition``,
+``top_ecc_log``, ``top_hazards``, ``top_stray`` and two tests of
+``top_waypower``), 17 tests, passed in 300 seconds of wall time and 472 of
+CPU time, of which ``top_regs`` and ``top_ecc_log`` took 89.
+
+To pay for the additions, CI runs eight random tests of the default build
+shorter. The table ``CI_SCALE`` in ``dv/tests/test_top.py`` multiplies
+``BW_TB_SCALE`` for each of them, and ``BW_TB_FULL_LENGTH=1`` turns it off.
+No directed test was dropped or shortened, and the min, odd, mid and max
+builds run these tests at full length in CI. ``make soak`` calls the tests
+without this table, so it runs them at full length times ``SOAK_SCALE`` on
+every build. The shortened tests passed in ``make test`` with the eight
+tests named in ``TESTS`` (``JOBS=2``), and the full-length runs in the same
+form with ``BW_TB_FULL_LENGTH=1``.
+
+.. list-table:: Random runs shortened in CI on the default build
+   :header-rows: 1
+
+   * - Test
+     - Full length
+     - In CI
+     - Simulated ns, full
+     - Simulated ns, in CI
+   * - top_basic.random_mix_with_backpressure
+     - 1,200 requests
+     - 600 requests
+     - 14,489
+     - 9,757
+   * - top_reset.reset_in_mid_traffic
+     - 4 rounds
+     - 2 rounds
+     - 22,919
+     - 13,561
+   * - top_partition.victims_stay_inside_masks
+     - 600 requests
+     - 300 requests
+     - 10,063
+     - 8,031
+   * - top_partition.masks_change_under_random_traffic
+     - 800 requests
+     - 400 requests
+     - 9,641
+     - 6,901
+   * - top_maint.operations_under_random_traffic
+     - 3 operations
+     - 2 operations (both kinds)
+     - 19,063
+     - 14,321
+   * - top_ecc.random_traffic_with_ram_errors
+     - 12 rounds
+     - 6 rounds
+     - 11,631
+     - 8,073
+   * - top_ecc.error_log_read_under_traffic
+     - 8 rounds
+     - 4 rounds
+     - 21,733
+     - 12,991
+   * - top_stash.random_traffic_with_stashes
+     - 800 requests
+     - 400 requests
+     - 7,353
+     - 5,703
+
+The eight tests simulate 32% less time in CI (79,338 ns against 116,892).
+Each test's saving was estimated from its wall time in the shortened run and
+the ratio of its simulated times, and comes to about 200 seconds of test
+time, or about 155 CPU seconds at the ratio of CPU to test time of that run.
+The four modules added to mid cost about 128 CPU seconds and the two added
+to max about 89, so the additions cost about 60 CPU seconds more than the
+shortening saves, about 8 seconds of the test target on 8 cores.
+The other candidates would have cost several times what the shortening
+saves, so they are left to ``make soak``. Half-length runs of
+``top_errors.random_traffic_with_memory_errors`` and
+``top_stray.stray_responses_under_traffic`` failed their own checks that
+every kind of error or response was met (no poisoned write-back and no
+write-back error response, and no B before its write data or second B), and ``top_order.same_id_over_slices_keeps_order``
+simulated only 6% less with two rounds of three, so these run at full length.
+
+The full CI run (``.ci/run``) was not repeated with these changes. Its last
+run took 30.9 minutes against the half-hour aim, so the aim was already
+missed by 0.9 minutes before them, and this change is meant to leave that
+time about as it was, not to bring it under the aim.
 
 Testbench structure
 ~~~~~~~~~~~~~~~~~~~
@@ -661,7 +887,7 @@ memory ports.
 Unexpected memory response tests
 --------------------------------
 
-The module ``top_stray`` runs on the default, min and odd builds. Its
+The module ``top_stray`` runs on the default, min, odd and mid builds. Its
 responder (``dv/tests/llc_stray.py``) sends R beats and Bs on the memory
 ports that no request of the port waits for, beside the memory model. It uses
 a port's R or B channel only in a cycle that the latency stage leaves free,
@@ -874,7 +1100,7 @@ scoreboard, which checks every commit record, read value and response code.
        log register is checked against the model, and each correction is
        followed by one drop.
 
-The module ``top_ecc_log`` runs on the default and min builds. It changes
+The module ``top_ecc_log`` runs on the default, min, mid and max builds. It changes
 the same RAM rows with the scoreboard off and reads the error log.
 
 .. list-table::
@@ -1509,7 +1735,9 @@ The tests below are run on every build, whatever the build's suite in
 before anything is built. The random mix, partition, maintenance, error and
 stash tests confine their addresses to two or three sets per slice with more
 lines than ways, so that lines are evicted and requests meet pending ways and
-replays. In ``make test`` the scaled counts are those of the table. The core
+replays. The scaled counts of the table are those of ``make test`` and of
+``SOAK_SCALE`` 1, except on the default build, where CI runs some of these
+tests shorter (section "Suites per build"). The core
 cost tests take their core models' choices from the seed, so each seed gives
 other traffic, but their length is fixed by the period count and
 ``SOAK_SCALE`` does not change it.
@@ -2333,8 +2561,8 @@ Not covered
 Way power-down
 --------------
 
-The module ``top_waypower`` runs on the default, min and odd builds, which
-give 16, 8 and 12 ways and 16, one and four partitions. Power-good comes from
+The module ``top_waypower`` runs on the default, min, odd and mid builds,
+which give 16, 8, 12 and 10 ways and 16, one, four and seven partitions. Power-good comes from
 the supply switches of the testbench (see `Testbench structure`_), whose
 delays and holds each test sets. The reference model follows the way states,
 the drain and the way power registers from the pins, and the scoreboard
@@ -2543,6 +2771,7 @@ Not covered
   above. A tag read of the way in those cycles is flagged by no checker,
   because ``bw_tag_pipe_chk`` checks tag reads only for ways that are looked
   up.
-* The mid and max builds do not run ``top_waypower``.
+* The max build does not run ``top_waypower`` in ``make test``. ``make
+  soak`` runs the random way power test on every build.
 * The performance figures of ``top_perf`` are measured with every way on.
   No figure is taken with ways powered down.

@@ -233,7 +233,12 @@ still applies, without running a test.
 
 `make soak` runs the random top-level tests of `dv/tests/cases/soak.txt` over
 many seeds and with longer traffic, outside CI, as the test plan's section
-"Soak run" describes.
+"Soak run" describes. Every test of the list runs on every build, whatever
+the build's suite in `make test` holds. On the default build, CI runs eight
+of these tests at a half or two thirds of their full length
+(`CI_SCALE` in `dv/tests/test_top.py`), to pay for the modules that the mid
+and max builds gained, and `make soak` always runs them at full length. The
+test plan's section "Suites per build" lists the suite of each build.
 
 `make model` runs the protocol models of the slice. Synthesis, layout,
 equivalence and netlist simulation targets are described in `tools/README.rst`,
@@ -322,3 +327,5 @@ weaknesses found by reasoning or review.
 | The way power tests leave some transition cycles to chance | Found by review of the tests against the specification. Nothing aims a miss at cycle `t + 1` of a `WAY_ENABLE` write, a `WAY_WAKE` value at cycle `P`, or a `WAY_ENABLE` write at the completion cycle or at a maintenance done, where the model follows the PSLVERR seen. `irq` is compared only while `IRQ_ENABLE` holds bit 5 alone, which three of the 12 tests give up for the maintenance interrupt. The drain's done cycle comes from the commit record, so a slow but correct drain passes. See the test plan, section "Way power-down". |
 | The mutant runner can stall a row under a small `-j` | Found while running rows with `make -j2`: when `dv/mutants/run.py` holds every job slot, a row whose tests run on four pytest workers waits for slots that only it could free, and one row stalled for 25 minutes until it was stopped. `make ci` with `-j` of 8 finished every row in the CI runs. The runner does not size a row's workers to the slots it can get. |
 | The undone-fix rows on old RTL now fail on the commit record width | Found while running row U7 alone (`make undone-fixes UNDONE_IDS=U7`): the copy takes the RTL and testbench top of commit `a6bb03f`, but the tests and the reference model of today, which expect the `stash` field that came with stash writes. `top_ecc.random_traffic_with_ram_errors` on odd then stops at its start with "tb_commit is 249 bits wide, expected 3 records of 84 bits", and the script counts that as a catch. The other rows that take older RTL (U3 to U6, U10 and U11, at commit `5b70a2a`, also before stash writes) were not run and can be expected to stop the same way. Their catches recorded in the test plan were made before stash writes were added. A catch now needs the fault rebuilt on today's RTL as a patch, or a testbench failure counted as no catch. |
+| The CI time after the mid and max additions is estimated, not measured | `.ci/run` was not run after `top_regs`, `top_ecc_log`, `top_stray` and `top_waypower` were added to mid and `top_regs` and `top_ecc_log` to max, and eight random tests of the default build were shortened in CI. From `make test` runs of the parts on a shared machine, the additions cost about 217 CPU seconds and the shortening saves about 155, so the test target should grow by about 8 seconds on 8 cores. The last full run took 30.9 minutes, 0.9 over the half-hour aim, before this change. Line and branch coverage with the shortened runs was not measured by a full `make coverage`. |
+| The mid and max builds leave most RAM error, maintenance, hazard and stash tests to the soak | Timed on their own, `top_maint`, `top_hazards`, `top_stash` and `top_ecc` on mid and `top_partition`, `top_hazards`, `top_stray`, `top_waypower`, `top_stash` and `top_maint` on max cost several times what the shortened default runs save, so they are not in CI (test plan, section "Suites per build"). Each of these modules passed once at seed 1 on mid and max while it was timed (`top_ecc` on max was not run), and `make soak` runs their random tests on both builds, but in CI their directed tests run only on the builds that the test plan gives for each. |
