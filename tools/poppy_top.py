@@ -16,7 +16,7 @@ REPO = Path(__file__).resolve().parents[1]
 sys.path[:0] = [str(REPO / "dv"), str(REPO / "dv" / "tests"), str(REPO / "dv" / "model")]
 
 import jobserver  # noqa: E402
-from test_top import SUITES  # noqa: E402
+from test_top import suite_tests  # noqa: E402
 from llc_builds import MODEL_DIR, SIM_SEED, TB_DIR, TESTS_DIR, TOPLEVEL, file_lists, list_tests, load_builds  # noqa: E402
 
 # Lines of the known-issues list that name a test of this run
@@ -126,12 +126,14 @@ def main():
     for group in args.plan.split(";"):
         build_names, modules = group.split(":")
         for build_name in build_names.split(","):
-            names = SUITES[build_name] if modules == "all" else modules.split(",")
-            for module in names:
-                for test in list_tests(module):
-                    if args.tests and test not in args.tests.split(","):
-                        continue
-                    jobs.append((builds[build_name], module, test))
+            if modules == "all":
+                pairs = suite_tests(build_name)
+            else:
+                pairs = [(module, test) for module in modules.split(",") for test in list_tests(module)]
+            for module, test in pairs:
+                if args.tests and test not in args.tests.split(","):
+                    continue
+                jobs.append((builds[build_name], module, test))
     if not jobs:
         raise SystemExit("poppy: no test selected")
 
