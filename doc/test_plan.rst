@@ -419,20 +419,22 @@ for mid in one ``make test`` (the four modules above with ``top_maint``,
 all passed in 341 seconds of wall time and 623 seconds of CPU time. Split by
 the tests' own times, the four modules now added to mid took 128 of those
 CPU seconds, ``top_hazards`` 49, ``top_stash`` 70, ``top_maint`` 187 and the
-15 ``top_ecc`` tests 189. A run of the first choice for max (``top_regs``, ``top_partition``,
-``top_ecc_log``, ``top_hazards``, ``top_stray`` and two tests of
-``top_waypower``), 17 tests, passed in 300 seconds of wall time and 472 of
-CPU time, of which ``top_regs`` and ``top_ecc_log`` took 89.
+15 ``top_ecc`` tests 189. A run of the first choice for max (``top_regs``,
+``top_partition``, ``top_ecc_log``, ``top_hazards``, ``top_stray`` and two
+tests of ``top_waypower``), 17 tests, passed in 300 seconds of wall time and
+472 of CPU time, of which ``top_regs`` and ``top_ecc_log`` took 89.
 
 To pay for the additions, CI runs eight random tests of the default build
 shorter. The table ``CI_SCALE`` in ``dv/tests/test_top.py`` multiplies
 ``BW_TB_SCALE`` for each of them, and ``BW_TB_FULL_LENGTH=1`` turns it off.
-No directed test was dropped or shortened, and the min, odd, mid and max
-builds run these tests at full length in CI. ``make soak`` calls the tests
+No directed test was dropped or shortened, and every other build that runs
+these tests in CI runs them at full length. ``make soak`` calls the tests
 without this table, so it runs them at full length times ``SOAK_SCALE`` on
-every build. The shortened tests passed in ``make test`` with the eight
-tests named in ``TESTS`` (``JOBS=2``), and the full-length runs in the same
-form with ``BW_TB_FULL_LENGTH=1``.
+every build. The eight shortened tests passed in one ``make test`` of the
+default build with ``TESTS`` naming them and the three tests below
+(``JOBS=2``). Six of them also passed at full length in the same form with
+``BW_TB_FULL_LENGTH=1``, and the random mix and reset tests in a run made
+before the table existed.
 
 .. list-table:: Random runs shortened in CI on the default build
    :header-rows: 1
@@ -489,14 +491,15 @@ the ratio of its simulated times, and comes to about 200 seconds of test
 time, or about 155 CPU seconds at the ratio of CPU to test time of that run.
 The four modules added to mid cost about 128 CPU seconds and the two added
 to max about 89, so the additions cost about 60 CPU seconds more than the
-shortening saves, about 8 seconds of the test target on 8 cores.
-The other candidates would have cost several times what the shortening
-saves, so they are left to ``make soak``. Half-length runs of
+shortening saves, about 8 seconds of the test target on 8 cores. The other
+candidates would have cost several times what the shortening saves, so they
+are left to ``make soak``. Half-length runs of
 ``top_errors.random_traffic_with_memory_errors`` and
 ``top_stray.stray_responses_under_traffic`` failed their own checks that
 every kind of error or response was met (no poisoned write-back and no
-write-back error response, and no B before its write data or second B), and ``top_order.same_id_over_slices_keeps_order``
-simulated only 6% less with two rounds of three, so these run at full length.
+write-back error response, and no B before its write data or second B).
+``top_order.same_id_over_slices_keeps_order`` simulated only 6% less with
+two rounds of three. These three tests run at full length.
 
 The full CI run (``.ci/run``) was not repeated with these changes. Its last
 run took 30.9 minutes against the half-hour aim, so the aim was already
