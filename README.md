@@ -311,13 +311,13 @@ weaknesses found by reasoning or review.
 | No test is known to catch the bounds fault of the maintenance review | With the bounds fix undone in a copy (`make undone-fixes`), `top_maint.start_uses_the_bounds_it_checked`, `top_maint.bounds_written_around_the_start`, `top_maint.bounds_written_while_busy` and `top_maint.bounds_written_just_before_the_start` all pass on min and odd, although between them they write every bound register in the transfer just before the start and in the four transfers after it. By the register timing of the specification a bound write can land between the refusal check and the start only if its access phase falls in the setup or access phase of the `MAINT_CMD` write, which one APB master cannot do, so the fault may not be visible at the ports at all. Catching it needs a checker inside the register block or a proof. The hot-writer and miss-stream tests fail on a copy with the start way, the fence and the replay slots undone, on the min, odd and default builds, which cannot tell the three fixes apart. |
 | One test of a second replay does not catch its fault | Rows U12 and U13 of `make undone-fixes` apply a patch (a deliberate test bug, in a copy) that puts an op that replays again behind every waiting op of the replay queue. `top_hazards.fifth_read_replayed_twice_keeps_its_place` catches it on the min, odd and default builds (missing replay). `top_hazards.write_replayed_twice_keeps_its_place` passes on all three, because in that test the younger write also replays after each replay of the older one, so it goes behind it again and the two still commit in order. No test was found that catches the fault with a write. |
 | Two mutants are waived and three are proved only at small sizes | `make mutants` runs all 57 rows. M011 left the table because its mutant did not build, and M016 and M023 because their lines were removed or replaced. M002 (the replay queue wakes an op that waits for a tag at once) and M028 (the write-back copy path sends an issued count of all ones) survive every test of their rows, including the two new tag replay tests of `top_ecc`, and after the merge they also passed `top_hazards` on the min build. They are waived with their reasons in `dv/tests/cases/mutants/waivers.txt`. Neither was proved: M002's early wake is harmless only because stage A stops while a correction is pending, and M028's count is read only for fills that never take the copy path, both facts that span modules. M034 is proved equal from reset only at the min build's engine size, and the proofs at the odd size (30 minutes) and the default size (15 minutes) did not finish, so at those sizes it rests on reasoning. M053 is proved at up to 8 ways with 2 sets, and at 16 ways with 2 sets and at 8 ways with 16 sets it was undecided after 600 seconds. The tag arrays in that proof hold only encoded words, so uncorrectable ways are not reached there; the victim choice proofs of `make formal` drive them against a stage C sort without lookup gating. M057 is proved at 1 slice, 8 ways and 16 sets only. M027 is proved at all five MSHR counts. |
-| The soak run is shallow | `make soak` ran seeds 1 to 4 at scale 2 of every test in its list on all five builds on the RTL of commit `ded7cbd` (264 runs, 386,986 transactions, none failed), the random stash, core cost and way power tests among them. Four seeds is the minimum asked for. The mid and max builds run only their suites' tests, so the way power, stash, core cost, maintenance, ECC, hazard and unexpected-response tests never run there, nor the partition tests on max. The soak also leaves out RAM errors injected under traffic and reset during maintenance (test plan, section "Soak run"). |
+| The soak run is shallow | `make soak` ran seeds 1 to 4 at scale 2 of every test in its list on all five builds on the RTL of commit `ded7cbd` (264 runs, 386,986 transactions, none failed), the random stash, core cost and way power tests among them. Four seeds is the minimum asked for. Every test of the list now runs on every build. The tests that mid and max had never run (way power, stash, cost, core cost, maintenance, RAM error, error log, hazard, unexpected-response and burst tests, and partition tests on max) ran there on the RTL of commit `abb9be2` at seeds 1 to 4 and scale 4 only (144 runs, 301,343 transactions, none failed). The soak also leaves out RAM errors injected under traffic and reset during maintenance (test plan, section "Soak run"). |
 | Reused test results rest on the commit and two tool versions | `make mutants` skips an unmutated test that passed in `make test` when the tree is the same commit without changes and the Python and Verilator versions are the same. Other packages and the C++ compiler are not compared, which holds in CI, where both targets run in one environment, but not for a record left by an older environment. |
 | The job server needs GNU Make 4.4 | The test runners find make's job server through its named pipe. With an older make, or one that passes the job server as open file descriptors, they do not see it and each target runs `JOBS` jobs, so `make -j ci` can run more jobs than `-j`. A runner that is killed while it holds a slot does not give it back, so the rest of that make run has one slot less. |
 | A mutant row's time-out stops only its shell | Found by reading `dv/mutants/run.py`, not tested: a row that passes its wall-clock limit counts as a time-out, but only the shell that runs its test command is stopped, so the test run under it goes on until it ends and keeps its job slot until then. Under `make ci` the limit also counts the time that the row's extra workers and compiles wait for job slots. |
 | A power-good that changes while its way is on or off is ignored | The controller reads power-good only for a draining way after its drain and for a waking way before its RAMs leave shutdown, and the interface specification (section "Way power-down") says that a change at any other time is ignored. A way whose supply fails while it is on therefore stays on, its RAMs are read without supply, and nothing is logged or raised. No test drives such a change. |
 | A transition waits for power-good without a limit | As the interface specification says, a joining way waits for its power-good, and a leaving way for its power-good to fall, with no time limit. While it waits, `WAY_STATUS.BUSY` stays set and every `WAY_ENABLE` and `MAINT_CMD` write is refused, so a supply switch that never answers stops resizing and maintenance until reset. `WAY_STATE` and `WAY_POWER` show which way waits. |
-| The mid and max builds run few top-level tests | The mid build runs only the basic, order, reset, review, error and partition tests, and max the same without the partition tests. Way power-down (`top_waypower`), stash writes, maintenance, RAM errors, hazards and unexpected memory responses are therefore tested on the default, min and odd builds only. |
+| The mid and max builds run few top-level tests | In CI the mid build runs the basic, order, reset, review, error, partition, register, error log, unexpected-response and way power modules, and max the basic, order, reset, review, error, register and error log modules. Stash writes, maintenance, RAM errors and hazards on both builds, and way power, unexpected responses and partitions on max, are left out because, timed on their own, they cost several times what the shortened default runs save (test plan, section "Suites per build"). Each of these modules passed once at seed 1 on mid and max while it was timed (`top_ecc` on max was not run), and `make soak` runs their random tests on both builds, but their directed tests run in CI only on the other builds. |
 | Performance is measured with every way on | The `top_perf` figures are taken with every way on. No figure is taken with ways powered down or during a drain, whose effect on port traffic is not measured. |
 | A tag lookup of a waking way is not checked | Found by reasoning over the checkers: the RAM checkers flag a request while a way's RAMs are shut down, but they do not know `WAY_WAKE`. A request in the wake cycles after shutdown ends and before the way is on is caught when it allocates (by the victim check of the tests) or when it writes a tag or reads data, not when it is a tag read. The tag RAM request of each way is gated with its looked-up bit in the RTL, which was read, not checked. See the test plan, section "Way power-down". |
 | The way power review cases are not shown to be caught | The design review of way power-down names the tests that cover each of its three cases, and they pass, but none was run with its fix undone (`make undone-fixes` has no row for them), so they are not shown to catch those faults. |
@@ -328,4 +328,3 @@ weaknesses found by reasoning or review.
 | The mutant runner can stall a row under a small `-j` | Found while running rows with `make -j2`: when `dv/mutants/run.py` holds every job slot, a row whose tests run on four pytest workers waits for slots that only it could free, and one row stalled for 25 minutes until it was stopped. `make ci` with `-j` of 8 finished every row in the CI runs. The runner does not size a row's workers to the slots it can get. |
 | The undone-fix rows on old RTL now fail on the commit record width | Found while running row U7 alone (`make undone-fixes UNDONE_IDS=U7`): the copy takes the RTL and testbench top of commit `a6bb03f`, but the tests and the reference model of today, which expect the `stash` field that came with stash writes. `top_ecc.random_traffic_with_ram_errors` on odd then stops at its start with "tb_commit is 249 bits wide, expected 3 records of 84 bits", and the script counts that as a catch. The other rows that take older RTL (U3 to U6, U10 and U11, at commit `5b70a2a`, also before stash writes) were not run and can be expected to stop the same way. Their catches recorded in the test plan were made before stash writes were added. A catch now needs the fault rebuilt on today's RTL as a patch, or a testbench failure counted as no catch. |
 | The CI time after the mid and max additions is estimated, not measured | `.ci/run` was not run after `top_regs`, `top_ecc_log`, `top_stray` and `top_waypower` were added to mid and `top_regs` and `top_ecc_log` to max, and eight random tests of the default build were shortened in CI. From `make test` runs of the parts on a shared machine, the additions cost about 217 CPU seconds and the shortening saves about 155, so the test target should grow by about 8 seconds on 8 cores. The last full run took 30.9 minutes, 0.9 over the half-hour aim, before this change. Line and branch coverage with the shortened runs was not measured by a full `make coverage`. |
-| The mid and max builds leave most RAM error, maintenance, hazard and stash tests to the soak | Timed on their own, `top_maint`, `top_hazards`, `top_stash` and `top_ecc` on mid and `top_partition`, `top_hazards`, `top_stray`, `top_waypower`, `top_stash` and `top_maint` on max cost several times what the shortened default runs save, so they are not in CI (test plan, section "Suites per build"). Each of these modules passed once at seed 1 on mid and max while it was timed (`top_ecc` on max was not run), and `make soak` runs their random tests on both builds, but in CI their directed tests run only on the builds that the test plan gives for each. |
