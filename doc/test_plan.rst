@@ -2480,8 +2480,10 @@ JOBS=2 TESTS=dv/tests/test_top.py BW_TB_BUILDS=min,odd
 BW_TB_MODULES=top_thresh`` passed 23 of the 24 runs. The failure was
 ``same_traffic_in_both_scopes_with_one_partition`` on min, whose second run
 found memory holding the data of the first run's write-backs after the reset
-had lost the dirty lines. The test now starts memory from its pattern again,
-and passed on min in a run of its own. ``make test JOBS=2
+had lost the dirty lines. The test now starts memory from its pattern again.
+After that fix, ``make test JOBS=2 TESTS=dv/tests/test_top.py
+BW_TB_BUILDS=min BW_TB_MODULES=top_regs,top_cost,top_partition,top_stash,top_cost_cores,top_thresh``
+passed all 41 runs, the whole module among them. ``make test JOBS=2
 TESTS=dv/tests/test_top.py BW_TB_BUILDS=default,mid
 BW_TB_MODULES=top_thresh,top_perf`` passed all 12 runs on mid and all 12
 threshold runs on default. On default it also measured, in partition scope,
