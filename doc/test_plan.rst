@@ -2483,7 +2483,10 @@ found memory holding the data of the first run's write-backs after the reset
 had lost the dirty lines. The test now starts memory from its pattern again.
 After that fix, ``make test JOBS=2 TESTS=dv/tests/test_top.py
 BW_TB_BUILDS=min BW_TB_MODULES=top_regs,top_cost,top_partition,top_stash,top_cost_cores,top_thresh``
-passed all 41 runs, the whole module among them. ``make test JOBS=2
+passed all 41 runs, the whole module among them, and the same command with
+``BW_TB_BUILDS=odd BW_TB_MODULES=top_partition,top_cost_cores,top_stash,top_thresh``
+passed all 31. ``dv/coverage/report.py --partial`` on the data of the odd
+run found every threshold cover point hit in the run of its own test. ``make test JOBS=2
 TESTS=dv/tests/test_top.py BW_TB_BUILDS=default,mid
 BW_TB_MODULES=top_thresh,top_perf`` passed all 12 runs on mid and all 12
 threshold runs on default. On default it also measured, in partition scope,
