@@ -2486,7 +2486,11 @@ BW_TB_BUILDS=min BW_TB_MODULES=top_regs,top_cost,top_partition,top_stash,top_cos
 passed all 41 runs, the whole module among them, and the same command with
 ``BW_TB_BUILDS=odd BW_TB_MODULES=top_partition,top_cost_cores,top_stash,top_thresh``
 passed all 31. ``dv/coverage/report.py --partial`` on the data of the odd
-run found every threshold cover point hit in the run of its own test. ``make test JOBS=2
+run found every threshold cover point hit in the run of its own test. With
+the later RTL of branch ``costrtl`` merged at commit ``cfb3a84``, ``make test
+JOBS=2 TESTS=dv/tests/test_top.py BW_TB_BUILDS=min,odd
+BW_TB_MODULES=top_thresh,top_regs`` passed all 27 runs. The default and mid
+builds and the performance tests were not run again on that commit. ``make test JOBS=2
 TESTS=dv/tests/test_top.py BW_TB_BUILDS=default,mid
 BW_TB_MODULES=top_thresh,top_perf`` passed all 12 runs on mid and all 12
 threshold runs on default. On default it also measured, in partition scope,
