@@ -1969,6 +1969,15 @@ other traffic, but their length is fixed by the period count and
      - ways powered down and up under traffic, random power-good delays,
        way masks and ``WAY_WAKE`` rewritten between transitions
      - 4 transitions
+   * - top_thresh.random_traffic_over_every_partition
+     - reads and writes from requesters spread over every partition in
+       partition scope, core rates from the seed, random writes of the
+       threshold settings, the requester map, ``THRESH_SELECT`` and
+       ``THRESH_SCOPE``, R backpressure
+     - 12 rounds
+
+This last test joined the list after the soak runs below, so it has not yet
+run in a soak.
 
 Results
 ~~~~~~~
