@@ -97,13 +97,16 @@ module bw_cost_period
   assign fill_index = ctrl_t'(fill_ctrl);
   assign read_index = cfg.thresh_scope ? ctrl_t'(cfg.thresh_select) : '0;
 
+
+  // Read a controller only by an index within the controllers, a compare that folds away for a
+  // power of two
+
   // Apply a restart or a pending THRESH_INIT load ahead of the register
-  // Every read of a controller compares its index with NUM_PARTS, a compare that folds away for a
-  // power of two, because the mid and min builds have indices that name no controller.
   logic init_bypass;
-  count_t fill_stored;
 
   assign init_bypass = cfg.thresh_restart || cfg.thresh_load;
+  count_t fill_stored;
+
   assign fill_stored = 32'(fill_index) < NUM_PARTS ? threshold_q[fill_index] : '0;
   assign threshold_base = init_bypass ? cfg.thresh_init : fill_stored;
 
@@ -111,10 +114,8 @@ module bw_cost_period
   logic fill_auto_on;
   logic read_auto_on;
 
-  assign fill_auto_on = cfg.thresh_restart ||
-      (32'(fill_index) < NUM_PARTS && auto_on_q[fill_index]);
-  assign read_auto_on = cfg.thresh_restart ||
-      (32'(read_index) < NUM_PARTS && auto_on_q[read_index]);
+  assign fill_auto_on = cfg.thresh_restart || (32'(fill_index) < NUM_PARTS && auto_on_q[fill_index]);
+  assign read_auto_on = cfg.thresh_restart || (32'(read_index) < NUM_PARTS && auto_on_q[read_index]);
 
   always_comb begin
     case (cfg.mode)
