@@ -88,7 +88,8 @@ The flat ``llc`` needs about 19 GB of memory (18.9 GB at its peak on the RTL
 of commit ``db7846e``) and took 21 minutes on 4 threads, so you need a
 machine with at least 20 GB free and should not start it beside another
 large run. On the RTL of commit ``ded7cbd`` it took 8 minutes on 6 threads,
-and its memory was not measured.
+and its memory was not measured. On the RTL of commit ``880e1b8`` it took
+26 minutes on 4 threads on the shared machine and peaked at 19.0 GB.
 
 Each unit writes its netlist, cell and area reports, the worst paths and the
 log to ``build/synth/<unit>/``. Units listed in ``syn/stages.txt`` also get
@@ -115,6 +116,256 @@ wires, so the layout at the slow and fast corners remains the sign-off.
 
 Results
 -------
+
+``make synth`` passed on the RTL of commit ``880e1b8``, which adds the
+per-partition threshold controllers and the supply fault reporting to the
+RTL of commit ``ded7cbd``. It ran in a work tree at that commit with
+``SYNTH_THREADS=4``, on the shared build machine beside simulation runs of
+other work. Every unit has positive worst slack and a positive estimate, and
+no report or stage report is missing. The whole target took 37 minutes. The
+flat top took 26 minutes, with a peak of 19.0 GB in samples taken every 5 s,
+and the timing of its stages 4 more. Area includes the macros. The last
+column repeats the worst slack of the run on commit ``ded7cbd`` (section
+"Run on the RTL of commit ded7cbd").
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um²)
+     - Worst slack (ps)
+     - Total negative slack (ps)
+     - Estimate (ps)
+     - Register to register (ps)
+     - ``ded7cbd`` (ps)
+   * - ``llc``
+     - 3,355,528
+     - 3,072
+     - 7,978,560
+     - +16.4
+     - 0
+     - +323
+     - +16.4
+     - +41.7
+   * - ``top_shell``
+     - 318,023
+     - 64
+     - 58,432
+     - +134.1
+     - 0
+     - +450
+     - +269.0
+     - +161.4
+   * - ``slice``
+     - 378,579
+     - 376
+     - 989,927
+     - +248.2
+     - 0
+     - +356
+     - +270.8
+     - +88.7
+   * - ``slice_256k``
+     - 398,255
+     - 436
+     - 203,352
+     - +23.9
+     - 0
+     - +212
+     - +23.9
+     - +243.3
+   * - ``ingress``
+     - 7,339
+     - 0
+     - 1,019
+     - +430.6
+     - 0
+     - +459
+     - +450.3
+     - +430.6
+   * - ``resp``
+     - 55,519
+     - 16
+     - 11,319
+     - +404.6
+     - 0
+     - +455
+     - +429.1
+     - +404.6
+   * - ``rsp_xbar``
+     - 3,402
+     - 0
+     - 498
+     - +518.2
+     - 0
+     - +441
+     - +1,173.6
+     - +518.2
+   * - ``regs``
+     - 35,474
+     - 0
+     - 5,038
+     - +337.0
+     - 0
+     - +446
+     - +446.0
+     - +392.9
+   * - ``maint``
+     - 7,700
+     - 0
+     - 1,089
+     - +299.2
+     - 0
+     - +450
+     - +421.9
+     - +299.2
+   * - ``cost``
+     - 11,532
+     - 8
+     - 3,518
+     - +123.1
+     - 0
+     - +159
+     - +332.7
+     - not built
+
+The flat top meets 450 MHz with 16.4 ps to spare, 25.3 ps less than on
+commit ``ded7cbd``. Its worst path now lies between registers, in slice 4.
+It starts at stage D's fill op (``u_pipe.u_lookup.d_op[14]``) and runs
+through the choice of the fill's threshold controller into the lower bound
+of the average window (``u_cost.u_period.lower_bound_q[30]``), over 33
+cells. Two nets of fan-out 28 and 30 on it, each driven by an ``INVx1``
+cell, take 386 ps. The 40 worst endpoints of the report are all window
+bounds of slice 4 (``lower_bound_q`` and ``upper_bound_q``) reached from the
+same register, between +16.4 and +63.1 ps, so every other endpoint of the
+flat top has at least +63.1 ps. That includes the input path from
+``s_axi_arlen`` that was worst on commit ``ded7cbd``. Section "Threshold
+controllers" gives the window bound paths of every slice.
+
+``slice_256k`` fell from +243.3 ps to +23.9 ps. Its worst path starts at the
+threshold scope bit of the slice's configuration register (``cfg_q[517]``,
+field ``thresh_scope``) and runs through the controller choice into
+``u_cost.u_period.upper_bound_q[16]``, over 42 cells, with a net of fan-out
+32 driven by an ``INVx1`` cell (201 ps). Its 40 worst endpoints are window
+bounds reached from ``cfg_q``, between +23.9 and +89.9 ps. ``make pnr``
+synthesized the same unit again with the same result, and the layout guide
+gives its figures with wires. The default ``slice`` keeps its worst path at
+the memory B ID input into ``u_writeback.state_q`` (+248.2 ps), with the
+same cell count and slack as on commit ``dbd6fd4``.
+
+The worst path of ``top_shell`` is an input path from ``s_axi_arlen`` into
+``req_q`` of the ingress of port 2 (+134.1 ps, 28 cells). The register block
+grew by the supply fault register, and its worst path runs from ``paddr``
+into ``prdata_q`` (+337.0 ps). ``ingress``, ``resp``, ``rsp_xbar`` and
+``maint`` give the figures of commit ``ded7cbd``. The estimate of the flat top is +323 ps, with its latest
+path from ``m_res`` of stage O in slice 1 into the write-back wait flags
+(``u_writeback.wait_q``), the same kind of path as before.
+
+The stage lines of ``syn/stages.txt`` gave the figures below. The ``llc``
+column is slice 0 for the tag pipeline, slice 3 for the read beat valid and
+the cost lookup, and port 0 for the reorder linking.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Unit alone
+     - Unit alone (ps)
+     - ``llc`` (ps)
+   * - C, all paths (``tag_stage_c``)
+     - ``slice``, ``slice_256k``
+     - +363.7, +178.3
+     - +460.4
+   * - C, victim sort (``tag_victim_sort``)
+     - ``slice``, ``slice_256k``
+     - +524.6, +626.4
+     - +653.9
+   * - C, raw tag compare (``tag_compare``)
+     - ``slice``, ``slice_256k``
+     - +677.5, +901.3
+     - not timed
+   * - C, syndromes (``tag_syndrome``)
+     - ``slice``, ``slice_256k``
+     - +567.3, +539.1
+     - not timed
+   * - D, from its registers (``tag_stage_d``)
+     - ``slice``, ``slice_256k``
+     - +339.9, +68.7
+     - +113.3
+   * - Read beat valid to any end (``beat_valid``)
+     - ``slice``
+     - +634.3
+     - +778.9
+   * - Any start to the lookup register (``cost_lookup``)
+     - ``slice``
+     - +552.3
+     - +490.2
+   * - Any start to the lookup queue (``cost_queue``)
+     - ``slice``
+     - +341.3
+     - +177.7
+   * - Data array read into ``o_code`` (``data_read``)
+     - ``slice_256k``
+     - +968.5
+     - not timed
+   * - Correction in O (``data_correct``)
+     - ``slice_256k``
+     - +673.1
+     - not timed
+   * - Write data of M (``data_write``)
+     - ``slice_256k``
+     - +997.4
+     - not timed
+   * - Tail lookup of the read entries (``rob_lookup``)
+     - ``resp``
+     - +515.7
+     - +336.4
+   * - Join (``rob_join``)
+     - ``resp``
+     - +1,356.1
+     - +1,351.1
+   * - Write reorder unit to ``bid_q`` (``b_id``)
+     - ``resp``
+     - +850.0
+     - not timed
+   * - Write reorder unit to ``berr_q`` (``b_error``)
+     - ``resp``
+     - +860.1
+     - not timed
+   * - Event sum per partition (``counter_sum``)
+     - ``regs``
+     - +1,367.5
+     - +1,368.6
+   * - Occupancy change (``counter_delta``)
+     - ``regs``
+     - +761.2
+     - not timed
+   * - Low 32 bits (``counter_low``)
+     - ``regs``
+     - +584.8
+     - +467.4
+   * - High 16 bits (``counter_high``)
+     - ``regs``
+     - +1,336.0
+     - not timed
+   * - Occupancy total (``counter_occupancy``)
+     - ``regs``
+     - +460.1
+     - +388.7
+   * - Read latch of the high half (``counter_latch``)
+     - ``regs``
+     - +612.1
+     - +1,443.8
+
+Stage D of ``slice_256k`` (+68.7 ps) and of slice 0 in ``llc`` (+113.3 ps)
+now ends in the window bounds of the cost unit, and stage D of ``slice`` in
+a high-cost count (``u_cost.u_period.high_count_q``). The lookup queue of
+slice 3 in ``llc`` is reached from ``o_res`` of stage O (+177.7 ps).
+
+Run on the RTL of commit ``ded7cbd``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` passed on the final RTL with way power-down, that of commit
 ``ded7cbd``. Every unit has positive worst slack and a positive estimate, and
@@ -1345,8 +1596,11 @@ The threshold controllers select the fill's controller in the commit cycle
 synth-cost`` and ``make synth-slice`` were run on two commits with
 ``SYNTH_THREADS=3`` on the shared build machine. Commit ``420f0fe`` holds
 the first RTL of the controllers, and commit ``dbd6fd4`` adds the index
-guards, which fold away at 16 partitions. The ``cost`` unit is new, so it has
-no figure from before the change.
+guards, which fold away at 16 partitions. ``make synth`` on commit
+``880e1b8`` then built every unit with the controllers, the flat top and the
+256 KiB slice among them (section "Results"). The ``cost`` unit is new, so it
+has no figure from before the change. The stage D column of ``llc`` is
+slice 0.
 
 .. list-table::
    :header-rows: 1
@@ -1386,6 +1640,34 @@ no figure from before the change.
      - +356
      - +270.8
      - +339.9
+   * - ``cost``
+     - ``880e1b8``
+     - 11,532
+     - +123.1
+     - +159
+     - +332.7
+     - not timed
+   * - ``slice``
+     - ``880e1b8``
+     - 378,579
+     - +248.2
+     - +356
+     - +270.8
+     - +339.9
+   * - ``slice_256k``
+     - ``880e1b8``
+     - 398,255
+     - +23.9
+     - +212
+     - +23.9
+     - +68.7
+   * - ``llc``
+     - ``880e1b8``
+     - 3,355,528
+     - +16.4
+     - +323
+     - +16.4
+     - +113.3
 
 The worst path of ``cost`` alone runs from the configuration input into the
 captured live threshold of the end stage (``u_period.live_end_q``). In the
@@ -1402,11 +1684,100 @@ took 365 ps. On commit ``dbd6fd4`` the same unit has its worst path at the
 memory B ID input, as on commit ``ded7cbd``, and stage D's worst path runs
 from the fill op into a high-cost count (``u_cost.u_period.high_count_q``)
 with +339.9 ps. The window bound path was not timed on its own in that run.
-The two runs differ by 195 ps on the same logic at 16 partitions, so the
-margin of the controller selection in the slice lies between these figures,
-and the flat top, which drives such nets with ``INVx1`` cells, may come
-closer to the clock. Before the change, the slice had +88.7 ps of worst slack
-and +190.3 ps between registers (section "Results", commit ``ded7cbd``).
+The two runs differ by 195 ps on the same logic at 16 partitions. Before
+the change, the slice had +88.7 ps of worst slack and +190.3 ps between
+registers (section "Run on the RTL of commit ded7cbd").
+
+On commit ``880e1b8`` the window bound path is the worst path of the flat
+top and of ``slice_256k``, as section "Results" describes, and ``slice``
+gives the same netlist figures as on commit ``dbd6fd4``. The netlists of
+``make synth`` were timed again by its stage timing, given a list with one
+line per slice for every path into the window bounds
+(``u_cost.u_period.lower_bound_q`` and ``upper_bound_q``), such as ``llc
+window_bound_s4 * g_slice[4].u_slice.u_cost.u_period.*_bound_q*``. The last
+column counts the nets of fan-out 20 or more on each path that an ``INVx1``
+cell drives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Start
+     - End
+     - Slack (ps)
+     - Cells
+     - ``INVx1`` nets of fan-out 20 or more
+   * - ``llc`` slice 0
+     - ``d_op[12]``
+     - ``upper_bound_q[7]``
+     - +113.3
+     - 35
+     - one, fan-out 30
+   * - ``llc`` slice 1
+     - ``d_op[14]``
+     - ``upper_bound_q[6]``
+     - +153.1
+     - 33
+     - two, fan-out 20 and 32
+   * - ``llc`` slice 2
+     - ``d_op[15]``
+     - ``upper_bound_q[30]``
+     - +117.4
+     - 36
+     - one, fan-out 32
+   * - ``llc`` slice 3
+     - ``d_op[12]``
+     - ``lower_bound_q[24]``
+     - +94.7
+     - 35
+     - one, fan-out 30
+   * - ``llc`` slice 4
+     - ``d_op[14]``
+     - ``lower_bound_q[30]``
+     - +16.4
+     - 33
+     - two, fan-out 28 and 30
+   * - ``llc`` slice 5
+     - ``d_op[12]``
+     - ``upper_bound_q[17]``
+     - +166.2
+     - 37
+     - one, fan-out 30
+   * - ``llc`` slice 6
+     - ``cfg_q[517]``
+     - ``upper_bound_q[26]``
+     - +406.2
+     - 33
+     - none
+   * - ``llc`` slice 7
+     - ``d_op[13]``
+     - ``lower_bound_q[24]``
+     - +213.0
+     - 32
+     - one, fan-out 20
+   * - ``slice``
+     - ``cfg_q[517]``
+     - ``upper_bound_q[16]``
+     - +326.2
+     - 37
+     - none
+   * - ``slice_256k``
+     - ``cfg_q[517]``
+     - ``upper_bound_q[16]``
+     - +23.9
+     - 42
+     - one, fan-out 32
+
+The eight slices of the flat top are one RTL module, yet the same path
+ranges from +16.4 ps to +406.2 ps, and the default slice built alone has
++326.2 ps where the 256 KiB slice has +23.9 ps. Seven of the ten paths have
+an ``INVx1`` cell that drives a net of fan-out 28 or more, the pattern of the
+earlier misses of the flat top. Why the copies differ was not studied, so
+the figures above do not bound the margin of this logic for another run or
+another build.
+``cfg_q[517]`` is the threshold scope bit (``thresh_scope``) of the slice's
+configuration register. The layout of ``slice_256k``, which places and
+resizes these cells with wires, is described in the layout guide.
 
 Not run
 -------
@@ -1421,7 +1792,6 @@ The following were not run, and their results are not known:
   ``llc`` and ``top_shell``.
 * Timing of builds other than the default and the 256 KiB slice.
 * A layout of the flat top, so its slack includes no placed wires.
-* ``llc``, ``top_shell`` and ``slice_256k`` with the threshold controllers.
 
 The layout of the 256 KiB slice and its equivalence check, and the
 simulations of the ``min`` build's netlist, are described in the layout
