@@ -1034,6 +1034,112 @@ then proved all 37 jobs in 1.6 minutes, and ``make netlist`` passed
 (``llc_min`` +173.9 ps, the reset check over 400 cycles, and
 ``top_basic.smoke_every_port_and_slice`` on the netlist in 53 s).
 
+Twelfth run
+~~~~~~~~~~~
+
+The twelfth run was ``make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4
+PNR_THREADS=4`` on commit ``880e1b8``, whose RTL adds the per-partition
+threshold controllers and the supply fault reporting to the RTL of the
+eleventh run. The settings and constraints are those of the eleventh run.
+``SYNTH_OUT`` kept the synthesis of the layout apart from a ``make synth``
+run that went on beside it for its first 9 minutes, and ``make equiv`` was
+given the same folder. ``make pnr`` took 35 minutes on the shared machine,
+of which 32 minutes were stage time of the flow, with a peak of 6.9 GB in
+detailed routing, and it passed. It was the first layout run of this RTL,
+so no second attempt was made. The figures come from the flow's stage
+reports and logs and from ``make pnr-report``, at the slow corner unless a
+row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Twelfth run
+     - Eleventh run
+   * - Synthesis (``make synth-slice_256k``)
+     - 0 or more
+     - +23.9 ps, 398,255 cells, 203,352 um\ :sup:`2`
+     - +243.3 ps, 391,307 cells, 202,423 um\ :sup:`2`
+   * - Instances at the floorplan, utilization
+     - none
+     - 382,410, 40.5%
+     - 375,400, 40%
+   * - Setup worst and total negative slack after detailed placement (ps)
+     - 0 or more, 0
+     - −709.1, −116,691
+     - −1,483.6, −2,189,520
+   * - Clock tree latency and skew
+     - none
+     - 672.3 to 1,080.8 ps, 408.5 ps, 5,289 clock buffers
+     - 583.2 to 977.3 ps, 394.1 ps, 4,709 clock buffers
+   * - Setup worst slack after the clock tree, before and after repair (ps)
+     - 0 or more
+     - −756.5 (1,361 endpoints), then −24.5 (1 endpoint), at
+       ``u_pipe.u_lookup.d_maint_scope[5]``
+     - −1,528.1 (14,247 endpoints), then −202.3 (44 endpoints)
+   * - Hold after the clock tree, both corners
+     - 0 failing
+     - 22,125 endpoints under the 25 ps margin before repair (worst
+       −63.3 ps at ``u_pipe.u_lookup.maint_cfg_q[14]``, total
+       −6,504.3 ps), 0 after 22,118 hold buffers
+     - 21,754 endpoints (worst −77.5 ps), 0 after 22,239 hold buffers
+   * - Global routing
+     - no overflow
+     - 274,404 tracks over on 97,917 gcell edges at first, 390 on 351
+       edges after the extra iterations, none short of tracks, 0 antenna
+       violations
+     - 268,693 on 104,160 edges at first, 182 on 182 after, 0 antenna
+       violations
+   * - Setup and hold after global routing (ps)
+     - 0 or more
+     - setup +48.4 before the repair and +71.0 after it, hold +25.0 after
+       a repair that found 2,106 endpoints (worst −39.1 ps at
+       ``u_pipe.u_back.o_code[360]``) and added 7,154 hold buffers
+     - setup −169.6 before and +69.4 after, hold +25.0 after 4,931 hold
+       buffers
+   * - Hold buffers after the clock tree and after global routing
+     - a few thousand
+     - 22,118 and 7,154, 29,272 in all, not met
+     - 22,239 and 4,931, 27,170 in all, not met
+   * - Router DRC violations
+     - 0
+     - 0 (37,665 after the first pass, 5,002 after the second, 1,172
+       after the third)
+     - 0 (35,559, 4,444 and 835)
+   * - Nets and DRC of the filled layout (sign-off hook)
+     - every net, 0
+     - 487,302 routed, 0 unrouted, 0 violations
+     - 476,212 routed, 0 unrouted, 0 violations
+   * - Setup at sign-off, extracted wires (ps)
+     - 0 or more
+     - +57.8 (``WC``), +446.3 (``BC``)
+     - +123.7 (``WC``), +420.3 (``BC``)
+   * - Hold at sign-off, extracted wires (ps)
+     - 0 or more
+     - +8.2 (``WC``), +2.9 (``BC``)
+     - +19.4 (``WC``), +4.5 (``BC``)
+   * - Port delays
+     - every port, minimum and maximum
+     - complete, every one with its reference pin
+     - complete, every one with its reference pin
+
+Every sign-off target is met. The hold repair added 22,118 buffers after
+the clock tree and 7,154 after global routing, 2,102 more than in the
+eleventh run, so the count stays a known issue. Hold at the fast corner has
+2.9 ps to spare, against 4.5 ps in the eleventh run.
+
+The worst setup path at sign-off runs from the input ``way_power[0]`` into
+the range scope of a maintenance op in stage C
+(``u_pipe.u_lookup.d_maint_scope[0]``), with +57.8 ps. The window bound
+paths of the threshold controllers, which were the worst paths of the
+synthesized slice at +23.9 ps, therefore have at least that much with
+wires. At the fast corner the worst setup path runs from ``maint.valid`` to
+``maint.ready``. The worst hold path at the slow corner runs from a tag
+macro of way 0 into ``u_pipe.u_lookup.d_stored_tag[30]`` (+8.2 ps), and at
+the fast corner from the cost unit's history write word
+(``u_cost.write_word_q[42]``) into a history macro (+2.9 ps).
+
 Equivalence
 -----------
 
@@ -1177,7 +1283,16 @@ data RAM wrapper as a netlist module of its own, so the 16 jobs
 proved in 1 s, and the 16 tag RAM wrappers share one module and one job
 (``pipe_lookup_tags_way_0_ram``). The ``flat`` job took 19 s and 1.4 GB, the
 ``layout`` job 33 s and 1.6 GB, and the longest unit job was ``fill_buf``
-(48 s, 1.1 GB). The table below is that of commit ``461d017``.
+(48 s, 1.1 GB).
+
+After the twelfth run, on commit ``880e1b8``, ``make equiv
+SYNTH_OUT=build/synth_pnr EQUIV_JOBS=2`` passed in 3 minutes with all 37
+jobs proved, on the synthesis that the layout read. The ``cost`` job proves
+the cost unit with its threshold controllers.
+The ``flat`` job took 29 s and 1.3 GB, the ``layout`` job 42 s and 1.8 GB,
+and the longest unit job was ``fill_buf`` (72 s, 1.1 GB).
+
+The table below is that of commit ``461d017``.
 
 .. list-table::
    :header-rows: 1
@@ -1438,6 +1553,18 @@ an ID, address or data output was x in every checked cycle. At the end the
 memory-side ID and address outputs were still x, and the slave-side IDs,
 responses and ``prdata`` were known.
 
+On commit ``880e1b8``, with the threshold controllers and the supply fault
+reporting, ``make netlist SYNTH_THREADS=2`` passed in 6 minutes 25 s of
+wall-clock time, beside the twelfth layout run and a synthesis run of other
+units. ``make synth-llc_min`` gave 520,713 cells, 116,356 of them
+registers, 132,983.8 um\ :sup:`2` and a worst slack of +255.6 ps. The reset
+check found every control output known in all 400 cycles,
+``way_power_req`` included, and ``top_basic.smoke_every_port_and_slice``
+passed on the netlist (4 writes, 5 reads, 1 memory read, 739 ns of
+simulated time) in 177 s. At the end the memory-side ID and address
+outputs were still x, and the slave-side IDs, responses and ``prdata`` were
+known.
+
 The same test took 790 s in the earlier run on the RTL of commit
 ``a6bb03f``, whose machine load was not recorded. The top-level check needs
 more than 6 GB while it compiles, so do not start it beside a large synthesis
@@ -1493,6 +1620,8 @@ The following were not run, and their results are not known:
 * Any other top-level test on a netlist.
 * A second seed of the eighth run's settings, so how much of its margin
   (+0.6 ps of hold at the fast corner) is luck is not known.
+* A second seed of the twelfth run, so how much of its hold margin at the
+  fast corner (+2.9 ps) is luck is not known.
 * The report's failure on a port delay without its reference pin was shown
   on hand-written reports and on constraints with the pin taken out, not on a
   layout. The hook and the report had been run before on a small test block
