@@ -928,8 +928,11 @@ the registered configuration, so the selection adds one multiplexer level in
 front of the existing compare. The clamp into ``THRESH_LIMITS``, the forced
 modes and the scope are applied in the same cycle, so a fill that waited in
 the pipeline always uses the settings of its commit cycle. Selecting in the
-commit cycle met the clock in the unit synthesis (see the timing guide), so
-nothing is selected ahead.
+commit cycle met the clock in the unit synthesis, in the flat top and in the
+layout of the 256 KiB slice, so nothing is selected ahead. In synthesis the
+path into the average window bounds is the worst path of the flat top and of
+the 256 KiB slice, with +16.4 ps and +23.9 ps (timing guide, section
+"Threshold controllers").
 
 The end pipeline is the same two stages as before. Each stage carries the
 index of its controller: ``end_ctrl_q`` with the captured step inputs, and

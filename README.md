@@ -253,7 +253,11 @@ sets, 48 MSHRs) with every way on, against a memory model with a fixed
 above. Timing figures come from `make synth` and `make pnr` and are explained
 in the timing guide (Synthesis and timing) and the layout guide (Layout and
 netlist checks). The RTL and constraints of commits `ded7cbd` and `7f80297`
-are the same, so figures of either commit hold for the release.
+are the same, so figures of either commit hold for the release. The
+synthesis, layout, equivalence and netlist rows were measured again on
+commit `880e1b8`, which adds the per-partition threshold controllers and
+the supply fault reporting. The performance, soak and coverage rows were not
+measured again on that RTL.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -265,16 +269,16 @@ are the same, so figures of either commit hold for the release.
 | Line coverage of `rtl/`, whole suite | at least 90% | 97.3% (573 of 589 points, commit `7f80297`) | `make test coverage-report` |
 | Branch coverage of `rtl/`, whole suite | at least 90% | 96.3% (732 of 760 points, commit `7f80297`) | `make test coverage-report` |
 | Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 25 of 25 (commit `7f80297`) | `make test coverage-report` |
-| Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | met, worst slack +41.7 ps, no failing endpoint, no path from the memory read beat valid into the cost lookup queue in any slice (RTL of commit `ded7cbd`) | `make synth-llc` (run within `make synth`) |
-| Clock, ASAP7 slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +243.3 ps (RTL of commit `ded7cbd`) | `make synth-slice_256k` (run within `make synth`) |
-| Clock, ASAP7 slow corner, every synthesized unit | 450 MHz (2,222 ps) | met, from +88.7 ps (default slice) to +518.2 ps (response crossbar), the top without slices +161.4 ps (RTL of commit `ded7cbd`) | `make synth` |
-| Clock, 256 KiB slice layout, setup from extracted wires | 450 MHz (2,222 ps) at both corners | met, +123.7 ps at the slow corner and +420.3 ps at the fast one (commit `7f80297`) | `make pnr` |
-| Hold, 256 KiB slice layout, from extracted wires | no negative slack at either corner | met, +19.4 ps at the slow corner and +4.5 ps at the fast one, after 22,239 hold buffers after the clock tree and 4,931 after global routing (commit `7f80297`) | `make pnr` |
-| Routed 256 KiB slice | every net routed, no DRC violation | met, 476,212 nets routed, 0 router violations and 0 in the filled layout (commit `7f80297`) | `make pnr` |
-| Synthesized 256 KiB slice equal to the RTL | proved | proved unit by unit, 35 unit jobs and the flat netlist against the units (commit `7f80297`) | `make equiv` |
-| Routed netlist equal to the RTL | proved | proved, routed netlist against the flat one register by register, 37 jobs in all (commit `7f80297`) | `make equiv` |
-| Control outputs known after reset from x, min build netlist | every cycle | passed, 400 cycles, `way_power_req` included (commit `7f80297`, and on the RTL of commit `ded7cbd`) | `make netlist-reset` (run by `make netlist`) |
-| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed in 53 s (commit `7f80297`), 92 s on the RTL of commit `ded7cbd` beside a synthesis run | `make netlist-top` (run by `make netlist`) |
+| Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | met, worst slack +16.4 ps, no failing endpoint, worst path into the average window bound of the threshold controllers of slice 4 (commit `880e1b8`) | `make synth-llc` (run within `make synth SYNTH_THREADS=4`) |
+| Clock, ASAP7 slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +23.9 ps (commit `880e1b8`) | `make synth-slice_256k` (run within `make synth SYNTH_THREADS=4`, and again within `make pnr`) |
+| Clock, ASAP7 slow corner, every synthesized unit | 450 MHz (2,222 ps) | met, from +23.9 ps (256 KiB slice) to +518.2 ps (response crossbar), the top without slices +134.1 ps (commit `880e1b8`) | `make synth SYNTH_THREADS=4` |
+| Clock, 256 KiB slice layout, setup from extracted wires | 450 MHz (2,222 ps) at both corners | met, +57.8 ps at the slow corner and +446.3 ps at the fast one (commit `880e1b8`) | `make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4` |
+| Hold, 256 KiB slice layout, from extracted wires | no negative slack at either corner | met, +8.2 ps at the slow corner and +2.9 ps at the fast one, after 22,118 hold buffers after the clock tree and 7,154 after global routing (commit `880e1b8`) | `make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4` |
+| Routed 256 KiB slice | every net routed, no DRC violation | met, 487,302 nets routed, 0 router violations and 0 in the filled layout (commit `880e1b8`) | `make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4` |
+| Synthesized 256 KiB slice equal to the RTL | proved | proved unit by unit, 35 unit jobs and the flat netlist against the units (commit `880e1b8`) | `make equiv SYNTH_OUT=build/synth_pnr EQUIV_JOBS=2` |
+| Routed netlist equal to the RTL | proved | proved, routed netlist against the flat one register by register, 37 jobs in all (commit `880e1b8`) | `make equiv SYNTH_OUT=build/synth_pnr EQUIV_JOBS=2` |
+| Control outputs known after reset from x, min build netlist | every cycle | passed, 400 cycles, `way_power_req` included (commit `880e1b8`) | `make netlist-reset` (run by `make netlist SYNTH_THREADS=2`) |
+| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed in 177 s beside a layout and a synthesis run (commit `880e1b8`), 53 s on commit `7f80297` | `make netlist-top` (run by `make netlist SYNTH_THREADS=2`) |
 
 The layout of one slice reduced to 256 KiB (256 sets), its equivalence check
 and the netlist simulations are described in the layout guide.
@@ -287,14 +291,14 @@ weaknesses found by reasoning or review.
 
 | Issue | Reason |
 |---|---|
-| The hold repair of the layout adds far more buffers than expected | The eleventh layout run (RTL of commit `ded7cbd`, `make pnr`, repeated on commit `7f80297` with the same figures) added 22,239 hold buffers after the clock tree and 4,931 after global routing, 27,170 in all, against a few thousand expected and 86,624 in the tenth run. Hold now has a clock uncertainty of its own, 20 ps for the variation of the clock tree that the timer does not model, and setup keeps 50 ps. The repair keeps 25 ps in hand, because with 10 ps a memory read data input ended at -5.9 ps at the fast corner after extraction. Timed with an ideal clock at the fast corner, more than half of the endpoints of the synthesized slice of commit `b3e2c49` have 10.8 to 45 ps of hold slack, so the repair margin of 25 ps now asks for more padding than the uncertainty does. The floorplan and the netlist also changed between the two runs, so the share of each change in the drop is not known. See the layout guide, sections "Constraints" and "Eleventh run". |
-| The clock tree of the 256 KiB layout has 394 ps of skew | In the layout of the RTL of commit `8fde4c3` the clock reached its sinks 583.2 to 977.3 ps after the port, where the seventh and eighth runs had 18.0 and 23.5 ps of skew. The tree now reaches 416 RAM clock pins spread over two halves of the core as well as the registers between them. Setup and hold were met at sign-off, hold with 4.5 ps to spare at the fast corner, but the cause of the skew and its cost in margin were not studied. See the layout guide, section "Eleventh run". |
+| The hold repair of the layout adds far more buffers than expected | The eleventh layout run (RTL of commit `ded7cbd`, `make pnr`, repeated on commit `7f80297` with the same figures) added 22,239 hold buffers after the clock tree and 4,931 after global routing, 27,170 in all, against a few thousand expected and 86,624 in the tenth run. The twelfth run (commit `880e1b8`, `make pnr`) added 22,118 and 7,154, 29,272 in all, and met hold with +2.9 ps at the fast corner. Hold now has a clock uncertainty of its own, 20 ps for the variation of the clock tree that the timer does not model, and setup keeps 50 ps. The repair keeps 25 ps in hand, because with 10 ps a memory read data input ended at -5.9 ps at the fast corner after extraction. Timed with an ideal clock at the fast corner, more than half of the endpoints of the synthesized slice of commit `b3e2c49` have 10.8 to 45 ps of hold slack, so the repair margin of 25 ps now asks for more padding than the uncertainty does. The floorplan and the netlist also changed between the two runs, so the share of each change in the drop is not known. See the layout guide, sections "Constraints", "Eleventh run" and "Twelfth run". |
+| The clock tree of the 256 KiB layout has about 400 ps of skew | In the layout of the RTL of commit `8fde4c3` the clock reached its sinks 583.2 to 977.3 ps after the port, where the seventh and eighth runs had 18.0 and 23.5 ps of skew. In the twelfth run (commit `880e1b8`) it reached them 672.3 to 1,080.8 ps after the port, 408.5 ps of skew. The tree now reaches 416 RAM clock pins spread over two halves of the core as well as the registers between them. Setup and hold were met at sign-off in both runs, hold with 4.5 ps and 2.9 ps to spare at the fast corner, but the cause of the skew and its cost in margin were not studied. See the layout guide, sections "Eleventh run" and "Twelfth run". |
 | The tiling of a 128-line way uses a macro with dense pins | With a data RAM per way, the tiling rule picks `fakeram7_128x64` for the `max` build (128 sets), whose pins stand 0.144 um apart with the supply straps 0.048 um from the pin edge, as on `fakeregfile_128x64`. That build is not laid out, and whether the router clears these macros was not tried. See the microarchitecture guide, section "Data RAM tiling". |
 | The fakeregfile_128x64 macro is not used | The router leaves spacing violations and a short at its pins even with one macro routed alone, because its supply straps end 0.024 um from pins three tracks apart. The two-port RAMs are tiled on `fakeregfile_64x64` instead, which costs 1,840 um² of macro area in the 256 KiB slice. The stock OpenROAD router routed the macro alone without a violation. |
 | The macro timing has one corner | The platform's fakeram and fakeregfile Liberty files have a single corner, so the layout times the macros with the same tables at the slow and fast corners. The timer also passes by the A to Y arcs of the XOR2 and XNOR2 cells in the fast-corner Liberty file (STA-1122). |
 | MSHR uniqueness, and same-ID order at 4 entries with two IDs, are proved only to a depth | `make formal` checks one live MSHR per line on the tag pipeline for 20 cycles from reset at 2 sets, 2 ways and 2 MSHRs, and same-ID order of `bw_rob_order` at 4 entries for 16 cycles. Unbounded runs of both did not finish (ten and fifteen minutes). Same-ID order is proved without a bound at 2 and 3 entries, and at 4 entries with one ID. The reorder proof models the RAM stage of `bw_resp` rather than running it, and the R register is not in any proof. See the formal proof guide. |
 | Reads past the end of arrays whose size is not a power of two | Every index into an array whose size is not a power of two is now compared with that size, and `make elab` reports none left in any build and fails when one appears. Before the guards it found 16 such reads in the default build and 26 in `mid`, of which it printed 21, because the elaboration log shows at most 20 messages of one kind. No reachable state indexes past the end, but this rests on reasoning, not on a proof. The check of writes past the end relies on a list of forms that the simulator runs otherwise, which the elaboration tool does not claim to be complete, and the testbench checkers are not checked. |
-| The flat top met 450 MHz only after a third change, and has not been laid out | The first two changes left misses of 264.7 ps and 11.4 ps in `make synth-llc`. The third registered the history lookup in the cost unit. On the RTL of commit `ded7cbd`, `make synth` gives the flat top +41.7 ps with no failing endpoint, and no path from `u_writeback.r_valid_q` into `u_cost.queue_q` in any slice. Its worst path is an input path from `s_axi_arlen` into the ingress of port 3, and the worst path between registers is the second route into the lookup queue of slice 7 (+114.9 ps). The flat top has not been laid out, so its margin with placed wires is not known. Synthesis also merges the registered reset copies of the flat top into two registers, one in port 0 and one in slice 0, so a layout of the flat top would need them kept apart. See the timing guide, section "Results". |
+| The flat top met 450 MHz only after a third change, and has not been laid out | The first two changes left misses of 264.7 ps and 11.4 ps in `make synth-llc`. The third registered the history lookup in the cost unit. On the RTL of commit `ded7cbd`, `make synth` gives the flat top +41.7 ps with no failing endpoint, and no path from `u_writeback.r_valid_q` into `u_cost.queue_q` in any slice. Its worst path is an input path from `s_axi_arlen` into the ingress of port 3, and the worst path between registers is the second route into the lookup queue of slice 7 (+114.9 ps). The flat top has not been laid out, so its margin with placed wires is not known. Synthesis also merges the registered reset copies of the flat top into two registers, one in port 0 and one in slice 0, so a layout of the flat top would need them kept apart. On commit `880e1b8`, with the threshold controllers, `make synth` gives the flat top +16.4 ps on a path from stage D's fill op into the average window bound of slice 4, and no failing endpoint. See the timing guide, sections "Results" and "Threshold controllers". |
 | Bound checkers counted a reset copy's power-on value as the first reset | Found by a soak run and fixed in the checkers: with the registered reset, the reset copies start from the simulator's random state, so on seeds 4, 5, 6, 16 and 18 of `top_basic.smoke_every_port_and_slice` on the min build a unit's reset read low for one to three edges before the first reset reached it, and `bw_rob_order_chk` and `bw_fifo_chk` fired at 1 or 3 ns. Each checker now counts its first reset only once its reset has been low at four edges in a row. `dv/soak.py --seeds 1-20 --builds min --tests top_basic.smoke_every_port_and_slice` then passed 20 of 20. The testbench holds the power-on reset for eight cycles, so a power-on reset shorter than four cycles is not checked by the checkers. |
 | A late memory response with a reused ID is taken as the answer | Found by reasoning, not tested: each slice drops and logs every R beat and B that no miss entry or write-back entry waits for (interface specification, section "Unexpected memory responses"), but it tells them apart by ID alone. A late response whose ID names an entry that waits again fills that entry's line with its data, or frees the write-back entry while its write is still in flight, and only the real answer that follows is logged. The memory must therefore still be reset with the block. Dropped responses are tested in the slice unit tests, by the write-back checker and in the top-level tests of `top_stray`, which the reference model checks, but no test sends a late response with a reused ID. The write-back proof lets memory send a B only after the AW handshake of its entry, because a version without that assumption did not finish in 900 seconds. |
 | A maintenance range walk sends one line op at a time | Found by review: the engine loads the next line op of a range only when no slot is valid, so a range op keeps one op in flight for the whole block, and a busy slice holds up the range in every slice. No throughput is specified for maintenance. |
@@ -322,7 +326,7 @@ weaknesses found by reasoning or review.
 | A tag lookup of a waking way is not checked | Found by reasoning over the checkers: the RAM checkers flag a request while a way's RAMs are shut down, but they do not know `WAY_WAKE`. A request in the wake cycles after shutdown ends and before the way is on is caught when it allocates (by the victim check of the tests) or when it writes a tag or reads data, not when it is a tag read. The tag RAM request of each way is gated with its looked-up bit in the RTL, which was read, not checked. See the test plan, section "Way power-down". |
 | The way power review cases are not shown to be caught | The design review of way power-down names the tests that cover each of its three cases, and they pass, but none was run with its fix undone (`make undone-fixes` has no row for them), so they are not shown to catch those faults. |
 | The layout switches no supply | The ASAP7 platform has no supply switch cell, so the layout has one supply, and a way that is shut down differs only in its logic, with its macros still powered. The switches, their control and the power intent belong to the integration. The power saved by powering ways down is not measured, and the macro models keep their contents while shut down, so the loss of contents is modelled only by the behavioural RAMs of the tests. |
-| Only the 256 KiB slice is laid out | The flat top is timed in synthesis only, without wires and without hold. Synthesis estimates +321 ps with wires on the RTL of commit `ded7cbd`, but the same estimate missed by 172.1 ps on the RTL of commit `1682875` while the slice layout met setup, so it does not predict a layout. The default slice (2,048 sets) is not laid out. No DRC or LVS ran outside the router, timing has no on-chip variation, crosstalk or IR drop, and the routed netlist is not simulated. See the layout guide, section "Not run", and the timing guide, section "Not run". |
+| Only the 256 KiB slice is laid out | The flat top is timed in synthesis only, without wires and without hold. Synthesis estimates +321 ps with wires on the RTL of commit `ded7cbd` and +323 ps on commit `880e1b8`, but the same estimate missed by 172.1 ps on the RTL of commit `1682875` while the slice layout met setup, so it does not predict a layout. The default slice (2,048 sets) is not laid out. No DRC or LVS ran outside the router, timing has no on-chip variation, crosstalk or IR drop, and the routed netlist is not simulated. See the layout guide, section "Not run", and the timing guide, section "Not run". |
 | No fill was seen to wait between stages A and D | Found while testing the threshold controllers: with the slave R channel of its port held low and 48 reads queued behind it, a fill still committed in the cycle predicted for an idle slice. `top_thresh.config_write_while_fill_waits` therefore reaches the review case of a limits, mode or scope write that takes effect after the fill was picked at stage A only by aiming the write three, two and one cycles before the commit, and a fill that waits longer is not tested. See the test plan, section "Threshold controllers". |
 | The testbench's threshold cover points rest on the reference model | The points `c_tb_thresh_*` are set by `top_thresh` from the model's trace of fills and restarts, which the scoreboard holds to the commit records in the same run, so a case that the model and the design get wrong alike would still count as reached. The cost unit's own points `c_thresh_*` are bound into the design. |
 | Two-partition threshold cases are not run on the min build | With one partition every requester uses controller 0, so the tests of diverging partitions, adjacent period ends, a moved requester and forced modes check only controller 0 there, and the refusal of `THRESH_SELECT` cannot occur on the default build. The adjacent-end and refusal cover points are judged only on the builds where they can occur. |
@@ -330,4 +334,4 @@ weaknesses found by reasoning or review.
 | The way power tests leave some transition cycles to chance | Found by review of the tests against the specification. `top_waypower_cycles` now aims misses at cycles `t + 1`, `t + 2`, `P + 1 + WAKE` and `P + 2 + WAKE`, `WAY_ENABLE` writes at `Q`, `Q + 1`, `D - 1` and `D`, compares `irq` under several `IRQ_ENABLE` values in transitions and maintenance, and works the drain's done cycle out from the ports. No test yet writes `WAY_WAKE` so that the register holds its new value first in cycle `P`. The drain's last op is read from the commit record and the specification gives no drain rate, so a slow but correct drain passes. The other modules still compare `irq` only while `IRQ_ENABLE` holds bit 5 alone and follow the PSLVERR seen for a `WAY_ENABLE` write in the cycle of a maintenance done, and no pinned cycle is tested under traffic. See the test plan, section "Way power-down". |
 | The mutant runner can stall a row under a small `-j` | Found while running rows with `make -j2`: when `dv/mutants/run.py` holds every job slot, a row whose tests run on four pytest workers waits for slots that only it could free, and one row stalled for 25 minutes until it was stopped. `make ci` with `-j` of 8 finished every row in the CI runs. The runner does not size a row's workers to the slots it can get. |
 | The undone-fix rows on old RTL now fail on the commit record width | Found while running row U7 alone (`make undone-fixes UNDONE_IDS=U7`): the copy takes the RTL and testbench top of commit `a6bb03f`, but the tests and the reference model of today, which expect the `stash` field that came with stash writes. `top_ecc.random_traffic_with_ram_errors` on odd then stops at its start with "tb_commit is 249 bits wide, expected 3 records of 84 bits", and the script counts that as a catch. The other rows that take older RTL (U3 to U6, U10 and U11, at commit `5b70a2a`, also before stash writes) were not run and can be expected to stop the same way. Their catches recorded in the test plan were made before stash writes were added. A catch now needs the fault rebuilt on today's RTL as a patch, or a testbench failure counted as no catch. |
-| The threshold controllers are synthesized in the slice and cost units only | `make synth-slice` and `make synth-cost` met the clock on the RTL with per-partition threshold controllers (commits `420f0fe` and `dbd6fd4`), but the flat top, the top without slices and the 256 KiB slice were not synthesized again, and the slice was not laid out or checked for equivalence again. In the first slice run the worst path ran from stage D's fill op through the choice of the fill's controller into the average window bound, with +53.1 ps, and in the second run the worst path of stage D had +339.9 ps. See the timing guide, section "Threshold controllers". |
+| The window bound path of the threshold controllers has little margin in synthesis | `make synth` on commit `880e1b8` built every unit with the per-partition threshold controllers, and each meets 450 MHz. The path from stage D's fill op or the threshold scope bit through the choice of the fill's controller into the average window bounds is the worst path of the flat top (+16.4 ps, slice 4) and of the 256 KiB slice (+23.9 ps). The same path ranges from +16.4 to +406.2 ps over the eight slices of the flat top, and has +326.2 ps in the default slice built alone, so its margin in another synthesis run is not known. Where it comes close to the clock, nets of fan-out 28 to 32 on it are driven by `INVx1` cells. In the layout of the 256 KiB slice (`make pnr`, commit `880e1b8`) the worst setup path lies elsewhere, with +57.8 ps at the slow corner, but the flat top has not been laid out. See the timing guide, section "Threshold controllers". |
