@@ -1044,8 +1044,8 @@ eleventh run. The settings and constraints are those of the eleventh run.
 ``SYNTH_OUT`` kept the synthesis of the layout apart from a ``make synth``
 run that went on beside it for its first 9 minutes, and ``make equiv`` was
 given the same folder. ``make pnr`` took 35 minutes on the shared machine,
-of which 32 minutes were stage time of the flow, with a peak of 6.9 GB in
-detailed routing, and it passed. It was the first layout run of this RTL,
+of which 32 minutes were stage time of the flow, with a peak of 6,855 MiB
+in detailed routing, and it passed. It was the first layout run of this RTL,
 so no second attempt was made. The figures come from the flow's stage
 reports and logs and from ``make pnr-report``, at the slow corner unless a
 row says otherwise.

@@ -89,7 +89,8 @@ of commit ``db7846e``) and took 21 minutes on 4 threads, so you need a
 machine with at least 20 GB free and should not start it beside another
 large run. On the RTL of commit ``ded7cbd`` it took 8 minutes on 6 threads,
 and its memory was not measured. On the RTL of commit ``880e1b8`` it took
-26 minutes on 4 threads on the shared machine and peaked at 19.0 GB.
+26 minutes on 4 threads on the shared machine and peaked at 18.1 GiB of
+resident memory.
 
 Each unit writes its netlist, cell and area reports, the worst paths and the
 log to ``build/synth/<unit>/``. Units listed in ``syn/stages.txt`` also get
@@ -123,9 +124,9 @@ RTL of commit ``ded7cbd``. It ran in a work tree at that commit with
 ``SYNTH_THREADS=4``, on the shared build machine beside simulation runs of
 other work. Every unit has positive worst slack and a positive estimate, and
 no report or stage report is missing. The whole target took 37 minutes. The
-flat top took 26 minutes, with a peak of 19.0 GB in samples taken every 5 s,
-and the timing of its stages 4 more. Area includes the macros. The last
-column repeats the worst slack of the run on commit ``ded7cbd`` (section
+flat top took 26 minutes, with a peak of 18.1 GiB of resident memory in
+samples taken every 5 s, and the timing of its stages 4 more. Area includes
+the macros. The last column repeats the worst slack of the run on commit ``ded7cbd`` (section
 "Run on the RTL of commit ded7cbd").
 
 .. list-table::
