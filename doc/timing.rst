@@ -251,8 +251,8 @@ field ``thresh_scope``) and runs through the controller choice into
 ``u_cost.u_period.upper_bound_q[16]``, over 42 cells, with a net of fan-out
 32 driven by an ``INVx1`` cell (201 ps). Its 40 worst endpoints are window
 bounds reached from ``cfg_q``, between +23.9 and +89.9 ps. ``make pnr``
-synthesized the same unit again with the same result, and the layout guide
-gives its figures with wires. The default ``slice`` keeps its worst path at
+synthesized the same unit again and wrote a netlist byte for byte the same,
+and the layout guide gives its figures with wires. The default ``slice`` keeps its worst path at
 the memory B ID input into ``u_writeback.state_q`` (+248.2 ps), with the
 same cell count and slack as on commit ``dbd6fd4``.
 
