@@ -34,24 +34,24 @@ def walked(scoreboard, dirty=True, enable=None, irq=None):
 
 
 @pytest.mark.parametrize("dirty", [True, False])
-def test_way_enable_refused_up_to_done_and_accepted_in_it(dirty):
+def test_way_enable_refused_up_to_done_and_accepted_after_it(dirty):
     scoreboard = board()
     scoreboard.exact_done = True
     walked(scoreboard, dirty)
     done = B_CYCLE + 1 if dirty else LAST + 2
 
-    # The write's setup phase is the cycle before its access phase
-    assert scoreboard.reg_write(done, REG_WAY_ENABLE, 0x7F, pslverr=True) is True
-    assert scoreboard.reg_write(done + 1, REG_WAY_ENABLE, 0x7F, pslverr=False) is False
+    # The write's setup phase is the cycle before its access phase, and BUSY reads clear from done + 1
+    assert scoreboard.reg_write(done + 1, REG_WAY_ENABLE, 0x7F, pslverr=True) is True
+    assert scoreboard.reg_write(done + 2, REG_WAY_ENABLE, 0x7F, pslverr=False) is False
 
 
-def test_irq_follows_bit_two_from_the_done_cycle():
+def test_irq_follows_bit_two_from_the_cycle_after_done():
     scoreboard = board()
     scoreboard.exact_done = True
     done = B_CYCLE + 1
 
-    # High from done to the cycle of the access phase of the clearing write
-    walked(scoreboard, enable=IRQ_MAINT | IRQ_WAYS, irq=lambda cycle: int(done <= cycle <= done + 10))
+    # High from the cycle after done to the cycle of the access phase of the clearing write
+    walked(scoreboard, enable=IRQ_MAINT | IRQ_WAYS, irq=lambda cycle: int(done + 1 <= cycle <= done + 10))
     assert scoreboard.reg_write(done + 10, REG_IRQ_STATUS, IRQ_MAINT) is False
     scoreboard.reg_read(END, REG_IRQ_STATUS)
     assert not scoreboard.errors
@@ -64,7 +64,7 @@ def test_irq_one_cycle_off_the_done_cycle_is_an_error(shift):
     scoreboard.exact_done = True
     done = B_CYCLE + 1
     with pytest.raises(ScoreboardError, match="irq mismatch"):
-        walked(scoreboard, enable=IRQ_MAINT, irq=lambda cycle: int(cycle >= done + shift))
+        walked(scoreboard, enable=IRQ_MAINT, irq=lambda cycle: int(cycle >= done + 1 + shift))
         scoreboard.reg_read(END, REG_IRQ_STATUS)
 
 

@@ -23,7 +23,7 @@ from top_waypower import (
 
 IRQ_ENABLE = REGS["irq_enable"]
 MAINT_STATUS = REGS["maint_status"]
-ALL_CAUSES = 0x3F
+ALL_CAUSES = 0x7F
 ATTEMPTS = 3
 
 
