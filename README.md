@@ -306,35 +306,34 @@ the synthesis results in the timing guide and the layout in the layout guide.
 
 ## Measured results
 
-The performance figures below come from `make test JOBS=2
-TESTS=dv/tests/test_top.py BW_TB_BUILDS=default BW_TB_MODULES=top_perf`,
-whose `top_perf` tests run on the default build (8 slices, 16 ways, 2,048
+The performance figures below come from the `top_perf` tests of the CI run
+described above (`make test`, or alone `make test JOBS=2
+TESTS=dv/tests/test_top.py BW_TB_BUILDS=default BW_TB_MODULES=top_perf`).
+These tests run on the default build (8 slices, 16 ways, 2,048
 sets, 48 MSHRs) with every way on, against a memory model with a fixed
 100-cycle read latency. The tests whose names end in `_partition_scope` first
 spread the 64 `AxUSER` values over the 16 partitions and write `THRESH_SCOPE`
 1. The coverage figures come from the CI run described
 above. Timing figures come from `make synth` and `make pnr` and are explained
 in the timing guide (Synthesis and timing) and the layout guide (Layout and
-netlist checks). The RTL and constraints of commits `ded7cbd` and `7f80297`
-are the same, so figures of either commit hold for the release. The
-synthesis, layout, equivalence and netlist rows were measured again on
-commit `880e1b8`, which adds the per-partition threshold controllers and
-the supply fault reporting. The performance, soak and coverage rows were not
-measured again on that RTL.
+netlist checks). The synthesis, layout, equivalence and netlist rows were
+measured on commit `880e1b8`, whose RTL, constraints and flow settings are
+byte for byte those of commit `f438d88`, so they hold for the release. The
+soak row was measured on older RTL, as it says.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Idle read-hit latency, AR handshake to first R beat, every port and slice | at most 12 cycles | 10 cycles (RTL of commit `ded7cbd`) | `make test` |
-| Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% (RTL of commit `ded7cbd`) | `make test` |
-| Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% (RTL of commit `ded7cbd`) | `make test` |
-| Streaming misses, every slice | 85% of the memory R peak | 87.0% (RTL of commit `ded7cbd`) | `make test` |
-| Idle read-hit latency in partition scope, requesters spread over the 16 partitions | at most 12 cycles | 10 cycles (RTL of branch `costrtl` merged at commit `fb835e7`) | `make test` |
-| Read-hit throughput in partition scope, 64-byte reads | 90% | 100.0% (RTL of branch `costrtl` merged at commit `fb835e7`) | `make test` |
-| Streaming misses in partition scope, every slice | 85% of the memory R peak | 87.0% (RTL of branch `costrtl` merged at commit `fb835e7`) | `make test` |
+| Idle read-hit latency, AR handshake to first R beat, every port and slice | at most 12 cycles | 10 cycles (commit `f438d88`) | `make test` |
+| Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% (commit `f438d88`) | `make test` |
+| Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% (commit `f438d88`) | `make test` |
+| Streaming misses, every slice | 85% of the memory R peak | 87.0% (commit `f438d88`) | `make test` |
+| Idle read-hit latency in partition scope, requesters spread over the 16 partitions | at most 12 cycles | 10 cycles (commit `f438d88`) | `make test` |
+| Read-hit throughput in partition scope, 64-byte reads | 90% | 100.0% (commit `f438d88`) | `make test` |
+| Streaming misses in partition scope, every slice | 85% of the memory R peak | 87.0% (commit `f438d88`) | `make test` |
 | Soak, random top-level tests, seeds 1 to 4 at scale 2 on the min, odd, mid, max and default builds | no failure | 264 runs, 386,986 transactions, none failed, 33.6 minutes (RTL of commit `ded7cbd`) | `make soak JOBS=3 SOAK_SEEDS=1-4 SOAK_SCALE=2 SOAK_BUILDS=min,odd,mid,max,default SOAK_TIMEOUT=2400` |
-| Line coverage of `rtl/`, whole suite | at least 90% | 97.3% (573 of 589 points, commit `7f80297`) | `make test coverage-report` |
-| Branch coverage of `rtl/`, whole suite | at least 90% | 96.3% (732 of 760 points, commit `7f80297`) | `make test coverage-report` |
-| Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 25 of 25 (commit `7f80297`) | `make test coverage-report` |
+| Line coverage of `rtl/`, whole suite | at least 90% | 97.2% (596 of 613 points, commit `f438d88`) | `make test coverage-report` |
+| Branch coverage of `rtl/`, whole suite | at least 90% | 96.1% (763 of 794 points, commit `f438d88`) | `make test coverage-report` |
+| Cover points of the test plan | every one hit, also in its own test on every build that test runs on | 60 of 60 (commit `f438d88`) | `make test coverage-report` |
 | Clock, ASAP7 slow corner, synthesized netlist of the flat default build | 450 MHz (2,222 ps) | met, worst slack +16.4 ps, no failing endpoint, worst path into the average window bound of the threshold controllers of slice 4 (commit `880e1b8`) | `make synth-llc` (run within `make synth SYNTH_THREADS=4`) |
 | Clock, ASAP7 slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +23.9 ps (commit `880e1b8`) | `make synth-slice_256k` (run within `make synth SYNTH_THREADS=4`, and again within `make pnr`) |
 | Clock, ASAP7 slow corner, every synthesized unit | 450 MHz (2,222 ps) | met, from +23.9 ps (256 KiB slice) to +518.2 ps (response crossbar), the top without slices +134.1 ps (commit `880e1b8`) | `make synth SYNTH_THREADS=4` |
