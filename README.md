@@ -80,19 +80,22 @@ Locality-Aware Cost-Sensitive Cache Replacement Algorithm", Section IV.
 
 ## Release
 
-This is release 1.2, tagged `v1.2` on commit `7f80297`. It adds way
-power-down with live resizing to release 1.1, and the flat top now meets
-450 MHz in synthesis. Every unit that the requirements name is built, wired
-into the top level and exercised there by self-checking tests, and no data
+This is release 1.3, tagged `v1.3` on commit `f438d88`. It adds
+per-partition threshold controllers and the reporting of supply faults to
+release 1.2, with tests that pin the cycles of a way power transition, every
+top-level suite in the soak on every build, and the test inputs under
+`dv/tests/cases`. Every unit that the requirements name is built, wired into
+the top level and exercised there by self-checking tests, and no data
 corruption or hang is known while the ports, the memory and the power-good
-inputs are used as the interface specification says. On commit `7f80297`,
-`.ci/run` passed on a clean clone with an empty HOME, `make pnr` laid out the
-256 KiB slice with every net routed, no DRC violation and setup and hold met
-at both corners from extracted wires, `make equiv` proved the routed netlist
-equal to the RTL in 37 jobs, and `make netlist` passed. `make synth` met the
-clock in every unit and in the flat top on the same RTL (commit `ded7cbd`),
-and `make soak` passed on every build. Later commits change documents only.
-The open points are listed among the known issues below.
+inputs are used as the interface specification says. On commit `f438d88`,
+`.ci/run` passed on a clean clone with an empty HOME. Its RTL, constraints
+and flow settings are byte for byte those of commit `880e1b8`, on which
+`make synth` met 450 MHz in every unit and in the flat top, `make pnr` laid
+out the 256 KiB slice with every net routed, no DRC violation and setup and
+hold met at both corners from extracted wires, `make equiv` proved the routed
+netlist equal to the RTL in 37 jobs, and `make netlist` passed. Later commits
+change documents only. Release 1.2 is tagged `v1.2` on commit `7f80297`. The
+open points are listed among the known issues below.
 
 ## Folders
 
@@ -131,19 +134,19 @@ test workers, the simulation compiles, the mutant rows and the four-state tests
 take their job slots from make's job server, so `-j` bounds the jobs of all
 targets together. Without `-j`, each target runs `JOBS` jobs of its own.
 
-A run of `.ci/run` on a clean clone of commit `7f80297` with an empty HOME
-took 30.9 minutes on 8 cores and passed, against the half-hour aim. A layout
-of the 256 KiB slice on 3 threads ran beside it for its first 27 minutes.
+A run of `.ci/run` on a clean clone of commit `f438d88` with an empty HOME
+took 47.1 minutes on 8 cores, against the half-hour aim, with nothing else
+running on the machine.
 
 | Target | Minutes | Result |
 |---|---|---|
-| `lint` | 1.4 | passed |
-| `elab` | 0.3 | passed |
-| `test` | 19.2 | 882 passed, 5 skipped |
-| `coverage-report` | 0.2 | passed |
-| `formal` | 3.3 | 14 proofs passed |
-| `four-state` | 8.2 | 130 of 130 runs as expected |
-| `mutants` | 11.5 | 47 killed, 8 proved equal, 2 waived |
+| `lint` | 4.3 | passed |
+| `elab` | 0.2 | passed |
+| `test` | 27.3 | 1,048 passed, 5 skipped |
+| `coverage-report` | 0.3 | passed |
+| `formal` | 4.5 | 16 proofs passed |
+| `four-state` | 12.3 | 155 of 155 runs as expected |
+| `mutants` | 19.4 | 56 killed, 13 proved equal, 2 waived |
 
 Lint, elaboration and the tests ran side by side from the start, and the
 other four targets started together when the tests ended. The five skipped
@@ -232,9 +235,9 @@ valid bit with the lookup and victim choice moves an eligible way that is not
 valid in D to the invalid candidates. Survivors that no tool
 could decide are waived in `dv/tests/cases/mutants/waivers.txt`, at most two. A build
 error or a wall-clock time-out is not a kill, and the testbench's cycle
-watchdog is. In the CI run above, 47 of the 57 rows were killed, 8 were proved
-equal (M017, M027, M030, M034, M039, M052, M053 and M057) and 2 survived and
-are waived (M002 and M028). The unmutated tests were all taken from the record of `make test`.
+watchdog is. In the CI run above, 56 of the 71 rows were killed, 13 were proved
+equal (M017, M027, M030, M034, M039, M052, M053, M057, M062, M063, M064, M065
+and M074) and 2 survived and are waived (M002 and M028). The unmutated tests were all taken from the record of `make test`.
 
 Rows M061 to M074 were drawn after that run with `dv/mutants/draw.py --since
 198b1ca`, ten on the lines that the threshold controllers added
@@ -404,4 +407,4 @@ weaknesses found by reasoning or review.
 | The mutant runner can stall a row under a small `-j` | Found while running rows with `make -j2`: when `dv/mutants/run.py` holds every job slot, a row whose tests run on four pytest workers waits for slots that only it could free, and one row stalled for 25 minutes until it was stopped. `make ci` with `-j` of 8 finished every row in the CI runs. The runner does not size a row's workers to the slots it can get. |
 | The undone-fix rows on old RTL now fail on the commit record width | Found while running row U7 alone (`make undone-fixes UNDONE_IDS=U7`): the copy takes the RTL and testbench top of commit `a6bb03f`, but the tests and the reference model of today, which expect the `stash` field that came with stash writes. `top_ecc.random_traffic_with_ram_errors` on odd then stops at its start with "tb_commit is 249 bits wide, expected 3 records of 84 bits", and the script counts that as a catch. The other rows that take older RTL (U3 to U6, U10 and U11, at commit `5b70a2a`, also before stash writes) were not run and can be expected to stop the same way. Their catches recorded in the test plan were made before stash writes were added. A catch now needs the fault rebuilt on today's RTL as a patch, or a testbench failure counted as no catch. |
 | The window bound path of the threshold controllers has little margin in synthesis | `make synth` on commit `880e1b8` built every unit with the per-partition threshold controllers, and each meets 450 MHz. The path from stage D's fill op or the threshold scope bit through the choice of the fill's controller into the average window bounds is the worst path of the flat top (+16.4 ps, slice 4) and of the 256 KiB slice (+23.9 ps). The same path ranges from +16.4 to +406.2 ps over the eight slices of the flat top, and has +326.2 ps in the default slice built alone, so its margin in another synthesis run is not known. Where it comes close to the clock, nets of fan-out 28 to 32 on it are driven by `INVx1` cells. In the layout of the 256 KiB slice (`make pnr`, commit `880e1b8`) the worst setup path lies elsewhere, with +57.8 ps at the slow corner, but the flat top has not been laid out. See the timing guide, section "Threshold controllers". |
-| The CI time after the mid and max additions is estimated, not measured | `.ci/run` was not run after `top_regs`, `top_ecc_log`, `top_stray` and `top_waypower` were added to mid and `top_regs` and `top_ecc_log` to max, and eight random tests of the default build were shortened in CI. From `make test` runs of the parts on a shared machine, the additions cost about 217 CPU seconds and the shortening saves about 155, so the test target should grow by about 8 seconds on 8 cores. The last full run took 30.9 minutes, 0.9 over the half-hour aim, before this change. Line and branch coverage with the shortened runs was not measured by a full `make coverage`. |
+| The CI run exceeds its half-hour aim | `.ci/run` on commit `f438d88` took 47.1 minutes on 8 cores with nothing else running: the tests 27.3 minutes, then the mutant table 19.4 minutes. The threshold controller tests on four builds (about 22 minutes of worker time), the partition-scope performance tests, the supply fault and transition cycle tests and 14 new mutant rows added to the run, and halving eight random runs of the default build did not pay for them. No directed test was dropped. Shortening more random runs, and the longest threshold and mutant row tests, is left open. The run stays within the 120-minute limit of CI. |
