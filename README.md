@@ -239,7 +239,7 @@ watchdog is. In the CI run above, 56 of the 71 rows were killed, 13 were proved
 equal (M017, M027, M030, M034, M039, M052, M053, M057, M062, M063, M064, M065
 and M074) and 2 survived and are waived (M002 and M028). The unmutated tests were all taken from the record of `make test`.
 
-Rows M061 to M074 were drawn after that run with `dv/mutants/draw.py --since
+Rows M061 to M074 were drawn on the new lines with `dv/mutants/draw.py --since
 198b1ca`, ten on the lines that the threshold controllers added
 (`--files 'rtl/cost/*.sv' rtl/regs/bw_regs_cost.sv --seed thresh`) and four on
 those that supply faults added (`--files rtl/top/bw_way_power.sv
