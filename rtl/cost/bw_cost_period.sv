@@ -97,15 +97,11 @@ module bw_cost_period
   assign fill_index = ctrl_t'(fill_ctrl);
   assign read_index = cfg.thresh_scope ? ctrl_t'(cfg.thresh_select) : '0;
 
-
-  // Read a controller only by an index within the controllers, a compare that folds away for a
-  // power of two
-
   // Apply a restart or a pending THRESH_INIT load ahead of the register
   logic init_bypass;
+  count_t fill_stored;
 
   assign init_bypass = cfg.thresh_restart || cfg.thresh_load;
-  count_t fill_stored;
 
   assign fill_stored = 32'(fill_index) < NUM_PARTS ? threshold_q[fill_index] : '0;
   assign threshold_base = init_bypass ? cfg.thresh_init : fill_stored;
