@@ -1,4 +1,4 @@
-"""Pytest plugin: marks the tests listed in known_issues.txt as expected failures."""
+"""Known issues as expected failures"""
 
 import fnmatch
 from pathlib import Path
@@ -6,25 +6,44 @@ from pathlib import Path
 import pytest
 
 KNOWN_ISSUES = Path(__file__).with_name("known_issues.txt")
+KINDS = ("test", "four-state", "target", "feature", "check", "weakness")
 
 
-def read_known_issues():
+class KnownIssuesError(Exception):
+    pass
+
+
+def read_entries(path=KNOWN_ISSUES):
+    """Entries of the list as (kind, subject, reason, section); a line that does not parse is an error."""
+    if not path.is_file():
+        raise KnownIssuesError(f"{path} is missing")
     entries = []
-    for number, line in enumerate(KNOWN_ISSUES.read_text().splitlines(), start=1):
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
         text = line.strip()
         if not text or text.startswith("#"):
             continue
-        pattern, separator, reason = (part.strip() for part in text.partition("|"))
-        if not separator or not pattern or not reason:
-            raise pytest.UsageError(f"{KNOWN_ISSUES.name}:{number}: expected 'test id | reason'")
-        entries.append((pattern, reason))
+
+        # Split into kind, subject, reason and section
+        fields = [part.strip() for part in text.split("|")]
+        kind, separator, subject = (part.strip() for part in fields[0].partition("::"))
+        if len(fields) != 3 or not separator or not subject or not all(fields[1:]):
+            raise KnownIssuesError(f"{path.name}:{number}: expected 'KIND::SUBJECT | reason | section'")
+        if kind not in KINDS:
+            raise KnownIssuesError(f"{path.name}:{number}: unknown kind {kind!r}, expected one of {', '.join(KINDS)}")
+        entries.append((kind, subject, fields[1], fields[2]))
     return entries
 
 
+def test_patterns(path=KNOWN_ISSUES):
+    """Node id patterns of the failing pytest tests, with their reasons."""
+    return [(subject, reason) for kind, subject, reason, _ in read_entries(path) if kind == "test"]
+
+
 def pytest_configure(config):
-    if not KNOWN_ISSUES.is_file():
-        raise pytest.UsageError(f"{KNOWN_ISSUES} is missing")
-    config.known_issues = read_known_issues()
+    try:
+        config.known_issues = test_patterns()
+    except KnownIssuesError as error:
+        raise pytest.UsageError(str(error)) from None
     config.known_issues_used = set()
 
 

@@ -60,16 +60,14 @@ def read_run(data_dir, partial):
 
 
 def known_issue_patterns():
-    """Test id patterns of dv/known_issues.txt."""
-    path = ROOT / "dv" / "known_issues.txt"
-    if not path.is_file():
-        raise ReportError(f"{path} is missing")
-    patterns = []
-    for text in path.read_text().splitlines():
-        text = text.strip()
-        if text and not text.startswith("#"):
-            patterns.append(text.partition("|")[0].strip())
-    return patterns
+    """Test id patterns of the failing tests in dv/known_issues.txt."""
+    sys.path.insert(0, str(ROOT / "dv"))
+    import known_issues
+
+    try:
+        return [pattern for pattern, _ in known_issues.test_patterns()]
+    except known_issues.KnownIssuesError as error:
+        raise ReportError(str(error)) from None
 
 
 def read_exclusions(path):
