@@ -16,11 +16,12 @@ REPO = Path(__file__).resolve().parents[1]
 sys.path[:0] = [str(REPO / "dv"), str(REPO / "dv" / "tests"), str(REPO / "dv" / "model")]
 
 import jobserver  # noqa: E402
+import known_issues  # noqa: E402
 from test_top import suite_tests  # noqa: E402
 from llc_builds import MODEL_DIR, SIM_SEED, TB_DIR, TESTS_DIR, TOPLEVEL, file_lists, list_tests, load_builds  # noqa: E402
 
-# Lines of the known-issues list that name a test of this run
-KNOWN_PREFIX = "four-state::"
+# Kind of the known-issues entries that name a test of this run ("four-state::BUILD-MODULE-TEST")
+KNOWN_KIND = "four-state"
 
 ASSERTION = re.compile(r"^ERROR: (\S+): \[(\w+)\] (.*)$")
 SCOPE = re.compile(r"^\s+Time: (\d+)\s+Scope: (\S+)")
@@ -118,10 +119,11 @@ def main():
     out = Path(args.out)
     known = []
     if args.known:
-        for line in Path(args.known).read_text().splitlines():
-            pattern = line.split("|")[0].strip()
-            if pattern.startswith(KNOWN_PREFIX):
-                known.append(pattern[len(KNOWN_PREFIX):])
+        try:
+            entries = known_issues.read_entries(Path(args.known))
+        except known_issues.KnownIssuesError as error:
+            raise SystemExit(f"poppy: {error}") from None
+        known = [subject for kind, subject, _, _ in entries if kind == KNOWN_KIND]
     jobs = []
     for group in args.plan.split(";"):
         build_names, modules = group.split(":")
