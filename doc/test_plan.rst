@@ -15,6 +15,30 @@ instances of their units with ``make formal`` (formal proof guide), and the
 slice's ordering rules are checked by the protocol models with ``make model``
 (protocol model guide).
 
+Running the checks
+------------------
+
+CI runs ``.ci/run``, which installs the system and Python packages it needs
+into ``build/ci``, checks that every tool it calls is installed (``make
+tools-check``) and then runs ``make ci`` with ``-j`` and ``JOBS`` set to the
+core count. ``make ci`` runs ``lint``, ``test``, ``coverage-report``,
+``elab``, ``mutants``, ``formal`` and ``four-state``. Lint and elaboration run
+beside the tests, and the coverage report and the mutant table wait for the
+tests, because they read what the tests leave behind. Each target's output is
+printed in one piece when it ends, between a line with its start time and a
+line with its end time and result. ``make ci`` ends with a table of the times
+and results of every target, and it fails when a target failed or left no
+result.
+
+``make test`` starts the compiles of the top-level builds with the session
+and runs the unit and model tests while they compile. Compiles go through
+ccache when it is installed, with the cache in ``build/ccache``. You can
+narrow a run with ``TESTS`` (a pytest path), ``BW_TB_BUILDS`` and
+``BW_TB_MODULES`` (comma-separated build and module names), for example
+``make test TESTS=dv/tests/test_top.py BW_TB_BUILDS=min BW_TB_MODULES=top_basic
+JOBS=2``. Every test listed as a known issue is expected to fail, and one that
+passes fails the run until its entry is removed.
+
 Top-level tests
 ---------------
 
@@ -1597,7 +1621,11 @@ a conditional operator). Both must reach 90%. A point may be left out only by
 a line of ``dv/coverage/exclusions.txt``, which gives its reason, and the
 report lists every point so excluded. An exclusion that matches no point fails
 the report, as do missing data and a cover point that is missed or not
-listed.
+listed. A point counts as hit when any instance in any build hits it. The
+missed points include functions that run only during elaboration (in
+``bw_asap7_pkg``, ``bw_secded_pkg`` and ``bw_pkg``), which stay in the count.
+The report goes to ``build/coverage/report.txt``, with annotated sources in
+``build/coverage/annotated/``, and ``dv/coverage/exclusions.txt`` is empty.
 
 The cover points are cover properties bound into the design by
 ``dv/checkers/bw_tag_pipe_cover.sv``, ``dv/checkers/bw_cost_cover.sv``,
@@ -2233,6 +2261,44 @@ The soak run leaves these out:
 The transaction counts of the summary come from the line that each test
 logs at its end, so ``top_reset`` counts only its last round and the tests
 that do not reach ``env.end()`` count none.
+
+Undone fixes
+------------
+
+``make undone-fixes`` undoes design fixes of the review, each in a copy of the
+tree under ``build/undone_fixes/``, and runs the test that targets each fix on
+the builds that its row names. The rows are listed in
+``dv/tests/cases/undone/undone_fixes.txt``. A fix that no single commit holds
+is undone by a patch kept beside the table. The copies are deliberate test
+bugs and never part of the product. ``UNDONE_IDS`` (for example
+``UNDONE_IDS="U1 U7"``) runs only the rows named, and
+``dv/mutants/undo_fixes.py --list`` lists the rows and checks that each patch
+still applies, without running a test. A row whose test is ``unit:NAME`` runs
+every test of ``dv/unit/NAME`` on the build instead of one top-level test.
+Rows give testbench paths relative to their copy, which the script resolves.
+
+A row counts as caught when its test fails on the copy, and a build error or
+a wall-clock time-out does not count. A testbench error of any other kind
+still counts as a catch, which is listed as a known issue, because only a
+failed check in a simulation that built should count. Rows U3 to U7, U10 and
+U11 take the RTL and testbench top of commits before stash writes
+(``a6bb03f`` and ``5b70a2a``) with the tests and reference model of today, so
+row U7 now stops at its start with "tb_commit is 249 bits wide, expected 3
+records of 84 bits", which the script counts as a catch. The other six were
+not run again and can be expected to stop the same way, and their catches
+recorded below were made before stash writes were added.
+
+Rows U12 and U13 apply a patch that puts an op that replays again behind
+every waiting op of the replay queue.
+``top_hazards.fifth_read_replayed_twice_keeps_its_place`` catches it on the
+min, odd and default builds (missing replay).
+``top_hazards.write_replayed_twice_keeps_its_place`` passes on all three,
+because in that test the younger write also replays after each replay of the
+older one, so it goes behind it again and the two still commit in order. No
+test was found that catches the fault with a write.
+
+The results of the maintenance, threshold and way power rows are given in
+sections "Top-level maintenance tests" and "Undone fixes of the review".
 
 Top-level maintenance tests
 ---------------------------
@@ -2973,6 +3039,9 @@ Not covered
   reached.
 * The period of 256 misses is used only by the first test, and the longer
   periods and the reset period of 2^14 misses are not run per partition.
+
+Way power-down
+--------------
 
 The module ``top_waypower`` runs on the default, min, odd and mid builds,
 which give 16, 8, 12 and 10 ways and 16, one, four and seven partitions. Power-good comes from
