@@ -111,9 +111,9 @@ Plan review
      - medium
      - Raw tag compare with syndromes alongside and replay on a nonzero
        syndrome. Victim eligibility starts in C.
-     - ``make synth-slice`` (timing guide, section "Tag pipeline stages C
-       and D"). On the current RTL stage C has +564.4 ps, its victim sort
-       +567.1 ps and stage D +259.6 ps from its own registers. The victim
+     - ``make synth`` (timing guide, section "Results"). On commit
+       ``880e1b8`` stage C of the default slice has +363.7 ps, its victim
+       sort +524.6 ps and stage D +339.9 ps from its own registers. The victim
        sort moved to stage C after the slice built alone had missed by
        133 ps on the path from the way-mask input.
    * - Single-beat read hits saturate near 76% per port because one slice
@@ -407,8 +407,7 @@ Release sign-off
 ----------------
 
 The layout and timing work for the release found the cases below. The
-layout guide gives the runs and their figures, and the timing guide the
-synthesis of the reorder change.
+layout and timing guides give the current figures.
 
 .. list-table::
    :header-rows: 1
@@ -438,7 +437,8 @@ synthesis of the reorder change.
        ``top_reset.reset_in_mid_traffic`` on every build, which check the
        closed ports after each low sample of ``rst_n``, the APB wait and
        decode after reset, the first accept and resets of one to eight cycles
-       in mid-traffic. The eighth layout run (layout guide) is on this RTL.
+       in mid-traffic. ``make pnr`` on commit ``880e1b8`` (layout guide,
+       section "Results") lays out this RTL.
    * - The port delays counted from a virtual clock whose 400 ps of source
        latency stood for the clock tree at both corners. The slow corner's
        tree reaches the registers 620 to 700 ps after the clock port, so the
@@ -449,7 +449,8 @@ synthesis of the reorder change.
        register (``-reference_pin``), which follows the tree at each corner.
        The layout report fails on a port delay that has lost its reference
        pin.
-     - ``make pnr`` and ``make pnr-report``, seventh run
+     - ``make pnr`` and ``make pnr-report`` on commit ``880e1b8``, where
+       every port delay keeps its reference pin
    * - The flat top missed 450 MHz by 164.7 ps in the write reorder unit of
        port 2. The select decoded the priority index to every entry, encoded
        the pick and decoded it again into ``linked_q``, ``done_q`` and
@@ -489,8 +490,8 @@ synthesis of the reorder change.
      - The two-port RAMs are tiled on ``fakeregfile_64x64`` only, which
        routed alone without a violation.
      - The scratch route of each macro alone (layout guide, section
-       "Register file macros"), ``make pnr`` with 0 router violations in the
-       seventh run, and the RAM unit tests
+       "Register file macros"), ``make pnr`` with 0 router violations on
+       commit ``880e1b8``, and the RAM unit tests
    * - The hold repair adds about 85,000 buffers. The 50 ps clock
        uncertainty also applies to hold, and a register that feeds itself
        through a multiplexer has less data path than that. Without it, 53
@@ -503,12 +504,12 @@ synthesis of the reorder change.
      - Hold has an uncertainty of its own, 20 ps for the variation of the
        clock tree that the timer does not model, and setup keeps 50 ps
        (layout guide, section "Constraints").
-     - ``make pnr``, eleventh run (layout guide, section "Eleventh run"),
-       the first with 20 ps on hold: 22,239 hold buffers after the clock
-       tree and 4,931 after global routing, against 86,624 in the tenth run,
-       with hold met at sign-off at both corners. The floorplan and the
-       netlist changed too, so the share of the uncertainty in the drop is
-       not known.
+     - ``make pnr`` on commit ``880e1b8`` (layout guide, section "Hold
+       repair"): 22,118 hold buffers after the clock tree and 7,154 after
+       global routing, with hold met at sign-off at both corners, where 50 ps
+       on hold had needed 79,000 to 87,000. The floorplan and the netlist
+       changed too, so the share of the uncertainty in the drop is not
+       known.
    * - Memory sends an R beat with ``rlast`` for a miss entry that does not
        wait for one, such as a late answer to a read from before a reset. The
        beat is written into the entry's fill buffer and queues a fill, so the

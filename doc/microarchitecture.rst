@@ -171,8 +171,7 @@ Before the copies, ``rst_n`` reached almost every register from the port. In
 the third to sixth layout runs of the 256 KiB slice, 72,271 to 72,825 of its
 76,584 registers failed hold after the clock tree, because each reset was an
 input path with 20 ps of minimum input delay against a clock tree of 623 to
-794 ps, and the repair added 86,236 to 91,200 hold buffers (layout guide,
-section "Results").
+794 ps, and the repair added 86,236 to 91,200 hold buffers.
 
 The ports must not complete a handshake at an edge that resets the logic
 behind them, and must not show state from before a reset. The top level
@@ -1217,7 +1216,7 @@ compared with that size at every read and
 write, and a read past the end gives zero. No reachable state indexes past
 the end, so the compare only settles what the language leaves open. It folds
 away where the size is a power of two, and in the default slice it slowed no
-path that passes a guarded read (timing guide, section "Index guards"). Note
+path that passes a guarded read. Note
 that the simulator writes a packed element past
 the end into the variables beside it, which made the first ops of the mid
 build replay for a tag error that no way held. ``make elab`` fails on a read
@@ -1439,10 +1438,10 @@ same RTL.
    * - Clock
      - 450 MHz (2.22 ns) at the slow corner
      - about 1.7 32-bit adds of logic per stage after the macro output delay
-     - met by the flat top with 41.7 ps to spare, by the slice built
-       alone with 88.7 ps and by the 256 KiB slice with 243.3 ps (``make
-       synth``). The layout of the 256 KiB slice meets it at both corners
-       (layout guide).
+     - met by the flat top with 16.4 ps to spare, by the slice built
+       alone with 248.2 ps and by the 256 KiB slice with 23.9 ps (``make
+       synth``, commit ``880e1b8``). The layout of the 256 KiB slice meets it
+       at both corners (layout guide).
 
 Read-hit latency
 ~~~~~~~~~~~~~~~~
