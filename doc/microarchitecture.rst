@@ -1107,7 +1107,10 @@ and any bit sets ``IRQ_STATUS`` bit 6, at the same edge, so both read set
 from cycle ``c + 2``. A clearing write and a pulse in the same cycle leave the
 bit set, as for every interrupt status bit. The detector has no path back
 into the way's state, shutdown or request flops, so a fault changes nothing
-but the two registers.
+but the two registers. Note that the detector sees only sampled values. A
+change of power-good shorter than a clock period can be missed by the
+synchronizer, and a fall and a rise that both land between two samples are
+not seen at all.
 
 The previous-value flop is not reset, like the synchronizer. That is safe
 because reset leaves every way waking with its RAMs shut down, where no edge

@@ -28,7 +28,9 @@ tests, because they read what the tests leave behind. Each target's output is
 printed in one piece when it ends, between a line with its start time and a
 line with its end time and result. ``make ci`` ends with a table of the times
 and results of every target, and it fails when a target failed or left no
-result.
+result. On a clean clone of the release commit ``f438d88`` with an empty HOME,
+``.ci/run`` passed in 47.1 minutes on 8 cores with nothing else running,
+against the half-hour aim of the requirements.
 
 ``make test`` starts the compiles of the top-level builds with the session
 and runs the unit and model tests while they compile. Compiles go through
