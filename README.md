@@ -104,7 +104,7 @@ requirements that are not built yet are listed among the known issues.
 | `make formal` | the SymbiYosys proofs of the formal proof guide |
 | `make four-state` | top-level tests on the four-state simulator from unknown register and RAM contents |
 | `make mutants` | every row of the mutant table against its tests, and the proofs of the rows proved equal |
-| `make ci` | every CI target above in one parallel make, with a summary of times and results (`.ci/run` calls it) |
+| `make ci` | `lint`, `test`, `coverage-report`, `elab`, `formal`, `four-state` and `mutants` in one parallel make, with a summary of times and results (`.ci/run` calls it) |
 | `make undone-fixes` | undoes fixes of the design review in copies of the tree and runs the tests that must catch them |
 | `make soak` | the random top-level tests over many seeds and at full length on every build, outside CI |
 | `make model` | the protocol models of the slice, outside CI |
@@ -113,9 +113,9 @@ requirements that are not built yet are listed among the known issues.
 | `make equiv` | proves the synthesized and routed 256 KiB slice equal to its RTL |
 | `make netlist` | synthesizes the min build and runs the reset and top-level checks on its netlist |
 
-The test plan describes each check and its options, and `tools/README.rst`
-the targets that call the synthesis, layout, simulation and equivalence
-tools. `make pnr` lays out one slice reduced to 256 KiB (256 sets, 16 ways,
+The test plan describes the checks and their options, the timing and layout
+guides the synthesis and layout runs, and `tools/README.rst` the targets that
+call the synthesis, layout, simulation and equivalence tools. `make pnr` lays out one slice reduced to 256 KiB (256 sets, 16 ways,
 48 MSHRs), because the block has far more than the 40,000 cells up to which
 the requirements ask for a whole-block layout. The full-size design is
 synthesized and timed by `make synth`.
