@@ -16,7 +16,7 @@ REPO = Path(__file__).resolve().parents[1]
 sys.path[:0] = [str(REPO / "dv"), str(REPO / "dv" / "tests"), str(REPO / "dv" / "model")]
 
 import jobserver  # noqa: E402
-from test_top import suite_tests  # noqa: E402
+from test_top import SUITES, suite_tests  # noqa: E402
 from llc_builds import MODEL_DIR, SIM_SEED, TB_DIR, TESTS_DIR, TOPLEVEL, file_lists, list_tests, load_builds  # noqa: E402
 
 # Lines of the known-issues list that name a test of this run
@@ -105,11 +105,13 @@ def run_one(build, module, test, out, env, vpi, netlist=None):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--plan", default="min:top_basic",
-                        help="BUILDS:MODULES groups split by ';', MODULES 'all' for the build's suite")
+                        help="BUILDS:ENTRIES groups split by ';', each entry a module or module.test, "
+                        "or 'all' for the build's suite")
     parser.add_argument("--tests", default="", help="test names, all of each module when empty")
     parser.add_argument("--out", default=str(REPO / "build" / "poppy"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--netlist", nargs="*", help="netlist sources that replace the RTL list")
+    parser.add_argument("--every-module", action="store_true", help="fail unless every top-level module runs")
     parser.add_argument("--known", default="", help="file of test names expected to fail, one a line")
     args = parser.parse_args()
 
@@ -123,19 +125,34 @@ def main():
             if pattern.startswith(KNOWN_PREFIX):
                 known.append(pattern[len(KNOWN_PREFIX):])
     jobs = []
-    for group in args.plan.split(";"):
+
+    # Read the plan without the blanks that a plan continued over several make lines holds
+    for group in "".join(args.plan.split()).split(";"):
         build_names, modules = group.split(":")
         for build_name in build_names.split(","):
             if modules == "all":
                 pairs = suite_tests(build_name)
             else:
-                pairs = [(module, test) for module in modules.split(",") for test in list_tests(module)]
+                pairs = []
+                for entry in modules.split(","):
+                    module, _, test = entry.partition(".")
+                    names = list_tests(module)
+                    if test and test not in names:
+                        raise SystemExit(f"poppy: {module} has no test {test}")
+                    pairs += [(module, name) for name in ([test] if test else names)]
             for module, test in pairs:
                 if args.tests and test not in args.tests.split(","):
                     continue
                 jobs.append((builds[build_name], module, test))
     if not jobs:
         raise SystemExit("poppy: no test selected")
+
+    # Refuse a plan that leaves out a top-level test module
+    if args.every_module:
+        modules = {module for suite in SUITES.values() for module in suite}
+        missing = sorted(modules - {module for _, module, _ in jobs})
+        if missing:
+            raise SystemExit(f"poppy: the plan runs no test of {', '.join(missing)}")
 
     # Run the tests, and fail on a failed test, a failed assertion or a listed test that passes
     print(f"poppy: {len(jobs)} tests on {args.jobs} workers", flush=True)

@@ -54,11 +54,29 @@ elab-asap7:
 	$(call elab_index_check,$(OUT)/elab/asap7,default with ASAP7 macros)
 	@echo "elab default with ASAP7 macros: passed ($(OUT)/elab/asap7.log)"
 
-# Top-level tests on Poppy, four-state from unknown register state, with every bound checker. The
-# min build runs its whole suite, the other corner builds the basic and reset tests.
-FOUR_STATE_PLAN ?= min:all;odd,mid,max:top_basic,top_reset
+# Top-level tests on Poppy, four-state from unknown register state, with every bound checker. CI runs
+# one short test of every top-level module on min (top_perf on default, its only build) and the basic
+# and reset tests on the other corner builds. A release runs the full set, the whole min suite with
+# the corner builds and top_perf.
+FOUR_STATE_PLAN ?= min:top_basic.smoke_every_port_and_slice,top_bursts.unsupported_bursts_answer_slverr,\
+top_order.reads_on_one_port_accepted_back_to_back,top_regs.reset_values_and_write_back,top_reset.reset_alone,\
+top_partition.shrunk_mask_keeps_lines_resident,top_cost.io_misses_do_not_count,\
+top_thresh.thresh_init_in_partition_scope,top_cost_cores.stalling_and_covering_cores_period_256,\
+top_review.four_targets_then_partial_write,top_errors.read_error_answers_by_covered_words,\
+top_maint.done_after_a_failed_write_back,top_ecc.errors_in_two_slices_in_one_cycle,\
+top_ecc_log.tag_errors_counted_once,top_hazards.fifth_read_replayed_twice_keeps_its_place,\
+top_soak.random_mix_seed_2_write_after_fifth_read,top_stash.core_read_merged_into_stash_miss,\
+top_stray.stray_responses_one_by_one,top_waypower.dirty_lines_written_back_before_power_down,\
+top_wayfault.reset_clears_faults_and_reports_nothing,top_waypower_cycles.way_enable_written_around_completion;\
+odd,mid,max:top_basic.smoke_every_port_and_slice,top_reset.reset_alone;default:top_perf.idle_read_hit_latency
+FOUR_STATE_FULL_PLAN ?= min:all;odd,mid,max:top_basic,top_reset;default:top_perf
 
-.PHONY: four-state
+FOUR_STATE = $(PYTHON) tools/poppy_top.py --jobs $(JOBS) --out $(OUT)/four-state --known dv/known_issues.txt \
+  --every-module
+
+.PHONY: four-state four-state-full
 four-state:
-	$(PYTHON) tools/poppy_top.py --plan "$(FOUR_STATE_PLAN)" --jobs $(JOBS) --out $(OUT)/four-state \
-	  --known dv/known_issues.txt
+	$(FOUR_STATE) --plan "$(FOUR_STATE_PLAN)"
+
+four-state-full:
+	$(FOUR_STATE) --plan "$(FOUR_STATE_FULL_PLAN)"
