@@ -24,21 +24,28 @@ def _top_level_selected(config):
     return False
 
 
-def _build(build, failures, slots):
+def _build(build, failures, slots, cancel):
     import llc_builds
 
+    # Give up a build that still waits for a slot when the session ends, because its tests
+    # have built it by then and the slot may not come before the other targets of make end
+    token = slots.acquire(cancel)
+    if token is False:
+        return
     try:
-        with slots.slot():
-            llc_builds.ensure_built(build)
+        llc_builds.ensure_built(build)
     except Exception as error:
         # The workers build it again and report the error on their first test
         failures.append(f"{build.name}: {error}")
+    finally:
+        slots.release(token)
 
 
 def pytest_sessionstart(session):
     config = session.config
     config.build_threads = []
     config.build_failures = []
+    config.build_cancel = threading.Event()
     if not _top_level_selected(config):
         return
     sys.path.insert(0, str(Path(config.rootpath) / "dv" / "tests"))
@@ -55,7 +62,8 @@ def pytest_sessionstart(session):
     # already runs on the slot that make gave to this session
     slots = jobserver.Slots(own_slot=False)
     for name in names:
-        thread = threading.Thread(target=_build, args=(builds[name], config.build_failures, slots), daemon=True)
+        arguments = (builds[name], config.build_failures, slots, config.build_cancel)
+        thread = threading.Thread(target=_build, args=arguments, daemon=True)
         thread.start()
         config.build_threads.append(thread)
 
@@ -75,6 +83,8 @@ def pytest_collection_modifyitems(config, items):
 
 def pytest_sessionfinish(session):
     config = session.config
+    if hasattr(config, "build_cancel"):
+        config.build_cancel.set()
     for thread in getattr(config, "build_threads", []):
         thread.join()
     for failure in getattr(config, "build_failures", []):

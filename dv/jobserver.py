@@ -3,6 +3,7 @@
 import contextlib
 import os
 import re
+import select
 import threading
 
 import pytest
@@ -19,8 +20,9 @@ def _open_auth():
         return None
     auth = match.group(1)
     if auth.startswith("fifo:"):
+        # Open the fifo without blocking, so that a wait for a token can be given up
         try:
-            descriptor = os.open(auth[len("fifo:"):], os.O_RDWR)
+            descriptor = os.open(auth[len("fifo:"):], os.O_RDWR | os.O_NONBLOCK)
         except OSError:
             return None
         return descriptor, descriptor
@@ -51,23 +53,35 @@ class Slots:
     def shared(self):
         return self.descriptors is not None
 
-    def acquire(self):
+    def acquire(self, cancel=None):
+        """Take a slot; returns False when the cancel event is set before a token comes."""
         if self.descriptors is None:
             return None
         with self.lock:
             if self.own_free:
                 self.own_free = False
                 return b""
+        descriptor = self.descriptors[0]
+        nonblocking = not os.get_blocking(descriptor)
+        if cancel is not None and not nonblocking:
+            # Inherited pipe descriptors stay blocking, because make shares them
+            cancel = None
         while True:
+            if cancel is not None and cancel.is_set():
+                return False
+            if nonblocking:
+                ready, _, _ = select.select([descriptor], [], [], 1.0)
+                if not ready:
+                    continue
             try:
-                token = os.read(self.descriptors[0], 1)
-            except InterruptedError:
+                token = os.read(descriptor, 1)
+            except (InterruptedError, BlockingIOError):
                 continue
             if token:
                 return token
 
     def release(self, token):
-        if token is None:
+        if token is None or token is False:
             return
         if token == b"":
             with self.lock:
