@@ -25,16 +25,16 @@ MACRO_DEFINE := BW_ASAP7_MACROS
 include rtl/builds.mk
 include tools/tools.mk
 
-.PHONY: all ci ci-start lint test coverage coverage-report elab synth model formal mutants undone-fixes soak clean
+.PHONY: all ci ci-start lint test coverage coverage-report elab synth model formal mutants mutant-rows mutant-check \
+  undone-fixes soak clean
 
 all: lint test elab
 
-# Every CI target in one parallel make, each with its start and end time. Lint and elaboration
-# run beside the tests. The coverage report, the mutant table, the proofs and the four-state run
-# start when the tests end, because the first two read their results, and the last two fill the
-# slots that the mutant table leaves free.
-CI_TARGETS := lint test coverage-report elab mutants formal four-state
-AFTER_TEST := coverage-report mutants formal four-state
+# Every CI target in one parallel make, each with its start and end time, listed slowest first so
+# that a make with few slots starts those first. Only the coverage report and the check of the
+# mutant kills read the results of the tests, so everything else starts with them.
+CI_TARGETS := test mutant-rows four-state formal lint elab coverage-report mutant-check
+AFTER_TEST := coverage-report mutant-check
 ci: $(addprefix ci-,$(CI_TARGETS))
 	@.ci/summary $(CI_TARGETS)
 
@@ -43,6 +43,7 @@ ci-start:
 
 .PHONY: $(addprefix ci-,$(CI_TARGETS))
 $(addprefix ci-,$(AFTER_TEST)): ci-test
+ci-mutant-check: ci-mutant-rows
 $(addprefix ci-,$(CI_TARGETS)): ci-%: ci-start
 	+@.ci/timed $* $(MAKE) --no-print-directory $*
 
@@ -148,9 +149,18 @@ formal:
 	@exit 1
 endif
 
-# Every row of the mutant table
+# Every row of the mutant table. The rows need no test results and can run beside make test
+# (mutant-rows). Their kills are then checked against the unmutated runs that make test recorded
+# (mutant-check), which run again where the record lacks them.
+MUTANTS = $(PYTHON) dv/mutants/run.py --all --jobs $(MUTANT_JOBS) --reuse $(TEST_RECORD)
 mutants:
-	$(PYTHON) dv/mutants/run.py --all --jobs $(MUTANT_JOBS) --reuse $(TEST_RECORD)
+	$(MUTANTS)
+
+mutant-rows:
+	$(MUTANTS) --phase rows
+
+mutant-check:
+	$(MUTANTS) --phase check
 
 # Design fixes undone in copies of the tree, each against the test that targets it
 UNDONE_IDS ?=

@@ -3,7 +3,7 @@
 FORMAL_DIR     := dv/formal
 FORMAL_BUILD   := $(OUT)/formal
 SBY            ?= sby
-FORMAL_JOBS    ?= 4
+FORMAL_JOBS    ?= $(JOBS)
 FORMAL_TIMEOUT ?= 960
 
 # Job name, proof file and task

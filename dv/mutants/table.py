@@ -9,11 +9,15 @@ TABLE_FILE = FOLDER / "mutants.tsv"
 UNITS_FILE = FOLDER / "units.txt"
 WAIVERS_FILE = FOLDER / "waivers.txt"
 EQUIVALENT_FILE = FOLDER / "equivalent.txt"
-COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "kill", "build"]
+NONE = "-"
 TABLE_HEADER = (
     "# Deliberate test bugs. Each row is a one-line fault that dv/mutants/run.py applies to a copy of\n"
     "# the tree, never to the design itself. Rows are only added by draw.py. A row leaves the table only\n"
-    "# if its mutant does not build or its line is gone.\n")
+    "# if its mutant does not build or its line is gone. Column test is the row's own test list, kill the\n"
+    "# pytest node id of the test that kills the row and build the simulation build of that test (a\n"
+    "# top-level build, or unit:FOLDER for a unit testbench), both - where no test kills it.\n"
+    "# dv/mutants/run.py --record writes the last two columns.\n")
 
 
 @dataclasses.dataclass
@@ -25,6 +29,8 @@ class Row:
     old: str
     new: str
     test: str
+    kill: str = NONE
+    build: str = NONE
 
 
 @dataclasses.dataclass
@@ -115,6 +121,8 @@ def read_table(root):
             raise SystemExit(f"{TABLE_FILE}:{number}: expected {len(COLUMNS)} tab-separated columns")
         values = dict(zip(COLUMNS, fields))
         values["line"] = int(values["line"])
+        if (values["kill"] == NONE) != (values["build"] == NONE):
+            raise SystemExit(f"{TABLE_FILE}:{number}: kill and build must both be given or both be {NONE}")
         rows.append(Row(**values))
     return rows
 
