@@ -505,10 +505,8 @@ write-back error response, and no B before its write data or second B).
 ``top_order.same_id_over_slices_keeps_order`` simulated only 6% less with
 two rounds of three. These three tests run at full length.
 
-The full CI run (``.ci/run``) was not repeated with these changes. Its last
-run took 30.9 minutes against the half-hour aim, so the aim was already
-missed by 0.9 minutes before them, and this change is meant to leave that
-time about as it was, not to bring it under the aim.
+No other random run is shortened in CI, and no directed test leaves it. The
+section "Running the checks" gives the schedule of the CI targets.
 
 Testbench structure
 ~~~~~~~~~~~~~~~~~~~
@@ -1790,17 +1788,210 @@ scoreboard holds to the design in the same run.
      - a reset while ``IRQ_STATUS`` bit 6 is set
      - top_wayfault.reset_clears_faults_and_reports_nothing
 
+Running the checks
+------------------
+
+CI runs ``.ci/run``. It installs the system and Python packages into a fresh
+environment, checks that every tool that the CI targets call is installed
+(``make tools-check``), and then runs ``make -k -j$(nproc) --output-sync=target
+JOBS=$(nproc) ci``. Every job count follows the number of cores, so the same
+command serves a machine with 2 cores and one with 8.
+
+CI schedule
+~~~~~~~~~~~
+
+``make ci`` runs each target of the table below under ``.ci/timed``, which
+prints its start and end time, and ends with a table of every target's time
+and result. It fails when a target failed or left no result. Only the coverage
+report and the check of the mutant kills read what the tests leave behind, so
+every other target starts with the tests. The targets are listed slowest first,
+because a make with fewer slots than targets (two on a 2-core machine) starts
+them in that order.
+
+.. list-table:: Targets of ``make ci``
+   :header-rows: 1
+
+   * - Target
+     - Starts
+     - Runs
+   * - ``test``
+     - at once
+     - unit, model and top-level tests, and writes the test record
+   * - ``mutant-rows``
+     - at once
+     - every row of the mutant table (section "Mutants")
+   * - ``four-state``
+     - at once
+     - the CI subset of the four-state run (section "Four-state run")
+   * - ``formal``
+     - at once
+     - the proofs of the formal proof guide
+   * - ``lint``
+     - at once
+     - lint of every build, of the testbench list and of the register header
+   * - ``elab``
+     - at once
+     - the elaboration check of every build
+   * - ``coverage-report``
+     - after ``test``
+     - the coverage report of the test data (section "Coverage")
+   * - ``mutant-check``
+     - after ``test`` and ``mutant-rows``
+     - the check of every kill against the unmutated test
+
+Under a parallel make, the sub-makes of lint, elaboration and the proofs, the
+test workers, the simulation compiles, the mutant rows, the proofs of the
+mutants and the four-state tests take their slots from make's job server, so
+``-j`` bounds the jobs of all targets together. Without ``-j``, each target
+runs ``JOBS`` jobs of its own (``nproc`` by default), and ``make mutants``
+runs half as many rows at a time.
+
+``make test`` starts the five top-level builds when the session starts,
+slowest first (default, max, odd, mid, min), and runs the unit and model tests
+while they compile, then the top-level tests from the quickest build to the
+slowest. A build that still waits for a slot when the session ends is given
+up, because its tests have built it by then. Without this, on 2 cores, the
+session would hold its slot idle until another target ended. Compiles go
+through ccache when it is installed, with the cache in ``build/ccache``, and
+the mutant copies share it.
+
+Half an hour on 8 cores is 240 processor minutes. The same work on 2 cores
+takes at least 120 minutes, so a run that keeps 8 cores busy for more than 30
+minutes cannot land on 2 cores either.
+
+Test record
+~~~~~~~~~~~
+
+When the tree is a commit without changes, ``make test`` records in
+``build/test/record.json`` which tests passed, together with the commit and
+the Python and Verilator versions. ``make mutant-check`` and ``make mutants``
+read it to learn whether a killing test passes without its mutant. The record
+is used only while the tree is still that commit with no change and the
+versions match. A test that it does not show as passed is run again, so a
+missing, partial or stale record costs time but never passes a test.
+
+Mutants
+~~~~~~~
+
+The mutant table ``dv/tests/cases/mutants/mutants.tsv`` holds one-line faults
+drawn by ``dv/mutants/draw.py``. They are deliberate test bugs, applied to a
+copy of the tree under ``build/mutants/``, never to the design. Each row
+gives the line's old and new text, the row's own test list (column
+``test``), and the test that kills it as a pytest node id (column ``kill``)
+with its simulation build (column ``build``, a top-level build or
+``unit:FOLDER`` for a unit testbench). ``dv/tests/cases/mutants/units.txt``
+gives each unit's full test command.
+
+A kill is a failed check in a simulation that built: an assertion of a bound
+checker, a scoreboard mismatch, a protocol check of the testbench or the
+testbench's cycle watchdog. A build error, a wall-clock time-out (1,800 s for
+one command), a pytest error without a failed test and a Python fault of the
+testbench itself (``NameError``, ``AttributeError``, ``TypeError`` and the like)
+are not kills. A kill counts only where the same test passes without the
+mutant.
+
+.. list-table:: How each kind of row is run
+   :header-rows: 1
+
+   * - Row
+     - Run
+     - Passes when
+   * - killed, with a test in ``kill``
+     - that test alone, stopping at its failure
+     - the test fails
+   * - the recorded test no longer kills it
+     - the unit's full command next
+     - never, see below
+   * - no test in ``kill`` (a new row)
+     - the unit's full command
+     - never, see below
+   * - proved equal (``equivalent.txt``)
+     - its proofs again, at every parameter set listed
+     - every proof passes
+   * - waived (``waivers.txt``, at most two)
+     - its whole ``test`` command
+     - every test passes
+
+A row whose result differs from the table fails the target, also when the
+unit's full command kills it. The target prints each such row on a line that
+begins ``CHANGED``, with the test that the table gives and the one that killed
+it. ``dv/mutants/run.py --all --record`` (or ``--ids`` with the rows) writes
+the new killing tests into the table, which you then commit. New rows, such as
+those drawn for a new feature, join the same way: draw them, run them with
+``--record`` and commit the table. A survivor fails the target until it gets
+a test, a proof or one of the two waivers.
+
+``make mutant-rows`` runs the rows and keeps their results in
+``build/mutants/rows.json``, and ``make mutant-check`` checks every killing
+test against the test record and runs the ones that the record lacks without
+the mutant, in ``build/mutants/baseline``. ``make mutants`` does both.
+The proofs start first, in the order of ``equivalent.txt``, which puts M057
+(805 s in the ``make ci`` of commit ``bb7a4ec``) first, then the waived rows and then the rest. The
+results are written to ``build/mutants/results.tsv``.
+
 Four-state run
 --------------
 
-``make four-state`` runs the top-level tests on a four-state simulator, in
-which every register and RAM word starts unknown, with every bound checker and
-cover property compiled in. The min build runs its whole suite, and the odd,
-mid and max builds run ``top_basic`` and ``top_reset``. You can widen the run
-with ``FOUR_STATE_PLAN`` (for example ``min,odd:all;default:top_basic``). A run
-fails on a failed test, on a failed assertion, and on a listed known issue that
-passes. Known issues of this run are listed in ``dv/known_issues.txt`` under
-the prefix ``four-state::``.
+``make four-state`` runs top-level tests on a four-state simulator, in which
+every register and RAM word starts unknown, with every bound checker and cover
+property compiled in. CI runs a fixed subset that reaches every top-level test
+module, and a release also runs the full set with ``make four-state-full``.
+Both refuse a plan that leaves out a module of ``SUITES`` in
+``dv/tests/test_top.py``, so a new module must join the subset. You can run
+another set with ``FOUR_STATE_PLAN``, whose groups ``BUILDS:ENTRIES`` are
+separated by ``;`` and whose entries are modules, ``module.test`` names or
+``all`` for the build's suite (for example ``min,odd:all;default:top_basic``).
+A run fails on a failed test, on a failed assertion, and on a listed known
+issue that passes. Known issues of this run are listed in
+``dv/known_issues.txt`` under the prefix ``four-state::``.
+
+.. list-table:: Sets of the four-state run
+   :header-rows: 1
+
+   * - Target
+     - Build
+     - Tests
+   * - ``four-state`` (CI)
+     - min
+     - one test of every module of the min suite:
+       ``top_basic.smoke_every_port_and_slice``,
+       ``top_bursts.unsupported_bursts_answer_slverr``,
+       ``top_order.reads_on_one_port_accepted_back_to_back``,
+       ``top_regs.reset_values_and_write_back``, ``top_reset.reset_alone``,
+       ``top_partition.shrunk_mask_keeps_lines_resident``,
+       ``top_cost.io_misses_do_not_count``,
+       ``top_thresh.thresh_init_in_partition_scope``,
+       ``top_cost_cores.stalling_and_covering_cores_period_256``,
+       ``top_review.four_targets_then_partial_write``,
+       ``top_errors.read_error_answers_by_covered_words``,
+       ``top_maint.done_after_a_failed_write_back``,
+       ``top_ecc.errors_in_two_slices_in_one_cycle``,
+       ``top_ecc_log.tag_errors_counted_once``,
+       ``top_hazards.fifth_read_replayed_twice_keeps_its_place``,
+       ``top_soak.random_mix_seed_2_write_after_fifth_read``,
+       ``top_stash.core_read_merged_into_stash_miss``,
+       ``top_stray.stray_responses_one_by_one``,
+       ``top_waypower.dirty_lines_written_back_before_power_down``,
+       ``top_wayfault.reset_clears_faults_and_reports_nothing`` and
+       ``top_waypower_cycles.way_enable_written_around_completion``
+   * -
+     - odd, mid, max
+     - ``top_basic.smoke_every_port_and_slice`` and ``top_reset.reset_alone``
+   * -
+     - default
+     - ``top_perf.idle_read_hit_latency``, the only build of ``top_perf``
+   * - ``four-state-full`` (release)
+     - min
+     - the whole suite
+   * -
+     - odd, mid, max
+     - every test of ``top_basic`` and ``top_reset``
+   * -
+     - default
+     - every test of ``top_perf``
+
+Each module's test in the subset is its shortest on the four-state simulator
+in a run of the full set, among those that are not the random runs.
 
 The run checks what the two-state runs cannot. An unknown value that reaches
 an outcome, a handshake or a response fails it, because the testbench refuses
