@@ -17,6 +17,7 @@ from pathlib import Path
 import table
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+import build_first  # noqa: E402
 import jobserver  # noqa: E402
 import result_record  # noqa: E402
 
@@ -261,13 +262,17 @@ def run_rows(root, work, rows, units, waivers, proofs, args):
     """Run every row and return its result by id."""
 
     # Start the proofs first, in the order of their list, then the waived rows, which run their
-    # whole lists, then the rows with a recorded test and last the rows without one
+    # whole lists, then the rows with a recorded test from the slowest build on, and last the rows
+    # without one
     def rank(row):
         if row.id in proofs:
             return 0, list(proofs).index(row.id)
         if row.id in waivers:
             return 1, 0
-        return (2 if row.kill != table.NONE else 3), 0
+        if row.kill == table.NONE:
+            return 3, 0
+        order = build_first.BUILD_ORDER
+        return 2, order.index(row.build) if row.build in order else len(order)
     order = sorted(rows, key=rank)
 
     print(f"mutants: running {len(rows)} rows, {args.jobs} at a time", flush=True)
