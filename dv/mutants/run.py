@@ -100,11 +100,20 @@ def evidence(copy, nodeid, output, suffix):
     """First line that names the failed check, from the simulation log of a top-level test or the output."""
     text = output
     top = TOP_NODE.match(nodeid)
+    unit = UNIT_NODE.match(nodeid)
     if top:
         for folder in (f"{top.group(1)}-cov", top.group(1)):
             log = copy / "build" / "tb" / folder / "run" / f"{top.group(2)}.{top.group(3)}{suffix}" / "sim.log"
             if log.is_file():
                 text = log.read_text(errors="replace")
+                break
+    elif unit:
+        # Some unit testbenches write the simulator's log to a file of their own
+        logs = [path for path in (copy / "build" / "unit" / unit.group(1)).rglob("*.log") if path.name != "build.log"]
+        for log in sorted(logs, key=lambda path: path.stat().st_mtime, reverse=True):
+            log_text = log.read_text(errors="replace")
+            if " FAIL " in log_text:
+                text = log_text + "\n" + output
                 break
     # Skip pytest's traceback lines, which only say that the simulation failed
     for line in text.splitlines():
