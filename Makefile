@@ -33,7 +33,7 @@ all: lint test elab
 # Every CI target in one parallel make, each with its start and end time, listed slowest first so
 # that a make with few slots starts those first. Only the coverage report and the check of the
 # mutant kills read the results of the tests, so everything else starts with them.
-CI_TARGETS := test mutant-rows four-state formal lint elab coverage-report mutant-check
+CI_TARGETS := test mutant-rows lint formal four-state elab coverage-report mutant-check
 AFTER_TEST := coverage-report mutant-check
 ci: $(addprefix ci-,$(CI_TARGETS))
 	@.ci/summary $(CI_TARGETS)

@@ -1820,15 +1820,15 @@ them in that order.
    * - ``mutant-rows``
      - at once
      - every row of the mutant table (section "Mutants")
-   * - ``four-state``
-     - at once
-     - the CI subset of the four-state run (section "Four-state run")
-   * - ``formal``
-     - at once
-     - the proofs of the formal proof guide
    * - ``lint``
      - at once
      - lint of every build, of the testbench list and of the register header
+   * - ``formal``
+     - at once
+     - the proofs of the formal proof guide
+   * - ``four-state``
+     - at once
+     - the CI subset of the four-state run (section "Four-state run")
    * - ``elab``
      - at once
      - the elaboration check of every build
@@ -1857,7 +1857,27 @@ the mutant copies share it.
 
 Half an hour on 8 cores is 240 processor minutes. The same work on 2 cores
 takes at least 120 minutes, so a run that keeps 8 cores busy for more than 30
-minutes cannot land on 2 cores either.
+minutes cannot land on 2 cores either. The table gives the processor time of
+the targets that were measured one at a time.
+
+.. list-table:: Processor time of CI targets, each run alone
+   :header-rows: 1
+
+   * - Target
+     - Processor time
+     - Measured by
+   * - ``mutant-rows`` with ``mutant-check``
+     - 33 minutes, of which the 15 unmutated runs that the test record saves
+       in CI are a part
+     - ``dv/mutants/run.py --all --jobs 4`` on ``c7e9dbb`` (section "Mutants")
+   * - ``four-state``
+     - 2.3 minutes (2.1 minutes of wall time)
+     - ``make four-state JOBS=2`` on ``f402c82``
+   * - ``formal``
+     - 5.2 minutes
+     - the sum of the processor times in the formal proof guide
+
+``make test``, ``lint`` and ``elab`` were not measured this way.
 
 Test record
 ~~~~~~~~~~~
@@ -1926,8 +1946,39 @@ a test, a proof or one of the two waivers.
 test against the test record and runs the ones that the record lacks without
 the mutant, in ``build/mutants/baseline``. ``make mutants`` does both.
 The proofs start first, in the order of ``equivalent.txt``, which puts M057
-(805 s in the ``make ci`` of commit ``bb7a4ec``) first, then the waived rows and then the rest. The
-results are written to ``build/mutants/results.tsv``.
+(805 s in the ``make ci`` of commit ``bb7a4ec``) first, then the waived rows,
+then the rows whose killing test needs the slowest build, and last the rows
+without a test. The results are written to ``build/mutants/results.tsv``.
+
+On commit ``c7e9dbb``, ``dv/mutants/run.py --all --jobs 4``, which does the
+work of ``make mutants`` without a test record, gave the results below. Every
+killed row was killed by the test that the table gives, each kill was a failed
+check in a simulation that built, and each of the 15 killing tests passed
+without its mutant. The run took 31 minutes of wall time and 33 minutes of
+processor time (user and system) on a machine shared with other runs at a load
+average near 30, so the row times below are wall times about three times
+those of an idle machine.
+
+.. list-table:: Mutant rows on ``c7e9dbb`` (``dv/mutants/run.py --all --jobs 4``)
+   :header-rows: 1
+
+   * - Result
+     - Rows
+     - Build of the killing test
+     - Wall time of the rows
+   * - killed
+     - 56
+     - 17 on ``unit:maint``, 13 on ``unit:tag_pipe``, 7 on
+       ``unit:way_power``, 2 on ``unit:common``, 15 on min and 2 on odd
+     - 2,774 s, from 4 s to 211 s a row, median 43 s
+   * - proved equal
+     - 13
+     -
+     - 1,573 s, the longest M053 (632 s), M065 (315 s) and M057 (212 s)
+   * - waived
+     - 2
+     -
+     - M002 1,305 s and M028 1,357 s
 
 Four-state run
 --------------
