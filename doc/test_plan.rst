@@ -2042,7 +2042,26 @@ issue that passes. Known issues of this run are listed in
      - every test of ``top_perf``
 
 Each module's test in the subset is its shortest on the four-state simulator
-in a run of the full set, among those that are not the random runs.
+in a run of the full set, among its directed tests where it has any.
+
+.. list-table:: Four-state runs on ``f402c82`` (``JOBS=2``)
+   :header-rows: 1
+
+   * - Target
+     - Runs
+     - Result
+     - Wall time
+     - Processor time
+   * - ``make four-state``
+     - 28
+     - 28 of 28 as expected
+     - 2.1 minutes
+     - 2.3 minutes
+   * - ``make four-state-full``
+     - 162
+     - 162 of 162 as expected
+     - 13.0 minutes
+     - 15.5 minutes
 
 The run checks what the two-state runs cannot. An unknown value that reaches
 an outcome, a handshake or a response fails it, because the testbench refuses
