@@ -106,7 +106,7 @@ test:
 	  PYTHONPATH=$(CURDIR)/dv$${PYTHONPATH:+:$$PYTHONPATH} \
 	  $(PYTHON) -m pytest -p jobserver -p known_issues -p build_first -p result_record -p no:cacheprovider \
 	  --rootdir=$(CURDIR) -n $(JOBS) -v \
-	  -rfEX --dist load --durations=25 --junitxml=$(OUT)/test/results.xml $(TESTS) || status=$$?; \
+	  -rfEX --dist worksteal --durations=25 --junitxml=$(OUT)/test/results.xml $(TESTS) || status=$$?; \
 	  echo "exit: $${status:-0}" >> $(COVERAGE_DATA)/run.txt; exit $${status:-0}
 
 # Line, branch and cover-point coverage of a new test run, or of the data the last one left

@@ -1851,7 +1851,9 @@ slowest first (default, max, odd, mid, min), and runs the unit and model tests
 while they compile, then the top-level tests from the quickest build to the
 slowest. A build that still waits for a slot when the session ends is given
 up, because its tests have built it by then. Without this, on 2 cores, the
-session would hold its slot idle until another target ended. Compiles go
+session would hold its slot idle until another target ended. The test workers
+take queued tests from each other (pytest-xdist's ``worksteal``), so a worker
+that waits for a slot holds back only its current and next test. Compiles go
 through ccache when it is installed, with the cache in ``build/ccache``, and
 the mutant copies share it.
 
