@@ -85,6 +85,10 @@ def run_one(build, module, test, out, env, vpi, netlist=None):
             key = f"{match.group(1)} {scope.group(2) if scope else match.group(3)}"
             failures.setdefault(key, int(scope.group(1)) if scope else -1)
 
+    # Keep the failed assertions beside the results for runners that judge one test
+    (folder / "failed_assertions.txt").write_text(
+        "".join(f"{time_ps} {key}\n" for key, time_ps in sorted(failures.items(), key=lambda x: x[1])))
+
     # Read the cocotb result; a missing file is a failure
     if not results.exists():
         return name, False, f"no results file, exit {result.returncode} ({seconds:.0f} s)"

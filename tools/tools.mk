@@ -57,8 +57,9 @@ elab-asap7:
 # Top-level tests on Poppy, four-state from unknown register state, with every bound checker. The
 # min build runs its whole suite, the other corner builds the basic and reset tests.
 FOUR_STATE_PLAN ?= min:all;odd,mid,max:top_basic,top_reset
+FOUR_STATE_TESTS ?=
 
 .PHONY: four-state
 four-state:
-	$(PYTHON) tools/poppy_top.py --plan "$(FOUR_STATE_PLAN)" --jobs $(JOBS) --out $(OUT)/four-state \
-	  --known dv/known_issues.txt
+	$(PYTHON) tools/poppy_top.py --plan "$(FOUR_STATE_PLAN)" $(if $(FOUR_STATE_TESTS),--tests $(FOUR_STATE_TESTS)) \
+	  --jobs $(JOBS) --out $(OUT)/four-state --known dv/known_issues.txt
