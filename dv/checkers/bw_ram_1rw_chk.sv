@@ -1,9 +1,12 @@
 // Single-port RAM checker
 
-module bw_ram_1rw_chk (
-    input logic clk,
-    input logic shutdown,
-    input logic req
+module bw_ram_1rw_chk #(
+    parameter int unsigned WIDTH = 32
+) (
+    input logic             clk,
+    input logic             shutdown,
+    input logic             req,
+    input logic [WIDTH-1:0] rdata
 );
 
   // Judge requests from the eighth edge on
@@ -22,10 +25,18 @@ module bw_ram_1rw_chk (
   a_no_request_in_shutdown :
   assert property (@(posedge clk) disable iff (checks_off) req |-> !shutdown);
 
+  // A shut-down RAM reads zero. The array model floats its output meanwhile, so in four states an
+  // unclamped output fails as unknown.
+  a_read_zero_in_shutdown :
+  assert property (@(posedge clk) disable iff (checks_off) shutdown |-> rdata == '0);
+
 endmodule
 
-bind bw_ram_1rw bw_ram_1rw_chk u_bw_ram_1rw_chk (
+bind bw_ram_1rw bw_ram_1rw_chk #(
+    .WIDTH(WIDTH)
+) u_bw_ram_1rw_chk (
     .clk     (clk),
     .shutdown(shutdown),
-    .req     (req)
+    .req     (req),
+    .rdata   (rdata)
 );

@@ -79,9 +79,10 @@ module bw_ram_1rw #(
     end
 
     // Read, held until the next read. The compare keeps a read inside a memory whose depth is not
-    // a power of two. The held read is lost with the supply as well.
+    // a power of two. From the first edge that samples shutdown high the output is unknown, as
+    // that of an unpowered macro floats, until the first read after the wake.
     always_ff @(posedge clk) begin
-      if (shutdown && !shutdown_q) begin
+      if (shutdown) begin
         read_q <= 'x;
       end else if (enable && !we) begin
         read_q <= 32'(addr) < DEPTH ? memory[addr] : '0;
