@@ -155,7 +155,7 @@ mutants:
 # Design fixes undone in copies of the tree, each against the test that targets it
 UNDONE_IDS ?=
 undone-fixes:
-	$(PYTHON) dv/mutants/undo_fixes.py $(if $(UNDONE_IDS),--ids $(UNDONE_IDS))
+	$(PYTHON) dv/mutants/undo_fixes.py --jobs $(JOBS) $(if $(UNDONE_IDS),--ids $(UNDONE_IDS))
 
 # Random top-level tests over many seeds and longer runs, outside CI
 SOAK_SEEDS ?= 1-20
