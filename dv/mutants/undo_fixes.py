@@ -210,8 +210,9 @@ def run_row(row, copy, build, timeout, logs):
     cases = [case for path in results for case in read_cases(path)]
     if not row["module"].startswith("unit:") and [case[0] for case in cases] != [row["test"]]:
         return "error", f"{len(cases)} results where one for {row['test']} was expected", seconds
-    log_text = "\n".join((folder / name).read_text(errors="replace") for name in log_names
-                         if (folder / name).is_file())
+    # A unit testbench that keeps no log of its own prints into the output of the run
+    log_text = "\n".join([(folder / name).read_text(errors="replace") for name in log_names
+                          if (folder / name).is_file()] + [result.stdout])
     assertions = []
     if assertion_file is not None:
         if not assertion_file.is_file():
