@@ -614,18 +614,20 @@ power-down", "Undone fixes of the review") gives every row.
        ``top_waypower::drop_to_one_way_and_back`` (random power-good delays),
        ``top_waypower::late_power_good_and_wake_times``,
        ``top_waypower::reset_in_mid_transition``, the RAM checker
-       ``bw_ram_1rw_chk`` (``a_no_request_in_shutdown``) bound to every RAM
-       wrapper in these runs, ``bw_tag_pipe_chk`` (``a_tag_write_looked_up``
+       ``bw_ram_1rw_chk`` (``a_no_request_in_shutdown`` and
+       ``a_read_zero_in_shutdown``) bound to every RAM wrapper in these runs, ``bw_tag_pipe_chk`` (``a_tag_write_looked_up``
        and ``a_data_way_looked_up``, which flag an access in the wake time),
        and the controller's unit tests in ``dv/unit/way_power``. Undone (U29
        to U37, min and odd): with the settle count started at the write,
        every named test and the unit tests fail (a miss into the joining way
        before ``P + 2 + WAKE``, ports open during initialization, ways on
-       early in the reset wake). With the read data clamp removed, all four
-       ``top_waypower`` tests pass on both builds, because a way that is not
-       looked up is masked from the tag results in stage C and the data RAMs
-       are read through a one-hot way select. No test catches that fault
-       (see the known issues in the README).
+       early in the reset wake). With the read data clamp removed (U34 to U37,
+       run in four states), all four ``top_waypower`` tests fail on both
+       builds, but only on ``a_read_zero_in_shutdown`` of
+       ``bw_ram_1rw_chk``, which states the clamp. Without that assertion
+       they pass, because a way that is not looked up is masked from the tag
+       results in stage C and the data RAMs are read through a one-hot way
+       select, so the unknown read data reaches no port.
 
 Review of per-partition threshold controllers
 ---------------------------------------------

@@ -1281,12 +1281,15 @@ on its read data:
      - Zero, so the unknown output of a switched-off macro never reaches the
        way multiplexer or the tag compare.
    * - Behavioural array
-     - At the first edge that samples shutdown high, every word and the held
-       read are filled with unknown values (random in the Verilator tests,
-       x in the four-state simulator), so a read after the wake returns
-       unknown data until the word is written again.
+     - At the first edge that samples shutdown high, every word is filled
+       with unknown values (random in the Verilator tests, x in the
+       four-state simulator), so a read after the wake returns unknown data
+       until the word is written again. The held read is unknown from every
+       edge that samples shutdown high until the first read after the wake,
+       as the outputs of an unpowered macro float.
    * - Macro models
-     - Keep their contents, because the fakeram macros have no supply pin.
+     - Keep their contents and their last read, because the fakeram macros
+       have no supply pin.
 
 The clamp and the gated request are written in ``bw_ram_1rw`` and not in the
 tiling module ``bw_ram_1rw_asap7``, because the layout build keeps the
@@ -1310,7 +1313,8 @@ In the tag array the clamp comes before the compare and the decoder, where
 it is one gate.
 
 The bound checker ``bw_ram_1rw_chk`` fails on a request to any 1RW RAM while
-its shutdown is high. The RAM has no reset, so the checker starts at the
+its shutdown is high, and on read data other than zero while it is high,
+which in four states includes unknown data. The RAM has no reset, so the checker starts at the
 eighth clock edge of the simulation, after the first reset has reached the
 units that drive it. ``bw_data_array_chk`` makes the same check for each way
 from the slice's reset. Neither knows the settle time of a waking way

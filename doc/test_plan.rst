@@ -2234,6 +2234,54 @@ The transaction counts of the summary come from the line that each test
 logs at its end, so ``top_reset`` counts only its last round and the tests
 that do not reach ``env.end()`` count none.
 
+Undone design fixes
+-------------------
+
+``make undone-fixes`` undoes each design fix of
+``dv/tests/cases/undone/undone_fixes.txt`` in a copy of the tree under
+``build/undone_fixes/`` and runs the tests that target it on the builds that
+its row names. The copies are deliberate test bugs, never a switch in the
+design. A row undoes its fix by applying the RTL change of a commit in
+reverse, or by a patch beside the table where no single commit holds the fix
+or its commit no longer reverts cleanly. Rows that undo a fix the same way
+share one copy, which takes every file from the tree again before each run
+and keeps its simulation builds. ``UNDONE_IDS`` selects rows (for example
+``UNDONE_IDS="U3 U7"``) and ``JOBS`` sets the number of runs at a time. A row
+whose last field holds ``FOUR_STATE=1`` runs its test through ``make
+four-state`` in the four-state simulator.
+
+Each run is judged from the JUnit file that cocotb writes, the simulation log
+and, in four states, the list of failed assertions that the run leaves beside
+them. The exit status of the run must agree, but never decides alone.
+
+.. list-table:: Outcomes of an undone-fix run
+   :header-rows: 1
+
+   * - Outcome
+     - Taken when
+   * - Caught
+     - The first failed test failed in a simulation that ran, on an
+       assertion that the simulator reports in its log or list, or on a
+       check of the testbench raised after time zero (``ScoreboardError``,
+       ``ModelError``, ``PowerError``, ``AssertionError``, ``TestbenchError``
+       or the cycle watchdog's ``WatchdogError``). Where cocotb reports an
+       exception group, its first member of these kinds counts, because the
+       other members are most often tasks that the failure cancelled.
+   * - Not caught
+     - Every test passed and the run exited 0.
+   * - Row error
+     - Any other end: a build error, a missing JUnit file or one that does not
+       hold exactly the row's test, a check raised at time zero (such as a
+       commit record of the wrong width), any other exception (for example
+       ``InjectionError``, an injection that the model cannot judge), a
+       simulation that stopped with no failed assertion, a wall-clock
+       time-out, or an exit status that disagrees with the results.
+
+The target fails when a run is not caught or ends in a row error, and its
+summary lists the two apart. The output of every run is kept in
+``build/undone_fixes/logs/``. The results of the rows are given with the
+tests of the fixes, in the sections on maintenance and on way power-down.
+
 Top-level maintenance tests
 ---------------------------
 
@@ -2414,59 +2462,76 @@ specification sets no duration for an operation, so no tighter bound is
 checked.
 
 Three fixes of the review of maintenance were undone in copies of the tree by
-``make undone-fixes``, and the tests that target them were run there on the
-min and odd builds. These copies are deliberate test bugs, listed in
-``dv/tests/cases/undone/undone_fixes.txt``. The bounds fix was undone by applying its
-change in reverse. The start way, the fence and the kept replay slots no
-longer revert cleanly, so that copy takes the RTL and the testbench top as
-they stood before all three, without the later RTL changes either, and its
-failures cannot be given to one fix alone. A run with ``BW_TB_SCOREBOARD_CONTINUE=1`` lets the scoreboard note
-its errors and go on, so that the done budget decides.
+``make undone-fixes`` (rows U1 to U6 and U8 to U11), and the tests that
+target them were run there on the min and odd builds. The bounds fix is
+undone by applying its change in reverse. The start way, the fence and the
+kept replay slots no longer revert cleanly, so ``set_walk_unbounded.diff``
+undoes all three in the current RTL: a set walk acts on every way of its set
+and reports no next start way, a waiting set walk fences no op of its set in
+the replay queue or in the recheck of stage D, and maintenance ops may take
+every replay-queue slot. Its failures cannot be given to one fix alone. A run
+with ``BW_TB_SCOREBOARD_CONTINUE=1`` lets the scoreboard note its errors and
+go on, so that the done budget or a checker decides.
 
-.. list-table:: Results of ``make undone-fixes``
+.. list-table:: Results of ``make undone-fixes`` for maintenance
    :header-rows: 1
 
-   * - Fix undone
+   * - Rows
+     - Fix undone
      - Test
      - min
      - odd
-   * - The engine takes the bounds that the refusal check read
+   * - U1
+     - The engine takes the bounds that the refusal check read
      - ``start_uses_the_bounds_it_checked``
      - passes
      - passes
-   * - The engine takes the bounds that the refusal check read
+   * - U2
+     - The engine takes the bounds that the refusal check read
      - ``bounds_written_around_the_start``
      - passes
      - passes
-   * - The engine takes the bounds that the refusal check read
+   * - U8
+     - The engine takes the bounds that the refusal check read
      - ``bounds_written_while_busy``
      - passes
      - passes
-   * - The engine takes the bounds that the refusal check read
+   * - U9
+     - The engine takes the bounds that the refusal check read
      - ``bounds_written_just_before_the_start``
      - passes
      - passes
-   * - Start way, fence and replay slots
+   * - U3
+     - Start way, fence and replay slots
      - ``clean_of_all_under_a_hot_writer``
-     - fails, set op with the wrong start way
-     - fails, set op with the wrong start way
-   * - Start way, fence and replay slots
+     - fails, ``ScoreboardError`` in cycle 212, set op with the wrong start
+       way
+     - fails, the same in cycle 352
+   * - U4
+     - Start way, fence and replay slots
      - ``clean_of_all_beside_a_stream_of_misses``
-     - fails, missing replay
-     - fails, missing replay
-   * - Start way, fence and replay slots, scoreboard going on
+     - fails, ``a_maint_keep`` of ``bw_tag_pipe_chk``
+     - fails, the same
+   * - U5
+     - Start way, fence and replay slots, scoreboard going on
      - ``clean_of_all_under_a_hot_writer``
-     - fails, done not within the budget
-     - fails, done not within the budget
-   * - Start way, fence and replay slots, scoreboard going on
+     - fails, ``WatchdogError``, maintenance not done 4,640 cycles after
+       its start in cycle 186
+     - fails, the same, 5,280 cycles after cycle 326
+   * - U6
+     - Start way, fence and replay slots, scoreboard going on
      - ``clean_of_all_beside_a_stream_of_misses``
-     - fails, done not within the budget
-     - fails, done not within the budget
+     - fails, ``a_maint_keep`` of ``bw_tag_pipe_chk``
+     - fails, the same
 
-The same copy was also built as the default build (rows U10 and U11), where
-``clean_of_all_under_a_hot_writer`` fails with a set op with the wrong start
-way and ``clean_of_all_beside_a_stream_of_misses`` with a missing replay, so
-the default build's copy cannot tell the three fixes apart either.
+``a_maint_keep`` states the replay-slot rule itself (a maintenance op is
+taken only while maintenance ops hold fewer than four slots), so rows U4 and
+U6 show the checker and not what the miss stream sees at the ports. The same
+copy was also built as the default build (rows U10 and U11), where
+``clean_of_all_under_a_hot_writer`` fails with a ``ScoreboardError`` in cycle
+2137, a set op with the wrong start way, and
+``clean_of_all_beside_a_stream_of_misses`` on ``a_maint_keep``, so the default
+build's copy cannot tell the three fixes apart either.
 
 No top-level test is known to catch the bounds fault. All four bounds
 tests pass with the fix undone, although between them they write every
@@ -2479,13 +2544,16 @@ of the ``MAINT_CMD`` write, which one APB master cannot do. The fault may
 therefore not be visible at the ports at all. Catching it needs a checker
 inside the register block or a proof.
 
-The queue of tag corrections in stage D is undone the same way, with the RTL
-and the testbench top as they stood before it. On the odd build
-``top_ecc.random_traffic_with_ram_errors`` then fails in cycle 3452 with a
-replay without a cause, the second replay of the read that handles a
-corrected tag in slice 1. The slice test ``tag_errors_in_four_sets_at_once``
-was also run on that RTL by hand and fails with two and three replays of
-the ops behind the first correction.
+The queue of tag corrections in stage D is undone by
+``tag_fix_one_at_a_time.diff`` (row U7). While any correction waits, an op
+that finds a correctable tag error then neither reports nor queues it and
+waits for that correction to be written, as it did with the single
+correction register before the queue. On the odd build
+``top_ecc.random_traffic_with_ram_errors`` fails there with a
+``ScoreboardError`` in cycle 3174, a replay without a cause. The slice test
+``tag_errors_in_four_sets_at_once`` was also run by hand in that copy
+(``test_tag_pipe.py`` with ``-k tag_errors_in_four_sets_at_once``) and fails
+with two and three replays of the ops behind the first correction.
 
 The fix of the threshold review (design review, section "Review of
 per-partition threshold controllers") is undone by a patch that makes the
@@ -3317,8 +3385,8 @@ never switches in the design. Two faults are given for each fix:
      - The settle count is loaded at the write (or at reset) instead of at
        ``P``, so a way with a late power-good is on at ``P + 1``
    * - ``ram_clamp_removed.diff``
-     - The RAM wrapper drives its held read data while shut down instead of
-       zero
+     - The RAM wrapper passes the read data of its array or macros on while
+       shut down instead of zero
 
 Rows U38 to U41 build the testbench without ``bw_way_power_chk``
 (``checkers_without_way_power.f``), because that checker states the lookup
@@ -3431,21 +3499,33 @@ vectors itself and does not hold the controller that the patches change.
      - way power unit tests
      - fails, every way on in cycle 70 of the reset wake
      - fails, the same
-   * - U34 to U37
+   * - U34 to U37, four states
      - ``ram_clamp_removed``
      - ``shrink_and_grow_under_random_traffic``,
        ``drop_to_one_way_and_back``, ``late_power_good_and_wake_times``,
        ``reset_in_mid_transition``
-     - passes
-     - passes
+     - fails, ``a_read_zero_in_shutdown`` of ``bw_ram_1rw_chk`` at 15 ns on
+       the tag RAM of way 0
+     - fails, the same
 
-Every fault but the removed clamp fails at least one of its tests on both
-builds. No test fails with the clamp removed. Stage C masks the tag compare
-and the decoder results of every way with its looked-up bit, and the data
-RAMs are read through a registered one-hot way select, so the read data of a
-shut-down RAM never reaches a result in simulation. The clamp is kept for a
-macro whose outputs float while its supply is off, which no simulation here
-models. This is listed among the known issues in the README.
+Every fault fails at least one of its tests on both builds. Rows U34 to U37
+run in the four-state simulator, in which the behavioural array of
+``bw_ram_1rw`` reads unknown data from the first edge of a shutdown until the
+first read after the wake, as the outputs of an unpowered macro float. Only
+``a_read_zero_in_shutdown`` of ``bw_ram_1rw_chk`` catches the removed clamp.
+It states the clamp itself (a shut-down RAM reads zero) and fails at the
+first edge that the checker judges, while every way is still shut down in
+the reset wake, so each test catches the fault in the same way and none needs
+its own traffic. The unknown data reaches no port and no other check: the
+four tests passed on min and odd in four states with the clamp removed and
+that assertion taken out of a copy of the checker, run by hand with
+``tools/poppy_top.py``. Stage C masks the tag compare and the decoder results
+of every way with its looked-up bit, and the data RAMs are read through a
+registered one-hot way select, so the unknown data never meets a result. The
+assertion also fails in the two-state tests, for example
+``drop_to_one_way_and_back`` on min at 17 ns on the tag RAM of way 7, because
+without the clamp the wrapper passes on the random word that the two-state
+simulator gives for an unknown value.
 
 The lookup rows with the way power checker, and the refusal rows of the
 maintenance unit tests, are caught by an assertion that states the fix
