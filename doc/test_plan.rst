@@ -3518,8 +3518,8 @@ first edge that the checker judges, while every way is still shut down in
 the reset wake, so each test catches the fault in the same way and none needs
 its own traffic. The unknown data reaches no port and no other check: the
 four tests passed on min and odd in four states with the clamp removed and
-that assertion taken out of a copy of the checker, run by hand with
-``tools/poppy_top.py``. Stage C masks the tag compare and the decoder results
+that assertion taken out of a copy of the checker, run by hand with the
+script that ``make four-state`` calls. Stage C masks the tag compare and the decoder results
 of every way with its looked-up bit, and the data RAMs are read through a
 registered one-hot way select, so the unknown data never meets a result. The
 assertion also fails in the two-state tests, for example
