@@ -2281,6 +2281,10 @@ The target fails when a run is not caught or ends in a row error, and its
 summary lists the two apart. The output of every run is kept in
 ``build/undone_fixes/logs/``. The results of the rows are given with the
 tests of the fixes, in the sections on maintenance and on way power-down.
+Those of rows U1 to U41 come from ``make undone-fixes JOBS=2``, or from the
+script that it calls with ``--ids``, on the RTL and checkers of commit
+``e739a5a``. Of these 81 runs, 62 were caught and 19 not, and none ended in a
+row error, so the target fails on the rows that are not caught.
 
 Top-level maintenance tests
 ---------------------------
