@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -191,13 +192,18 @@ def run_row(row, copy, build, timeout, logs):
     log = logs / f"{row['id']}-{build}.log"
     start = time.monotonic()
     with SLOTS.slot():
+        # Start the run in a process group of its own, so that a time-out also stops the simulator
+        # under it
+        process = subprocess.Popen(test_command(row, build), cwd=copy, env=environment, text=True,
+                                   stdout=subprocess.PIPE, stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            result = subprocess.run(test_command(row, build), cwd=copy, env=environment, timeout=timeout,
-                                    text=True, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
-        except subprocess.TimeoutExpired as expired:
-            output = expired.stdout or ""
-            log.write_text(output if isinstance(output, str) else output.decode(errors="replace"))
+            output, _ = process.communicate(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            output, _ = process.communicate()
+            log.write_text(output)
             return "error", f"wall-clock time-out after {timeout:.0f} s", time.monotonic() - start
+    result = subprocess.CompletedProcess(process.args, process.returncode, output)
     log.write_text(result.stdout)
     seconds = time.monotonic() - start
 
