@@ -2275,7 +2275,8 @@ them. The exit status of the run must agree, but never decides alone.
        commit record of the wrong width), any other exception (for example
        ``InjectionError``, an injection that the model cannot judge), a
        simulation that stopped with no failed assertion, a wall-clock
-       time-out, or an exit status that disagrees with the results.
+       time-out (3,600 s by default, after which the whole run is stopped),
+       or an exit status that disagrees with the results.
 
 The target fails when a run is not caught or ends in a row error, and its
 summary lists the two apart. The output of every run is kept in
