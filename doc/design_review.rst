@@ -237,8 +237,10 @@ Protocol models
      - ``top_hazards::write_replayed_twice_keeps_its_place``,
        ``top_hazards::fifth_read_replayed_twice_keeps_its_place``, line
        order of the scoreboard. Found by reasoning, since the protocol models
-       cannot reach it at two lines. The tests were run on the fixed design
-       only, not on a copy that puts a replayed op back at the queue's tail.
+       cannot reach it at two lines. Undone (U12 and U13, min, odd and
+       default) by a copy that puts a replayed op back at the queue's tail:
+       the fifth-read test fails with a missing replay, and the write test
+       passes, because the younger write replays behind the older one again.
    * - A miss runs stage C in the cycle of a write-back entry's B handshake
        and orders its copy one cycle later, from D. The entry has already
        been freed and can even be taken by that same op's dirty victim.

@@ -2282,10 +2282,39 @@ The target fails when a run is not caught or ends in a row error, and its
 summary lists the two apart. The output of every run is kept in
 ``build/undone_fixes/logs/``. The results of the rows are given with the
 tests of the fixes, in the sections on maintenance and on way power-down.
+Rows U12 and U13, which have no section of their own, are given here.
+
 Those of rows U1 to U41 come from ``make undone-fixes JOBS=2``, or from the
 script that it calls with ``--ids``, on the RTL and checkers of commit
 ``e739a5a``. Of these 81 runs, 62 were caught and 19 not, and none ended in a
 row error, so the target fails on the rows that are not caught.
+
+``replay_to_tail.diff`` (rows U12 and U13) undoes the fix of the design review
+that a replayed op keeps its place in line order: an op that replays again
+goes behind every waiting op of the replay queue.
+
+.. list-table:: Results of ``make undone-fixes`` for the second replay
+   :header-rows: 1
+
+   * - Row
+     - Test
+     - min
+     - odd
+     - default
+   * - U12
+     - ``top_hazards.write_replayed_twice_keeps_its_place``
+     - passes
+     - passes
+     - passes
+   * - U13
+     - ``top_hazards.fifth_read_replayed_twice_keeps_its_place``
+     - fails, ``ScoreboardError`` in cycle 221, missing replay
+     - fails, the same in cycle 361
+     - fails, the same in cycle 2146
+
+``write_replayed_twice_keeps_its_place`` passes because the younger write also
+replays after each replay of the older one, so it goes behind it again and
+the two still commit in order.
 
 Top-level maintenance tests
 ---------------------------
