@@ -2281,13 +2281,12 @@ them. The exit status of the run must agree, but never decides alone.
 The target fails when a run is not caught or ends in a row error, and its
 summary lists the two apart. The output of every run is kept in
 ``build/undone_fixes/logs/``. The results of the rows are given with the
-tests of the fixes, in the sections on maintenance and on way power-down.
-Rows U12 and U13, which have no section of their own, are given here.
-
-Those of rows U1 to U41 come from ``make undone-fixes JOBS=2``, or from the
-script that it calls with ``--ids``, on the RTL and checkers of commit
-``e739a5a``. Of these 81 runs, 62 were caught and 19 not, and none ended in a
-row error, so the target fails on the rows that are not caught.
+tests of the fixes, in the sections on maintenance and on way power-down,
+and those of rows U12 and U13 below. The results of rows U1 to U41 come from
+``make undone-fixes JOBS=2``, or from the script that it calls with
+``--ids``, on the RTL and checkers of commit ``e739a5a``. Of these 81 runs, 62
+were caught and 19 not, and none ended in a row error, so the target fails
+on the rows that are not caught.
 
 ``replay_to_tail.diff`` (rows U12 and U13) undoes the fix of the design review
 that a replayed op keeps its place in line order: an op that replays again
