@@ -1552,7 +1552,9 @@ same read data in every cycle, counting only the write groups that hold
 written data. ``test_ram_1rw`` and ``test_ram_1r1w`` drive 4,000 cycles of
 random reads and writes with random write masks, on five one-port and six
 two-port shapes. The shutdown tests of ``bw_ram_1rw`` are listed below. They
-run with the bound checker ``bw_ram_1rw_chk`` compiled in.
+run with the bound checker ``bw_ram_1rw_chk`` compiled in, whose
+``a_read_zero_in_shutdown`` also fails on read data other than zero while
+shutdown is high, in every simulation that binds it.
 
 .. list-table::
    :header-rows: 1
