@@ -70,13 +70,13 @@ top_stray.stray_responses_one_by_one,top_waypower.dirty_lines_written_back_befor
 top_wayfault.reset_clears_faults_and_reports_nothing,top_waypower_cycles.way_enable_written_around_completion;\
 odd,mid,max:top_basic.smoke_every_port_and_slice,top_reset.reset_alone;default:top_perf.idle_read_hit_latency
 FOUR_STATE_FULL_PLAN ?= min:all;odd,mid,max:top_basic,top_reset;default:top_perf
+FOUR_STATE_TESTS ?=
 
-FOUR_STATE = $(PYTHON) tools/poppy_top.py --jobs $(JOBS) --out $(OUT)/four-state --known dv/known_issues.txt \
-  --every-module
+FOUR_STATE = $(PYTHON) tools/poppy_top.py --jobs $(JOBS) --out $(OUT)/four-state --known dv/known_issues.txt
 
 .PHONY: four-state four-state-full
 four-state:
-	$(FOUR_STATE) --plan "$(FOUR_STATE_PLAN)"
+	$(FOUR_STATE) --plan "$(FOUR_STATE_PLAN)" $(if $(FOUR_STATE_TESTS),--tests $(FOUR_STATE_TESTS),--every-module)
 
 four-state-full:
-	$(FOUR_STATE) --plan "$(FOUR_STATE_FULL_PLAN)"
+	$(FOUR_STATE) --plan "$(FOUR_STATE_FULL_PLAN)" --every-module
