@@ -8,6 +8,7 @@ from llc_agents import TestbenchError
 from llc_cores import Core, StallPolicy
 from llc_env import MODE_AUTO, MODE_FORCE_OFF, MODE_FORCE_ON, PART_MAP_PER_REG, LlcEnv, Registers, WatchdogError
 from llc_stimulus import Stimulus, scaled
+from model_defs import hist_index
 from model_registers import (
     PART_CNT_STRIDE,
     REG_PART_CNT_BASE,
@@ -25,7 +26,10 @@ PERIOD_LOG2 = 4
 PERIOD = 1 << PERIOD_LOG2
 SLICE_SCOPE = 0
 PARTITION_SCOPE = 1
+HIT_OFFSET = 0x00
+MISS_OFFSET = 0x08
 HCF_OFFSET = 0x10
+WAITING_OFFSETS = (-2, -1, 0)
 FAST_RATE = 20.0
 AIM_ATTEMPTS = 6
 PHASE_CYCLE_LIMIT = 150000
@@ -724,13 +728,13 @@ async def forced_modes_in_partition_scope(dut):
     await env.end()
 
 
-async def waiting_fill_case(env, bench, part, kind, offset, stall):
+async def waiting_fill_case(env, bench, part, kind, offset, stall, line=None):
     """A read miss with an issued delta of 50 whose fill meets a limits, mode or scope write.
 
     Returns the offset of the write's effect cycle from the fill commit, or None when it was not placed.
     """
     user = bench.user_of(part)
-    txn = bench.miss(user, ident=3)
+    txn = bench.miss(user, ident=3) if line is None else bench.stim.full_line_read(line, ident=3, user=user)
     if kind == "limits":
         addr, data = REG_THRESH_LIMITS, 100 | 1024 << 16
     elif kind == "mode":
@@ -802,6 +806,186 @@ async def config_write_while_fill_waits(dut):
                 bench.set_tags += 1
                 env.send(tag % 4, bench.stim.full_line_read(line, ident=tag % 8, user=bench.user_of(0)))
             await env.drain()
+    await env.end()
+    assert not missed, f"writes not placed: {missed}"
+
+
+def final_miss(txn):
+    records = [record for record in txn.commits if record["outcome_name"] == "miss"]
+    if not records:
+        raise TestbenchError(f"{txn.describe()} did not miss")
+    return records[0]
+
+
+async def partition_counters(bench, part):
+    """HIT_LO, MISS_LO and HCF_LO of a partition after a quiet spell, each compared with the model's count."""
+    env = bench.env
+    await env.drain()
+    await env.cycles(16)
+    expected = env.scoreboard.expected_counters()
+    seen = {}
+    for name, offset in (("hits", HIT_OFFSET), ("misses", MISS_OFFSET), ("high_fills", HCF_OFFSET)):
+        value = await env.reg_read(REG_PART_CNT_BASE + PART_CNT_STRIDE * part + offset)
+        want = expected[name][part] & 0xFFFFFFFF
+        if value != want:
+            raise TestbenchError(f"{name} counter of partition {part} reads {value}, the model counts {want}")
+        seen[name] = value
+    return seen
+
+
+def twin_line(bench, line):
+    """A line of slice 0 in another set whose history index equals that of ``line``."""
+    env = bench.env
+    bits = bench.model.slices[SLICE].cost.hist_bits
+    set_mask = env.build.sets - 1
+    for step in range(1, 1 << 12):
+        # The index folds the line in pieces of its own width, so one change in two pieces keeps it
+        other = line ^ step ^ step << bits
+        if other & set_mask == line & set_mask or bench.env.lines_in_slice(SLICE, 1, start=other)[0] != other:
+            continue
+        if hist_index(other, bits) == hist_index(line, bits):
+            return other
+    raise TestbenchError(f"no line of slice {SLICE} shares the history index of line {line:#x}")
+
+
+def fresh_set(bench, used):
+    """A set of slice 0 that holds no valid line and no earlier case used."""
+    ways = bench.model.slices[SLICE].sets
+    for set_index in range(1, bench.env.build.sets):
+        if set_index not in used and not any(way.valid for way in ways.get(set_index, ())):
+            used.add(set_index)
+            return set_index
+    raise TestbenchError(f"no unused empty set left in slice {SLICE}")
+
+
+async def mode_case(env, bench, part, offset, used):
+    """A fill that must take cost 1 from a forced-off write, in a set where cost 3 would change the victim.
+
+    The other ways of the set hold cost 2 (one way) and 3 (the rest), and the fill's history counter is 3
+    after its own high-cost update. With cost 1 the next miss of the set evicts the fill. A fill costed
+    with the mode of its pick (automatic, CS on) takes the counter, and that miss evicts the way of cost 2.
+    Returns the offset achieved, and the fill's way when it was placed.
+    """
+    build = env.build
+    slice_model = bench.model.slices[SLICE]
+    assert not await bench.regs.write("thresh_init", 60)
+    assert not await bench.regs.set_limits(16, 1024)
+    assert not await bench.regs.write("policy_mode", MODE_FORCE_OFF)
+    await bench.set_scope(SLICE_SCOPE)
+    set_index = fresh_set(bench, used)
+
+    def new_line():
+        bench.set_tags += 1
+        return env.addr_for(SLICE, set_index, 0xA00 + bench.set_tags) // 64
+
+    # Fill every way but one at cost 1, then hit them up to 2 and 3
+    others = [new_line() for _ in range(build.ways - 1)]
+    for group in (others, others, others[1:]):
+        txns = [env.send(index % 4, bench.stim.full_line_read(line, ident=index % 8, user=bench.user_of(0)))
+                for index, line in enumerate(group)]
+        await bench.settle(txns)
+        await env.drain()
+    costs = {way.line: way.cost for way in slice_model.sets.get(set_index, ()) if way.valid}
+    planned = {line: 2 if line == others[0] else 3 for line in others}
+    if costs != planned:
+        raise TestbenchError(f"set {set_index} holds costs {costs}, planned {planned}")
+
+    # Train the fill's history counter to 2 through a line of the same index
+    assert not await bench.regs.write("policy_mode", MODE_AUTO)
+    await bench.set_scope(SLICE_SCOPE)
+    target = new_line()
+    twin = twin_line(bench, target)
+    await bench.settle([env.send(1, bench.stim.full_line_read(twin, ident=2, user=bench.user_of(part)))])
+    await env.drain()
+    if slice_model.cost.counter(target) < 2:
+        raise TestbenchError(f"history counter of line {target:#x} is {slice_model.cost.counter(target)} after "
+                             f"its twin {twin:#x}, expected 2 or more")
+
+    achieved = await waiting_fill_case(env, bench, part, "mode", offset, False, line=target)
+    if achieved != offset:
+        return achieved, None
+    way = next(number for number, entry in enumerate(slice_model.sets[set_index]) if entry.line == target)
+    cost = slice_model.sets[set_index][way].cost
+    env.log.info("fill of line %#x in way %d of set %d: cost %d in the model, history counter %d", target, way,
+                 set_index, cost, slice_model.cost.counter(target))
+    if cost != 1 or slice_model.cost.counter(target) != 3:
+        raise TestbenchError(f"the model gives the fill cost {cost} and counter {slice_model.cost.counter(target)}, "
+                             f"planned 1 and 3")
+
+    # The next miss of the set evicts the fill, and a read of its line then misses
+    txn = env.send(0, bench.stim.full_line_read(new_line(), ident=4, user=bench.user_of(0)))
+    await bench.settle([txn])
+    victim = final_miss(txn)["way"]
+    if victim != way:
+        raise TestbenchError(f"the next miss of set {set_index} took way {victim}, expected the fill's way {way}")
+    txn = env.send(0, bench.stim.full_line_read(target, ident=5, user=bench.user_of(part)))
+    await bench.settle([txn])
+    final_miss(txn)
+    return achieved, way
+
+
+async def scope_case(env, bench, part, offset):
+    """A fill that must count toward its partition's controller from a scope write, read back a period later.
+
+    The write restarts every controller, so the fill is the first counted miss of a new period. Then
+    ``PERIOD - 1`` misses of the fill's partition end the period of its controller, which steps down by 8,
+    and ``PERIOD - 1`` misses of partition 0 leave controller 0 one short of its end. A fill that counts
+    toward controller 0, as the scope of its pick says, swaps the two readbacks.
+    """
+    units = bench.controllers()
+    assert not await bench.regs.write("thresh_init", 60)
+    assert not await bench.regs.set_limits(16, 1024)
+    assert not await bench.regs.write("policy_mode", MODE_AUTO)
+    await bench.set_scope(SLICE_SCOPE)
+    ends = [unit.period_ends for unit in units]
+    achieved = await waiting_fill_case(env, bench, part, "scope", offset, False)
+    if achieved != offset:
+        return achieved, None
+    await bench.misses(bench.user_of(part), PERIOD - 1)
+    if part != 0:
+        await bench.misses(bench.user_of(0), PERIOD - 1)
+    status = {number: await bench.status(number) for number in sorted({part, 0})}
+    stepped = [number for number, unit in enumerate(units) if unit.period_ends != ends[number]]
+    if stepped != [part]:
+        raise TestbenchError(f"controllers {stepped} ended a period in the model, planned only {part}")
+    return achieved, status
+
+
+@cocotb.test()
+async def controller_state_after_the_waiting_fill(dut):
+    env, bench = await setup(dut, scope=SLICE_SCOPE)
+    part = bench.parts - 1
+    used = set()
+    missed = []
+    if part == 0:
+        env.log.info("one partition: the scope cases count every fill toward controller 0, so they cannot tell "
+                     "the scopes apart")
+
+    # A forced-off write aimed at the waiting fill, then a miss of its set and a read of its line
+    await bench.aim.calibrate(lambda: bench.miss(bench.user_of(part)))
+    for offset in WAITING_OFFSETS:
+        for attempt in range(AIM_ATTEMPTS):
+            achieved, way = await mode_case(env, bench, part, offset, used)
+            if achieved == offset:
+                counters = [await partition_counters(bench, number) for number in sorted({part, 0})]
+                env.log.info("mode write at offset %d: fill in way %d evicted by the next miss, counters %s",
+                             offset, way, counters)
+                break
+        else:
+            missed.append(("mode", offset))
+
+    # A scope write aimed at the waiting fill, then both controllers read back after a period
+    for offset in WAITING_OFFSETS:
+        for attempt in range(AIM_ATTEMPTS):
+            achieved, status = await scope_case(env, bench, part, offset)
+            if achieved == offset:
+                counters = await partition_counters(bench, part)
+                env.log.info("scope write at offset %d: SLICE_STATUS %s, counters of partition %d %s", offset,
+                             status, part, counters)
+                break
+        else:
+            missed.append(("scope", offset))
+    assert not await bench.regs.write("policy_mode", MODE_AUTO)
     await env.end()
     assert not missed, f"writes not placed: {missed}"
 
