@@ -128,7 +128,8 @@ class Ways:
         return min(settled[-1:] + fresh)
 
     def _resolve(self, way, start):
-        for cycle in range(start + 1, self.env.cycle + 2):
+        # Wait until P has passed, so that a WAY_WAKE write whose access phase ended in P - 1 is known
+        for cycle in range(start + 1, self.env.cycle):
             if self.synchronized_power_good(way, cycle):
                 eligible = cycle + 2 + self.wake_at(cycle)
                 self.env.log.info("way %d: power-good seen in cycle %d, eligible for commits from cycle %d",

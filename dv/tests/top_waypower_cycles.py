@@ -16,6 +16,7 @@ from top_waypower import (
     MAINT_CMD,
     WAY_ENABLE,
     WAY_STATUS,
+    WAY_WAKE,
     finish,
     load_lines,
     setup,
@@ -25,6 +26,7 @@ IRQ_ENABLE = REGS["irq_enable"]
 MAINT_STATUS = REGS["maint_status"]
 ALL_CAUSES = 0x7F
 ATTEMPTS = 3
+DRAIN_LEAD = 6
 
 
 class Timeline:
@@ -59,6 +61,7 @@ class Ports:
     def __init__(self, env):
         self.env = env
         self.maint = []
+        self.maint_replays = []
         self.evicts = []
         self.bs = []
         self.irq = {}
@@ -70,6 +73,8 @@ class Ports:
     def _commit(self, record):
         if record["kind_name"] == "maint" and record["outcome_name"] == "maint":
             self.maint.append(record)
+        if record["kind_name"] == "maint" and record["outcome_name"] == "replay":
+            self.maint_replays.append(record)
         if record["evict"] and record["outcome_name"] in ("miss", "maint"):
             self.evicts.append(record)
 
@@ -377,6 +382,91 @@ async def miss_commits_in_last_wake_cycle_and_after(dut):
         if record_b["outcome_name"] != "miss" or record_b["way"] != joining:
             raise TestbenchError(f"miss of cycle P + 2 + WAKE = {record_b['cycle']} took way {record_b['way']}, "
                                  f"expected joining way {joining}")
+        assert not await ways.set_mask(0, ways.all)
+    await ways.set_wake(64)
+    await finish(env, ways)
+
+
+@cocotb.test()
+async def way_wake_written_to_land_in_p(dut):
+    """WAY_WAKE written so that the register first holds its new value in cycle P of a wake, or in P + 1.
+
+    WAKE is the value of the register in P, and the register holds a written value from the cycle after
+    the access phase. A write whose access phase is in P - 1 therefore sets WAKE, and one whose access
+    phase is in P leaves the old value. Power-good is given in a planned cycle, and misses aimed at
+    P + 1 + WAKE and P + 2 + WAKE show the value that the wake used: way 0 for the first and the joining way
+    for the second. A register that holds the value one cycle late gives the old WAKE to the first wake, and
+    one that holds it a cycle early gives the new WAKE to the second.
+    """
+    env, ways, supply, stim, rng, timeline, ports = await start_cycles(dut, 445)
+    build = env.build
+    stable = 0
+    supply.delays(rise=(1, 4), fall=(1, 4))
+    first, second = 0, 1 % env.slices
+    probes = {s: env.addr_for(s, 1, 0x7E2) // LINE_BYTES for s in {first, second}}
+    await resident(env, ways, stim, stable, list(probes.values()))
+    assert not await ways.set_mask(0, ways.all)
+    await ways.change(ways.all & ~(3 << (build.ways - 2)))
+
+    # Old value, written value and the cycle after P in which the register first holds it
+    cases = ((29, 3, 0, build.ways - 1), (3, 29, 1, build.ways - 2))
+    for index, (old, new, late, joining) in enumerate(cases):
+        wake = old if late else new
+        for attempt in range(ATTEMPTS):
+            # Fill way 0 of both target sets
+            set_a, set_b = 2 + 2 * attempt, 3 + 2 * attempt
+            tag = 0x910 + 0x10 * index
+            await resident(env, ways, stim, stable, [env.addr_for(first, set_a, tag) // LINE_BYTES,
+                                                      env.addr_for(second, set_b, tag) // LINE_BYTES])
+            assert not await ways.set_mask(0, 1 << stable | 1 << joining)
+            latency_a = await calibrate(env, timeline, stim, 0, probes[first])
+            latency_b = await calibrate(env, timeline, stim, 1, probes[second])
+            await ways.set_wake(old)
+
+            # Give power-good in a planned cycle, with the WAY_WAKE write set up two cycles before P
+            env.power.hold(joining, 0)
+            setup_cycle = env.cycle + 6
+            t = setup_cycle + 1
+            release = t + 12 + max(latency_a, latency_b)
+            power_good = release + 2
+            write = pinned(ways, timeline, setup_cycle,
+                           lambda: checked_write(ways, WAY_ENABLE, ways.enable | 1 << joining, expect=False))
+            timeline.at(release, lambda: env.power.release(joining))
+            wake_write = pinned(ways, timeline, power_good - 2 + late,
+                                lambda: ways.access(True, WAY_WAKE, new, expect=False))
+            txns = {}
+            aim(env, timeline, stim, 0, env.addr_for(first, set_a, tag + 1) // LINE_BYTES,
+                power_good + 1 + wake, latency_a, txns)
+            aim(env, timeline, stim, 1, env.addr_for(second, set_b, tag + 1) // LINE_BYTES,
+                power_good + 2 + wake, latency_b, txns)
+            await finished(env, write)
+            request = await finished(env, wake_write)
+            await timeline.until(power_good + 3 + max(old, new))
+            record_a, record_b = await committed(env, [txns[0], txns[1]])
+            seen = next((cycle for cycle in range(t + 1, env.cycle) if ways.synchronized_power_good(joining, cycle)),
+                        None)
+            if seen != power_good:
+                raise TestbenchError(f"power-good of way {joining} seen in cycle {seen}, planned for {power_good}")
+            held = request["cycle"] + 1
+            env.log.info("WAY_WAKE %d -> %d held from cycle %d, attempt %d: P = %d, WAKE %d, misses in cycles %d "
+                         "(way %d) and %d (way %d)", old, new, held, attempt, seen, wake, record_a["cycle"],
+                         record_a["way"], record_b["cycle"], record_b["way"])
+            if held != seen + late:
+                raise TestbenchError(f"WAY_WAKE holds {new} from cycle {held}, planned for P + {late} = {seen + late}")
+            await ways.wait_done(4000)
+            if record_a["cycle"] == seen + 1 + wake and record_b["cycle"] == seen + 2 + wake:
+                break
+            await ways.change(ways.enable & ~(1 << joining))
+        else:
+            raise TestbenchError(f"no miss committed exactly in P + 1 + WAKE and P + 2 + WAKE in {ATTEMPTS} attempts")
+
+        # Check the victims
+        if record_a["outcome_name"] != "miss" or record_a["way"] != stable:
+            raise TestbenchError(f"WAY_WAKE {new} held from P + {late}: miss of cycle P + 1 + {wake} = "
+                                 f"{record_a['cycle']} took way {record_a['way']}, expected way {stable}")
+        if record_b["outcome_name"] != "miss" or record_b["way"] != joining:
+            raise TestbenchError(f"WAY_WAKE {new} held from P + {late}: miss of cycle P + 2 + {wake} = "
+                                 f"{record_b['cycle']} took way {record_b['way']}, expected joining way {joining}")
         assert not await ways.set_mask(0, ways.all)
     await ways.set_wake(64)
     await finish(env, ways)
@@ -723,6 +813,18 @@ async def drain_with_cycles(env, ways, timeline, ports, leaving, late_b, read_at
         raise TestbenchError(f"the model's drain done cycle {model_done} differs from the ports' {drain_done}")
     if fall != drain_done + 2:
         raise TestbenchError(f"request of way {leaving} fell in cycle {fall}, expected X + 2 = {drain_done + 2}")
+
+    # Bound the last op on idle ports, where every set takes one op that does not replay
+    replays = [record for record in ports.maint_replays if t < record["cycle"] < fall]
+    if replays:
+        raise TestbenchError(f"drain of way {leaving}: {len(replays)} ops replayed, so the bound does not apply")
+    bound = t + DRAIN_LEAD + build.sets
+    firsts = {s: min(record["cycle"] for record in records if record["slice"] == s) for s in range(env.slices)}
+    env.log.info("drain of way %d: first op of each slice in cycles %s, last op %d, bound t + %d + NUM_SETS = %d",
+                 leaving, sorted(firsts.values()), last, DRAIN_LEAD, bound)
+    if last > bound:
+        raise TestbenchError(f"drain of way {leaving} from cycle {t}: last op in cycle {last}, later than "
+                             f"t + {DRAIN_LEAD} + NUM_SETS = {bound}")
     status = request["rdata"]
     expected = BUSY if read_at_complete else DONE
     if status != expected:
@@ -743,7 +845,8 @@ async def drain_done_from_the_ports(dut):
     request in X + 2, WAY_STATUS set up in Q (busy) and in Q + 1 (done) and the rise of irq in Q + 1. The
     first drain holds clean lines only, so X is C + 2. The second drains a dirty line per slice whose B
     memory holds to 12 cycles after C, so X follows the B. A done one cycle early or late moves the request
-    fall, and a slow but correct drain passes because C is read from the commit record.
+    fall. The ports are idle and every set takes one op, so the last op must also commit by
+    t + 6 + NUM_SETS, which a drain that is one cycle slow misses.
     """
     env, ways, supply, stim, rng, timeline, ports = await start_cycles(dut, 439)
     build = env.build
