@@ -632,10 +632,10 @@ Review of per-partition threshold controllers
 
 A review of the plan for per-partition threshold controllers found the case
 below, and the plan was fixed for it. The fix was then undone in copies of
-the tree by ``make undone-fixes``, whole and in parts, and
-``top_thresh::config_write_while_fill_waits`` was run there on the min and
-odd builds. The test plan lists these runs with the other undone fixes, in
-section "Top-level maintenance tests".
+the tree by ``make undone-fixes``, whole and in parts, and the threshold
+tests named below were run there on the min and odd builds. The test plan
+lists these runs with the other undone fixes, in section "Top-level
+maintenance tests".
 
 .. list-table::
    :header-rows: 1
@@ -661,17 +661,18 @@ section "Top-level maintenance tests".
        applied in the commit cycle, with the scope taken from the commit
        cycle. The design selects all of them in the commit cycle
        (microarchitecture guide, section "Cost learning").
-     - ``top_thresh::config_write_while_fill_waits``. With the fix undone
-       (U42) it fails on min and odd at the limits write aimed at offset -2,
-       in the checker ``bw_cost_chk`` (``a_class_against_live``). With that
-       checker also left out of the copy (U44) it fails there on the
-       scoreboard's check of the ``HCF_LO`` read of the fill's partition,
-       one high-cost fill short. With the mode alone taken at the pick
-       (U45) it fails on min and odd in ``a_slice_scope_readback`` of
-       ``bw_cost_chk``, and without that checker (U47) on min through a
-       victim, but it passes on odd. With the scope alone (U46, odd) it
-       fails in ``a_fill_controller``, and without the checker (U48) it
-       passes. At the ports the mode part is therefore caught on min only,
-       and the scope part not at all (README, known issues).
-       ``top_thresh::random_traffic_over_every_partition`` passes on min and
-       odd with the whole fix undone (U43).
+     - ``top_thresh::config_write_while_fill_waits`` and
+       ``top_thresh::controller_state_after_the_waiting_fill``. With the
+       fix undone (U42) the first fails on min and odd at the limits write
+       aimed at offset -2, in the checker ``bw_cost_chk``
+       (``a_class_against_live``). With that checker also left out of the
+       copy (U44) it fails there on the scoreboard's check of the
+       ``HCF_LO`` read of the fill's partition, one high-cost fill short.
+       With the mode alone taken at the pick (U45) it fails on min and odd
+       in ``a_slice_scope_readback`` of ``bw_cost_chk``, and with the scope
+       alone (U46, odd) in ``a_fill_controller``. Without the checker, the
+       second test fails on min and odd with the mode alone (U47, the victim
+       of the next miss of the fill's set) and on odd with the scope alone
+       (U48, the ``SLICE_STATUS`` read of controller 0), so both parts are
+       caught at the ports. ``top_thresh::random_traffic_over_every_partition``
+       passes on min and odd with the whole fix undone (U43).

@@ -2494,12 +2494,16 @@ which stage A picks a fill, and classify and cost the fill with them at its
 commit. Two more patches keep only the mode or only the scope, because the
 test stops at its first failure and the limits cases come first. Rows U44,
 U47 and U48 also leave the cost unit checker ``bw_cost_chk`` out of the copy,
-to show what the test itself sees. Row U43 runs
+to show what the tests themselves see at the ports. U44 runs
+``config_write_while_fill_waits``, and U47 and U48 run
+``controller_state_after_the_waiting_fill``, which reads the state that the
+mode and the scope part change. The other rows run
+``config_write_while_fill_waits``. Row U43 runs
 ``random_traffic_over_every_partition`` on the first patch, which passes on
 min and odd with ``bw_cost_chk`` in place, so its random register writes
 never met a waiting fill in a way that changed its class or cost.
 
-.. list-table:: Undone threshold fix, ``top_thresh.config_write_while_fill_waits``
+.. list-table:: Undone threshold fix, ``top_thresh``
    :header-rows: 1
 
    * - Row
@@ -2524,25 +2528,35 @@ never met a waiting fill in a way that changed its class or cost.
      - not run, one partition
      - fails at the scope write aimed at offset -2, ``a_fill_controller`` of
        ``bw_cost_chk``
-   * - U47, as U45 without ``bw_cost_chk``
+   * - U47, as U45 without ``bw_cost_chk``,
+       ``controller_state_after_the_waiting_fill``
      - fails after the mode write aimed at offset -2, commit mismatch on
-       the way of a later miss into the fill's set
-     - passes, every mode offset reached
-   * - U48, as U46 without ``bw_cost_chk``
+       the way of the next miss into the fill's set
+     - fails after the mode write aimed at offset -2, commit mismatch on
+       the way of the next miss into the fill's set
+   * - U48, as U46 without ``bw_cost_chk``,
+       ``controller_state_after_the_waiting_fill``
      - not run, one partition
-     - passes, every scope offset reached
+     - fails after the scope write aimed at offset -2, ``SLICE_STATUS[0]``
+       read through ``THRESH_SELECT`` 0 as 0x20034 (threshold 52, CS off)
+       where the model gives 0x3003c, because controller 0 ended the
+       period that the fill's controller should have ended
 
 The limits write aimed at offset -3 passes on every build, because it takes
 effect in the cycle in which stage A picks the fill, which the patches also
 sample. ``a_slice_scope_readback`` compares the CS state of the fill path with
 the readback in every cycle of slice scope, so with the mode patch it also
 fires in a slice with no fill waiting, and U45 shows the checker rather than
-the aimed window. Without the checker, the mode fault is seen on min only
-through the victims of the fill's set, and on odd the test passes, so there
-the victims of the later misses did not show the cost that the fill wrote.
-Why the two builds differ was not studied. The scope fault changes only which
-controller counts the fill, and the test reads neither the period state nor
-``SLICE_STATUS`` afterwards, so only the checker sees it.
+the aimed window. The mode fault changes only the cost that the fill
+writes. When row U47 ran ``config_write_while_fill_waits``, that cost
+decided no later victim on odd, and the test passed there.
+``controller_state_after_the_waiting_fill`` therefore trains the fill's
+history counter to 3 and gives the other ways of its set costs 2 and 3, so
+that cost 1 and cost 3 evict different ways at the next miss. The scope
+fault changes only which controller counts the fill, so that test follows
+the fill with ``PERIOD - 1`` misses of its partition and of partition 0 and
+reads both controllers. With the checker left out, both parts now fail at
+the ports on odd, and the mode part also on min.
 
 .. list-table:: Model tests of maintenance (``dv/model/test_model_maint.py``)
    :header-rows: 1
@@ -2881,6 +2895,22 @@ Tests
      - every offset reached, ``HCF`` of the partition against the model,
        and the victims of the set, which depend on the cost that the fill
        wrote
+   * - controller_state_after_the_waiting_fill
+     - slice scope, ``THRESH_INIT`` 60, and a miss of the last partition
+       with an issued delta of exactly 50, met by a write of forced-off mode
+       or of ``THRESH_SCOPE`` 1 aimed at offsets -2, -1 and 0 from its
+       fill. For the mode, the fill's set holds one line at cost 2 and the
+       rest at cost 3, and a line of the same history index trains the
+       fill's counter to 3 first. For the scope, ``PERIOD - 1`` misses of
+       the fill's partition and then of partition 0 follow the fill.
+     - every offset reached. Mode: the fill's cost 1 in the model, the next
+       miss of the set evicting the fill's way (cost 3 would evict the way
+       at cost 2), a read of the fill's line missing, and ``HIT_LO``,
+       ``MISS_LO`` and ``HCF_LO`` of both partitions against the model.
+       Scope: ``SLICE_STATUS`` of the fill's controller and of controller
+       0 through ``THRESH_SELECT``, where only the fill's controller has
+       ended its period and stepped down to 52, and the counters of the
+       partition
    * - thresh_select_readback_and_refusal
      - partitions 1 and 2 trained apart, ``THRESH_SELECT`` written with
        every partition, with each value from ``NUM_PARTS`` to 15, and a
@@ -3176,6 +3206,17 @@ that window belongs to one of its write-backs.
        way 0 and the one of ``P + 2 + WAKE`` takes the joining way. A wake
        one cycle short gives the joining way to the first miss, and one a
        cycle long gives way 0 to the second
+   * - way_wake_written_to_land_in_p
+     - the last two ways off in one drain, then the last way again with
+       ``WAY_WAKE`` 29 rewritten to 3 by a write set up in ``P - 2``, and
+       the way below it with 3 rewritten to 29 by a write set up in
+       ``P - 1``, each with its power-good released in a planned cycle and
+       misses aimed as in the test above
+     - the register holding the written value from ``P`` and from ``P + 1``
+       as the transfers show, and WAKE 3 in both wakes, so the miss of
+       ``P + 4`` takes way 0 and the one of ``P + 5`` the joining way. A
+       register that holds the value one cycle late gives the first wake
+       WAKE 29, and one that holds it a cycle early gives it to the second
    * - way_enable_written_around_completion
      - a shrink whose power-good fall is held and released in a planned
        cycle, with a ``WAY_ENABLE`` write set up in its ``Q``, then a grow
@@ -3215,12 +3256,13 @@ that window belongs to one of its write-backs.
        then one holding a dirty line per slice whose B memory holds until
        12 cycles after the drain's last op, each with its power-good fall
        held and released in a planned cycle
-     - one drain op per set and slice, ``X`` from the ports equal to the
-       model's, ``C + 2`` for the clean drain and the B's cycle plus one for
-       the dirty one, the request low from ``X + 2``, ``WAY_STATUS`` read
-       busy when set up in ``Q`` and done when set up in ``Q + 1``, and
-       ``irq`` rising in ``Q + 1``. A done one cycle early or late moves the
-       request's fall
+     - one drain op per set and slice and no replay, the last op by
+       ``t + 6 + NUM_SETS``, ``X`` from the ports equal to the model's,
+       ``C + 2`` for the clean drain and the B's cycle plus one for the
+       dirty one, the request low from ``X + 2``, ``WAY_STATUS`` read busy
+       when set up in ``Q`` and done when set up in ``Q + 1``, and ``irq``
+       rising in ``Q + 1``. A done one cycle early or late moves the
+       request's fall, and a drain one cycle slow misses the bound
 
 Results
 ~~~~~~~
@@ -3477,18 +3519,20 @@ Not covered
 * The drain's done cycle ``X`` is taken from the cycles in which the
   drain's ops commit in the commit record and from the B handshakes of the
   memory ports, as the specification defines it. The model decides what
-  each op does, but not the cycle in which the engine sends it, and the
-  specification gives no drain rate, so a drain that is slow but correct
-  passes.
+  each op does, but not the cycle in which the engine sends it. The
+  specification bounds the last op only on idle ports with one op per set
+  and no replay (``t + 6 + NUM_SETS``), which
+  ``drain_done_from_the_ports`` checks. Under traffic, or where a set is
+  entered again, no rate is given, so a drain that is slow there passes.
 * Outside ``top_waypower_cycles``, when the model cannot tell
   ``MAINT_STATUS.BUSY`` (in the cycle of a maintenance done) or
   ``INIT_STATUS`` bit 0 (before the test has read it set), it follows the
   PSLVERR of a ``WAY_ENABLE`` write. No test aims a write at the cycle in
   which ``INIT_STATUS`` bit 0 is set.
-* No test writes ``WAY_WAKE`` so that the register holds its new value
-  first in the cycle ``P`` of a joining way, where the register and the
-  slices see the write one cycle apart. The scoreboard checks it exactly
-  when random traffic reaches it, and no test counts whether it did.
+* ``way_wake_written_to_land_in_p`` aims ``WAY_WAKE`` writes at ``P`` and
+  ``P + 1`` of a joining way on idle ports. No write is aimed at ``P`` of
+  the wake after reset, and the victim check of ``top_waypower`` still
+  takes the smaller of the two values in the first cycle of a write.
 * The done rule of a drain or an operation counts the write-back entries
   that held a line in ``C + 1``. The model and the tests count those
   evicted by cycle ``C``, and no test evicts a dirty line in ``C + 1``,
