@@ -3327,6 +3327,42 @@ on min was refused, and ``irq`` rose in 269 for ``D`` = 268), as
 registers change in the cycle after the cycle of done, the model and both
 tests follow it, and the design was not changed.
 
+The done rule of the specification fixes ``X`` from the last op ``C``, and
+section "Maintenance" says only that an idle slice takes one op per cycle.
+It gave no cycle for the first op of a drain and no rate at which the engine
+sends ops, so a drain whose ops all commit later met every rule, with ``X``
+still ``C + 2``. The interface specification now bounds the last op of a
+drain on idle ports, in which every set takes one op and none replays, at
+``t + 6 + NUM_SETS`` (section "Way power-down"). The design meets the bound
+exactly. In ``drain_done_from_the_ports`` the first op of every slice
+commits in ``t + 7`` and the last in ``t + 6 + NUM_SETS`` on the min (16
+sets), odd (64) and default (2,048) builds, in the clean and in the dirty
+drain.
+
+Two deliberate test bugs, applied to copies by ``make undone-fixes`` (rows
+U49 and U50 of ``dv/tests/cases/undone/undone_fixes.txt``), show that the
+new checks fail a design that is one cycle off. ``way_wake_late.diff`` makes
+the way power controller take ``WAY_WAKE`` one cycle after the register
+holds it, and ``drain_start_late.diff`` holds every set walk of the
+maintenance engine back in the first cycle of its run.
+
+.. list-table:: Deliberate test bugs of the transition cycles
+   :header-rows: 1
+
+   * - Row
+     - Test
+     - min
+     - odd
+   * - U49, ``WAY_WAKE`` one cycle late
+     - ``way_wake_written_to_land_in_p``
+     - fails, commit mismatch (way) in cycle 557, the miss of ``P + 5``
+       into way 0
+     - fails, commit mismatch (way) in cycle 749
+   * - U50, drain one cycle slow
+     - ``drain_done_from_the_ports``
+     - fails, last op in cycle 365 where the bound is 364
+     - fails, last op in cycle 556 where the bound is 555
+
 Undone fixes of the review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -912,7 +912,7 @@ async def mode_case(env, bench, part, offset, used):
         raise TestbenchError(f"the model gives the fill cost {cost} and counter {slice_model.cost.counter(target)}, "
                              f"planned 1 and 3")
 
-    # The next miss of the set evicts the fill, and a read of its line then misses
+    # Miss into the set, which evicts the fill, then read the fill's line again
     txn = env.send(0, bench.stim.full_line_read(new_line(), ident=4, user=bench.user_of(0)))
     await bench.settle([txn])
     victim = final_miss(txn)["way"]
@@ -961,7 +961,7 @@ async def controller_state_after_the_waiting_fill(dut):
         env.log.info("one partition: the scope cases count every fill toward controller 0, so they cannot tell "
                      "the scopes apart")
 
-    # A forced-off write aimed at the waiting fill, then a miss of its set and a read of its line
+    # Aim a forced-off write at the waiting fill, then miss into its set and read its line
     await bench.aim.calibrate(lambda: bench.miss(bench.user_of(part)))
     for offset in WAITING_OFFSETS:
         for attempt in range(AIM_ATTEMPTS):
@@ -974,7 +974,7 @@ async def controller_state_after_the_waiting_fill(dut):
         else:
             missed.append(("mode", offset))
 
-    # A scope write aimed at the waiting fill, then both controllers read back after a period
+    # Aim a scope write at the waiting fill, then read both controllers a period later
     for offset in WAITING_OFFSETS:
         for attempt in range(AIM_ATTEMPTS):
             achieved, status = await scope_case(env, bench, part, offset)

@@ -408,7 +408,7 @@ async def way_wake_written_to_land_in_p(dut):
     assert not await ways.set_mask(0, ways.all)
     await ways.change(ways.all & ~(3 << (build.ways - 2)))
 
-    # Old value, written value and the cycle after P in which the register first holds it
+    # Pair each old value with the written one and the cycle after P in which the register first holds it
     cases = ((29, 3, 0, build.ways - 1), (3, 29, 1, build.ways - 2))
     for index, (old, new, late, joining) in enumerate(cases):
         wake = old if late else new
