@@ -1087,8 +1087,9 @@ cycle) uses the way states of cycle ``c - 1``, as it uses the way masks.
   maintenance. A software operation's done is decided by the same rule. No
   leaving way then holds a valid line. With no request at the slave ports
   from cycle ``t`` on and none outstanding, a drain in which every set of
-  every slice takes one op, and no op replays, has its last op commit by
-  cycle ``t + 6 + NUM_SETS``.
+  every slice takes one op, no op replays and the leaving ways of a slice
+  hold at most one dirty line has its last op commit by cycle
+  ``t + 6 + NUM_SETS``.
 * From cycle ``X + 1`` the leaving ways are no longer looked up and their
   RAMs are shut down in every slice. Their ``way_power_req`` falls in cycle
   ``X + 2``. A leaving way is off from cycle ``c + 1``, where ``c`` is the

@@ -2501,7 +2501,11 @@ mode and the scope part change. The other rows run
 ``config_write_while_fill_waits``. Row U43 runs
 ``random_traffic_over_every_partition`` on the first patch, which passes on
 min and odd with ``bw_cost_chk`` in place, so its random register writes
-never met a waiting fill in a way that changed its class or cost.
+never met a waiting fill in a way that changed its class or cost. The
+results below come from ``make undone-fixes UNDONE_IDS="U42 U43 U44 U45 U46
+U47 U48 U49 U50" JOBS=2`` on the tests and RTL of commit ``9e90a0e``, where
+only a failed check in a simulation that ran counts as a catch. Every row
+but U43 was caught that way.
 
 .. list-table:: Undone threshold fix, ``top_thresh``
    :header-rows: 1
@@ -3332,16 +3336,18 @@ section "Maintenance" says only that an idle slice takes one op per cycle.
 It gave no cycle for the first op of a drain and no rate at which the engine
 sends ops, so a drain whose ops all commit later met every rule, with ``X``
 still ``C + 2``. The interface specification now bounds the last op of a
-drain on idle ports, in which every set takes one op and none replays, at
-``t + 6 + NUM_SETS`` (section "Way power-down"). The design meets the bound
-exactly. In ``drain_done_from_the_ports`` the first op of every slice
-commits in ``t + 7`` and the last in ``t + 6 + NUM_SETS`` on the min (16
-sets), odd (64) and default (2,048) builds, in the clean and in the dirty
-drain.
+drain on idle ports, in which every set takes one op, none replays and each
+slice has at most one dirty line to write back, at ``t + 6 + NUM_SETS``
+(section "Way power-down"). The design meets the bound exactly. In
+``drain_done_from_the_ports`` the first op of every slice commits in
+``t + 7`` and the last in ``t + 6 + NUM_SETS`` on the min (16 sets), odd (64)
+and default (2,048) builds, in the clean drain and in the drain of one dirty
+line per slice. A drain with more dirty lines was not timed.
 
 Two deliberate test bugs, applied to copies by ``make undone-fixes`` (rows
-U49 and U50 of ``dv/tests/cases/undone/undone_fixes.txt``), show that the
-new checks fail a design that is one cycle off. ``way_wake_late.diff`` makes
+U49 and U50 of ``dv/tests/cases/undone/undone_fixes.txt``, in the run of
+commit ``9e90a0e`` given in section "Top-level maintenance tests"), show
+that the new checks fail a design that is one cycle off. ``way_wake_late.diff`` makes
 the way power controller take ``WAY_WAKE`` one cycle after the register
 holds it, and ``drain_start_late.diff`` holds every set walk of the
 maintenance engine back in the first cycle of its run.
@@ -3556,10 +3562,11 @@ Not covered
   drain's ops commit in the commit record and from the B handshakes of the
   memory ports, as the specification defines it. The model decides what
   each op does, but not the cycle in which the engine sends it. The
-  specification bounds the last op only on idle ports with one op per set
-  and no replay (``t + 6 + NUM_SETS``), which
-  ``drain_done_from_the_ports`` checks. Under traffic, or where a set is
-  entered again, no rate is given, so a drain that is slow there passes.
+  specification bounds the last op only on idle ports with one op per set,
+  no replay and at most one dirty line per slice (``t + 6 + NUM_SETS``),
+  which ``drain_done_from_the_ports`` checks. Under traffic, where a set is
+  entered again or with more dirty lines, no rate is given, so a drain that
+  is slow there passes.
 * Outside ``top_waypower_cycles``, when the model cannot tell
   ``MAINT_STATUS.BUSY`` (in the cycle of a maintenance done) or
   ``INIT_STATUS`` bit 0 (before the test has read it set), it follows the
