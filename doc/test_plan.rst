@@ -3333,10 +3333,10 @@ tests follow it, and the design was not changed.
 
 The done rule of the specification fixes ``X`` from the last op ``C``, and
 section "Maintenance" says only that an idle slice takes one op per cycle.
-It gave no cycle for the first op of a drain and no rate at which the engine
-sends ops, so a drain whose ops all commit later met every rule, with ``X``
-still ``C + 2``. The interface specification now bounds the last op of a
-drain on idle ports, in which every set takes one op, none replays and each
+Without a cycle for the first op of a drain or a rate at which the engine
+sends ops, a drain whose ops all commit later would meet every rule, with
+``X`` still ``C + 2``. The interface specification therefore bounds the last
+op of a drain on idle ports, in which every set takes one op, none replays and each
 slice has at most one dirty line to write back, at ``t + 6 + NUM_SETS``
 (section "Way power-down"). The design meets the bound exactly. In
 ``drain_done_from_the_ports`` the first op of every slice commits in
@@ -3347,10 +3347,10 @@ line per slice. A drain with more dirty lines was not timed.
 Two deliberate test bugs, applied to copies by ``make undone-fixes`` (rows
 U49 and U50 of ``dv/tests/cases/undone/undone_fixes.txt``, in the run of
 commit ``9e90a0e`` given in section "Top-level maintenance tests"), show
-that the new checks fail a design that is one cycle off. ``way_wake_late.diff`` makes
-the way power controller take ``WAY_WAKE`` one cycle after the register
-holds it, and ``drain_start_late.diff`` holds every set walk of the
-maintenance engine back in the first cycle of its run.
+that the new checks fail a design that is one cycle off.
+``way_wake_late.diff`` makes the way power controller take ``WAY_WAKE`` one
+cycle after the register holds it, and ``drain_start_late.diff`` holds every
+set walk of the maintenance engine back in the first cycle of its run.
 
 .. list-table:: Deliberate test bugs of the transition cycles
    :header-rows: 1
