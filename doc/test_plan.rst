@@ -2984,6 +2984,16 @@ periods, while the covering partition stepped up by 8 in each of its eleven
 periods, to 216, with CS off after its first period and on after the later
 ones.
 
+On the tests and RTL of commit ``9e90a0e``, ``make test JOBS=2
+TESTS=dv/tests/test_top.py BW_TB_BUILDS=min,odd,default,mid
+BW_TB_MODULES=top_thresh,top_waypower_cycles``, narrowed with
+``PYTEST_ADDOPTS="-k 'controller_state or way_wake_written or
+drain_done'"``, passed ``controller_state_after_the_waiting_fill`` on all
+four builds, with each of its six writes at its offset in the first
+attempt. Its simulation took 8 to 28 seconds per build at a load average of
+about 30 on 8 cores. On min every requester is in partition 0, so there the
+scope cases cannot tell the scopes apart and only the mode cases can fail.
+
 Not covered
 ~~~~~~~~~~~
 
@@ -3343,6 +3353,12 @@ slice has at most one dirty line to write back, at ``t + 6 + NUM_SETS``
 ``t + 7`` and the last in ``t + 6 + NUM_SETS`` on the min (16 sets), odd (64)
 and default (2,048) builds, in the clean drain and in the drain of one dirty
 line per slice. A drain with more dirty lines was not timed.
+
+The run of commit ``9e90a0e`` given in section "Threshold controllers"
+passed ``way_wake_written_to_land_in_p`` and ``drain_done_from_the_ports`` on
+the min, odd and default builds, each wake
+with its misses in ``P + 4`` and ``P + 5`` at the first attempt, in 6 to 26
+seconds of simulation per test.
 
 Two deliberate test bugs, applied to copies by ``make undone-fixes`` (rows
 U49 and U50 of ``dv/tests/cases/undone/undone_fixes.txt``, in the run of
