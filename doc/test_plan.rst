@@ -2993,6 +2993,10 @@ four builds, with each of its six writes at its offset in the first
 attempt. Its simulation took 8 to 28 seconds per build at a load average of
 about 30 on 8 cores. On min every requester is in partition 0, so there the
 scope cases cannot tell the scopes apart and only the mode cases can fail.
+On the same commit, ``make test JOBS=2 TESTS=dv/tests/test_top.py
+BW_TB_BUILDS=min,odd,default,mid
+BW_TB_MODULES=top_thresh,top_waypower,top_waypower_cycles,top_wayfault``
+passed all 142 runs in 10.1 minutes of wall time.
 
 Not covered
 ~~~~~~~~~~~
@@ -3358,7 +3362,8 @@ The run of commit ``9e90a0e`` given in section "Threshold controllers"
 passed ``way_wake_written_to_land_in_p`` and ``drain_done_from_the_ports`` on
 the min, odd and default builds, each wake
 with its misses in ``P + 4`` and ``P + 5`` at the first attempt, in 6 to 26
-seconds of simulation per test.
+seconds of simulation per test. The whole module passed on those builds in
+the 142 runs given there.
 
 Two deliberate test bugs, applied to copies by ``make undone-fixes`` (rows
 U49 and U50 of ``dv/tests/cases/undone/undone_fixes.txt``, in the run of
