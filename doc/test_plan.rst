@@ -3569,7 +3569,8 @@ Not covered
   bounds (no victim too early, busy while a power-good is held), and the
   scoreboard checks the exact cycles of the request pins, of ``WAY_STATE``,
   of done and of ``irq``. ``top_waypower_cycles`` pins ``t + 2``,
-  ``P + 2 + WAKE``, ``Q + 1``, ``D + 1`` and ``X`` in directed cases of its own,
+  ``P + 2 + WAKE``, the ``P`` of a ``WAY_WAKE`` write, ``Q + 1``, ``D + 1``,
+  ``X`` and the drain's last op in directed cases of its own,
   with idle ports and one or two aimed reads, so none of them is pinned
   under traffic.
 * In ``top_waypower`` ``irq`` is compared only in cycles whose
