@@ -2604,8 +2604,8 @@ mode and the scope part change. The other rows run
 min and odd with ``bw_cost_chk`` in place, so its random register writes
 never met a waiting fill in a way that changed its class or cost. The
 results below come from ``make undone-fixes UNDONE_IDS="U42 U43 U44 U45 U46
-U47 U48 U49 U50" JOBS=2`` on the tests and RTL of commit ``9e90a0e``, where
-only a failed check in a simulation that ran counts as a catch. Every row
+U47 U48 U49 U50" JOBS=2`` on commit ``ff31e36``, where only a failed check
+in a simulation that ran counts as a catch. Every row
 but U43 was caught that way.
 
 .. list-table:: Undone threshold fix, ``top_thresh``
@@ -3468,7 +3468,7 @@ the 142 runs given there.
 
 Two deliberate test bugs, applied to copies by ``make undone-fixes`` (rows
 U49 and U50 of ``dv/tests/cases/undone/undone_fixes.txt``, in the run of
-commit ``9e90a0e`` given in section "Top-level maintenance tests"), show
+commit ``ff31e36`` given in section "Top-level maintenance tests"), show
 that the new checks fail a design that is one cycle off.
 ``way_wake_late.diff`` makes the way power controller take ``WAY_WAKE`` one
 cycle after the register holds it, and ``drain_start_late.diff`` holds every
