@@ -383,8 +383,10 @@ Algorithm", Section IV.
 * The snapshot of a read is the count of its requester in the cycle of its AR
   handshake. The current count of a fill is the count of the same requester in
   the cycle its last R beat is accepted on the memory port.
-* The miss is high cost when ``(current - snapshot) mod 2^16`` is below the
-  slice's live threshold in the fill's commit cycle, and low cost otherwise.
+* The delta of a fill is ``(current - snapshot) mod 2^16``. A core read miss
+  is high cost when its weighted delta (see `Queue depth weighting`_) is
+  below the slice's live threshold in the fill's commit cycle, and low cost
+  otherwise. At the reset weight of 0 the weighted delta is the delta.
 * The history table holds ``HIST_ENTRIES`` two-bit saturating counters, all 1
   after reset. The index is the XOR of the ``log2(HIST_ENTRIES)``-bit pieces of
   the line address (the last piece zero-extended).
@@ -508,6 +510,109 @@ The slice scope after reset gives the behaviour of a single controller per
 slice. In partition scope on a build with one partition, every fill uses
 controller 0 as well, so the two scopes then give the same victims, costs and
 readback.
+
+Queue depth weighting
+^^^^^^^^^^^^^^^^^^^^^
+
+A miss that waits behind a deep queue at memory takes longer, and its core
+issues more instructions while it waits, so its delta looks small just when a
+refetch of its line would cost the most. Each slice therefore counts the
+requests that its memory port has in flight, records the count when a miss
+is sent to memory, and lowers the delta of the miss by ``QDEPTH_WEIGHT``
+issued instructions for every request that was in flight. Only the
+classification of core read misses is weighted. The weighting adds no cycle
+to any fill, so at the reset weight of 0 every commit order, fill, victim,
+cost and read value is that of the unweighted rule for the same pins.
+
+The in-flight count of a slice in cycle ``t`` is the number of its miss
+entries that wait for read data in cycle ``t`` plus the number of its writes
+that are in flight in cycle ``t``. A miss entry waits for read data as
+`Unexpected memory responses`_ defines it, from the cycle after its AR
+handshake through the cycle in which its second taken R beat arrives. A
+write is in flight from the cycle after its AW handshake through the cycle in
+which its B is taken, whether or not its W beats have been accepted. Note
+that a write is counted from its AW handshake alone, although its B is taken
+only after its second W beat as well.
+
+Only AR and AW handshakes raise the count, and only taken second R beats and
+taken Bs lower it, each by one in the next cycle. A first R beat, a W beat,
+``rlast`` and every unexpected R beat or B leave it unchanged, because an
+unexpected response is dropped. The count therefore never wraps and is at
+most ``NUM_MSHRS + 16``. You can compute it from the pins of the slice's
+memory port alone:
+
+``count(t) = AR + AW - R2 - B``
+
+where each term is the number of handshakes of its kind in the cycles from
+the last reset edge up to cycle ``t - 1``: AR handshakes, AW handshakes,
+taken second R beats and taken Bs. The count is 0 after every reset edge,
+and the late answers to requests from before a reset are dropped and do not
+lower it.
+
+The depth of a miss is the count of its slice in the cycle ``a`` of its AR
+handshake on the memory port. The depth belongs to the miss entry (``arid``),
+and merges into the entry do not change it. The table gives each handshake
+that can meet the miss's own AR in cycle ``a``.
+
+.. list-table:: Handshakes in the cycle of a miss's AR handshake
+   :header-rows: 1
+
+   * - Handshake in cycle ``a``
+     - Counted in the depth
+   * - The miss's own AR
+     - No. A port has one AR channel, so no other AR completes in cycle
+       ``a``.
+   * - An AW
+     - No. The write is counted from cycle ``a + 1``.
+   * - The taken second R beat of another read
+     - Yes. That read waits through cycle ``a``.
+   * - A taken B
+     - Yes. That write is in flight through cycle ``a``.
+   * - A first R beat, a W beat, or an unexpected R beat or B (an R beat
+       with the miss's own ``arid`` is unexpected in cycle ``a``)
+     - Changes nothing. Every read and write in flight in cycle ``a`` is
+       counted once.
+
+The weight of a fill is ``QDEPTH_WEIGHT`` as the slices see it in the cycle
+``r`` in which its second R beat is taken, which is the cycle whose issued
+count is the current count of the fill. A write to the register takes effect
+in the second cycle after its access phase (see `Registers`_), so the weight
+in cycle ``r`` is the value of the last accepted write whose effect cycle is
+at or before ``r``, or 0 when no write has taken effect since the last reset
+edge. A write whose
+effect cycle is ``r - 1`` or ``r`` gives the fill the new weight, and one
+whose effect cycle is ``r + 1`` leaves it the old weight. The commit cycle of
+the fill plays no part in its weight.
+
+A core read miss from memory is classified as follows:
+
+#. The delta is ``(current - snapshot) mod 2^16``, as before, so a count
+   that wraps during the miss gives the same delta as before.
+#. The discount is ``depth * weight``, at most 80 x 255 on a 64-MSHR build,
+   without saturation.
+#. The weighted delta is ``delta - discount``, or 0 when the discount is
+   larger than the delta.
+#. The miss is high cost when its weighted delta is below the live threshold
+   ``min(max(T, lower), upper)`` of its controller in the fill's commit
+   cycle, and low cost otherwise. A weighted delta equal to the threshold is
+   low cost. A discount at or above the delta therefore makes the miss high
+   cost, unless the live threshold is 0.
+
+The weighted class is used everywhere the class of a core read miss is used:
+the history counter update, the high-cost count of the period of the fill's
+controller and the ``HCF`` counter of the miss's partition. The issued sum
+of the period adds the delta, not the weighted delta, so the averages that
+decide the automatic CS state do not depend on the weight. An I/O read miss
+keeps the class that ``IO_COST`` gives it. Write misses, full-line writes,
+fills from the write-back buffer, stashes and self-fills are not classified,
+so their depth and the weight play no part in them. In partition scope the
+weighted delta of a fill is compared with the live threshold of the fill's
+own controller. The count is per slice and covers the misses of every
+partition, and one weight applies in every slice.
+
+``SLICE_STATUS[s]`` shows the in-flight count of slice ``s`` (see
+`Registers`_), so you can choose a weight from the depths that you see. The
+weight is 0 and the count of every slice is 0 after reset.
 
 Stash writes
 ~~~~~~~~~~~~

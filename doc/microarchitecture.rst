@@ -842,9 +842,10 @@ within the queue depth.
      - ``issued_q`` of the requester in the cycle the last R beat is accepted,
        registered with the beat in ``bw_writeback``
    * - Classification
-     - in the fill's commit cycle, ``now - snapshot`` compared with the lower
-       limit, the stored threshold of the fill's controller and the upper
-       limit separately, which equals a compare with the clamped threshold
+     - in the fill's commit cycle, the weighted delta (see `Queue depth
+       weighting`_) compared with the lower limit, the stored threshold of
+       the fill's controller and the upper limit separately, which equals a
+       compare with the clamped threshold
    * - Fill cost
      - registered at the commit (``cls.cost``), inserted into the row in M.
        The register takes the stash cost of the fill's MSHR when its stash
@@ -959,14 +960,119 @@ same ``THRESH_INIT`` and restart bypass as a fill, so it equals what a fill
 of the selected partition would use in that cycle. The register block
 registers it once, as before.
 
-The cost settings, ``THRESH_SCOPE`` and ``THRESH_SELECT`` live in
-``bw_regs_cost``, which decodes offsets 0x010 to 0x028, 0x038 and 0x03C for
-the register block.
+The cost settings, ``QDEPTH_WEIGHT``, ``THRESH_SCOPE`` and
+``THRESH_SELECT`` live in ``bw_regs_cost``, which decodes offsets 0x00C,
+0x010 to 0x028, 0x038 and 0x03C for the register block.
 
 The high-cost event for the partition counters pulses in the cycle after the
 commit. The stash allocation event (``slice_evt_t.stash_alloc``) pulses in the
 cycle after the commit of a stash write miss, with the partition of the
 access, and is counted like the hit and miss events.
+
+Queue depth weighting
+^^^^^^^^^^^^^^^^^^^^^
+
+The memory master in ``bw_writeback`` keeps the in-flight count in
+``in_flight_q`` (``IN_FLIGHT_W``, 7 bits). It is an up/down counter with two
+increments and two decrements per cycle, driven by the registers that already
+tell expected responses from unexpected ones:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Change
+     - Window register
+   * - AR handshake (``ar_fire``)
+     - +1
+     - sets ``read_wait_q[arid]``
+   * - AW handshake (``aw_fire``)
+     - +1
+     - sets ``aw_sent_q[awid]``
+   * - Taken second R beat (``r_take`` with ``r_upper``)
+     - -1
+     - clears ``read_wait_q[rid]``
+   * - Taken B (``b_fire``)
+     - -1
+     - clears ``aw_sent_q[bid]``
+
+Each change is made by the same condition that sets or clears its window bit,
+so the count always equals the number of bits set in ``read_wait_q`` and
+``aw_sent_q``. The counter is used instead of counting those bits, because an
+80-input population count would sit on the path into the depth array. The
+bound checker asserts the equality and the bound ``NUM_MSHRS + 16`` in every
+cycle.
+
+At the AR handshake the counter value is written into ``depth_q[arid]``, one
+7-bit register per MSHR. When an R beat is taken, the R register loads
+``depth_q[rid]`` and the slice's registered ``QDEPTH_WEIGHT``
+(``cfg_q.qdepth_weight``) beside the current issued count, so the weight is
+that of the beat's cycle. The fill event (``fill_t``) carries the depth and
+the weight of the second beat through the fill-ready queue. Copies from the
+write-back buffer, self-fills and full-line writes carry zeros, and their
+fill kinds are not classified.
+
+The tag pipeline computes the weighted delta in a side path of the fill op
+(``bw_tag_pipe_weigh``), so the op type, and with it the replay queue, keeps
+its width. The fill still falls through the empty fill-ready queue to stage A
+in the cycle after the handshake of its last R beat, as in `Streaming
+misses`_, so the weighting adds no cycle to a fill's path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - A
+     - The fill pick registers the depth and weight of the fill event.
+   * - T
+     - The 7 x 8 multiply forms the discount (15 bits), and the delta
+       ``now - snapshot`` is formed from the fill op's own fields. Both are
+       registered.
+   * - C
+     - The saturating subtract forms the weighted delta (16 bits), which is
+       registered for D.
+   * - D
+     - The classification (``classify_t.weighted``) compares the weighted
+       delta with the lower limit, the stored threshold of the fill's
+       controller and the upper limit, as before. The cost unit still forms
+       ``now - snapshot`` for the issued sum, which is added one cycle
+       behind the commit.
+
+The compare in D starts from a register, so its path is shorter than the
+unweighted one, which had the 16-bit subtract in front of it.
+
+The in-flight count reaches ``slice_status_t.in_flight`` straight from the
+counter, and the register block registers it once with the other slice
+status. ``QDEPTH_WEIGHT`` lives in ``bw_regs_cost`` at offset 0x00C.
+
+.. list-table:: Bits added per slice
+   :header-rows: 1
+
+   * - Registers
+     - Bits
+     - Default build (48 MSHRs)
+   * - ``in_flight_q``
+     - 7
+     - 7
+   * - ``depth_q``
+     - 7 x ``NUM_MSHRS``
+     - 336
+   * - Depth and weight in the R register
+     - 15
+     - 15
+   * - Depth and weight in the fill-ready queue
+     - 15 x ``NUM_MSHRS``
+     - 720
+   * - Weight in the slice configuration register
+     - 8
+     - 8
+   * - Stage registers of the side path (T 15, C 31, D 16)
+     - 62
+     - 62
+   * - Total
+     - 22 x ``NUM_MSHRS`` + 92
+     - 1,148
 
 Maintenance engine
 ------------------

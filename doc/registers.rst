@@ -51,6 +51,14 @@ Register map
        has finished. Bits of slices at or above ``NUM_SLICES`` read as zero.
        Every bit stays set until the next reset, also while ways are
        powered down.
+   * - 0x00C
+     - ``QDEPTH_WEIGHT``
+     - RW
+     - 0
+     - Bits 7:0, discount of a core read miss in issued instructions for
+       each request in flight at its memory read (see the interface
+       specification, section "Queue depth weighting"). Every value is
+       accepted.
    * - 0x010
      - ``POLICY_MODE``
      - RW
@@ -143,8 +151,9 @@ Register map
      - 0
      - s = 0 to 7. Bits 15:0 live threshold and bit 16 effective CS state of
        the controller that misses of partition ``THRESH_SELECT`` use in
-       slice s, bit 17 reset walk finished. Slices at or above
-       ``NUM_SLICES`` read as zero.
+       slice s, bit 17 reset walk finished, bits 24:18 in-flight count of
+       the slice's memory port. Slices at or above ``NUM_SLICES`` read as
+       zero.
    * - 0x100
      - ``MAINT_CMD``
      - RW
@@ -335,6 +344,9 @@ Cost learning settings
 ``POLICY_MODE``, ``THRESH_LIMITS``, ``BAND``, ``PERIOD``, ``TOLERANCE`` and
 ``IO_COST`` act in every slice from the second cycle after the access phase,
 and so does the stored threshold written through ``THRESH_INIT``.
+``QDEPTH_WEIGHT`` reaches the slices in the same cycle, but a fill takes the
+weight of the cycle in which its last R beat is taken, not that of its
+commit cycle.
 
 A period ends at the counted miss that brings the count to ``2^PERIOD`` or
 beyond, with ``PERIOD`` as it is in that miss's commit cycle. When you lower
@@ -356,7 +368,10 @@ second cycle after the access phase. The interface specification, section
 write restarts.
 
 ``SLICE_STATUS`` and ``INIT_STATUS`` show each slice's state as the register
-block registered it in the cycle before the setup phase. In partition scope
+block registered it in the cycle before the setup phase. The in-flight count
+that a read with its setup phase in cycle ``t`` returns is therefore the
+count of cycle ``t - 1``, as the interface specification defines it in
+section "Queue depth weighting". In partition scope
 ``SLICE_STATUS[s]`` shows controller ``THRESH_SELECT`` of slice s, and in
 slice scope controller 0, whatever the select. The live threshold and CS
 state that it shows in a cycle are those that a fill of the selected

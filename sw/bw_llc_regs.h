@@ -29,6 +29,10 @@
 #define BW_LLC_INIT_STATUS_RESET            0x00000000u
 
 /* Cost learning */
+#define BW_LLC_QDEPTH_WEIGHT                0x000Cu
+#define BW_LLC_QDEPTH_WEIGHT_MASK           0x000000FFu
+#define BW_LLC_QDEPTH_WEIGHT_RESET          0x00000000u
+
 #define BW_LLC_POLICY_MODE                  0x0010u
 #define BW_LLC_POLICY_MODE_MASK             0x00000003u
 #define BW_LLC_POLICY_MODE_AUTO             0u
@@ -115,6 +119,8 @@
 #define BW_LLC_SLICE_STATUS_THRESH_MASK     0x0000FFFFu
 #define BW_LLC_SLICE_STATUS_CS_ON           0x00010000u
 #define BW_LLC_SLICE_STATUS_INIT_DONE       0x00020000u
+#define BW_LLC_SLICE_STATUS_IN_FLIGHT_SHIFT 18u
+#define BW_LLC_SLICE_STATUS_IN_FLIGHT_MASK  0x01FC0000u
 #define BW_LLC_SLICE_STATUS_RESET           0x00000000u
 
 /* Maintenance */
