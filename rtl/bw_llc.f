@@ -54,6 +54,7 @@ slice/bw_tag_pipe_decide.sv
 slice/bw_tag_pipe_admit.sv
 slice/bw_tag_pipe_lookup.sv
 slice/bw_tag_pipe_fix.sv
+slice/bw_tag_pipe_weigh.sv
 slice/bw_tag_pipe_commit.sv
 slice/bw_tag_pipe_back.sv
 slice/bw_tag_pipe.sv

@@ -148,9 +148,13 @@ module bw_cost #(
   // Take the fill's controller from its miss entry's partition in partition scope
   assign fill_ctrl = cfg.thresh_scope ? cls.commit.part : '0;
 
-  // Compare against the clamped threshold without building it first (lo <= hi)
-  assign below_threshold = delta < cfg.thresh_lo ||
-      (delta < threshold_base && delta < cfg.thresh_hi);
+  // Compare the weighted delta against the clamped threshold without building it first (lo <= hi).
+  // The issued sum still takes the raw delta.
+  count_t weighted;
+
+  assign weighted = cls.commit.weighted;
+  assign below_threshold = weighted < cfg.thresh_lo ||
+      (weighted < threshold_base && weighted < cfg.thresh_hi);
 
   assign update = cls.commit_valid && (cls.commit.kind == FK_TRAIN || cls.commit.kind == FK_IO);
   assign class_high = cls.commit.kind == FK_IO ? cfg.io_high : below_threshold;

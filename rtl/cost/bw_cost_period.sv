@@ -84,7 +84,7 @@ module bw_cost_period
 
   // Mark the fields this unit does not read
   logic unused_cfg;
-  assign unused_cfg = ^{cfg.io_high, cfg.stash_en, cfg.way_mask, cfg.part_map};
+  assign unused_cfg = ^{cfg.qdepth_weight, cfg.io_high, cfg.stash_en, cfg.way_mask, cfg.part_map};
 
   // Leave the partition bits above the controller index, which the partition map keeps zero
   logic unused_ctrl;

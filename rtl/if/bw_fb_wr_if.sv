@@ -12,6 +12,8 @@ interface bw_fb_wr_if;
   word_mask_t poison;
   logic last;
   count_t now;
+  depth_t depth;
+  weight_t weight;
   logic err;
 
   modport src(
@@ -23,6 +25,8 @@ interface bw_fb_wr_if;
       output poison,
       output last,
       output now,
+      output depth,
+      output weight,
       output err
   );
   modport buffer(
@@ -34,6 +38,8 @@ interface bw_fb_wr_if;
       input poison,
       input last,
       input now,
+      input depth,
+      input weight,
       input err
   );
 endinterface

@@ -73,6 +73,12 @@ package bw_pkg;
   localparam int unsigned ISSUED_SUM_W = CNT_W + PERIOD_LOG2_MAX;
   localparam int unsigned HIST_LANES = 32;
 
+  // Queue depth weighting: requests in flight at a memory port, weight and discount
+  localparam int unsigned IN_FLIGHT_MAX = MAX_MSHRS + WB_ENTRIES;
+  localparam int unsigned IN_FLIGHT_W = $clog2(IN_FLIGHT_MAX + 1);
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned DISCOUNT_W = IN_FLIGHT_W + WEIGHT_W;
+
   // Reorder buffers
   localparam int unsigned RD_ROB_ENTRIES = 128;
   localparam int unsigned WR_ROB_ENTRIES = 64;
@@ -99,6 +105,9 @@ package bw_pkg;
   typedef logic [WORDS-1:0] word_mask_t;
   typedef logic [CNT_W-1:0] count_t;
   typedef logic [COST_W-1:0] cost_t;
+  typedef logic [IN_FLIGHT_W-1:0] depth_t;
+  typedef logic [WEIGHT_W-1:0] weight_t;
+  typedef logic [DISCOUNT_W-1:0] discount_t;
 
   // Policy modes
   typedef enum logic [1:0] {
@@ -149,6 +158,7 @@ package bw_pkg;
 
   // Register block configuration
   typedef struct packed {
+    weight_t qdepth_weight;
     policy_mode_e mode;
     logic thresh_load;
     count_t thresh_init;
@@ -169,6 +179,7 @@ package bw_pkg;
 
   // Slice readback
   typedef struct packed {
+    depth_t in_flight;
     logic   init_done;
     logic   cs_on;
     count_t thresh;
@@ -291,6 +302,8 @@ package bw_pkg;
     logic [MSHR_W-1:0] mshr;
     fill_src_e src;
     count_t now;
+    depth_t depth;
+    weight_t weight;
     logic err;
   } fill_t;
 
@@ -300,6 +313,7 @@ package bw_pkg;
     line_addr_t line;
     count_t snapshot;
     count_t now;
+    count_t weighted;
     logic [PART_W-1:0] part;
     logic stash;
     cost_t stash_cost;
@@ -365,6 +379,7 @@ package bw_pkg;
   localparam logic [15:0] REG_ID = 16'h0000;
   localparam logic [15:0] REG_BUILD = 16'h0004;
   localparam logic [15:0] REG_INIT_STATUS = 16'h0008;
+  localparam logic [15:0] REG_QDEPTH_WEIGHT = 16'h000C;
   localparam logic [15:0] REG_POLICY_MODE = 16'h0010;
   localparam logic [15:0] REG_THRESH_INIT = 16'h0014;
   localparam logic [15:0] REG_THRESH_LIMITS = 16'h0018;

@@ -338,8 +338,8 @@ module bw_regs #(
             read_value[8+s] = status_q[s].init_done;
           end
         end
-        REG_POLICY_MODE, REG_THRESH_INIT, REG_THRESH_LIMITS, REG_BAND, REG_PERIOD, REG_TOLERANCE,
-        REG_IO_COST, REG_THRESH_SCOPE, REG_THRESH_SELECT: begin
+        REG_QDEPTH_WEIGHT, REG_POLICY_MODE, REG_THRESH_INIT, REG_THRESH_LIMITS, REG_BAND,
+        REG_PERIOD, REG_TOLERANCE, REG_IO_COST, REG_THRESH_SCOPE, REG_THRESH_SELECT: begin
           writable = 1'b1;
           target = TARGET_COST;
           read_value = cost_read;

@@ -8,7 +8,7 @@ module bw_regs_cost
     input logic clk,
     input logic rst_n,
 
-    // Setup-phase decode of offsets 0x010 to 0x03C
+    // Setup-phase decode of offsets 0x00C to 0x03C
     input logic [3:0] read_index,
     input logic [31:0] wdata,
     input logic [31:0] byte_mask,
@@ -25,6 +25,7 @@ module bw_regs_cost
     output cfg_t cfg
 );
 
+  localparam logic [3:0] WEIGHT = REG_QDEPTH_WEIGHT[5:2];
   localparam logic [3:0] MODE = REG_POLICY_MODE[5:2];
   localparam logic [3:0] INIT = REG_THRESH_INIT[5:2];
   localparam logic [3:0] LIMITS = REG_THRESH_LIMITS[5:2];
@@ -37,6 +38,7 @@ module bw_regs_cost
   localparam logic [1:0] MODE_RESERVED = 2'd3;
 
   // Hold the stored registers
+  weight_t weight_q;
   policy_mode_e mode_q;
   count_t thresh_init_q;
   count_t thresh_lo_q;
@@ -65,6 +67,10 @@ module bw_regs_cost
     merged = '0;
     write_value = '0;
     case (read_index)
+      WEIGHT: begin
+        read_value = 32'(weight_q);
+        write_value = merge(read_value, wdata, byte_mask);
+      end
       MODE: begin
         read_value = 32'(mode_q);
         merged = merge(read_value, wdata, byte_mask);
@@ -121,6 +127,7 @@ module bw_regs_cost
   // the slices register, so that both act in the second cycle after the access phase.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      weight_q <= '0;
       mode_q <= MODE_AUTO;
       thresh_init_q <= THRESH_RESET;
       thresh_lo_q <= THRESH_LO_RESET;
@@ -139,6 +146,7 @@ module bw_regs_cost
       restart_q <= write && write_index == SCOPE;
       if (write) begin
         case (write_index)
+          WEIGHT: weight_q <= write_data[WEIGHT_W-1:0];
           MODE: mode_q <= policy_mode_e'(write_data[1:0]);
           INIT: thresh_init_q <= write_data[15:0];
           LIMITS: {thresh_hi_q, thresh_lo_q} <= write_data;
@@ -157,6 +165,7 @@ module bw_regs_cost
   // Drive the cost learning fields
   always_comb begin
     cfg = '0;
+    cfg.qdepth_weight = weight_q;
     cfg.mode = mode_q;
     cfg.thresh_load = thresh_load_q;
     cfg.thresh_init = thresh_init_q;

@@ -123,12 +123,28 @@ module bw_fill_buf #(
           mshr: mem.idx,
           src: mem.source,
           now: mem.now,
+          depth: mem.depth,
+          weight: mem.weight,
           err: (32'(mem_entry) < NUM_MSHRS && err_q[mem_entry]) || mem.err
       };
   assign event_valid[1] = pipe.line_wr;
-  assign event_fill[1] = '{mshr: pipe.line_idx, src: SRC_SELF, now: '0, err: 1'b0};
+  assign event_fill[1] = '{
+          mshr: pipe.line_idx,
+          src: SRC_SELF,
+          now: '0,
+          depth: '0,
+          weight: '0,
+          err: 1'b0
+      };
   assign event_valid[2] = pipe.merge && pipe.merge_complete;
-  assign event_fill[2] = '{mshr: pipe.merge_idx, src: SRC_FULL, now: '0, err: 1'b0};
+  assign event_fill[2] = '{
+          mshr: pipe.merge_idx,
+          src: SRC_FULL,
+          now: '0,
+          depth: '0,
+          weight: '0,
+          err: 1'b0
+      };
 
   assign event_count = EVENT_COUNT_W'(event_valid[0]) + EVENT_COUNT_W'(event_valid[1]) +
       EVENT_COUNT_W'(event_valid[2]);

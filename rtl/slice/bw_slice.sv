@@ -62,6 +62,7 @@ module bw_slice
   logic high_cost_fill;
   logic [PART_W-1:0] high_cost_part;
   slice_evt_t pipe_evt;
+  depth_t in_flight;
 
   logic [NUM_WAYS-1:0] repl_valid;
   logic [NUM_WAYS-1:0] repl_pending;
@@ -276,16 +277,18 @@ module bw_slice
   bw_writeback #(
       .NUM_MSHRS(NUM_MSHRS)
   ) u_writeback (
-      .clk   (clk),
-      .rst_n (writeback_rst_n),
-      .issued(issued),
-      .pipe  (wb),
-      .fetch (fetch_order),
-      .fb    (fb_wr),
-      .mem   (mem),
-      .wb_err(wb_err),
-      .stray (stray),
-      .busy  (maint.wb_busy)
+      .clk      (clk),
+      .rst_n    (writeback_rst_n),
+      .issued   (issued),
+      .weight   (cfg_q.qdepth_weight),
+      .pipe     (wb),
+      .fetch    (fetch_order),
+      .fb       (fb_wr),
+      .mem      (mem),
+      .wb_err   (wb_err),
+      .stray    (stray),
+      .busy     (maint.wb_busy),
+      .in_flight(in_flight)
   );
 
   bw_cost #(
@@ -308,7 +311,12 @@ module bw_slice
   assign unused_observed = ^{commit_valid, commit, repl_victim_valid, repl_lfsr};
 
   // Status and events
-  assign status = '{init_done: walk_done && cost_init_done, cs_on: cs_on, thresh: thresh};
+  assign status = '{
+          in_flight: in_flight,
+          init_done: walk_done && cost_init_done,
+          cs_on: cs_on,
+          thresh: thresh
+      };
 
   always_comb begin
     evt = pipe_evt;

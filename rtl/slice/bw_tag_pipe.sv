@@ -219,6 +219,19 @@ module bw_tag_pipe
   assign cls.lookup_valid = fill_pick;
   assign cls.lookup_line  = fill_info.line;
 
+  // Weigh the fill's delta by its depth from stage A to D
+  count_t d_weighted;
+
+  bw_tag_pipe_weigh u_weigh (
+      .clk        (clk),
+      .advance    (advance),
+      .fill_depth (fill.fill.depth),
+      .fill_weight(fill.fill.weight),
+      .t_now      (t_op.fill.now),
+      .t_snapshot (t_op.fill.info.snapshot),
+      .d_weighted (d_weighted)
+  );
+
   // Stages T and C, tag and state reads, compare and match
 
   line_addr_t c_line;
@@ -435,6 +448,7 @@ module bw_tag_pipe
       .maint_left      (maint_left),
       .maint_drop_count(maint_drop_count),
       .maint_drop_part (maint_drop_part),
+      .d_weighted      (d_weighted),
       .op_target       (op_target),
       .mshr_alloc      (mshr_alloc),
       .mshr_add_target (mshr_add_target),

@@ -121,6 +121,10 @@ module bw_tag_pipe_admit
   logic unused_source;
   assign unused_source = ^source_idx;
 
+  // Leave the fill's depth and weight to the weighting beside the stages
+  logic unused_weighting;
+  assign unused_weighting = ^{fill_data.depth, fill_data.weight};
+
   assign fill_ready = !a_block;
   assign fill_pick = pick_fill;
   assign rq_take = pick_replay;

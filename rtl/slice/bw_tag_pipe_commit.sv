@@ -31,6 +31,7 @@ module bw_tag_pipe_commit
     input logic                                         maint_left,
     input logic       [      WAY_W:0]                   maint_drop_count,
     input logic       [   PART_W-1:0]                   maint_drop_part,
+    input count_t                                       d_weighted,
 
     // Unit updates
     output target_t    op_target,
@@ -115,6 +116,7 @@ module bw_tag_pipe_commit
           line: d_op.fill.info.line,
           snapshot: d_op.fill.info.snapshot,
           now: d_op.fill.now,
+          weighted: d_weighted,
           part: d_op.fill.info.part,
           stash: d_op.fill.info.stash,
           stash_cost: d_op.fill.info.stash_cost

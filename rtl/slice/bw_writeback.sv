@@ -6,13 +6,15 @@ module bw_writeback #(
     input logic clk,
     input logic rst_n,
     input bw_pkg::count_t [bw_pkg::NUM_CORES-1:0] issued,
+    input bw_pkg::weight_t weight,
     bw_wb_if.wbuf pipe,
     bw_fetch_if.dst fetch,
     bw_fb_wr_if.src fb,
     bw_axi_mem_if.master mem,
     output bw_pkg::wb_err_t wb_err,
     output bw_pkg::mem_stray_t stray,
-    output logic [bw_pkg::WB_ENTRIES-1:0] busy
+    output logic [bw_pkg::WB_ENTRIES-1:0] busy,
+    output bw_pkg::depth_t in_flight
 );
 
   import bw_pkg::*;
@@ -514,6 +516,8 @@ module bw_writeback #(
   logic r_error_q;
   logic r_upper_q;
   count_t r_now_q;
+  depth_t r_depth_q;
+  weight_t r_weight_q;
   logic [NUM_MSHRS-1:0] read_wait_q;
   logic [NUM_MSHRS-1:0] upper_next_q;
   logic [MSHR_INDEX_W-1:0] r_index;
@@ -527,6 +531,32 @@ module bw_writeback #(
   assign r_index = mem.rid[MSHR_INDEX_W-1:0];
   assign ar_index = arid_q[MSHR_INDEX_W-1:0];
   assign ar_fire = arvalid_q && mem.arready;
+
+  // Count requests in flight with the conditions that open and close the waiting windows, so that a
+  // dropped response never changes the count
+  depth_t in_flight_q;
+  depth_t depth_q[NUM_MSHRS];
+  logic read_done;
+
+  assign read_done = r_take && r_upper;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + depth_t'(ar_fire) + depth_t'(aw_fire) - depth_t'(read_done) -
+          depth_t'(b_fire);
+    end
+  end
+
+  assign in_flight = in_flight_q;
+
+  // Record the depth of each read at its AR handshake
+  always_ff @(posedge clk) begin
+    if (ar_fire) begin
+      depth_q[ar_index] <= in_flight_q;
+    end
+  end
 
   // Count the two beats of each read from its AR handshake, without rlast. A beat that no read
   // waits for, such as a third one, is dropped before the fill buffers.
@@ -562,6 +592,8 @@ module bw_writeback #(
       r_error_q <= mem.rresp != RESP_OKAY;
       r_upper_q <= r_upper;
       r_now_q   <= 32'(r_index) < NUM_MSHRS ? issued[requester_q[r_index]] : '0;
+      r_depth_q <= 32'(r_index) < NUM_MSHRS ? depth_q[r_index] : '0;
+      r_weight_q <= weight;
     end
   end
 
@@ -629,6 +661,8 @@ module bw_writeback #(
           {{HALF_WORDS{1'b0}}, {HALF_WORDS{1'b1}}};
       fb.last = r_upper_q;
       fb.now = r_now_q;
+      fb.depth = r_depth_q;
+      fb.weight = r_weight_q;
       fb.err = r_error_q;
     end else begin
       fb.idx = copy_head.mshr;
@@ -638,6 +672,8 @@ module bw_writeback #(
       fb.poison = poison_q[copy_head.entry];
       fb.last = 1'b1;
       fb.now = '0;
+      fb.depth = '0;
+      fb.weight = '0;
       fb.err = 1'b0;
     end
   end

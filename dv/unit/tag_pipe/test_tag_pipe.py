@@ -31,14 +31,15 @@ def sources():
     for name in ["bw_data_array", "bw_repl_eligible", "bw_repl", "bw_fill_buf", "bw_writeback",
                  "bw_mshr", "bw_replay_q", "bw_out_q", "bw_tag_pipe_tags", "bw_tag_pipe_state",
                  "bw_tag_pipe_decide", "bw_tag_pipe_admit", "bw_tag_pipe_lookup", "bw_tag_pipe_fix",
-                 "bw_tag_pipe_commit", "bw_tag_pipe_back", "bw_tag_pipe", "bw_slice"]:
+                 "bw_tag_pipe_weigh", "bw_tag_pipe_commit", "bw_tag_pipe_back", "bw_tag_pipe",
+                 "bw_slice"]:
         files.append(rtl / "slice" / f"{name}.sv")
     checkers = ROOT / "dv" / "checkers"
     files += [checkers / f"{name}.sv" for name in [
         "bw_mshr_chk", "bw_replay_q_chk", "bw_tag_pipe_chk", "bw_fifo_chk", "bw_data_array_chk",
         "bw_data_read_chk",
         "bw_fill_buf_chk", "bw_repl_chk", "bw_writeback_chk", "bw_cost_chk", "bw_tag_pipe_cover",
-        "bw_cost_cover"]]
+        "bw_cost_cover", "bw_writeback_cover"]]
     files.append(HERE / "tb_slice.sv")
     return files
 
