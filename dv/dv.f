@@ -19,5 +19,6 @@ checkers/bw_writeback_chk.sv
 checkers/bw_way_power_chk.sv
 checkers/bw_tag_pipe_cover.sv
 checkers/bw_cost_cover.sv
+checkers/bw_writeback_cover.sv
 checkers/bw_way_fault_cover.sv
 checkers/bw_way_fault_irq_cover.sv

@@ -28,7 +28,10 @@ module bw_tag_pipe_cover
     input logic         [NUM_WAYS-1:0] repl_mask,
     input logic         [NUM_WAYS-1:0] repl_on,
     input cost_t        [NUM_WAYS-1:0] repl_cost,
-    input logic                        hit_ahead_same_set
+    input logic                        hit_ahead_same_set,
+    input logic                        advance,
+    input logic                        commit_train,
+    input logic                        discount_above_delta
 );
 
   // Stay silent until the first reset and at each edge that releases reset
@@ -165,6 +168,19 @@ module bw_tag_pipe_cover
       commit_valid && commit_kind == OP_MAINT && commit_outcome == OUT_MAINT && commit_set_walk &&
       commit_evict && ways_filter);
 
+  // Commit a trained fill whose discount is larger than its delta, as stage C found it
+  logic discount_above_q;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      discount_above_q <= discount_above_delta;
+    end
+  end
+
+  c_qdepth_discount_above_delta :
+  cover property (@(posedge clk) disable iff (checks_off)
+      commit_valid && commit_kind == OP_FILL && commit_train && discount_above_q);
+
 endmodule
 
 bind bw_tag_pipe bw_tag_pipe_cover #(
@@ -193,5 +209,8 @@ bind bw_tag_pipe bw_tag_pipe_cover #(
     .repl_mask         (repl_mask),
     .repl_on           (repl_on),
     .repl_cost         (repl_cost),
-    .hit_ahead_same_set(m_valid && m_res.state_we && m_res.outcome == OUT_HIT && d_same_set_ahead)
+    .hit_ahead_same_set(m_valid && m_res.state_we && m_res.outcome == OUT_HIT && d_same_set_ahead),
+    .advance           (advance),
+    .commit_train      (d_op.fill.info.kind == FK_TRAIN),
+    .discount_above_delta(32'(u_weigh.c_discount_q) > 32'(u_weigh.c_delta_q))
 );

@@ -56,7 +56,14 @@ module bw_writeback_chk #(
     input logic [bw_pkg::MSHR_W-1:0] fb_idx,
     input logic fb_last,
     input logic wb_err_valid,
-    input bw_pkg::mem_stray_t stray
+    input bw_pkg::mem_stray_t stray,
+    // Queue depth weighting
+    input bw_pkg::weight_t weight,
+    input bw_pkg::depth_t in_flight,
+    input logic [NUM_MSHRS-1:0] read_wait,
+    input logic [bw_pkg::WB_ENTRIES-1:0] aw_sent,
+    input bw_pkg::depth_t fb_depth,
+    input bw_pkg::weight_t fb_weight
 );
 
   import bw_pkg::*;
@@ -371,6 +378,47 @@ module bw_writeback_chk #(
     end
   end
 
+  // Count the reads and writes in flight from the port's own windows
+  localparam int unsigned IN_FLIGHT_BOUND = NUM_MSHRS + WB_ENTRIES;
+
+  logic [IN_FLIGHT_W:0] waiting;
+  logic [IN_FLIGHT_W:0] open_count;
+  depth_t depth_q[IDS];
+  depth_t r_depth;
+
+  assign r_depth = depth_q[rid];
+
+  assign waiting = (IN_FLIGHT_W + 1)'($countones(read_wait)) +
+      (IN_FLIGHT_W + 1)'($countones(aw_sent));
+  assign open_count = (IN_FLIGHT_W + 1)'($countones(read_open_q)) +
+      (IN_FLIGHT_W + 1)'($countones(write_open_q));
+
+  always_ff @(posedge clk) begin
+    if (ar_fire) begin
+      depth_q[arid] <= depth_t'(open_count);
+    end
+  end
+
+  a_in_flight_waiting :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (IN_FLIGHT_W + 1)'(in_flight) == waiting);
+
+  a_in_flight_open :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (IN_FLIGHT_W + 1)'(in_flight) == open_count);
+
+  a_in_flight_bound :
+  assert property (@(posedge clk) disable iff (checks_off) 32'(in_flight) <= IN_FLIGHT_BOUND);
+
+  // A fill event carries the depth of its read and the weight of its last beat's cycle
+  a_fill_depth :
+  assert property (@(posedge clk) disable iff (checks_off)
+      r_taken && r_second |=> fb_depth == $past(
+      r_depth
+  ) && fb_weight == $past(
+      weight
+  ));
+
 endmodule
 
 bind bw_writeback bw_writeback_chk #(
@@ -425,5 +473,11 @@ bind bw_writeback bw_writeback_chk #(
     .fb_idx       (fb.idx),
     .fb_last      (fb.last),
     .wb_err_valid (wb_err.valid),
-    .stray        (stray)
+    .stray        (stray),
+    .weight       (weight),
+    .in_flight    (in_flight),
+    .read_wait    (read_wait_q),
+    .aw_sent      (aw_sent_q),
+    .fb_depth     (fb.depth),
+    .fb_weight    (fb.weight)
 );

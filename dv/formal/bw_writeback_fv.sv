@@ -9,6 +9,7 @@ module bw_writeback_fv
     input logic clk,
     input logic rst_n,
     input count_t [NUM_CORES-1:0] issued,
+    input weight_t weight,
     input logic [LINE_BITS-1:0] match_line,
     input logic alloc,
     input logic [LINE_BITS-1:0] alloc_line,
@@ -39,6 +40,7 @@ module bw_writeback_fv
   wb_err_t wb_err;
   mem_stray_t stray;
   logic [WB_ENTRIES-1:0] busy;
+  depth_t in_flight;
 
   // Use a few lines only
   assign pipe.match_line = LINE_ADDR_W'(match_line);
@@ -73,14 +75,16 @@ module bw_writeback_fv
   ) u_wb (
       .clk   (clk),
       .rst_n (rst_n),
-      .issued(issued),
-      .pipe  (pipe),
-      .fetch (fetch),
-      .fb    (fb),
-      .mem   (mem),
-      .wb_err(wb_err),
-      .stray (stray),
-      .busy  (busy)
+      .issued   (issued),
+      .weight   (weight),
+      .pipe     (pipe),
+      .fetch    (fetch),
+      .fb       (fb),
+      .mem      (mem),
+      .wb_err   (wb_err),
+      .stray    (stray),
+      .busy     (busy),
+      .in_flight(in_flight)
   );
 
   // Start in reset
@@ -123,8 +127,28 @@ module bw_writeback_fv
     end
   end
 
-  // Environment: the pipeline allocates what admission reserved, sends each victim once and copies
-  // only from live entries, and memory answers each write once
+  // Shadow each miss entry from its read order to its second taken beat
+  logic [NUM_MSHRS-1:0] read_owed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_owed_q <= '0;
+    end else begin
+      for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+        if (u_wb.read_done && u_wb.r_index == $clog2(NUM_MSHRS)'(m)) begin
+          read_owed_q[m] <= 1'b0;
+        end
+        if (fetch_valid && fetch_fields.src == SRC_MEM &&
+            fetch_fields.mshr[$clog2(NUM_MSHRS)-1:0] == $clog2(NUM_MSHRS)'(m)) begin
+          read_owed_q[m] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Environment: the pipeline allocates what admission reserved, sends each victim once, reads a
+  // line for a miss entry only when it owes no read, and copies only from live entries, and memory
+  // answers each write once
   always_comb begin
     if (!started_q) begin
       assume (!rst_n);
@@ -141,6 +165,7 @@ module bw_writeback_fv
     end
     if (fetch_valid && fetch_fields.src == SRC_MEM) begin
       assume (u_wb.read_in_ready);
+      assume (!read_owed_q[fetch_fields.mshr[$clog2(NUM_MSHRS)-1:0]]);
     end
     if (bvalid) begin
       assume (aw_open_q[bid]);
@@ -161,6 +186,21 @@ module bw_writeback_fv
       if (started_q && rst_n) begin
         a_free_not_owed : assert (!(owed_q[e] && u_wb.free[e]));
       end
+    end
+  end
+
+  // The in-flight count equals the waiting read and write entries and stays within its bound
+  localparam int unsigned BOUND = NUM_MSHRS + WB_ENTRIES;
+
+  logic [IN_FLIGHT_W:0] waiting;
+
+  assign waiting = (IN_FLIGHT_W + 1)'($countones(u_wb.read_wait_q)) +
+      (IN_FLIGHT_W + 1)'($countones(u_wb.aw_sent_q));
+
+  always_comb begin
+    if (started_q && rst_n) begin
+      a_in_flight_waiting : assert ((IN_FLIGHT_W + 1)'(in_flight) == waiting);
+      a_in_flight_bound : assert (32'(in_flight) <= BOUND);
     end
   end
 

@@ -18,3 +18,4 @@
 ../../../checkers/bw_writeback_chk.sv
 ../../../checkers/bw_tag_pipe_cover.sv
 ../../../checkers/bw_cost_cover.sv
+../../../checkers/bw_writeback_cover.sv
