@@ -71,6 +71,7 @@ class Config:
     thresh_init: int = THRESH_RESET
     scope: int = 0
     select: int = 0
+    qdepth_weight: int = 0
     way_mask: list = field(default_factory=list)
     part_map: list = field(default_factory=lambda: [0] * NUM_REQUESTERS)
 
@@ -126,6 +127,9 @@ class Mshr:
         "last_cycle",
         "now",
         "alloc_cycle",
+        "depth",
+        "weight",
+        "flight",
     )
 
     def __init__(self, index, line, way, src, kind, request, cycle):
@@ -152,6 +156,9 @@ class Mshr:
         self.last_cycle = None
         self.now = None
         self.alloc_cycle = cycle
+        self.depth = 0
+        self.weight = 0
+        self.flight = None
 
     def merge_write(self, mask, data):
         bits = byte_mask_bits(mask)
@@ -175,7 +182,8 @@ class ReplayEntry:
 
 
 class WriteBack:
-    __slots__ = ("line", "data", "poison", "evict_cycle", "awid", "aw_cycle", "b_cycle", "written", "written_cycle")
+    __slots__ = ("line", "data", "poison", "evict_cycle", "awid", "aw_cycle", "b_cycle", "written", "written_cycle",
+                 "flight")
 
     def __init__(self, line, data, poison, cycle):
         self.line = line
@@ -187,6 +195,7 @@ class WriteBack:
         self.b_cycle = None
         self.written = False
         self.written_cycle = None
+        self.flight = None
 
 
 @dataclass
@@ -217,6 +226,10 @@ class FillNote:
     counted: bool
     high: bool
     line: int
+    issued: int = None
+    depth: int = 0
+    weight: int = 0
+    last_cycle: int = None
 
 
 @dataclass
@@ -277,6 +290,35 @@ class LineLives:
     def mean_life(self, users, learned=True):
         lives = [life for user in users for life in self.lives[(user, learned)]]
         return sum(lives) / len(lives) if lives else None
+
+
+class InFlight:
+    """Requests that the memory port of one slice has in flight, by the waiting windows of the slice.
+
+    A read is in flight from the cycle after its AR handshake up to the cycle of its second taken R beat,
+    a write from the cycle after its AW handshake up to the cycle of its taken B. Entries that ended a
+    while ago are kept, so that the count of a recent cycle can still be asked for.
+    """
+
+    KEEP_CYCLES = 64
+
+    def __init__(self):
+        self.entries = []
+
+    def start(self, cycle):
+        self.entries = [entry for entry in self.entries if entry[1] is None or entry[1] >= cycle - self.KEEP_CYCLES]
+        entry = [cycle, None]
+        self.entries.append(entry)
+        return entry
+
+    @staticmethod
+    def end(entry, cycle):
+        if entry is not None and entry[1] is None:
+            entry[1] = cycle
+
+    def count(self, cycle):
+        """Requests in flight in ``cycle``, those whose last response arrives in it included."""
+        return sum(1 for start, end in self.entries if start < cycle and (end is None or end >= cycle))
 
 
 class Controller:
@@ -414,6 +456,7 @@ class SliceModel:
         self.line_replays = {}
         self.set_fences = {}
         self.set_allocations = defaultdict(int)
+        self.in_flight = InFlight()
 
     def set_of(self, line):
         return line & (self.build.sets - 1)
@@ -703,9 +746,12 @@ class SliceModel:
         cost_unit = self.cost
         controller = cost_unit.controllers[config.controller_of(mshr.part)]
         high = None
+        issued = None
         if mshr.kind == FK_TRAIN:
+            # Classify by the weighted delta, but add the raw delta to the issued sum
             issued = (mshr.now - mshr.snapshot) & COUNT_MASK
-            high = issued < config.live_threshold(controller.threshold)
+            weighted = max(issued - mshr.depth * mshr.weight, 0)
+            high = weighted < config.live_threshold(controller.threshold)
             counter = cost_unit.train(mshr.line, high)
             controller.count(issued, high)
             self.model.lines.counted[mshr.requester] += 1
@@ -722,7 +768,8 @@ class SliceModel:
         cost = counter if cs_on else 1
         if self.model.fill_trace is not None:
             self.model.fill_trace.append(FillNote(self.index, cycle, controller.index, mshr.part, config.scope,
-                                                  mshr.kind == FK_TRAIN, high, mshr.line))
+                                                  mshr.kind == FK_TRAIN, high, mshr.line, issued, mshr.depth,
+                                                  mshr.weight, mshr.last_cycle))
         if mshr.stash:
             cost = mshr.stash_cost
         if high:

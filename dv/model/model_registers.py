@@ -63,6 +63,10 @@ PART_CNT_STRIDE = 32
 PART_CNT_WORDS = 7
 REG_STASH_CNT_BASE = 0x1200
 REG_WAY_FAULT = 0x0194
+REG_QDEPTH_WEIGHT = 0x0198
+QDEPTH_WEIGHT_MASK = 0xFF
+STATUS_IN_FLIGHT_SHIFT = 18
+STATUS_IN_FLIGHT_MASK = 0x7F
 STASH_CNT_STRIDE = 8
 ID_VALUE = 0x42574C43
 PART_MAP_PER_REG = 8
@@ -128,6 +132,7 @@ class RegisterFile:
             REG_IRQ_ENABLE: 0,
             REG_THRESH_SCOPE: 0,
             REG_THRESH_SELECT: 0,
+            REG_QDEPTH_WEIGHT: 0,
         }
         for part in range(16):
             self.values[REG_WAY_MASK_BASE + 4 * part] = (1 << self.build.ways) - 1 if part < self.build.parts else 0
@@ -243,6 +248,9 @@ class RegisterFile:
             if value >= self.build.parts:
                 return True, {}
             changes["select"] = value
+        elif addr == REG_QDEPTH_WEIGHT:
+            value &= QDEPTH_WEIGHT_MASK
+            changes["qdepth_weight"] = value
         elif addr == REG_IRQ_ENABLE:
             value &= IRQ_BITS
         elif addr in MAINT_BOUNDS:

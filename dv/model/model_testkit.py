@@ -53,8 +53,8 @@ def commit(model, request, cycle, mshr_index=None):
     return decision
 
 
-def fill(model, slice_index, mshr_index, cycle, data=0, now=0, error_beats=()):
-    """Deliver memory data for a miss entry and commit its fill."""
+def fill(model, slice_index, mshr_index, cycle, data=0, now=0, error_beats=(), depth=0, weight=0):
+    """Deliver memory data for a miss entry and commit its fill, with the depth and weight of its read."""
     model.advance(cycle)
     slice_model = model.slices[slice_index]
     mshr = slice_model.mshr_by_index[mshr_index]
@@ -65,6 +65,8 @@ def fill(model, slice_index, mshr_index, cycle, data=0, now=0, error_beats=()):
     mshr.fetched = True
     mshr.last_cycle = cycle - 3
     mshr.now = now
+    mshr.depth = depth
+    mshr.weight = weight
     model.ecc.note_commit(slice_index)
     return slice_model.fill(mshr, cycle)
 

@@ -52,6 +52,7 @@ from model_registers import (
     REG_INIT_STATUS,
     REG_PART_CNT_BASE,
     REG_SLICE_STATUS_BASE,
+    STATUS_IN_FLIGHT_SHIFT,
     RegisterFile,
     counter_place,
 )
@@ -561,8 +562,10 @@ class Scoreboard:
         if slice_index >= self.build.slices:
             return 0
         self.model.advance(cycle - 2)
-        threshold, cs_on = self.model.slices[slice_index].status_at(cycle - 2)
-        return threshold | int(cs_on) << 16 | 1 << 17
+        slice_model = self.model.slices[slice_index]
+        threshold, cs_on = slice_model.status_at(cycle - 2)
+        in_flight = slice_model.in_flight.count(cycle - 2)
+        return threshold | int(cs_on) << 16 | 1 << 17 | in_flight << STATUS_IN_FLIGHT_SHIFT
 
     def reg_read_error(self, cycle, addr):
         """Return the expected PSLVERR of an APB read.
@@ -1254,6 +1257,11 @@ class Scoreboard:
         mshr.fetched = True
         mshr.ar_cycle = cycle
 
+        # Take the depth from the requests in flight in this cycle, then count this read from the next
+        in_flight = self.model.slices[slice].in_flight
+        mshr.depth = in_flight.count(cycle)
+        mshr.flight = in_flight.start(cycle)
+
     def _on_mem_r(self, cycle, slice, id, data, resp, last):
         # A miss entry waits for data from the cycle after its AR handshake until its second beat
         mshr = self.model.slices[slice].mshr_by_index.get(id) if slice < self.build.slices else None
@@ -1264,8 +1272,11 @@ class Scoreboard:
         mshr.beats[beat] = (data & BUS_MASK, resp != RESP_OKAY)
         if beat == 1:
             mshr.last_cycle = cycle
+            self.model.slices[slice].in_flight.end(mshr.flight, cycle)
             if mshr.kind == FK_TRAIN:
                 mshr.now = self._issued(cycle)[mshr.requester]
+                # The weight is the one in force in the cycle of the last beat
+                mshr.weight = self.model.config.qdepth_weight
             self.fill_order[slice].append(mshr)
 
     def _on_mem_aw(self, cycle, slice, id, addr, length, size, burst, attributes):
@@ -1292,6 +1303,7 @@ class Scoreboard:
             self._error(cycle, "write-back issued before its eviction committed", stimulus, f"after cycle {entry.evict_cycle}", "earlier")
         entry.awid = id
         entry.aw_cycle = cycle
+        entry.flight = slice_model.in_flight.start(cycle)
         self.mem_in_flight[slice][id] = entry
         self.mem_write_queue[slice].append(MemoryWrite(entry))
         while self.mem_early_w[slice] and self.mem_write_queue[slice]:
@@ -1335,6 +1347,7 @@ class Scoreboard:
             return
         del self.mem_in_flight[slice][id]
         entry.b_cycle = cycle
+        self.model.slices[slice].in_flight.end(entry.flight, cycle)
         self.model.slices[slice].live_write_backs -= 1
         if resp != RESP_OKAY:
             self.stats["mem_write_errors"] += 1
