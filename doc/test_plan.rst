@@ -304,7 +304,8 @@ hold (section "Soak run").
        ``top_stray``, ``top_waypower``
    * - max
      - ``top_basic``, ``top_order``, ``top_reset``, ``top_review``,
-       ``top_errors``, ``top_regs``, ``top_ecc_log``
+       ``top_errors``, ``top_regs``, ``top_ecc_log``, and four tests of
+       ``top_qdepth`` (section "Cost weighted by queue depth")
 
 ``top_regs``, ``top_ecc_log``, ``top_stray`` and ``top_waypower`` are new on
 mid, and ``top_regs`` and ``top_ecc_log`` on max. They were chosen among the
@@ -488,6 +489,11 @@ before the table existed.
      - 400 requests
      - 7,353
      - 5,703
+   * - top_qdepth.random_traffic_with_weights
+     - 1,500 requests
+     - 750 requests (also on min and odd)
+     - not measured
+     - not measured
 
 The eight tests simulate 32% less time in CI (79,338 ns against 116,892).
 Each test's saving was estimated from its wall time in the shortened run and
@@ -780,6 +786,8 @@ Model tests
      - R beats outside a miss entry's wait (an ID with no miss or beyond the entries, in the cycle of the AR handshake, a third beat, after the fill) and Bs outside a write-back entry's wait (before the AW, in the cycle of the second W beat, an ID beyond the entries, a second B) are dropped with no fill data, poison or write-back error, and are logged: the count, saturation, the capture of the lowest slice and of R before B, overflow, the clears, a report in the cycle of a clear, the register delays and ``IRQ_ENABLE`` bit 4
    * - ``test_model_registers.py::*``
      - Reset values, the BUILD word, refused writes (PSLVERR), unmapped and unaligned offsets, byte strobes, the two-cycle effect delay, the partition lookup at acceptance, SLICE_STATUS two cycles after a limit write, and partition counters read after traffic has stopped
+   * - ``test_model_qdepth.py::*``
+     - The weighted delta: raw delta above the threshold and weighted below it high, weighted delta equal to the threshold low, a discount larger than the delta saturating at zero, the raw delta added to the issued sum, a wrapped count with a discount, weight or depth zero giving the raw rule, I/O misses keeping their class, and the fill's own controller in partition scope. Through the scoreboard: the depth counts the reads in flight and those whose last beat lands in the AR's cycle, an R beat before the AR handshake, in its cycle and a third beat change no depth, a write-back counts from its AW with its W beats outstanding and a B before the second W beat is dropped, the weight in force in the cycle of the last beat decides, ``HCF`` and ``QDEPTH_WEIGHT`` read back, and ``SLICE_STATUS`` shows the count of the cycle two before the access phase
    * - ``test_model_stash.py::*``
      - The stash decision from ``AWUSER`` and ``STASH_ENABLE`` (a core, a read and a disabled enable give an ordinary write), the stash cost 0 to 3 written by full-line and partial misses from memory and from the write-back buffer with CS forced on and off, no training and no period count, hits, self-fills and merges that keep the ordinary cost in both directions, the victim that follows a stash cost, the stash counter per partition, the enable offset and the counter array, the enable seen by an AW two cycles after the write's access phase and not one, and a record flag that follows the design instead of the model is caught
 
@@ -1731,6 +1739,52 @@ scoreboard holds to the design in the same run.
      - a ``THRESH_SELECT`` write at or above ``NUM_PARTS`` is refused (min,
        odd and mid builds)
      - top_thresh.thresh_select_readback_and_refusal
+   * - c_tb_qdepth_ar_with_aw
+     - a probe miss's memory AR handshake meets an AW handshake of its slice
+       in the same cycle, which its depth leaves out
+     - top_qdepth.same_cycle_handshakes_at_a_miss_ar
+   * - c_tb_qdepth_ar_with_last_r
+     - a probe miss's memory AR handshake meets a taken last R beat of its
+       slice in the same cycle, which its depth still counts
+     - top_qdepth.same_cycle_handshakes_at_a_miss_ar
+   * - c_tb_qdepth_ar_with_b
+     - a probe miss's memory AR handshake meets a taken B of its slice in
+       the same cycle, which its depth still counts
+     - top_qdepth.same_cycle_handshakes_at_a_miss_ar
+   * - c_tb_qdepth_ar_with_other_slice_ar
+     - a probe miss's memory AR handshake meets an AR handshake of another
+       slice (default, odd and max builds)
+     - top_qdepth.same_cycle_handshakes_at_a_miss_ar
+   * - c_tb_qdepth_discount_above_delta
+     - a trained fill's discount is larger than its issued delta
+     - top_qdepth.raw_above_and_weighted_below_the_threshold
+   * - c_tb_qdepth_largest_depth
+     - a miss's memory AR handshake meets every other MSHR and every
+       write-back entry in flight
+     - top_qdepth.largest_depth_at_weight_255
+   * - c_tb_qdepth_weight_before_last_r
+     - a ``QDEPTH_WEIGHT`` write takes effect in the cycle before a probe
+       fill's last R beat
+     - top_qdepth.weight_written_around_a_last_r_beat
+   * - c_tb_qdepth_weight_on_last_r
+     - a ``QDEPTH_WEIGHT`` write takes effect in the cycle of a probe fill's
+       last R beat
+     - top_qdepth.weight_written_around_a_last_r_beat
+   * - c_tb_qdepth_weight_after_last_r
+     - a ``QDEPTH_WEIGHT`` write takes effect in the cycle after a probe
+       fill's last R beat
+     - top_qdepth.weight_written_around_a_last_r_beat
+   * - c_tb_qdepth_read_after_fill_hits
+     - at weight zero a read commits in the cycle after its line's fill and
+       hits
+     - top_qdepth.weight_zero_read_after_fill_hits
+   * - c_tb_qdepth_write_back_in_depth
+     - a probe miss's depth counts a write-back that waits for its W beats
+       or its B
+     - top_qdepth.write_back_in_flight_counts_in_depth
+   * - c_tb_qdepth_dropped_response_then_miss
+     - a probe miss follows a dropped R beat or B
+     - top_qdepth.dropped_responses_keep_the_depth
    * - c_way_miss_takes_leaving_way_last_cycle
      - an allocation takes a way that the tag pipeline's view of the ways
        that are on drops in the next cycle (a miss of ``t + 1``)
@@ -1975,9 +2029,14 @@ other traffic, but their length is fixed by the period count and
        threshold settings, the requester map, ``THRESH_SELECT`` and
        ``THRESH_SCOPE``, R backpressure
      - 12 rounds
+   * - top_qdepth.random_traffic_with_weights
+     - random shapes from all 64 requesters, random core rates and stalls,
+       memory backpressure, random ``QDEPTH_WEIGHT`` writes and in-flight
+       field reads under traffic
+     - 1,500 requests
 
-This last test joined the list after the soak runs below, so it has not yet
-run in a soak.
+The last two tests joined the list after the soak runs below, so they have
+not yet run in a soak.
 
 Results
 ~~~~~~~
@@ -3659,3 +3718,169 @@ Not covered by the supply fault tests:
   points of ``IRQ_STATUS`` bit 6 stand in for them, and the tests read
   ``WAY_FAULT`` itself.
 * The mid and max builds do not run ``top_wayfault``.
+
+Cost weighted by queue depth
+----------------------------
+
+The module ``top_qdepth`` tests the classification of trained core read
+misses by their weighted issued delta. It runs whole on the default, min and
+odd builds, and on max with the four tests that the largest depth, the
+same-cycle relations, the fill timing at weight zero and the dropped
+responses need. Every core's issued count is frozen unless a test says
+otherwise, the threshold stays at its reset value of 128 and the period at
+``2^14``, so that no period ends inside a test.
+
+The reference model counts the requests in flight on each memory port from
+the pins. A read counts from the cycle after its AR handshake up to the
+cycle of its second taken R beat, and a write from the cycle after its AW
+handshake up to the cycle of its taken B, with R beats and Bs taken by the
+waiting windows of the specification, so a dropped response changes no count.
+A miss's depth is the count in the cycle of its AR handshake, and the weight
+is the ``QDEPTH_WEIGHT`` value in force in the cycle of its last R beat. The
+scoreboard checks every commit record, read value and memory write, every
+``HCF`` and ``HIT`` read after traffic has stopped, and every
+``SLICE_STATUS`` read with the in-flight count of the cycle two before the
+access phase.
+
+Probe misses
+~~~~~~~~~~~~
+
+The tests also follow the memory ports themselves, with a second count
+written from the same windows in the testbench. A probe is a full-line read
+of a new line from a core that no other outstanding request uses. When its
+memory AR handshake is seen, the test takes the depth ``d`` from its own
+count and loads the core's issued count, a few cycles later and long before
+the last R beat, so that the raw delta is chosen against the threshold
+``T`` and the weight ``w``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Raw delta
+     - Class with depth ``d``
+     - A design depth that is caught
+   * - at
+     - ``T + d * w``
+     - low (weighted delta equal to ``T``)
+     - ``d + 1`` or more
+   * - under
+     - ``T + (d - 1) * w``, or ``T - 1`` when ``d`` or ``w`` is 0
+     - high
+     - ``d - 1`` or less
+   * - saturate
+     - below ``d * w``
+     - high (weighted delta 0)
+     - none, the case is the saturation
+
+Background traffic is made of 8-byte write misses, which fetch their lines
+and later write them back but never classify, so the ``HCF`` count of
+partition 0 must grow by exactly the number of probes that the test expects
+high. A test reads it after a quiet spell and compares it with its own sum,
+and the scoreboard compares it with the model.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``top_qdepth``)
+     - What it drives
+     - What it checks
+   * - same_cycle_handshakes_at_a_miss_ar
+     - in the first and last slice at once, two sets of dirty lines, then
+       rounds of four to eight write misses and three probes in alternate
+       modes, with a weight of 1, 3, 16, 64 or 255, random memory latency
+       and jitter, interleaved beats, AR, AW and W backpressure and B delays
+       of 2 to 30 cycles, until probes of both modes have met each relation,
+       at most 80 rounds
+     - ``HCF`` after every round, and probes of both modes whose AR
+       handshake met an AW handshake, a taken last R beat and a taken B of
+       their slice and an AR of the other slice in the same cycle (the
+       last on builds with more than one slice)
+   * - raw_above_and_weighted_below_the_threshold
+     - weight 50, three write misses held in flight by a 300-cycle memory,
+       then one probe of each mode and one with a raw delta of ``T + 400``
+     - ``HCF`` after each probe: raw delta above ``T`` and weighted below it
+       high, weighted delta equal to ``T`` low, a discount larger than the
+       delta high, the raw-above probe low
+   * - largest_depth_at_weight_255
+     - weight 255, dirty sets for 16 evictions, memory AR and B held, then
+       ``NUM_MSHRS - 16`` clean read misses followed by 16 misses that
+       evict, from 31 cores, and once every write-back has its AW the ARs
+       released one per cycle. Each core's count is then set from its
+       deepest miss, alternately in mode at and under, with a 400-cycle
+       memory.
+     - the deepest AR meets ``NUM_MSHRS - 1 + 16`` requests in flight (79
+       on max), the in-flight field reads ``NUM_MSHRS + 16``, ``HCF``
+       against the test's sum over every miss
+   * - write_back_in_flight_counts_in_depth
+     - weight 40, a dirty eviction whose write waits for its W beats (W
+       ready low), then one whose write waits for its B, each with a probe
+       of each mode
+     - depth 1 from the write-back alone, ``HCF`` after each probe
+   * - dropped_responses_keep_the_depth
+     - weight 30, an R beat with the ARID of a miss whose AR memory has not
+       taken, a third R beat after a fill, and a B for a write-back whose W
+       beats memory holds back, each followed by probes of both modes while
+       the requests are in flight
+     - ``HCF`` after each case, the write-back counted after the dropped B
+   * - weight_written_around_a_last_r_beat
+     - a write of ``QDEPTH_WEIGHT`` from 0 to 90 aimed at one cycle before,
+       at and one cycle after the last R beat of a probe in mode under
+       behind one write miss in flight, each offset tried up to six times
+     - every offset reached, the probe high at the first two offsets and
+       low at the third, ``HCF`` after each attempt
+   * - issued_count_wraps_with_a_discount
+     - weight 25, 400-cycle memory, four probes whose snapshot is 0xFFF0,
+       so that the count wraps before the last R beat, each behind two write
+       misses in flight
+     - ``HCF`` after each probe, every probe met a depth of at least one
+   * - reset_in_mid_traffic_then_miss_in_first_cycle
+     - weight 255, four reads and four write misses in flight with a
+       300-cycle memory, a reset of 8 cycles, and a probe in mode at offered
+       from cycle 0 with a ``QDEPTH_WEIGHT`` write of 255 set up in cycle 0
+     - the in-flight field before the reset shows the reads, the probe
+       accepted in the first cycle the ports accept has depth 0 and is low
+       cost, ``HCF`` 1 lower than it would be with any request left counted
+   * - partition_scope_thresholds_diverge
+     - partition scope, period 16, band 1 to 4, weight 100, cores 1 and 2
+       at 4 instructions per cycle in partitions 1 and 2, 16 misses of core
+       1 in bursts of eight and 16 of core 2 one at a time
+     - ``SLICE_STATUS`` through ``THRESH_SELECT``: the deep partition below
+       128 and the shallow one above it (both in controller 0 on min)
+   * - in_flight_field_read_under_traffic
+     - weight 8, rounds of write misses and reads in every slice with
+       random memory latency, and 40 ``SLICE_STATUS`` reads per round of
+       random slices
+     - every read against the model, at least one value of 4 or more
+   * - weight_zero_read_after_fill_hits
+     - weight 0, a miss of a new line and a second read of the line aimed at
+       one cycle before, at, and one and two cycles after the miss's last R
+       beat, each offset tried up to six times, then ``NUM_WAYS + 2``
+       misses into the set
+     - every fill commits 4 cycles after its last R beat, as in release 1.3,
+       a second read that commits after the fill hits, one commits in the
+       cycle after the fill, ``HIT`` against the hits, the victims that
+       follow the raised cost
+   * - random_traffic_with_weights
+     - random shapes from all 64 ``AxUSER`` values into two sets per slice,
+       random core rates, some cores that stall on their misses, memory
+       backpressure, and every 50 requests a random weight write and an
+       in-flight field read, 1,500 requests (750 in CI, ``make soak`` at
+       full length)
+     - the scoreboard alone
+
+``weight_zero_read_after_fill_hits`` is the test of review case 23 and
+``dropped_responses_keep_the_depth`` that of review case 24 (design review
+guide, section "Cost weighted by downstream queue depth").
+
+Cover points
+~~~~~~~~~~~~
+
+The cases that need the pins of several cycles are found by the testbench.
+``dv/tb/bw_llc_tb.sv`` holds a cover property on each bit of
+``tb_qdepth_mark``, and ``top_qdepth`` sets a bit for one cycle when its own
+count of the memory port shows the case. They are listed in section
+"Coverage" with the others.

@@ -385,6 +385,23 @@ module bw_llc_tb
   c_tb_thresh_adjacent_period_ends : cover property (@(posedge clk) tb_thresh_mark[6]);
   c_tb_thresh_select_refused : cover property (@(posedge clk) tb_thresh_mark[7]);
 
+  // Queue depth cases found by the testbench
+  // The tests set a bit for one cycle when the memory port pins and the register writes show the case.
+  logic [15:0] tb_qdepth_mark = '0;
+
+  c_tb_qdepth_ar_with_aw : cover property (@(posedge clk) tb_qdepth_mark[0]);
+  c_tb_qdepth_ar_with_last_r : cover property (@(posedge clk) tb_qdepth_mark[1]);
+  c_tb_qdepth_ar_with_b : cover property (@(posedge clk) tb_qdepth_mark[2]);
+  c_tb_qdepth_ar_with_other_slice_ar : cover property (@(posedge clk) tb_qdepth_mark[3]);
+  c_tb_qdepth_discount_above_delta : cover property (@(posedge clk) tb_qdepth_mark[4]);
+  c_tb_qdepth_largest_depth : cover property (@(posedge clk) tb_qdepth_mark[5]);
+  c_tb_qdepth_weight_before_last_r : cover property (@(posedge clk) tb_qdepth_mark[6]);
+  c_tb_qdepth_weight_on_last_r : cover property (@(posedge clk) tb_qdepth_mark[7]);
+  c_tb_qdepth_weight_after_last_r : cover property (@(posedge clk) tb_qdepth_mark[8]);
+  c_tb_qdepth_read_after_fill_hits : cover property (@(posedge clk) tb_qdepth_mark[9]);
+  c_tb_qdepth_write_back_in_depth : cover property (@(posedge clk) tb_qdepth_mark[10]);
+  c_tb_qdepth_dropped_response_then_miss : cover property (@(posedge clk) tb_qdepth_mark[11]);
+
   // Hold the block in reset until an edge has sampled rst_n low
   // The simulator starts clk and rst_n at random values and may take an edge at time 0, before cocotb
   // drives them, so the bound checkers would judge state that no reset has touched yet.

@@ -14,16 +14,16 @@ SUITES = {
                 "top_thresh",
                 "top_cost", "top_cost_cores", "top_review", "top_perf", "top_errors", "top_maint", "top_ecc",
                 "top_ecc_log", "top_hazards", "top_stash", "top_stray", "top_waypower",
-                "top_wayfault", "top_waypower_cycles"],
+                "top_wayfault", "top_waypower_cycles", "top_qdepth"],
     "min": ["top_basic", "top_bursts", "top_order", "top_regs", "top_reset", "top_partition", "top_cost",
             "top_thresh",
             "top_cost_cores", "top_review", "top_errors", "top_maint", "top_ecc", "top_ecc_log", "top_hazards",
             "top_soak", "top_stash", "top_stray", "top_waypower",
-            "top_wayfault", "top_waypower_cycles"],
+            "top_wayfault", "top_waypower_cycles", "top_qdepth"],
     "odd": ["top_basic", "top_order", "top_reset", "top_partition", "top_cost_cores", "top_review", "top_errors",
             "top_thresh",
             "top_maint", "top_ecc", "top_hazards", "top_stash", "top_stray", "top_waypower",
-            "top_wayfault", "top_waypower_cycles"],
+            "top_wayfault", "top_waypower_cycles", "top_qdepth"],
     "max": ["top_basic", "top_order", "top_reset", "top_review", "top_errors"],
     "mid": ["top_basic", "top_order", "top_reset", "top_partition", "top_review", "top_errors", "top_thresh"],
 }
@@ -32,6 +32,10 @@ SUITES = {
 # random test on every build.
 SUITES["mid"] += ["top_regs", "top_ecc_log", "top_stray", "top_waypower"]
 SUITES["max"] += ["top_regs", "top_ecc_log"]
+
+# Queue depth on max, whose 64 MSHRs give the largest depth, as far as its short tests go
+SUITES["max"] += ["top_qdepth.largest_depth_at_weight_255", "top_qdepth.same_cycle_handshakes_at_a_miss_ar",
+                  "top_qdepth.weight_zero_read_after_fill_hits", "top_qdepth.dropped_responses_keep_the_depth"]
 
 # Random runs that CI shortens on the default build, as a factor on BW_TB_SCALE, to pay for the mid and max
 # additions. make soak runs them at full length, because it calls the tests without this table, and
@@ -46,6 +50,9 @@ CI_SCALE = {
     ("default", "top_ecc.random_traffic_with_ram_errors"): 0.5,
     ("default", "top_ecc.error_log_read_under_traffic"): 0.5,
     ("default", "top_stash.random_traffic_with_stashes"): 0.5,
+    ("default", "top_qdepth.random_traffic_with_weights"): 0.5,
+    ("min", "top_qdepth.random_traffic_with_weights"): 0.5,
+    ("odd", "top_qdepth.random_traffic_with_weights"): 0.5,
 }
 
 
