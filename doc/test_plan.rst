@@ -216,6 +216,14 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - default
      - as the tests above, after ``PART_MAP`` spreads the 64 ``AxUSER`` values over the 16 partitions and ``THRESH_SCOPE`` is written 1, with requests from many requesters
      - the same targets
+   * - top_perf.idle_read_hit_latency_weighted, top_perf.read_hit_throughput_64_byte_weighted, top_perf.streaming_misses_every_slice_weighted
+     - default
+     - as the slice-scope tests above, after ``QDEPTH_WEIGHT`` is written 16
+     - the same targets
+   * - top_qdepth (12 tests)
+     - default, min, odd, and four tests on max
+     - see `Cost weighted by queue depth`_
+     - see `Cost weighted by queue depth`_
 
 
 Both reset tests drive the same traffic around every reset. A reset edge is

@@ -9,13 +9,14 @@ from llc_agents import Txn
 from llc_defs import BURST_INCR, LINE_BYTES
 from llc_env import PART_MAP_PER_REG, LlcEnv
 from llc_stimulus import Stimulus
-from model_registers import REG_PART_MAP_BASE, REG_THRESH_SCOPE
+from model_registers import REG_PART_MAP_BASE, REG_QDEPTH_WEIGHT, REG_THRESH_SCOPE
 
 SCALE = float(os.environ.get("BW_TB_SCALE", "1"))
 LATENCY_TARGET = 12
 HIT_THROUGHPUT_TARGET = 0.90
 STREAM_TARGET = 0.85
 MEMORY_LATENCY = 100
+WEIGHT = 16
 
 
 def report(env, rows, header):
@@ -24,11 +25,14 @@ def report(env, rows, header):
         env.log.info("  %s", row)
 
 
-async def start_env(dut, scope):
+async def start_env(dut, scope, weight=0):
     """Start the environment; in partition scope the requesters are spread over every partition."""
     env = LlcEnv(dut)
     env.watchdog_cycles = 3000
     await env.start()
+    if weight:
+        assert not await env.reg_write(REG_QDEPTH_WEIGHT, weight), "QDEPTH_WEIGHT write refused"
+        env.log.info("queue depth weight %d", weight)
     if scope:
         parts = env.build.parts
         for register in range(64 // PART_MAP_PER_REG):
@@ -40,8 +44,8 @@ async def start_env(dut, scope):
     return env
 
 
-def scope_name(scope):
-    return ", partition scope" if scope else ""
+def scope_name(scope, weight=0):
+    return (", partition scope" if scope else "") + (f", weight {weight}" if weight else "")
 
 
 async def preload(env, stim, lines):
@@ -54,8 +58,8 @@ async def preload(env, stim, lines):
     await env.drain_memory()
 
 
-async def read_hit_latency(dut, scope):
-    env = await start_env(dut, scope)
+async def read_hit_latency(dut, scope, weight=0):
+    env = await start_env(dut, scope, weight)
     stim = Stimulus(env, random.Random(env.seed))
 
     # One resident line per slice, read alone from every port
@@ -73,9 +77,10 @@ async def read_hit_latency(dut, scope):
             figures.append(latency)
             worst = max(worst, latency)
         rows.append(f"port {port}: " + " ".join(f"s{s}={value}" for s, value in enumerate(figures)))
-    report(env, rows, f"idle read-hit latency{scope_name(scope)}, AR handshake to first R beat "
+    report(env, rows, f"idle read-hit latency{scope_name(scope, weight)}, AR handshake to first R beat "
                       f"(target at most {LATENCY_TARGET})")
-    env.log.info("idle read-hit latency%s: worst %d cycles, target %d", scope_name(scope), worst, LATENCY_TARGET)
+    env.log.info("idle read-hit latency%s: worst %d cycles, target %d", scope_name(scope, weight), worst,
+                 LATENCY_TARGET)
     await env.end()
     assert worst <= LATENCY_TARGET, f"read-hit latency {worst} cycles exceeds {LATENCY_TARGET}"
 
@@ -88,6 +93,11 @@ async def idle_read_hit_latency(dut):
 @cocotb.test()
 async def idle_read_hit_latency_partition_scope(dut):
     await read_hit_latency(dut, 1)
+
+
+@cocotb.test()
+async def idle_read_hit_latency_weighted(dut):
+    await read_hit_latency(dut, 0, WEIGHT)
 
 
 async def hit_throughput(env, beats_per_read):
@@ -130,11 +140,12 @@ async def hit_throughput(env, beats_per_read):
     return fraction, beats, window
 
 
-async def hit_throughput_64_byte(dut, scope):
-    env = await start_env(dut, scope)
+async def hit_throughput_64_byte(dut, scope, weight=0):
+    env = await start_env(dut, scope, weight)
     fraction, beats, window = await hit_throughput(env, 2)
     env.log.info("read-hit throughput, 64-byte reads%s: %.1f%% of 4 x 256 bits per cycle (%d beats in %d cycles), "
-                 "target %.0f%%", scope_name(scope), 100 * fraction, beats, window, 100 * HIT_THROUGHPUT_TARGET)
+                 "target %.0f%%", scope_name(scope, weight), 100 * fraction, beats, window,
+                 100 * HIT_THROUGHPUT_TARGET)
     assert fraction >= HIT_THROUGHPUT_TARGET, f"64-byte read-hit throughput {100 * fraction:.1f}% below target"
 
 
@@ -149,6 +160,11 @@ async def read_hit_throughput_64_byte_partition_scope(dut):
 
 
 @cocotb.test()
+async def read_hit_throughput_64_byte_weighted(dut):
+    await hit_throughput_64_byte(dut, 0, WEIGHT)
+
+
+@cocotb.test()
 async def read_hit_throughput_single_beat(dut):
     env = LlcEnv(dut)
     env.watchdog_cycles = 3000
@@ -159,8 +175,8 @@ async def read_hit_throughput_single_beat(dut):
     assert fraction >= HIT_THROUGHPUT_TARGET, f"single-beat read-hit throughput {100 * fraction:.1f}% below target"
 
 
-async def streaming_misses(dut, scope):
-    env = await start_env(dut, scope)
+async def streaming_misses(dut, scope, weight=0):
+    env = await start_env(dut, scope, weight)
     rng = random.Random(env.seed + 43)
     stim = Stimulus(env, rng)
     for mem in env.mems:
@@ -193,9 +209,9 @@ async def streaming_misses(dut, scope):
         worst = min(worst, fraction)
         rows.append(f"slice {s}: {100 * fraction:.1f}% of one R beat per cycle over {hi - lo} cycles "
                     f"({per_slice} lines, {env.cycle - start} cycles in all)")
-    report(env, rows, f"streaming misses{scope_name(scope)}, memory latency {MEMORY_LATENCY} "
+    report(env, rows, f"streaming misses{scope_name(scope, weight)}, memory latency {MEMORY_LATENCY} "
                       f"(target {100 * STREAM_TARGET:.0f}%)")
-    env.log.info("streaming misses%s: worst slice %.1f%%, target %.0f%%", scope_name(scope), 100 * worst,
+    env.log.info("streaming misses%s: worst slice %.1f%%, target %.0f%%", scope_name(scope, weight), 100 * worst,
                  100 * STREAM_TARGET)
     await env.end()
     assert worst >= STREAM_TARGET, f"streaming misses reach {100 * worst:.1f}%, below {100 * STREAM_TARGET:.0f}%"
@@ -209,3 +225,8 @@ async def streaming_misses_every_slice(dut):
 @cocotb.test()
 async def streaming_misses_every_slice_partition_scope(dut):
     await streaming_misses(dut, 1)
+
+
+@cocotb.test()
+async def streaming_misses_every_slice_weighted(dut):
+    await streaming_misses(dut, 0, WEIGHT)
