@@ -44,7 +44,7 @@ def test_refused_writes_change_nothing():
     assert scoreboard.reg_write(8, REG_ID, 0) is True
     assert scoreboard.reg_write(9, 0x0100, 0x30) is True
     assert scoreboard.reg_read_error(10, 0x0100) is False
-    assert scoreboard.reg_read_error(11, 0x000C) is True
+    assert scoreboard.reg_read_error(11, 0x0198) is True
     assert scoreboard.reg_read_error(12, REG_BAND) is False
     assert scoreboard.reg_read_error(13, REG_BAND + 2) is True
     assert scoreboard.reg_write(14, REG_BAND, 600 | 500 << 16) is True

@@ -125,7 +125,7 @@ async def refused_writes_answer_pslverr(dut):
     # Read-only and unmapped offsets
     assert await env.reg_write(REGS["id"], 0x1234), "write to ID accepted"
     assert await env.reg_write(REGS["init_status"], 0), "write to INIT_STATUS accepted"
-    for addr in (0x0FFC, 0x0E00, 0x0124, 0x000C, 0x101C, 0x1280, 0x0016):
+    for addr in (0x0FFC, 0x0E00, 0x0124, 0x0198, 0x101C, 0x1280, 0x0016):
         assert await env.reg_write(addr, 0xFFFF_FFFF), f"write to unmapped {addr:#06x} accepted"
         request = env.apb.submit(False, addr)
         await env._apb_wait(request)
