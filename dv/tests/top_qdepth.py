@@ -30,7 +30,11 @@ WRITE_BACK_ENTRIES = 16
 HIT_OFFSET = 0x00
 HCF_OFFSET = 0x10
 QUIET_CYCLES = 16
+
+# An I/O requester, whose read misses are low cost at the reset IO_COST and so leave HCF alone
+IO_REQUESTER = 0x20
 AIM_ATTEMPTS = 6
+PROBES_PER_ROUND = 5
 
 # Cycles from the last R beat of a fill to its commit record in release 1.3 (microarchitecture guide,
 # section "Streaming misses": last beat in 105, fill op in D in 109)
@@ -429,15 +433,19 @@ async def same_cycle_handshakes_at_a_miss_ar(dut):
             mem.w_ready_prob = rng.choice((1.0, 0.6))
             mem.write_latency = rng.randrange(2, 30)
 
-        # Write misses that fetch and write back, and probes among them, in two slices at once
+        # Write misses that fetch and write back, and probes spread over the time their answers return
         for s in slices:
             background_writes(bench, s, rng.randrange(4, 9), port_base=s)
-            for index in range(3):
-                bench.probe(index % 4, s, ("at", "under")[(round_index + index) % 2])
+        sent = 0
+        for step in range(PROBES_PER_ROUND):
+            await env.cycles(rng.randrange(2, 16))
+            for s in slices:
+                bench.probe((step + s) % 4, s, ("at", "under")[(round_index + step + s) % 2])
+                sent += 1
         await bench.check_hcf(f"round {round_index + 1}")
 
         # Note the handshakes met at each probe's AR
-        for probe in bench.probes[-3 * len(slices):]:
+        for probe in bench.probes[-sent:]:
             for kind in monitor.relations(probe.ar):
                 seen[kind].add(probe.mode)
                 if kind in RELATION_MARKS:
@@ -645,7 +653,7 @@ async def dropped_responses_keep_the_depth(dut):
     mem.read_latency = 30
     before = responder.by_kind[R_EXTRA]
     responder.random(1.0, 0.0, r_kinds=(R_EXTRA,))
-    env.send(2, read(bench.line(s) * LINE_BYTES, 1, 5, ident=5, user=0))
+    env.send(2, read(bench.line(s) * LINE_BYTES, 1, 5, ident=5, user=IO_REQUESTER))
     await until(env, lambda: responder.by_kind[R_EXTRA] > before, "third R beat")
     responder.stop()
     mem.read_latency = 200
@@ -908,7 +916,7 @@ async def weight_zero_read_after_fill_hits(dut):
     for offset in (-1, 0, 1, 2):
         for attempt in range(AIM_ATTEMPTS):
             line = bench.line(s, 70)
-            first = env.send(0, bench.stim.full_line_read(line, ident=1, user=5))
+            env.send(0, bench.stim.full_line_read(line, ident=1, user=5))
             ar = await ar_of(env, bench, line)
             target = ar["cycle"] + gap + offset
             await until(env, lambda: env.cycle >= target - lag, "aim cycle", limit=400)
