@@ -1747,6 +1747,24 @@ scoreboard holds to the design in the same run.
      - a ``THRESH_SELECT`` write at or above ``NUM_PARTS`` is refused (min,
        odd and mid builds)
      - top_thresh.thresh_select_readback_and_refusal
+   * - c_qdepth_ar_with_aw, c_qdepth_ar_with_last_r, c_qdepth_ar_with_b
+     - a miss's memory AR handshake meets an AW handshake, a taken second R
+       beat or a taken B of its port in the same cycle
+     - top_qdepth.same_cycle_handshakes_at_a_miss_ar
+   * - c_qdepth_write_in_depth
+     - a miss's memory AR handshake while a write is in flight
+     - top_qdepth.write_back_in_flight_counts_in_depth
+   * - c_qdepth_largest_depth
+     - a miss's memory AR handshake with every other MSHR and every
+       write-back entry in flight
+     - top_qdepth.largest_depth_at_weight_255
+   * - c_qdepth_weight_before_last_r, c_qdepth_weight_at_last_r, c_qdepth_weight_after_last_r
+     - the weight that the slice sees changes in the cycle before, in or
+       after a last R beat
+     - top_qdepth.weight_written_around_a_last_r_beat
+   * - c_qdepth_discount_above_delta
+     - a trained fill commits with a discount larger than its delta
+     - top_qdepth.raw_above_and_weighted_below_the_threshold
    * - c_tb_qdepth_ar_with_aw
      - a probe miss's memory AR handshake meets an AW handshake of its slice
        in the same cycle, which its depth leaves out
@@ -3830,7 +3848,8 @@ Tests
      - depth 1 from the write-back alone, ``HCF`` after each probe
    * - dropped_responses_keep_the_depth
      - weight 30, an R beat with the ARID of a miss whose AR memory has not
-       taken, a third R beat after a fill, and a B for a write-back whose W
+       taken, a third R beat with ``rlast`` high right after the last beat of
+       a read, and a B for a write-back whose W
        beats memory holds back, each followed by probes of both modes while
        the requests are in flight
      - ``HCF`` after each case, the write-back counted after the dropped B

@@ -649,13 +649,15 @@ async def dropped_responses_keep_the_depth(dut):
     await bench.check_hcf(f"after {stray.describe()}")
     bench.marks.hit(MARK_DROPPED_THEN_MISS)
 
-    # A third beat right after the last beat of a fill, then probes
+    # A third beat with rlast high right after the last beat of a fill, then probes
     mem.read_latency = 30
-    before = responder.by_kind[R_EXTRA]
-    responder.random(1.0, 0.0, r_kinds=(R_EXTRA,))
-    env.send(2, read(bench.line(s) * LINE_BYTES, 1, 5, ident=5, user=IO_REQUESTER))
-    await until(env, lambda: responder.by_kind[R_EXTRA] > before, "third R beat")
-    responder.stop()
+    line = bench.line(s)
+    env.send(2, read(line * LINE_BYTES, 1, 5, ident=5, user=IO_REQUESTER))
+    ar = await ar_of(env, bench, line)
+    await until(env, lambda: ar["last"] is not None, "last beat of the read")
+    stray = responder.send(Stray(s, CHANNEL_R, ar["id"], R_EXTRA, data=(1 << 256) - 1, last=1))
+    await until(env, lambda: stray.cycle is not None, "third R beat")
+    env.log.info("%s, %d cycles after the last beat", stray.describe(), stray.cycle - ar["last"])
     mem.read_latency = 200
     background_writes(bench, s, 2, sets=(21,))
     await env.cycles(20)
