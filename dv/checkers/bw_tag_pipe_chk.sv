@@ -68,7 +68,10 @@ module bw_tag_pipe_chk
     input logic tag_write,
     input logic [WAY_W-1:0] tag_write_way,
     input logic data_req,
-    input logic [WAY_W-1:0] data_way
+    input logic [WAY_W-1:0] data_way,
+    input count_t d_fill_now,
+    input count_t d_fill_snapshot,
+    input count_t d_weighted
 );
 
   // Stay silent until the first reset and at each edge that releases reset
@@ -254,6 +257,27 @@ module bw_tag_pipe_chk
   a_fix_queued :
   assert property (@(posedge clk) disable iff (checks_off) fix_push |-> fix_placed);
 
+  // Follow the depth and weight of each fill from stage A to D, and check its weighted delta
+  depth_t [2:0] depth_q;
+  weight_t [2:0] weight_q;
+  logic [31:0] delta;
+  logic [31:0] discount;
+
+  always_ff @(posedge clk) begin
+    if (!hold) begin
+      depth_q  <= {depth_q[1:0], fill_data.depth};
+      weight_q <= {weight_q[1:0], fill_data.weight};
+    end
+  end
+
+  assign delta = 32'(count_t'(d_fill_now - d_fill_snapshot));
+  assign discount = 32'(depth_q[2]) * 32'(weight_q[2]);
+
+  a_weighted_delta :
+  assert property (@(posedge clk) disable iff (checks_off)
+      d_valid && d_kind == OP_FILL |->
+      32'(d_weighted) == (discount > delta ? 32'd0 : delta - discount));
+
 endmodule
 
 bind bw_tag_pipe bw_tag_pipe_chk #(
@@ -285,6 +309,9 @@ bind bw_tag_pipe bw_tag_pipe_chk #(
     .fill_valid(fill.valid),
     .fill_ready(fill.ready),
     .fill_data(fill.fill),
+    .d_fill_now(d_op.fill.now),
+    .d_fill_snapshot(d_op.fill.info.snapshot),
+    .d_weighted(d_weighted),
     .in_valid(in_valid),
     .in_take(in_take),
     .rsp_push(rsp_push),
