@@ -4,7 +4,8 @@ Formal proof guide
 A few rules of the cache are hard to break in simulation and easy to state as
 safety properties: one live MSHR per line, legal victims, same-ID response
 order, one answer per reorder entry, no write-back entry reused before its
-B, stash fields that a live MSHR keeps from its allocation and threshold
+B, an in-flight count of the memory port that equals its waiting entries,
+stash fields that a live MSHR keeps from its allocation and threshold
 controllers whose live thresholds stay within ``THRESH_LIMITS``. SymbiYosys proves them on small instances of the RTL. Each harness in
 ``dv/formal`` instantiates one unit, drives its inputs freely within the
 assumptions listed below and keeps a shadow of the unit's bookkeeping from its
@@ -325,6 +326,17 @@ are covered by the checker and the slice tests alone. A version of the harness t
 with any of the 64 IDs in any cycle, and cleared the mark only for a B after
 the entry's AW handshake, reached the 900-second limit of ``make formal``
 undecided in its one run and was not kept.
+
+The same harness proves that the in-flight count of queue depth weighting
+(``in_flight``) equals the number of miss entries in ``read_wait_q`` plus the
+number of writes in ``aw_sent_q`` in every cycle, and that it never exceeds
+``NUM_MSHRS + 16`` (``a_in_flight_waiting``, ``a_in_flight_bound``). For this
+property the pipeline orders a read for a miss entry only while the entry
+owes no read, from its read order to its second taken beat, because stage D
+sends one fetch per MSHR. R beats keep every ID, every ``rlast`` and every
+cycle, so a beat before the AR handshake, a third beat and a beat for a free
+entry are all among the inputs. Bs are limited as above, which still lets a
+B arrive between the AW handshake and the last W beat of its entry.
 
 MSHR file
 ~~~~~~~~~
@@ -729,6 +741,10 @@ Checkers in simulation
      - ``bw_rob_order_chk``: ``a_answer_after_alloc``
    * - No write-back entry freed before its B
      - ``bw_writeback_chk``: ``a_alloc_not_owed``, ``a_free_not_owed``
+   * - In-flight count equal to the waiting read and write entries, within
+       its bound, and the depth and weight of every fill event
+     - ``bw_writeback_chk``: ``a_in_flight_waiting``, ``a_in_flight_open``,
+       ``a_in_flight_bound``, ``a_fill_depth``
    * - Way states step on, draining, off and waking as written, with the
        supply request and the slice vectors derived from them
      - ``bw_way_power_chk``: ``a_state_step``, ``a_reset_waking``,

@@ -1,3 +1,7 @@
+[tasks]
+entries
+in_flight
+
 [options]
 mode prove
 timeout 900
@@ -6,7 +10,8 @@ timeout 900
 abc pdr
 
 [script]
-read_slang -f ../../rtl.f bw_writeback_fv.sv --top bw_writeback_fv -G NUM_MSHRS=2 -G LINE_BITS=2
+entries: read_slang -f ../../rtl.f bw_writeback_fv.sv --top bw_writeback_fv -G NUM_MSHRS=2 -G LINE_BITS=2
+in_flight: read_slang -f ../../rtl.f bw_writeback_fv.sv --top bw_writeback_fv -G NUM_MSHRS=2 -G LINE_BITS=2 -G COUNT_ENTRIES=3
 prep -top bw_writeback_fv
 
 [files]

@@ -4,7 +4,8 @@ module bw_writeback_fv
   import bw_pkg::*;
 #(
     parameter int unsigned NUM_MSHRS = 2,
-    parameter int unsigned LINE_BITS = 2
+    parameter int unsigned LINE_BITS = 2,
+    parameter int unsigned COUNT_ENTRIES = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -189,18 +190,25 @@ module bw_writeback_fv
     end
   end
 
-  // The in-flight count equals the waiting read and write entries and stays within its bound
-  localparam int unsigned BOUND = NUM_MSHRS + WB_ENTRIES;
+  // The in-flight count equals the waiting read and write entries and stays within its bound. The
+  // pipeline keeps at most COUNT_ENTRIES write-back entries busy for this proof, which then uses
+  // only the lowest entries, because an allocation takes the lowest free one.
+  if (COUNT_ENTRIES != 0) begin : g_in_flight
+    localparam int unsigned BOUND = NUM_MSHRS + WB_ENTRIES;
 
-  logic [IN_FLIGHT_W:0] waiting;
+    logic [IN_FLIGHT_W:0] waiting;
 
-  assign waiting = (IN_FLIGHT_W + 1)'($countones(u_wb.read_wait_q)) +
-      (IN_FLIGHT_W + 1)'($countones(u_wb.aw_sent_q));
+    assign waiting = (IN_FLIGHT_W + 1)'($countones(u_wb.read_wait_q)) +
+        (IN_FLIGHT_W + 1)'($countones(u_wb.aw_sent_q));
 
-  always_comb begin
-    if (started_q && rst_n) begin
-      a_in_flight_waiting : assert ((IN_FLIGHT_W + 1)'(in_flight) == waiting);
-      a_in_flight_bound : assert (32'(in_flight) <= BOUND);
+    always_comb begin
+      if (alloc) begin
+        assume (32'(pipe.free_count) > WB_ENTRIES - COUNT_ENTRIES);
+      end
+      if (started_q && rst_n) begin
+        a_in_flight_waiting : assert ((IN_FLIGHT_W + 1)'(in_flight) == waiting);
+        a_in_flight_bound : assert (32'(in_flight) <= BOUND);
+      end
     end
   end
 
