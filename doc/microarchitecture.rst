@@ -1074,6 +1074,9 @@ status. ``QDEPTH_WEIGHT`` lives in ``bw_regs_cost`` at offset 0x00C.
      - 22 x ``NUM_MSHRS`` + 92
      - 1,148
 
+The register block adds 8 bits for ``QDEPTH_WEIGHT`` and 7 bits of
+registered status for each slice.
+
 Maintenance engine
 ------------------
 
