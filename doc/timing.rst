@@ -365,6 +365,59 @@ now ends in the window bounds of the cost unit, and stage D of ``slice`` in
 a high-cost count (``u_cost.u_period.high_count_q``). The lookup queue of
 slice 3 in ``llc`` is reached from ``o_res`` of stage O (+177.7 ps).
 
+Cost weighted by queue depth
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-slice_256k SYNTH_THREADS=2`` was run on commit ``093512e``,
+whose RTL adds cost weighted by queue depth. No other unit, and not the flat
+top, was synthesized on this RTL, so the table above still gives the other
+figures. The unit meets 450 MHz, and the new paths are far from its worst
+one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``093512e``
+     - ``880e1b8``
+   * - Cells
+     - 404,212
+     - 398,255
+   * - Area (um²)
+     - 204,206.6
+     - 203,352
+   * - Worst slack (ps)
+     - +63.8
+     - +23.9
+   * - Estimate (ps)
+     - +316
+     - +212
+   * - In-flight counter (``qdepth_count``)
+     - +361.7
+     -
+   * - Discount in T (``qdepth_discount``)
+     - +711.2
+     -
+   * - Weighted delta in C (``qdepth_weighted``)
+     - +970.7
+     -
+   * - Weighted delta into the classification (``qdepth_classify``)
+     - +890.5
+     -
+   * - Stage D (``tag_stage_d``)
+     - +113.3
+     - +68.7
+   * - Stage C (``tag_stage_c``)
+     - +133.4
+     - +178.3
+
+The worst path is the same kind as before, from the threshold scope bit of
+the slice's configuration register (``cfg_q[517]``) into the lower bound of
+the average window (``u_cost.u_period.lower_bound_q[22]``). The in-flight
+counter is reached from the memory port's ``rid`` input through the taken
+beat decode. Stage C now ends at the victim sort (``d_early_candidates``),
+reached from ``m_res`` of stage M.
+
 Run on the RTL of commit ``ded7cbd``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
