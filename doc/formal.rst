@@ -104,11 +104,11 @@ Results
    * - In-flight count equal to the waiting read and write entries, and at
        most ``NUM_MSHRS + 16``
      - ``bw_writeback`` (``writeback_in_flight``)
-     - 16 entries with at most 3 busy, 2 MSHRs, 4 lines
+     - 16 entries with at most 2 busy, 2 MSHRs, 4 lines
      - abc pdr
      - unbounded
      - proved
-     - 273 s (354 s)
+     - 31 s (64 s)
    * - Stash flag and stash cost of a live MSHR as allocation wrote them,
        allocation of a free MSHR
      - ``bw_mshr`` (``mshr3``, ``mshr4``)
@@ -152,11 +152,12 @@ time while a synthesis run ended beside it on the shared build machine
 (8 cores, load average 3 to 5). The reach of the tag pipeline bound is the
 longest job, at 139 seconds of processor time.
 
-The in-flight count row comes from ``make build/formal/writeback.pass
-build/formal/writeback_in_flight.pass FORMAL_JOBS=1`` on commit
-``093512e``, in which ``writeback`` passed in 15 s of wall time (7 s of
-processor time). The whole ``make formal`` target was not run on that
-commit.
+The in-flight count row comes from ``make
+build/formal/writeback_in_flight.pass FORMAL_JOBS=1`` on the RTL of commit
+``093512e`` with the two-entry limit of the next commit. ``make
+build/formal/writeback.pass`` passed on commit ``093512e`` in 15 s of wall
+time (7 s of processor time). The whole ``make formal`` target was not run
+on this RTL.
 
 The threshold controller rows come from a later run of ``make formal
 FORMAL_JOBS=2`` on commit ``c63b4ae``, which passed all 16 jobs in 415
@@ -348,11 +349,12 @@ in every cycle, and that it never exceeds ``NUM_MSHRS + 16``
 (``a_in_flight_waiting``, ``a_in_flight_bound``). In both jobs the pipeline
 orders a read for a miss entry only while the entry owes no read, from its
 read order to its second taken beat, because stage D sends one fetch per
-MSHR. In the count job the pipeline also keeps at most three write-back
-entries busy (``COUNT_ENTRIES``), so that only entries 0 to 2 are ever used,
+MSHR. In the count job the pipeline also keeps at most two write-back
+entries busy (``COUNT_ENTRIES``), so that only entries 0 and 1 are ever used,
 because an allocation takes the lowest free entry. With all 16 entries in
 use, the count job reached the 900-second limit undecided in its one run, on
-commit ``8b57029``. R beats keep every ID, every ``rlast`` and every
+commit ``8b57029``. With three busy entries it passed in 354 s of wall time
+(273 s of processor time), and two were kept to spare CI time. R beats keep every ID, every ``rlast`` and every
 cycle, so a beat before the AR handshake, a third beat and a beat for a free
 entry are all among the inputs. Bs are limited as above, which still lets a
 B arrive between the AW handshake and the last W beat of its entry.
