@@ -153,8 +153,8 @@ time while a synthesis run ended beside it on the shared build machine
 longest job, at 139 seconds of processor time.
 
 The in-flight count row comes from ``make
-build/formal/writeback_in_flight.pass FORMAL_JOBS=1`` on the RTL of commit
-``093512e`` with the two-entry limit of the next commit. ``make
+build/formal/writeback_in_flight.pass FORMAL_JOBS=1`` on commit
+``9da5ffd``. ``make
 build/formal/writeback.pass`` passed on commit ``093512e`` in 15 s of wall
 time (7 s of processor time). The whole ``make formal`` target was not run
 on this RTL.
