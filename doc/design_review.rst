@@ -675,3 +675,66 @@ section "Top-level maintenance tests".
        and the scope part not at all (README, known issues).
        ``top_thresh::random_traffic_over_every_partition`` passes on min and
        odd with the whole fix undone (U43).
+
+Review of cost weighted by queue depth
+--------------------------------------
+
+A review of the plan for cost weighted by the downstream queue depth found
+the two cases below, and the plan was fixed for both before the RTL was
+written. Each fix was then undone in a copy of the tree by ``make
+undone-fixes`` (rows U49 to U51, deliberate test bugs applied to a copy), and the
+test that targets it was run there on the min and default builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The plan let the multiply take a stage of its own ahead of stage A.
+       At weight 0, a fill F enters stage A in the cycle after its last R
+       beat, so a read R1 of its line that enters A one cycle behind F finds
+       the MSHR freed by F in D and hits, raising the cost and the hit
+       count. With one more cycle on the fill's path, R1 enters A ahead of F
+       and merges into the live MSHR as a target, the line keeps the bare
+       counter, no hit is counted, and later decrements and victims differ
+       from release 1.3 for the same pins. The model takes its order from
+       the commit record, so a comparison at weight 0 would still pass.
+     - medium
+     - No cycle is added to a fill's path. The depth and weight travel with
+       the fill event, stage A registers them beside the fill op, the
+       multiply sits in T, the saturating subtract in C, and D keeps its one
+       compare (microarchitecture guide, section "Queue depth weighting").
+     - ``top_qdepth::weight_zero_read_after_fill_hits``, which checks at the
+       ports that each fill commits four cycles after its last R beat, as in
+       release 1.3, and that reads entering one cycle before, with and after
+       the fill hit or merge with their expected hit count. With a cycle
+       added to the fill's path (U49) it fails on min and default, at a fill
+       that commits five cycles after its last beat.
+   * - The plan defined the count by pin handshakes (AR to last R, AW to B),
+       while the slice drops responses by its own waiting windows. A B
+       after the AW handshake but before the last W beat is dropped by the
+       design and counted down by a model that follows the plan, and an R
+       beat with ``rlast`` for a miss entry whose AR has not completed would
+       lower the count and wrap it. Depths, classifications and victims
+       then diverge.
+     - medium
+     - The count is built on the waiting windows. A read counts from its AR
+       handshake to its second taken R beat, a write from its AW handshake
+       to its taken B, only AR and AW handshakes raise it and only taken
+       responses lower it, so a dropped response never changes it and it
+       cannot wrap (interface specification, section "Queue depth
+       weighting").
+     - ``top_qdepth::dropped_responses_keep_the_depth`` (an R beat before the
+       AR handshake, a third R beat and a B before the last W beat, each
+       followed by probe misses) and the checker assertions
+       ``a_in_flight_waiting``, ``a_in_flight_open`` and ``a_in_flight_bound``
+       of ``bw_writeback_chk``. With the count lowered by every R beat with
+       ``rlast`` and every B at the port (U50) the test fails on min and
+       default in ``a_in_flight_bound``, at the R beat before the AR
+       handshake, which wraps the count. With the checker also left out of
+       the copy (U51) it fails on min and default at the scoreboard's check
+       of ``HCF_LO`` after that beat. The count invariant is also proved by
+       SymbiYosys (formal proof guide, section "Write-back buffer").
