@@ -709,8 +709,9 @@ test that targets it was run there on the min and default builds.
        compare (microarchitecture guide, section "Queue depth weighting").
      - ``top_qdepth::weight_zero_read_after_fill_hits``, which checks at the
        ports that each fill commits four cycles after its last R beat, as in
-       release 1.3, and that reads entering one cycle before, with and after
-       the fill hit or merge with their expected hit count. With a cycle
+       release 1.3, sends a second read of the line from one cycle before to
+       two cycles after that beat, requires a hit of every such read that
+       commits after the fill, and checks the ``HIT`` counter. With a cycle
        added to the fill's path (U49) it fails on min and default, at a fill
        that commits five cycles after its last beat.
    * - The plan defined the count by pin handshakes (AR to last R, AW to B),
