@@ -579,17 +579,17 @@ count is the current count of the fill. A write to the register takes effect
 in the second cycle after its access phase (see `Registers`_), so the weight
 in cycle ``r`` is the value of the last accepted write whose effect cycle is
 at or before ``r``, or 0 when no write has taken effect since the last reset
-edge. A write whose
-effect cycle is ``r - 1`` or ``r`` gives the fill the new weight, and one
-whose effect cycle is ``r + 1`` leaves it the old weight. The commit cycle of
-the fill plays no part in its weight.
+edge. A write whose effect cycle is ``r - 1`` or ``r`` gives the fill the new
+weight, and one whose effect cycle is ``r + 1`` leaves it the old weight.
+The commit cycle of the fill plays no part in its weight.
 
 A core read miss from memory is classified as follows:
 
-#. The delta is ``(current - snapshot) mod 2^16``, as before, so a count
-   that wraps during the miss gives the same delta as before.
-#. The discount is ``depth * weight``, at most 80 x 255 on a 64-MSHR build,
-   without saturation.
+#. The delta is ``(current - snapshot) mod 2^16``, so a count that wraps
+   during the miss is taken as in the rules above.
+#. The discount is ``depth * weight``, without saturation. A depth counts at
+   most the other ``NUM_MSHRS - 1`` miss entries and 16 writes, so the
+   discount is at most 79 x 255 (20,145) on a 64-MSHR build.
 #. The weighted delta is ``delta - discount``, or 0 when the discount is
    larger than the delta.
 #. The miss is high cost when its weighted delta is below the live threshold
