@@ -108,7 +108,7 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - 31 s (64 s)
+     - 32 s (33 s)
    * - Stash flag and stash cost of a live MSHR as allocation wrote them,
        allocation of a free MSHR
      - ``bw_mshr`` (``mshr3``, ``mshr4``)
@@ -152,12 +152,11 @@ time while a synthesis run ended beside it on the shared build machine
 (8 cores, load average 3 to 5). The reach of the tag pipeline bound is the
 longest job, at 139 seconds of processor time.
 
-The in-flight count row comes from ``make
-build/formal/writeback_in_flight.pass FORMAL_JOBS=1`` on commit
-``9da5ffd``. ``make
-build/formal/writeback.pass`` passed on commit ``093512e`` in 15 s of wall
-time (7 s of processor time). The whole ``make formal`` target was not run
-on this RTL.
+The in-flight count row comes from ``make formal FORMAL_JOBS=2`` on commit
+``aea09c7``, with cost weighted by queue depth, which passed all 17 jobs in
+169 seconds of wall time. In that run ``tag_pipe`` used 61 s of processor
+time (60 s wall), ``tag_pipe_reach`` 132 s (131 s) and ``writeback`` 8 s
+(8 s).
 
 The threshold controller rows come from a later run of ``make formal
 FORMAL_JOBS=2`` on commit ``c63b4ae``, which passed all 16 jobs in 415
