@@ -3911,3 +3911,94 @@ The cases that need the pins of several cycles are found by the testbench.
 ``tb_qdepth_mark``, and ``top_qdepth`` sets a bit for one cycle when its own
 count of the memory port shows the case. They are listed in section
 "Coverage" with the others.
+
+Results
+~~~~~~~
+
+At commit ``690e866``, ``make test JOBS=3 TESTS=dv/tests/test_top.py
+BW_TB_BUILDS=default,min,odd,max BW_TB_MODULES=top_qdepth,top_perf`` passed
+all 50 runs: the 12 tests of ``top_qdepth`` on default, min and odd, its
+four tests on max, and the nine tests of ``top_perf`` on default. The
+machine was shared, and the run took 23 minutes, most of it in the four
+builds. The slowest ``top_qdepth`` test on default took about 3.5 minutes.
+
+.. list-table:: Queue depth results on each build (``make test``, commit ``690e866``)
+   :header-rows: 1
+
+   * - Build
+     - Deepest memory AR
+     - In-flight field then
+     - Same-cycle relations met by both probe modes after
+     - Thresholds of the deep and shallow partition
+   * - default
+     - 63
+     - 64
+     - 5 rounds
+     - 120 and 136
+   * - min
+     - 31
+     - 32
+     - 7 rounds
+     - 128 (one controller)
+   * - odd
+     - 47
+     - 48
+     - 3 rounds
+     - 120 and 136
+   * - max
+     - 79
+     - 80
+     - 5 rounds
+     - not run
+
+On every build the aimed weight write reached offsets -1, 0 and +1 from the
+last R beat at its first attempt, the probe took the new weight at -1 and 0
+and the old one at +1, every fill at weight zero committed 4 cycles after
+its last R beat, and a second read of the line accepted in the cycle of that
+beat or later hit. ``dv/coverage/report.py --partial`` on the data of the
+run found every queue depth cover point of the table in section "Coverage"
+hit in the run of its own test on every build that it is judged on.
+
+.. list-table:: Performance with a queue depth weight of 16 (``make test``, ``top_perf``, default build, commit ``690e866``)
+   :header-rows: 1
+
+   * - Target
+     - Weight 0
+     - Weight 16
+     - Target value
+   * - Idle read-hit latency, worst port and slice
+     - 10 cycles
+     - 10 cycles
+     - at most 12
+   * - Read-hit throughput, 64-byte reads
+     - 100.0%
+     - 100.0%
+     - at least 90%
+   * - Streaming misses, worst slice
+     - 87.0%
+     - 87.0%
+     - at least 85%
+
+The first run at commit ``8b57029`` stopped every test with a nonzero depth
+and weight at the cost unit's bound checker, which still compared the raw
+delta with the threshold. Commit ``690e866`` compares the weighted delta.
+``make soak`` was not run with ``random_traffic_with_weights``.
+
+Not covered
+~~~~~~~~~~~
+
+* The depth that a test expects comes from the testbench's own count of the
+  memory pins, written from the same rules as the model's. A probe checks
+  its depth in one direction only (mode at catches a count that is too high,
+  mode under one that is too low), and the two directions are checked on
+  different misses.
+* Classes are checked through ``HCF`` after a quiet spell, so a test that
+  judges several probes together would pass if two of them were wrong in
+  opposite directions. The scoreboard's victim checks would catch such a pair
+  only once the costs that they wrote decide a victim.
+* A miss that waits at admission behind the write-back entries of the
+  largest-depth case is not tested, because every miss of that test is
+  admitted before the last write-back entry is taken.
+* A weight write in the cycle of a reset edge, and a reset in the cycle of a
+  last R beat, are not aimed at.
+* The mid build does not run ``top_qdepth``.
