@@ -3982,7 +3982,15 @@ hit in the run of its own test on every build that it is judged on.
 The first run at commit ``8b57029`` stopped every test with a nonzero depth
 and weight at the cost unit's bound checker, which still compared the raw
 delta with the threshold. Commit ``690e866`` compares the weighted delta.
-``make soak`` was not run with ``random_traffic_with_weights``.
+The reference model now predicts the in-flight field of every
+``SLICE_STATUS`` read, also at weight zero, so the modules that read that
+register or depend on the classification were run again at the same commit.
+``make test JOBS=3 TESTS=dv/tests/test_top.py BW_TB_BUILDS=default
+BW_TB_MODULES=top_thresh,top_cost_cores,top_stray,top_reset,top_regs,top_cost,top_partition``
+passed all 32 runs, and the same command with ``BW_TB_BUILDS=min,odd``
+passed all 54. The model's own tests (``pytest dv/model``) passed all 277.
+The other modules and the mid build were not run again, and ``make soak``
+was not run with ``random_traffic_with_weights``.
 
 Not covered
 ~~~~~~~~~~~
