@@ -3987,10 +3987,11 @@ The reference model now predicts the in-flight field of every
 register or depend on the classification were run again at the same commit.
 ``make test JOBS=3 TESTS=dv/tests/test_top.py BW_TB_BUILDS=default
 BW_TB_MODULES=top_thresh,top_cost_cores,top_stray,top_reset,top_regs,top_cost,top_partition``
-passed all 32 runs, and the same command with ``BW_TB_BUILDS=min,odd``
-passed all 54. The model's own tests (``pytest dv/model``) passed all 277.
-The other modules and the mid build were not run again, and ``make soak``
-was not run with ``random_traffic_with_weights``.
+passed all 32 runs, the same command with ``BW_TB_BUILDS=min,odd``
+passed all 54, and with ``BW_TB_BUILDS=mid,max`` all 28 runs of those
+modules that the two suites hold. The model's own tests (``pytest
+dv/model``) passed all 277. The other modules were not run again, and
+``make soak`` was not run with ``random_traffic_with_weights``.
 
 Not covered
 ~~~~~~~~~~~
