@@ -54,6 +54,11 @@ versions and the tool that runs each step.
 - Per-partition threshold controllers. In partition scope (`THRESH_SCOPE`)
   each fill is classified and costed by the controller of its partition, and
   slice scope, the reset value, uses controller 0 for every fill.
+- Cost weighted by downstream queue depth. Each slice counts the reads and
+  writes in flight at its memory port and records the count when a miss is
+  sent. A core read miss is classified on its issued-count delta less
+  `QDEPTH_WEIGHT` per request that was in flight, and `SLICE_STATUS` shows
+  the count. The reset weight of 0 gives the unweighted policy.
 - I/O stash writes that allocate their line at the cost given in AWUSER,
   with an enable and per-partition stash counters.
 - SECDED on tags and on every 64-bit data word, with poison that is never
