@@ -27,7 +27,7 @@ module bw_cost_chk
     input line_addr_t                        commit_line,
     input logic                              commit_stash,
     input logic         [        PART_W-1:0] commit_part,
-    input count_t                            commit_delta,
+    input count_t                            commit_weighted,
     input logic                              below_threshold,
     input cost_t                             commit_stash_cost,
     input cost_t                             cost,
@@ -94,11 +94,11 @@ module bw_cost_chk
   assert property (@(posedge clk) disable iff (checks_off)
       thresh_lo <= thresh_hi |-> fill_thresh >= thresh_lo && fill_thresh <= thresh_hi);
 
-  // Classify a trained fill against its controller's live threshold
+  // Classify a trained fill's weighted delta against its controller's live threshold
   a_class_against_live :
   assert property (@(posedge clk) disable iff (checks_off)
       commit_valid && commit_kind == FK_TRAIN && thresh_lo <= thresh_hi |->
-      below_threshold == (commit_delta < fill_thresh));
+      below_threshold == (commit_weighted < fill_thresh));
 
   // Take the controller from the scope, and keep every index within the controllers
   a_fill_controller :
@@ -276,7 +276,7 @@ bind bw_cost bw_cost_chk #(
     .commit_line   (cls.commit.line),
     .commit_stash  (cls.commit.stash),
     .commit_part   (cls.commit.part),
-    .commit_delta  (delta),
+    .commit_weighted(weighted),
     .below_threshold(below_threshold),
     .commit_stash_cost(cls.commit.stash_cost),
     .cost          (cls.cost),
