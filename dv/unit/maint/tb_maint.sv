@@ -84,7 +84,7 @@ module tb_maint
   // Report each slice finished once asked
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      slice_status[s] = '{init_done: init_done[s], cs_on: 1'b1, thresh: THRESH_RESET};
+      slice_status[s] = '{init_done: init_done[s], cs_on: 1'b1, thresh: THRESH_RESET, in_flight: '0};
     end
   end
 
