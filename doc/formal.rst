@@ -689,6 +689,45 @@ kills) not equal at 4 partitions, and M073 (the fault of every built way
 tied to 1) not equal on the view at 1 slice and 8 ways. The ``reset`` method
 also finds M073 not equal there.
 
+Three rows drawn on cost weighting by queue depth survive their tests and
+are proved equal with the ``reset`` method.
+
+.. list-table:: Proofs of rows M081, M082 and M084 (``dv/mutants/run.py --ids M081 M082 M084``)
+   :header-rows: 1
+
+   * - Row
+     - Mutant
+     - Module and sizes
+     - Why it is equal
+   * - M081
+     - the lint sink of the fill's depth and weight in stage A is tied to 1
+     - ``bw_tag_pipe_admit``, 2048 and 16 sets
+     - the sink drives nothing
+   * - M082, M084
+     - a self-fill event carries a depth of all ones (M082) or a weight of
+       255 (M084)
+     - ``dv/mutants/bw_fill_buf_seen.sv``, 2 and 4 MSHRs
+     - the other of the two stays 0, and the tag pipeline uses them only as
+       their product
+
+The view of M082 and M084 shows the fill event's depth and weight as zero
+where either of them is zero, so equal outputs give equal discounts. The
+view leaves out the read port of the fill buffers, whose data, merge masks
+and poison come from the pins alone and never from a fill event. With that
+port in the view, Yosys did not finish its AIG model of the pair at 2 MSHRs
+within 300 seconds. The three rows took 23, 45 and 46 seconds with the
+runner, every size included. At 16 MSHRs the proof of M082 was not finished
+in the time available.
+
+M086 gives a line copied from the write-back buffer a depth of all ones. Its
+weight is 0 in the same cycle, so it is equal in the same way, but no proof
+was finished. On ``dv/mutants/bw_writeback_seen.sv`` at 4 MSHRs, which masks
+every payload with its valid bit, the ``reset`` method was undecided after
+500 seconds and the ``merged`` method after 600. The ``rtl`` method stops
+at the memory cells of the write-back buffer, and the equivalence checker
+of the ``netlist`` method reported a difference on ``wstrb`` without
+masking, which the mutated line does not reach.
+
 Checkers in simulation
 ----------------------
 
