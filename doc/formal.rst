@@ -4,7 +4,8 @@ Formal proof guide
 A few rules of the cache are hard to break in simulation and easy to state as
 safety properties: one live MSHR per line, legal victims, same-ID response
 order, one answer per reorder entry, no write-back entry reused before its
-B, stash fields that a live MSHR keeps from its allocation and threshold
+B, an in-flight count of the memory port that equals its waiting entries,
+stash fields that a live MSHR keeps from its allocation and threshold
 controllers whose live thresholds stay within ``THRESH_LIMITS``. SymbiYosys proves them on small instances of the RTL. Each harness in
 ``dv/formal`` instantiates one unit, drives its inputs freely within the
 assumptions listed below and keeps a shadow of the unit's bookkeeping from its
@@ -100,6 +101,14 @@ Results
      - unbounded
      - proved
      - 10 s (8 s)
+   * - In-flight count equal to the waiting read and write entries, and at
+       most ``NUM_MSHRS + 16``
+     - ``bw_writeback`` (``writeback_in_flight``)
+     - 16 entries with at most 2 busy, 2 MSHRs, 4 lines
+     - abc pdr
+     - unbounded
+     - proved
+     - 31 s (64 s)
    * - Stash flag and stash cost of a live MSHR as allocation wrote them,
        allocation of a free MSHR
      - ``bw_mshr`` (``mshr3``, ``mshr4``)
@@ -142,6 +151,13 @@ come from one run of ``make formal FORMAL_JOBS=2`` on the RTL of commit
 time while a synthesis run ended beside it on the shared build machine
 (8 cores, load average 3 to 5). The reach of the tag pipeline bound is the
 longest job, at 139 seconds of processor time.
+
+The in-flight count row comes from ``make
+build/formal/writeback_in_flight.pass FORMAL_JOBS=1`` on commit
+``9da5ffd``. ``make
+build/formal/writeback.pass`` passed on commit ``093512e`` in 15 s of wall
+time (7 s of processor time). The whole ``make formal`` target was not run
+on this RTL.
 
 The threshold controller rows come from a later run of ``make formal
 FORMAL_JOBS=2`` on commit ``c63b4ae``, which passed all 16 jobs in 415
@@ -325,6 +341,23 @@ are covered by the checker and the slice tests alone. A version of the harness t
 with any of the 64 IDs in any cycle, and cleared the mark only for a B after
 the entry's AW handshake, reached the 900-second limit of ``make formal``
 undecided in its one run and was not kept.
+
+The same harness, in a job of its own (``writeback_in_flight``), proves that
+the in-flight count of queue depth weighting (``in_flight``) equals the number
+of miss entries in ``read_wait_q`` plus the number of writes in ``aw_sent_q``
+in every cycle, and that it never exceeds ``NUM_MSHRS + 16``
+(``a_in_flight_waiting``, ``a_in_flight_bound``). In both jobs the pipeline
+orders a read for a miss entry only while the entry owes no read, from its
+read order to its second taken beat, because stage D sends one fetch per
+MSHR. In the count job the pipeline also keeps at most two write-back
+entries busy (``COUNT_ENTRIES``), so that only entries 0 and 1 are ever used,
+because an allocation takes the lowest free entry. With all 16 entries in
+use, the count job reached the 900-second limit undecided in its one run, on
+commit ``8b57029``. With three busy entries it passed in 354 s of wall time
+(273 s of processor time), and two were kept to spare CI time. R beats keep every ID, every ``rlast`` and every
+cycle, so a beat before the AR handshake, a third beat and a beat for a free
+entry are all among the inputs. Bs are limited as above, which still lets a
+B arrive between the AW handshake and the last W beat of its entry.
 
 MSHR file
 ~~~~~~~~~
@@ -768,6 +801,10 @@ Checkers in simulation
      - ``bw_rob_order_chk``: ``a_answer_after_alloc``
    * - No write-back entry freed before its B
      - ``bw_writeback_chk``: ``a_alloc_not_owed``, ``a_free_not_owed``
+   * - In-flight count equal to the waiting read and write entries, within
+       its bound, and the depth and weight of every fill event
+     - ``bw_writeback_chk``: ``a_in_flight_waiting``, ``a_in_flight_open``,
+       ``a_in_flight_bound``, ``a_fill_depth``
    * - Way states step on, draining, off and waking as written, with the
        supply request and the slice vectors derived from them
      - ``bw_way_power_chk``: ``a_state_step``, ``a_reset_waking``,
