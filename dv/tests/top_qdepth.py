@@ -1001,3 +1001,20 @@ async def random_traffic_with_weights(dut):
             await env.drain()
             env.log.info("%d of %d requests done", index + 1, total)
     await env.end()
+
+
+@cocotb.test()
+async def weight_reads_back(dut):
+    env, bench = await setup(dut, 631)
+
+    # Read the reset value, then each written weight, through the scoreboard
+    expected = 0
+    for value in (None, 0x5A, 0xFF, 0x01):
+        if value is not None:
+            await bench.set_weight(value)
+            expected = value
+        seen = await env.reg_read(REG_QDEPTH_WEIGHT)
+        env.log.info("QDEPTH_WEIGHT reads %#x, expected %#x", seen, expected)
+        if seen != expected:
+            raise TestbenchError(f"QDEPTH_WEIGHT read {seen:#x}, expected {expected:#x}")
+    await env.end()
