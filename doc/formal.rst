@@ -749,17 +749,18 @@ view leaves out the read port of the fill buffers, whose data, merge masks
 and poison come from the pins alone and never from a fill event. With that
 port in the view, Yosys did not finish its AIG model of the pair at 2 MSHRs
 within 300 seconds. The three rows took 23, 45 and 46 seconds with the
-runner, every size included. At 16 MSHRs the proof of M082 was not finished
-in the time available.
+runner, every size included. At 16 MSHRs, the size of the min build, the
+proof of M082 was undecided after 300 seconds.
 
 M086 gives a line copied from the write-back buffer a depth of all ones. Its
 weight is 0 in the same cycle, so it is equal in the same way, but no proof
-was finished. On ``dv/mutants/bw_writeback_seen.sv`` at 4 MSHRs, which masks
-every payload with its valid bit, the ``reset`` method was undecided after
-500 seconds and the ``merged`` method after 600. The ``rtl`` method stops
-at the memory cells of the write-back buffer, and the equivalence checker
-of the ``netlist`` method reported a difference on ``wstrb`` without
-masking, which the mutated line does not reach.
+was finished. A view of the memory master at 4 MSHRs was tried, which leaves
+out the line data, masks every payload with its valid bit and the depth and
+weight as above. On it the ``reset`` method was undecided after 500 seconds
+and the ``merged`` method after 600. The ``rtl`` method stops at the memory
+cells of the write-back buffer. On the same view without the masks, the
+equivalence checker of the ``netlist`` method reported a difference on
+``wstrb``, which the mutated line does not reach. The view is not committed.
 
 Checkers in simulation
 ----------------------

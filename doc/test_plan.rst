@@ -4081,9 +4081,11 @@ Twelve rows of the mutant table, M075 to M086, were drawn by
 ``dv/mutants/draw.py --since 5f78730 --files 'rtl/*/*.sv' --seed qdepth
 --count 12`` from the RTL lines that cost weighting by queue depth adds or
 changes, six of them in control logic. The slice, cost and register units
-run ``top_qdepth`` on the min build ahead of their other tests. Each row was
-run with ``dv/mutants/run.py --ids ... --jobs 3 --record``, and every
-killing test passed without its mutant.
+run ``top_qdepth`` on the min build ahead of their other tests. The rows were
+run with ``dv/mutants/run.py --ids ... --record``, and every killing test
+passed without its mutant. The killed and proved rows were run again on
+commit ``750628c``, which has the final checkers, with the same results.
+``weight_reads_back`` was added to ``top_qdepth`` for M085.
 
 .. list-table::
    :header-rows: 1
@@ -4103,7 +4105,8 @@ killing test passed without its mutant.
      - ``bw_tag_pipe_weigh.sv`` 27
      - the depth in stage T is always 0
      - killed
-     - ``top_qdepth.same_cycle_handshakes_at_a_miss_ar``, on the ``HCF`` read
+     - ``top_qdepth.same_cycle_handshakes_at_a_miss_ar``, by
+       ``a_weighted_delta``
    * - M077
      - ``bw_cost.sv`` 156
      - a weighted delta is below the threshold only if it is also below the
@@ -4120,12 +4123,14 @@ killing test passed without its mutant.
      - ``bw_tag_pipe_weigh.sv`` 37
      - the discount and the raw delta are taken while the pipeline holds
      - killed
-     - ``top_qdepth.same_cycle_handshakes_at_a_miss_ar``, on the ``HCF`` read
+     - ``top_qdepth.same_cycle_handshakes_at_a_miss_ar``, by
+       ``a_weighted_delta``
    * - M080
      - ``bw_tag_pipe_weigh.sv`` 50
      - the weighted delta is taken while the pipeline holds
      - killed
-     - ``top_qdepth.same_cycle_handshakes_at_a_miss_ar``, on the ``HCF`` read
+     - ``top_qdepth.same_cycle_handshakes_at_a_miss_ar``, by
+       ``a_weighted_delta``
    * - M081
      - ``bw_tag_pipe_admit.sv`` 126
      - the lint sink of the fill's depth and weight is tied to 1
@@ -4149,8 +4154,8 @@ killing test passed without its mutant.
    * - M085
      - ``bw_regs_cost.sv`` 71
      - ``QDEPTH_WEIGHT`` reads as all ones
-     - survived
-     - none
+     - killed
+     - ``top_qdepth.weight_reads_back``, on the register read
    * - M086
      - ``bw_writeback.sv`` 675
      - a line copied from the write-back buffer carries a depth of all ones
@@ -4160,8 +4165,7 @@ killing test passed without its mutant.
 The proofs are described in the formal proof guide, section "Mutants proved
 equal".
 
-M083 and M085 survive and are open. No logic reads the error bit of a fill
-event after stage A copies it into the fill op, so M083 cannot be seen at the
-pins. It was not proved equal, because a proof would need the fill buffers
-and the whole tag pipeline. No test reads ``QDEPTH_WEIGHT`` back, so M085
-needs a test that reads the register after reset and after writes.
+M083 survives and is open. No logic reads the error bit of a fill event
+after stage A copies it into the fill op, so M083 cannot be seen at the pins.
+It was not proved equal, because a proof would need the fill buffers and the
+whole tag pipeline.
