@@ -4083,8 +4083,9 @@ Twelve rows of the mutant table, M075 to M086, were drawn by
 changes, six of them in control logic. The slice, cost and register units
 run ``top_qdepth`` on the min build ahead of their other tests. The rows were
 run with ``dv/mutants/run.py --ids ... --record``, and every killing test
-passed without its mutant. The killed and proved rows were run again on
-commit ``750628c``, which has the final checkers, with the same results.
+passed without its mutant. The results below are those of commit
+``750628c``, which has the final checkers, for M075 to M082 and M084, of
+``74ec440`` for M085 and of ``19f9859`` for M083 and M086.
 ``weight_reads_back`` was added to ``top_qdepth`` for M085.
 
 .. list-table::
@@ -4159,13 +4160,15 @@ commit ``750628c``, which has the final checkers, with the same results.
    * - M086
      - ``bw_writeback.sv`` 675
      - a line copied from the write-back buffer carries a depth of all ones
-     - not run
+     - survived
      - none
 
 The proofs are described in the formal proof guide, section "Mutants proved
 equal".
 
-M083 survives and is open. No logic reads the error bit of a fill event
-after stage A copies it into the fill op, so M083 cannot be seen at the pins.
-It was not proved equal, because a proof would need the fill buffers and the
-whole tag pipeline.
+M083 and M086 survive and are open. No logic reads the error bit of a fill
+event after stage A copies it into the fill op, so M083 cannot be seen at the
+pins. It was not proved equal, because a proof would need the fill buffers
+and the whole tag pipeline. The copied line that M086 changes always carries
+a weight of 0, so its depth never reaches a discount, but the proof of M086
+was undecided (formal proof guide, section "Mutants proved equal").
