@@ -33,7 +33,7 @@ all: lint test elab
 # Every CI target in one parallel make, each with its start and end time, listed slowest first so
 # that a make with few slots starts those first. Only the coverage report and the check of the
 # mutant kills read the results of the tests, so everything else starts with them.
-CI_TARGETS := test mutant-rows four-state formal lint elab coverage-report mutant-check
+CI_TARGETS := test mutant-rows lint formal four-state elab coverage-report mutant-check
 AFTER_TEST := coverage-report mutant-check
 ci: $(addprefix ci-,$(CI_TARGETS))
 	@.ci/summary $(CI_TARGETS)
@@ -106,7 +106,7 @@ test:
 	  PYTHONPATH=$(CURDIR)/dv$${PYTHONPATH:+:$$PYTHONPATH} \
 	  $(PYTHON) -m pytest -p jobserver -p known_issues -p build_first -p result_record -p no:cacheprovider \
 	  --rootdir=$(CURDIR) -n $(JOBS) -v \
-	  -rfEX --dist load --durations=25 --junitxml=$(OUT)/test/results.xml $(TESTS) || status=$$?; \
+	  -rfEX --dist worksteal --durations=25 --junitxml=$(OUT)/test/results.xml $(TESTS) || status=$$?; \
 	  echo "exit: $${status:-0}" >> $(COVERAGE_DATA)/run.txt; exit $${status:-0}
 
 # Line, branch and cover-point coverage of a new test run, or of the data the last one left
