@@ -2092,6 +2092,102 @@ those of an idle machine.
      -
      - M002 1,305 s and M028 1,357 s
 
+Twelve rows for cost weighted by queue depth, M075 to M086, were drawn by
+``dv/mutants/draw.py --since 5f78730 --files 'rtl/*/*.sv' --seed qdepth
+--count 12`` from the RTL lines that cost weighting by queue depth adds or
+changes, six of them in control logic. The slice, cost and register units
+run ``top_qdepth`` on the min build ahead of their other tests. The rows were
+run with ``dv/mutants/run.py --ids ... --record``, and every killing test
+passed without its mutant. The results below are those of commit
+``750628c``, which has the final checkers, for M075 to M082 and M084, of
+``74ec440`` for M085 and of ``19f9859`` for M083 and M086.
+``weight_reads_back`` was added to ``top_qdepth`` for M085.
+
+.. list-table:: Queue depth mutant rows
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Mutant
+     - Result
+     - Killing test or proof (min build)
+   * - M075
+     - ``bw_writeback.sv`` 556
+     - the depth is recorded in every cycle without an AR handshake instead
+       of in the cycle of one
+     - killed
+     - ``top_qdepth.same_cycle_handshakes_at_a_miss_ar``, by ``a_fill_depth``
+   * - M076
+     - ``bw_tag_pipe_weigh.sv`` 27
+     - the depth in stage T is always 0
+     - killed
+     - ``top_qdepth.same_cycle_handshakes_at_a_miss_ar``, by
+       ``a_weighted_delta``
+   * - M077
+     - ``bw_cost.sv`` 156
+     - a weighted delta is below the threshold only if it is also below the
+       lower limit
+     - killed
+     - ``top_qdepth.same_cycle_handshakes_at_a_miss_ar``, by
+       ``a_class_against_live``
+   * - M078
+     - ``bw_regs_cost.sv`` 130
+     - ``QDEPTH_WEIGHT`` resets to 255
+     - killed
+     - ``top_partition.victims_stay_inside_masks``, on a victim way
+   * - M079
+     - ``bw_tag_pipe_weigh.sv`` 37
+     - the discount and the raw delta are taken while the pipeline holds
+     - killed
+     - ``top_qdepth.same_cycle_handshakes_at_a_miss_ar``, by
+       ``a_weighted_delta``
+   * - M080
+     - ``bw_tag_pipe_weigh.sv`` 50
+     - the weighted delta is taken while the pipeline holds
+     - killed
+     - ``top_qdepth.same_cycle_handshakes_at_a_miss_ar``, by
+       ``a_weighted_delta``
+   * - M081
+     - ``bw_tag_pipe_admit.sv`` 126
+     - the lint sink of the fill's depth and weight is tied to 1
+     - equal
+     - ``reset`` proof of ``bw_tag_pipe_admit``
+   * - M082
+     - ``bw_fill_buf.sv`` 135
+     - a self-fill event carries a depth of all ones
+     - equal
+     - ``reset`` proof of ``dv/mutants/bw_fill_buf_seen.sv``
+   * - M083
+     - ``bw_fill_buf.sv`` 137
+     - a self-fill event carries an error
+     - survived
+     - none
+   * - M084
+     - ``bw_fill_buf.sv`` 136
+     - a self-fill event carries a weight of 255
+     - equal
+     - ``reset`` proof of ``dv/mutants/bw_fill_buf_seen.sv``
+   * - M085
+     - ``bw_regs_cost.sv`` 71
+     - ``QDEPTH_WEIGHT`` reads as all ones
+     - killed
+     - ``top_qdepth.weight_reads_back``, on the register read
+   * - M086
+     - ``bw_writeback.sv`` 675
+     - a line copied from the write-back buffer carries a depth of all ones
+     - survived
+     - none
+
+The proofs are described in the formal proof guide, section "Mutants proved
+equal".
+
+M083 and M086 survive and are open. No logic reads the error bit of a fill
+event after stage A copies it into the fill op, so M083 cannot be seen at the
+pins. It was not proved equal, because a proof would need the fill buffers
+and the whole tag pipeline. The copied line that M086 changes always carries
+a weight of 0, so its depth never reaches a discount, but the proof of M086
+was undecided (formal proof guide, section "Mutants proved equal").
+
 Four-state run
 --------------
 
@@ -4336,102 +4432,3 @@ Not covered
 * A weight write in the cycle of a reset edge, and a reset in the cycle of a
   last R beat, are not aimed at.
 * The mid build does not run ``top_qdepth``.
-
-Mutants
-~~~~~~~
-
-Twelve rows of the mutant table, M075 to M086, were drawn by
-``dv/mutants/draw.py --since 5f78730 --files 'rtl/*/*.sv' --seed qdepth
---count 12`` from the RTL lines that cost weighting by queue depth adds or
-changes, six of them in control logic. The slice, cost and register units
-run ``top_qdepth`` on the min build ahead of their other tests. The rows were
-run with ``dv/mutants/run.py --ids ... --record``, and every killing test
-passed without its mutant. The results below are those of commit
-``750628c``, which has the final checkers, for M075 to M082 and M084, of
-``74ec440`` for M085 and of ``19f9859`` for M083 and M086.
-``weight_reads_back`` was added to ``top_qdepth`` for M085.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Line
-     - Mutant
-     - Result
-     - Killing test or proof (min build)
-   * - M075
-     - ``bw_writeback.sv`` 556
-     - the depth is recorded in every cycle without an AR handshake instead
-       of in the cycle of one
-     - killed
-     - ``top_qdepth.same_cycle_handshakes_at_a_miss_ar``, by ``a_fill_depth``
-   * - M076
-     - ``bw_tag_pipe_weigh.sv`` 27
-     - the depth in stage T is always 0
-     - killed
-     - ``top_qdepth.same_cycle_handshakes_at_a_miss_ar``, by
-       ``a_weighted_delta``
-   * - M077
-     - ``bw_cost.sv`` 156
-     - a weighted delta is below the threshold only if it is also below the
-       lower limit
-     - killed
-     - ``top_qdepth.same_cycle_handshakes_at_a_miss_ar``, by
-       ``a_class_against_live``
-   * - M078
-     - ``bw_regs_cost.sv`` 130
-     - ``QDEPTH_WEIGHT`` resets to 255
-     - killed
-     - ``top_partition.victims_stay_inside_masks``, on a victim way
-   * - M079
-     - ``bw_tag_pipe_weigh.sv`` 37
-     - the discount and the raw delta are taken while the pipeline holds
-     - killed
-     - ``top_qdepth.same_cycle_handshakes_at_a_miss_ar``, by
-       ``a_weighted_delta``
-   * - M080
-     - ``bw_tag_pipe_weigh.sv`` 50
-     - the weighted delta is taken while the pipeline holds
-     - killed
-     - ``top_qdepth.same_cycle_handshakes_at_a_miss_ar``, by
-       ``a_weighted_delta``
-   * - M081
-     - ``bw_tag_pipe_admit.sv`` 126
-     - the lint sink of the fill's depth and weight is tied to 1
-     - equal
-     - ``reset`` proof of ``bw_tag_pipe_admit``
-   * - M082
-     - ``bw_fill_buf.sv`` 135
-     - a self-fill event carries a depth of all ones
-     - equal
-     - ``reset`` proof of ``dv/mutants/bw_fill_buf_seen.sv``
-   * - M083
-     - ``bw_fill_buf.sv`` 137
-     - a self-fill event carries an error
-     - survived
-     - none
-   * - M084
-     - ``bw_fill_buf.sv`` 136
-     - a self-fill event carries a weight of 255
-     - equal
-     - ``reset`` proof of ``dv/mutants/bw_fill_buf_seen.sv``
-   * - M085
-     - ``bw_regs_cost.sv`` 71
-     - ``QDEPTH_WEIGHT`` reads as all ones
-     - killed
-     - ``top_qdepth.weight_reads_back``, on the register read
-   * - M086
-     - ``bw_writeback.sv`` 675
-     - a line copied from the write-back buffer carries a depth of all ones
-     - survived
-     - none
-
-The proofs are described in the formal proof guide, section "Mutants proved
-equal".
-
-M083 and M086 survive and are open. No logic reads the error bit of a fill
-event after stage A copies it into the fill op, so M083 cannot be seen at the
-pins. It was not proved equal, because a proof would need the fill buffers
-and the whole tag pipeline. The copied line that M086 changes always carries
-a weight of 0, so its depth never reaches a discount, but the proof of M086
-was undecided (formal proof guide, section "Mutants proved equal").
