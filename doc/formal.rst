@@ -749,7 +749,9 @@ and poison come from the pins alone and never from a fill event. With that
 port in the view, Yosys did not finish its AIG model of the pair at 2 MSHRs
 within 300 seconds. The three rows took 23, 45 and 46 seconds with the
 runner, every size included. At 16 MSHRs, the size of the min build, the
-proof of M082 was undecided after 300 seconds.
+proof of M082 was undecided after 300 seconds. As a check that the view
+reaches the self-fill events, the same method finds M083 (a self-fill event
+with its error bit set) not equal at 2 MSHRs in step 1.
 
 M086 gives a line copied from the write-back buffer a depth of all ones. Its
 weight is 0 in the same cycle, so it is equal in the same way, but no proof

@@ -2098,9 +2098,8 @@ Twelve rows for cost weighted by queue depth, M075 to M086, were drawn by
 changes, six of them in control logic. The slice, cost and register units
 run ``top_qdepth`` on the min build ahead of their other tests. The rows were
 run with ``dv/mutants/run.py --ids ... --record``, and every killing test
-passed without its mutant. The results below are those of commit
-``750628c``, which has the final checkers, for M075 to M082 and M084, of
-``74ec440`` for M085 and of ``19f9859`` for M083 and M086.
+passed without its mutant. The results below are those of a run of all
+twelve rows on commit ``fb64eac`` with ``--jobs 1``, which took 12 minutes.
 ``weight_reads_back`` was added to ``top_qdepth`` for M085.
 
 .. list-table:: Queue depth mutant rows
