@@ -15,22 +15,8 @@ instances of their units with ``make formal`` (formal proof guide), and the
 slice's ordering rules are checked by the protocol models with ``make model``
 (protocol model guide).
 
-Running the checks
-------------------
-
-CI runs ``.ci/run``, which installs the system and Python packages it needs
-into ``build/ci``, checks that every tool it calls is installed (``make
-tools-check``) and then runs ``make ci`` with ``-j`` and ``JOBS`` set to the
-core count. ``make ci`` runs ``lint``, ``test``, ``coverage-report``,
-``elab``, ``mutants``, ``formal`` and ``four-state``. Lint and elaboration run
-beside the tests, and the coverage report and the mutant table wait for the
-tests, because they read what the tests leave behind. Each target's output is
-printed in one piece when it ends, between a line with its start time and a
-line with its end time and result. ``make ci`` ends with a table of the times
-and results of every target, and it fails when a target failed or left no
-result. On a clean clone of the release commit ``f438d88`` with an empty HOME,
-``.ci/run`` passed in 47.1 minutes on 8 cores with nothing else running,
-against the half-hour aim of the requirements.
+Running the tests
+-----------------
 
 ``make test`` starts the compiles of the top-level builds with the session
 and runs the unit and model tests while they compile. Compiles go through
