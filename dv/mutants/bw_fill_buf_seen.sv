@@ -39,8 +39,7 @@ module bw_fill_buf_seen
     output fill_src_e fill_src,
     output count_t fill_now,
     output depth_t fill_depth,
-    output weight_t fill_weight,
-    output logic fill_err
+    output weight_t fill_weight
 );
 
   bw_fb_if pipe ();
@@ -95,6 +94,9 @@ module bw_fill_buf_seen
   assign fill_now = fill.fill.now;
   assign fill_depth = fill.fill.weight == '0 ? '0 : fill.fill.depth;
   assign fill_weight = fill.fill.depth == '0 ? '0 : fill.fill.weight;
-  assign fill_err = fill.fill.err;
+
+  // Leave out the error bit. Stage A copies it into the op (op.fill.err), and no line of the RTL
+  // or of the checkers reads op.fill.err after that. The fill buffer checker's and the tag pipeline
+  // checker's hold assertions still compare the whole payload, error bit included, with $stable.
 
 endmodule
