@@ -721,47 +721,94 @@ kills) not equal at 4 partitions, and M073 (the fault of every built way
 tied to 1) not equal on the view at 1 slice and 8 ways. The ``reset`` method
 also finds M073 not equal there.
 
-Three rows drawn on cost weighting by queue depth survive their tests and
-are proved equal with the ``reset`` method.
+Five rows drawn on cost weighting by queue depth survive their tests and
+are proved equal to the design.
 
-.. list-table:: Proofs of rows M081, M082 and M084 (``dv/mutants/run.py --ids M081 M082 M084``)
+.. list-table:: Proofs of rows M081 to M084 and M086 (``dv/mutants/run.py --ids M081 M082 M083 M084 M086``)
    :header-rows: 1
 
    * - Row
      - Mutant
-     - Module and sizes
+     - Method, module and sizes
      - Why it is equal
    * - M081
      - the lint sink of the fill's depth and weight in stage A is tied to 1
-     - ``bw_tag_pipe_admit``, 2048 and 16 sets
+     - ``reset``, ``bw_tag_pipe_admit``, 2048 and 16 sets
      - the sink drives nothing
    * - M082, M084
      - a self-fill event carries a depth of all ones (M082) or a weight of
        255 (M084)
-     - ``dv/mutants/bw_fill_buf_seen.sv``, 2 and 4 MSHRs
+     - ``reset``, ``dv/mutants/bw_fill_buf_seen.sv``, 2 and 4 MSHRs
      - the other of the two stays 0, and the tag pipeline uses them only as
        their product
+   * - M083
+     - a self-fill event carries an error
+     - ``reset``, ``dv/mutants/bw_fill_buf_seen.sv``, 2 and 4 MSHRs
+     - stage A copies the error bit into the fill op, and nothing reads it
+       there
+   * - M086
+     - a line copied from the write-back buffer carries a depth of all ones
+     - ``netlist``, ``dv/mutants/bw_writeback_seen.sv``, 16, 48 and 64 MSHRs
+     - the copy carries a weight of 0 in the same cycle, and the mutated
+       line drives no register
 
-The view of M082 and M084 shows the fill event's depth and weight as zero
-where either of them is zero, so equal outputs give equal discounts. The
-view leaves out the read port of the fill buffers, whose data, merge masks
-and poison come from the pins alone and never from a fill event. With that
-port in the view, Yosys did not finish its AIG model of the pair at 2 MSHRs
-within 300 seconds. The three rows took 23, 45 and 46 seconds with the
-runner, every size included. At 16 MSHRs, the size of the min build, the
-proof of M082 was undecided after 300 seconds. As a check that the view
-reaches the self-fill events, the same method finds M083 (a self-fill event
-with its error bit set) not equal at 2 MSHRs in step 1.
+The view of M082, M083 and M084 shows the fill event's depth and weight as
+zero where either of them is zero, so equal outputs give equal discounts. It
+leaves out the error bit of the event. A search of ``rtl/`` and
+``dv/checkers/`` for reads of ``fill.err``, ``fill_data.err`` and of whole
+ops finds only stage A's copy into the op, the copies of the op from stage
+to stage and the lint sinks, so no logic reads ``op.fill.err``. The hold
+assertions ``a_fill_hold`` (``bw_fill_buf_chk``) and ``a_fill_stable``
+(``bw_tag_pipe_chk``) still compare the whole event with ``$stable``, error
+bit included. The view does not cover them, so a held self-fill event whose
+error bit changed would not be seen by this proof. The view also leaves out
+the read port of the fill buffers, whose data, merge masks and poison come
+from the pins alone and never from a fill event. With that port in the view,
+Yosys did not finish its AIG model of the pair at 2 MSHRs within 300
+seconds. At 16 MSHRs, the size of the min build, the proof of M082 was
+undecided after 300 seconds.
 
-M086 gives a line copied from the write-back buffer a depth of all ones. Its
-weight is 0 in the same cycle, so it is equal in the same way, but no proof
-was finished. A view of the memory master at 4 MSHRs was tried, which leaves
-out the line data, masks every payload with its valid bit and the depth and
-weight as above. On it the ``reset`` method was undecided after 500 seconds
-and the ``merged`` method after 600. The ``rtl`` method stops at the memory
-cells of the write-back buffer. On the same view without the masks, the
-equivalence checker of the ``netlist`` method reported a difference on
-``wstrb``, which the mutated line does not reach. The view is not committed.
+The view of M086 drives every input of ``bw_writeback`` from a pin and
+shows only the depth and weight of the fill buffer port, zeroed as above.
+The search finds ``fb.depth`` read by the fill buffers, which pass it on in
+the event, and by ``a_fill_depth`` in ``bw_writeback_chk``, which looks at it
+only in the cycle after a read beat, when ``a_r_taken`` checks that the port
+carries that beat. The ``reset`` and ``merged`` methods were undecided after 500
+and 600 seconds on an earlier view of the memory master at 4 MSHRs. The
+``rtl`` method stops at the memory cells of the write-back buffer. A copy
+of it that maps those cells to registers found the view different, and the
+cause was not looked into. The ``netlist`` method proves the view at 16, 48 and 64 MSHRs.
+
+.. list-table:: Runs of the four fill buffer and write-back rows (``dv/mutants/run.py``, ``--jobs 2``)
+   :header-rows: 1
+
+   * - Rows
+     - Runner time, every size included
+     - Peak memory
+   * - M083 and M086
+     - 34 s and 35 s
+     - 1.1 GB (largest process)
+   * - M082 and M084
+     - 27 s and 25 s
+     - not measured
+
+As a check that the proofs see a real difference, each was run in a copy of
+the tree outside the repository with a deliberate test bug.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Result
+   * - M082 on a copy whose self-fill event also carries a weight of all
+       ones, so the product differs
+     - not equal at 2 MSHRs in step 1, on the depth and weight
+   * - M083 on the view with the error bit as an output
+     - not equal at 2 MSHRs in step 1, on the error bit
+   * - M086 on a copy whose copy path also carries a weight of all ones
+     - not equal at 16 MSHRs, on ``fb_depth``
+   * - M086 on a view that shows the depth without zeroing it
+     - not equal at 16 MSHRs
 
 Checkers in simulation
 ----------------------

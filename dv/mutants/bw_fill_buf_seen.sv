@@ -95,8 +95,10 @@ module bw_fill_buf_seen
   assign fill_depth = fill.fill.weight == '0 ? '0 : fill.fill.depth;
   assign fill_weight = fill.fill.depth == '0 ? '0 : fill.fill.weight;
 
-  // Leave out the error bit. Stage A copies it into the op (op.fill.err), and no line of the RTL
-  // or of the checkers reads op.fill.err after that. The fill buffer checker's and the tag pipeline
-  // checker's hold assertions still compare the whole payload, error bit included, with $stable.
+  // Leave out the error bit. Stage A copies it into the op (op.fill.err). A search of rtl/ and
+  // dv/checkers/ for reads of fill.err, of fill_data.err and of whole ops finds only the copies of
+  // the op from stage to stage and the lint sinks, so nothing reads op.fill.err. The hold checks
+  // a_fill_hold and a_fill_stable still compare the whole event with $stable, error bit included,
+  // and this view does not cover them.
 
 endmodule

@@ -89,7 +89,7 @@ module bw_writeback_seen
 
   // Show the depth and the weight as zero where either is zero. The fill buffers pass both on in
   // one event and the tag pipeline uses them only as their product, so equal outputs here give
-  // equal products. The other outputs do not depend on the copy path's depth.
+  // equal products. No other output and no register depends on the copy path's depth.
   assign fb_depth = fb.weight == '0 ? '0 : fb.depth;
   assign fb_weight = fb.depth == '0 ? '0 : fb.weight;
 
