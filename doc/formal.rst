@@ -779,18 +779,24 @@ and 600 seconds on an earlier view of the memory master at 4 MSHRs. The
 of it that maps those cells to registers found the view different, and the
 cause was not looked into. The ``netlist`` method proves the view at 16, 48 and 64 MSHRs.
 
-.. list-table:: Runs of the four fill buffer and write-back rows (``dv/mutants/run.py``, ``--jobs 2``)
+.. list-table:: Run of ``dv/mutants/run.py --ids M082 M083 M084 M086 --jobs 2`` on commit ``ee85cd9`` (81 s in all, largest process 1.1 GB)
    :header-rows: 1
 
-   * - Rows
+   * - Row
+     - Result
      - Runner time, every size included
-     - Peak memory
-   * - M083 and M086
-     - 34 s and 35 s
-     - 1.1 GB (largest process)
-   * - M082 and M084
-     - 27 s and 25 s
-     - not measured
+   * - M082
+     - equivalent
+     - 35 s
+   * - M083
+     - equivalent
+     - 26 s
+   * - M084
+     - equivalent
+     - 45 s
+   * - M086
+     - equivalent
+     - 36 s
 
 As a check that the proofs see a real difference, each was run in a copy of
 the tree outside the repository with a deliberate test bug.

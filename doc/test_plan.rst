@@ -2186,8 +2186,9 @@ M083 and M086 survive every test. No logic reads the error bit of a fill
 event after stage A copies it into the fill op, and the line that M086
 changes always carries a weight of 0, so its depth never reaches a discount.
 Both are proved equal to the design, so their results in the table come
-from ``dv/mutants/run.py --ids M083 M086 --jobs 2``, which reports both
-equivalent in 35 seconds, and not from the run of all twelve rows.
+from a run of ``dv/mutants/run.py --ids M082 M083 M084 M086 --jobs 2`` on commit
+``ee85cd9``, which reports all four equivalent in 81 seconds, and not from
+the run of all twelve rows.
 
 Four-state run
 --------------
