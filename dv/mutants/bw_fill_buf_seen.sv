@@ -39,8 +39,7 @@ module bw_fill_buf_seen
     output fill_src_e fill_src,
     output count_t fill_now,
     output depth_t fill_depth,
-    output weight_t fill_weight,
-    output logic fill_err
+    output weight_t fill_weight
 );
 
   bw_fb_if pipe ();
@@ -95,6 +94,11 @@ module bw_fill_buf_seen
   assign fill_now = fill.fill.now;
   assign fill_depth = fill.fill.weight == '0 ? '0 : fill.fill.depth;
   assign fill_weight = fill.fill.depth == '0 ? '0 : fill.fill.weight;
-  assign fill_err = fill.fill.err;
+
+  // Leave out the error bit. Stage A copies it into the op (op.fill.err). A search of rtl/ and
+  // dv/checkers/ for reads of fill.err, of fill_data.err and of whole ops finds only the copies of
+  // the op from stage to stage and the lint sinks, so nothing reads op.fill.err. The hold checks
+  // a_fill_hold and a_fill_stable still compare the whole event with $stable, error bit included,
+  // and this view does not cover them.
 
 endmodule
