@@ -155,7 +155,7 @@ def main():
 
     # Refuse a plan that leaves out a top-level test module
     if args.every_module:
-        modules = {module for suite in SUITES.values() for module in suite}
+        modules = {entry.partition(".")[0] for suite in SUITES.values() for entry in suite}
         missing = sorted(modules - {module for _, module, _ in jobs})
         if missing:
             raise SystemExit(f"poppy: the plan runs no test of {', '.join(missing)}")
