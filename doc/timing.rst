@@ -115,11 +115,11 @@ corners remains the sign-off.
 Results
 -------
 
-``make synth`` passed on commit ``880e1b8``, the RTL of release 1.3, with
-``SYNTH_THREADS=4`` on a shared build machine. Every unit has positive worst
-slack and a positive estimate, and no report or stage report is missing. The
-whole target took 37 minutes, of which the flat top took 26 minutes and the
-timing of its stages 4 more. Area includes the macros.
+``make synth SYNTH_THREADS=6`` ran on commit ``0526b0d``, whose RTL adds cost
+weighted by queue depth to release 1.3 and whose constraints limit fan-out to
+16 and slew to 200 ps. Every unit has positive worst slack, so every unit and
+the flat top meet 450 MHz at the slow corner. The target still fails, because
+the estimate of the flat top is -32 ps. Area includes the macros.
 
 .. list-table::
    :header-rows: 1
@@ -133,273 +133,135 @@ timing of its stages 4 more. Area includes the macros.
      - Estimate (ps)
      - Register to register (ps)
    * - ``llc``
-     - 3,355,528
+     - 3,612,456
      - 3,072
-     - 7,978,560
-     - +16.4
+     - 7,996,856
+     - +5.2
      - 0
-     - +323
-     - +16.4
+     - -32
+     - +13.9
    * - ``top_shell``
-     - 318,023
+     - 325,624
      - 64
-     - 58,432
-     - +134.1
+     - 59,118
+     - +250.4
      - 0
-     - +450
-     - +269.0
+     - +477
+     - +336.2
    * - ``slice``
-     - 378,579
+     - 403,922
      - 376
-     - 989,927
-     - +248.2
+     - 991,916
+     - +221.0
      - 0
-     - +356
-     - +270.8
+     - +357
+     - +221.0
    * - ``slice_256k``
-     - 398,255
+     - 420,463
      - 436
-     - 203,352
-     - +23.9
+     - 205,160
+     - +105.3
      - 0
-     - +212
-     - +23.9
+     - +320
+     - +105.3
    * - ``ingress``
-     - 7,339
+     - 7,476
      - 0
-     - 1,019
-     - +430.6
+     - 1,026
+     - +454.8
      - 0
-     - +459
-     - +450.3
+     - +467
+     - +849.7
    * - ``resp``
-     - 55,519
+     - 57,716
      - 16
-     - 11,319
-     - +404.6
-     - 0
-     - +455
-     - +429.1
-   * - ``rsp_xbar``
-     - 3,402
-     - 0
-     - 498
-     - +518.2
-     - 0
-     - +441
-     - +1,173.6
-   * - ``regs``
-     - 35,474
-     - 0
-     - 5,038
-     - +337.0
+     - 11,467
+     - +376.2
      - 0
      - +446
-     - +446.0
+     - +376.2
+   * - ``rsp_xbar``
+     - 3,599
+     - 0
+     - 509
+     - +537.5
+     - 0
+     - +454
+     - +996.7
+   * - ``regs``
+     - 36,818
+     - 0
+     - 5,141
+     - +369.2
+     - 0
+     - +460
+     - +481.3
    * - ``maint``
-     - 7,700
+     - 7,782
      - 0
-     - 1,089
-     - +299.2
+     - 1,095
+     - +312.4
      - 0
-     - +450
-     - +421.9
+     - +445
+     - +431.4
    * - ``cost``
-     - 11,532
+     - 12,079
      - 8
-     - 3,518
-     - +123.1
+     - 3,562
+     - +103.7
      - 0
-     - +159
-     - +332.7
+     - +166
+     - +314.2
 
+The worst path of the flat top is an input path from ``s_axi_arsize`` into
+``req_q`` of the ingress of port 1 (+5.2 ps, 30 cells), and its worst path
+between registers runs from the copy order queue of slice 4's memory master
+into the fill event queue (``u_fill_buf.queue_q``, +13.9 ps, 32 cells). The
+estimate's latest path runs from stage M (``u_back.m_valid``) of slice 5 into
+the write-back wait flags (``u_writeback.wait_q``), over 47 cells. The worst
+path of ``slice_256k`` starts at the threshold scope bit (``cfg_q[517]``) and
+ends in the lower bound of the average window (+105.3 ps), and that of the
+default ``slice`` runs from the period end stage into a stored threshold
+(+221.0 ps).
 
-The flat top meets 450 MHz with 16.4 ps to spare. Its worst path lies between
-registers in slice 4. It starts at stage D's fill op
-(``u_pipe.u_lookup.d_op[14]``) and runs through the choice of the fill's
-threshold controller into the lower bound of the average window
-(``u_cost.u_period.lower_bound_q[30]``), over 33 cells. Two nets of fan-out 28
-and 30 on it, each driven by an ``INVx1`` cell, take 386 ps. The 40 worst
-endpoints of the report are all window bounds of slice 4 reached from the same
-register, between +16.4 and +63.1 ps, so every other endpoint of the flat top
-has at least +63.1 ps. The estimate of the flat top is +323 ps, with its latest
-path from ``m_res`` of stage O in slice 1 into the write-back wait flags
-(``u_writeback.wait_q``).
-
-The worst path of ``slice_256k`` starts at the threshold scope bit of the
-slice's configuration register (``cfg_q[517]``, field ``thresh_scope``) and
-runs through the controller choice into ``u_cost.u_period.upper_bound_q[16]``,
-over 42 cells, with a net of fan-out 32 driven by an ``INVx1`` cell (201 ps).
-Its 40 worst endpoints are window bounds reached from ``cfg_q``, between +23.9
-and +89.9 ps. ``make pnr`` synthesized the same unit again and wrote a netlist
-byte for byte the same, and the layout guide gives its figures with wires.
-The default ``slice`` has its worst path at the memory B ID input into
-``u_writeback.state_q`` (+248.2 ps).
-
-The worst path of ``top_shell`` is an input path from ``s_axi_arlen`` into
-``req_q`` of the ingress of port 2 (+134.1 ps, 28 cells). The worst path of the
-register block runs from ``paddr`` into ``prdata_q`` (+337.0 ps). The worst
-path of ``cost`` alone runs from the configuration input into the captured
-live threshold of the end stage (``u_period.live_end_q``). In a slice the
-configuration comes from the slice's own register, so this path does not
-occur there.
-
-The stage lines of ``syn/stages.txt`` gave the figures below. The ``llc``
-column is slice 0 for the tag pipeline, slice 3 for the read beat valid and
-the cost lookup, and port 0 for the reorder linking.
+Two constraint settings were tried on this RTL before the limits above. With
+the earlier fan-out limit of 32 alone, the flat top missed by 78.9 ps (a net
+of 31 loads driven by an ``INVx1`` cell at 410 ps of slew, in the read order
+unit of port 2) and the default slice by 32.9 ps (from the maintenance
+request input into stage A's op). With a fan-out limit of 16 alone, the
+default slice met the clock by +241.1 ps and the flat top missed by 65.0 ps,
+on the path from the copy order queue into the fill event queue. The slew
+limit of 200 ps then met the clock in every unit. The paths of the queue
+depth weighting in ``slice_256k`` (stage lines of ``syn/stages.txt``) are far
+from the worst one.
 
 .. list-table::
    :header-rows: 1
 
-   * - Stage
-     - Unit alone
-     - Unit alone (ps)
-     - ``llc`` (ps)
-   * - C, all paths (``tag_stage_c``)
-     - ``slice``, ``slice_256k``
-     - +363.7, +178.3
-     - +460.4
-   * - C, victim sort (``tag_victim_sort``)
-     - ``slice``, ``slice_256k``
-     - +524.6, +626.4
-     - +653.9
-   * - C, raw tag compare (``tag_compare``)
-     - ``slice``, ``slice_256k``
-     - +677.5, +901.3
-     - not timed
-   * - C, syndromes (``tag_syndrome``)
-     - ``slice``, ``slice_256k``
-     - +567.3, +539.1
-     - not timed
-   * - D, from its registers (``tag_stage_d``)
-     - ``slice``, ``slice_256k``
-     - +339.9, +68.7
-     - +113.3
-   * - Read beat valid to any end (``beat_valid``)
-     - ``slice``
-     - +634.3
-     - +778.9
-   * - Any start to the lookup register (``cost_lookup``)
-     - ``slice``
-     - +552.3
-     - +490.2
-   * - Any start to the lookup queue (``cost_queue``)
-     - ``slice``
-     - +341.3
-     - +177.7
-   * - Data array read into ``o_code`` (``data_read``)
-     - ``slice_256k``
-     - +968.5
-     - not timed
-   * - Correction in O (``data_correct``)
-     - ``slice_256k``
-     - +673.1
-     - not timed
-   * - Write data of M (``data_write``)
-     - ``slice_256k``
-     - +997.4
-     - not timed
-   * - Tail lookup of the read entries (``rob_lookup``)
-     - ``resp``
-     - +515.7
-     - +336.4
-   * - Join (``rob_join``)
-     - ``resp``
-     - +1,356.1
-     - +1,351.1
-   * - Write reorder unit to ``bid_q`` (``b_id``)
-     - ``resp``
-     - +850.0
-     - not timed
-   * - Write reorder unit to ``berr_q`` (``b_error``)
-     - ``resp``
-     - +860.1
-     - not timed
-   * - Event sum per partition (``counter_sum``)
-     - ``regs``
-     - +1,367.5
-     - +1,368.6
-   * - Occupancy change (``counter_delta``)
-     - ``regs``
-     - +761.2
-     - not timed
-   * - Low 32 bits (``counter_low``)
-     - ``regs``
-     - +584.8
-     - +467.4
-   * - High 16 bits (``counter_high``)
-     - ``regs``
-     - +1,336.0
-     - not timed
-   * - Occupancy total (``counter_occupancy``)
-     - ``regs``
-     - +460.1
-     - +388.7
-   * - Read latch of the high half (``counter_latch``)
-     - ``regs``
-     - +612.1
-     - +1,443.8
-
-Stage D of ``slice_256k`` (+68.7 ps) and of slice 0 in ``llc`` (+113.3 ps)
-ends in the window bounds of the cost unit, and stage D of ``slice`` in a
-high-cost count (``u_cost.u_period.high_count_q``). The lookup queue of
-slice 3 in ``llc`` is reached from ``o_res`` of stage O (+177.7 ps).
-
-Cost weighted by queue depth
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make synth-slice_256k SYNTH_THREADS=2`` was run on commit ``093512e``,
-whose RTL adds cost weighted by queue depth. No other unit, and not the flat
-top, was synthesized on this RTL, so the table above still gives the other
-figures. The unit meets 450 MHz, and the new paths are far from its worst
-one.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - ``093512e``
-     - ``880e1b8``
-   * - Cells
-     - 404,212
-     - 398,255
-   * - Area (um²)
-     - 204,206.6
-     - 203,352
-   * - Worst slack (ps)
-     - +63.8
-     - +23.9
-   * - Estimate (ps)
-     - +316
-     - +212
-   * - In-flight counter (``qdepth_count``)
-     - +361.7
-     -
-   * - Discount in T (``qdepth_discount``)
-     - +711.2
-     -
-   * - Weighted delta in C (``qdepth_weighted``)
-     - +970.7
-     -
-   * - Weighted delta into the classification (``qdepth_classify``)
-     - +890.5
-     -
-   * - Stage D (``tag_stage_d``)
-     - +113.3
-     - +68.7
-   * - Stage C (``tag_stage_c``)
-     - +133.4
-     - +178.3
-
-The worst path is the same kind as before, from the threshold scope bit of
-the slice's configuration register (``cfg_q[517]``) into the lower bound of
-the average window (``u_cost.u_period.lower_bound_q[22]``). The in-flight
-counter is reached from the memory port's ``rid`` input through the taken
-beat decode. Stage C now ends at the victim sort (``d_early_candidates``),
-reached from ``m_res`` of stage M.
+   * - Stage line
+     - Path
+     - Slack (ps)
+   * - ``qdepth_count``
+     - memory ``bid`` input into the in-flight count
+     - +346.8
+   * - ``qdepth_discount``
+     - depth register of stage T into the discount
+     - +686.3
+   * - ``qdepth_weighted``
+     - discount into the weighted delta of stage C
+     - +993.1
+   * - ``qdepth_classify``
+     - weighted delta into the cost unit's queue
+     - +804.3
+   * - ``tag_stage_d``
+     - stage D's op into the lower window bound
+     - +193.3
 
 Threshold controllers
 ---------------------
+
+The figures of this section come from ``make synth`` on commit ``880e1b8``,
+under the earlier fan-out limit of 32 and without a slew limit.
 
 The threshold controllers select the fill's controller in the commit cycle
 (microarchitecture guide, section "Threshold controllers"), and the path from
