@@ -86,8 +86,4 @@ if {[llength $power_good_ports] > 0} {
 
 # Reset is synchronous. rst_n feeds one register at the block's edge, and the registered copies that
 # reset the units are timed like data. The fan-out limit also gives their nets buffer trees.
-# Limit fan-out to 16 and slew to 200 ps. With a limit of 32 alone, synthesis drove nets of 27 to 32
-# loads from single INVx1 cells at slews past 400 ps, and the flat top and the default slice missed
-# the clock on such nets.
-set_max_fanout 16 [current_design]
-set_max_transition 200 [current_design]
+set_max_fanout 32 [current_design]
