@@ -115,11 +115,11 @@ corners remains the sign-off.
 Results
 -------
 
-``make synth SYNTH_THREADS=6`` ran on commit ``0526b0d``, whose RTL adds cost
-weighted by queue depth to release 1.3 and whose constraints limit fan-out to
-16 and slew to 200 ps. Every unit has positive worst slack, so every unit and
-the flat top meet 450 MHz at the slow corner. The target still fails, because
-the estimate of the flat top is -32 ps. Area includes the macros.
+``make synth SYNTH_THREADS=4`` ran on commit ``7f055d9``, whose RTL,
+constraints and flow settings are those of the current tree: release 1.3
+with cost weighted by queue depth. The target fails. The flat top misses
+450 MHz by 78.9 ps and the default slice by 32.9 ps, and every other unit
+meets it. Area includes the macros.
 
 .. list-table::
    :header-rows: 1
@@ -133,107 +133,112 @@ the estimate of the flat top is -32 ps. Area includes the macros.
      - Estimate (ps)
      - Register to register (ps)
    * - ``llc``
-     - 3,612,456
+     - 3,453,800
      - 3,072
-     - 7,996,856
-     - +5.2
-     - 0
-     - -32
-     - +13.9
+     - 7,985,759
+     - -78.9
+     - -2,468.9
+     - +215
+     - -78.9
    * - ``top_shell``
-     - 325,624
+     - 313,521
      - 64
-     - 59,118
-     - +250.4
-     - 0
-     - +477
-     - +336.2
-   * - ``slice``
-     - 403,922
-     - 376
-     - 991,916
-     - +221.0
-     - 0
-     - +357
-     - +221.0
-   * - ``slice_256k``
-     - 420,463
-     - 436
-     - 205,160
-     - +105.3
-     - 0
-     - +320
-     - +105.3
-   * - ``ingress``
-     - 7,476
-     - 0
-     - 1,026
-     - +454.8
-     - 0
-     - +467
-     - +849.7
-   * - ``resp``
-     - 57,716
-     - 16
-     - 11,467
-     - +376.2
-     - 0
-     - +446
-     - +376.2
-   * - ``rsp_xbar``
-     - 3,599
-     - 0
-     - 509
-     - +537.5
-     - 0
-     - +454
-     - +996.7
-   * - ``regs``
-     - 36,818
-     - 0
-     - 5,141
-     - +369.2
+     - 58,298
+     - +170.3
      - 0
      - +460
-     - +481.3
+     - +282.2
+   * - ``slice``
+     - 386,305
+     - 376
+     - 990,716
+     - -32.9
+     - -1,530.4
+     - +349
+     - +67.9
+   * - ``slice_256k``
+     - 404,212
+     - 436
+     - 204,207
+     - +63.8
+     - 0
+     - +316
+     - +63.8
+   * - ``ingress``
+     - 7,339
+     - 0
+     - 1,019
+     - +430.6
+     - 0
+     - +459
+     - +450.3
+   * - ``resp``
+     - 55,519
+     - 16
+     - 11,319
+     - +404.6
+     - 0
+     - +455
+     - +429.1
+   * - ``rsp_xbar``
+     - 3,402
+     - 0
+     - 498
+     - +518.2
+     - 0
+     - +441
+     - +1,173.6
+   * - ``regs``
+     - 36,099
+     - 0
+     - 5,084
+     - +373.6
+     - 0
+     - +463
+     - +499.6
    * - ``maint``
-     - 7,782
+     - 7,700
      - 0
-     - 1,095
-     - +312.4
+     - 1,089
+     - +299.2
      - 0
-     - +445
-     - +431.4
+     - +450
+     - +421.9
    * - ``cost``
-     - 12,079
+     - 11,432
      - 8
-     - 3,562
-     - +103.7
+     - 3,519
+     - +212.2
      - 0
-     - +166
-     - +314.2
+     - +171
+     - +312.2
 
-The worst path of the flat top is an input path from ``s_axi_arsize`` into
-``req_q`` of the ingress of port 1 (+5.2 ps, 30 cells), and its worst path
-between registers runs from the copy order queue of slice 4's memory master
-into the fill event queue (``u_fill_buf.queue_q``, +13.9 ps, 32 cells). The
-estimate's latest path runs from stage M (``u_back.m_valid``) of slice 5 into
-the write-back wait flags (``u_writeback.wait_q``), over 47 cells. The worst
-path of ``slice_256k`` starts at the threshold scope bit (``cfg_q[517]``) and
-ends in the lower bound of the average window (+105.3 ps), and that of the
-default ``slice`` runs from the period end stage into a stored threshold
-(+221.0 ps).
+Both misses lie on nets of 27 to 32 loads that synthesis drives from a single
+``INVx1`` or ``INVx2`` cell, at slews of 400 ps and more. In the flat top the
+path runs from the response crossbar's output register of port 2
+(``u_rsp_xbar.out_q``) into the done flags of the read order unit
+(``u_rd_order.done_q``) over 23 cells, two of which take 484 ps on such
+nets. The response unit built alone meets the clock by +404.6 ps, and its RTL
+is that of release 1.3, where the flat top met the clock by +16.4 ps. In the
+default slice the path runs from the maintenance request input into stage
+A's op over 27 cells. The worst path of ``slice_256k`` starts at the
+threshold scope bit (``cfg_q[517]``) and ends in the lower bound of the
+average window (+63.8 ps).
 
-Two constraint settings were tried on this RTL before the limits above. With
-the earlier fan-out limit of 32 alone, the flat top missed by 78.9 ps (a net
-of 31 loads driven by an ``INVx1`` cell at 410 ps of slew, in the read order
-unit of port 2) and the default slice by 32.9 ps (from the maintenance
-request input into stage A's op). With a fan-out limit of 16 alone, the
-default slice met the clock by +241.1 ps and the flat top missed by 65.0 ps,
-on the path from the copy order queue into the fill event queue. The slew
-limit of 200 ps then met the clock in every unit. The paths of the queue
-depth weighting in ``slice_256k`` (stage lines of ``syn/stages.txt``) are far
-from the worst one.
+Two constraint settings were tried on this RTL, each with the same clock.
+With a fan-out limit of 16 in place of 32, the default slice met the clock
+by +241.1 ps and the flat top missed by 65.0 ps, on a path from the copy
+order queue of slice 3's memory master into the fill event queue. With a
+fan-out limit of 16 and a slew limit of 200 ps, every unit met the clock
+(flat top +5.2 ps, default slice +221.0 ps, ``slice_256k`` +105.3 ps), but the
+flat top's own estimate with wires fell to -32 ps, and ``make pnr`` under the
+same limits missed setup at the slow corner by 65.4 ps, where the layout
+with the limit of 32 meets it by +143.4 ps (layout guide, section
+"Results"). The constraints therefore keep the limit of 32, and the misses
+above stand as known issues.
+
+The paths of the queue depth weighting in ``slice_256k`` (stage lines of
+``syn/stages.txt``) are far from the worst one.
 
 .. list-table::
    :header-rows: 1
@@ -242,26 +247,26 @@ from the worst one.
      - Path
      - Slack (ps)
    * - ``qdepth_count``
-     - memory ``bid`` input into the in-flight count
-     - +346.8
+     - memory ``rid`` input into the in-flight count
+     - +361.7
    * - ``qdepth_discount``
      - depth register of stage T into the discount
-     - +686.3
+     - +711.2
    * - ``qdepth_weighted``
      - discount into the weighted delta of stage C
-     - +993.1
+     - +970.7
    * - ``qdepth_classify``
      - weighted delta into the cost unit's queue
-     - +804.3
+     - +890.5
    * - ``tag_stage_d``
      - stage D's op into the lower window bound
-     - +193.3
+     - +113.3
 
 Threshold controllers
 ---------------------
 
 The figures of this section come from ``make synth`` on commit ``880e1b8``,
-under the earlier fan-out limit of 32 and without a slew limit.
+the RTL of release 1.3.
 
 The threshold controllers select the fill's controller in the commit cycle
 (microarchitecture guide, section "Threshold controllers"), and the path from
