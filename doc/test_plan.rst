@@ -453,7 +453,9 @@ To pay for the additions, CI runs eight random tests of the default build
 shorter. The table ``CI_SCALE`` in ``dv/tests/test_top.py`` multiplies
 ``BW_TB_SCALE`` for each of them, and ``BW_TB_FULL_LENGTH=1`` turns it off.
 No directed test was dropped or shortened, and every other build that runs
-these tests in CI runs them at full length. ``make soak`` calls the tests
+these tests in CI runs them at full length. The random test of cost weighted by queue depth
+(``top_qdepth.random_traffic_with_weights``) runs at half its length in CI on
+the default, min and odd builds, and at full length in ``make soak``. ``make soak`` calls the tests
 without this table, so it runs them at full length times ``SOAK_SCALE`` on
 every build. The eight shortened tests passed in one ``make test`` of the
 default build with ``TESTS`` naming them and the three tests below
@@ -1978,6 +1980,55 @@ the targets that were measured one at a time.
      - the sum of the processor times in the formal proof guide
 
 ``make test``, ``lint`` and ``elab`` were not measured this way.
+
+``.ci/run`` passed on a clean clone of commit ``6699ca5`` with an empty HOME
+in 20.4 minutes on 8 cores with nothing else running. The table gives each
+target's wall time in that run. The installs took 10 s, because the system
+packages were already present.
+
+.. list-table:: Targets of ``.ci/run`` on commit ``6699ca5``, 8 cores
+   :header-rows: 1
+
+   * - Target
+     - Start (min)
+     - Wall time (min)
+     - Result
+   * - ``test``
+     - 0.0
+     - 20.1
+     - 1,116 passed, 5 skipped
+   * - ``mutant-rows``
+     - 0.0
+     - 12.2
+     - every row done
+   * - ``lint``
+     - 0.0
+     - 3.3
+     - passed
+   * - ``formal``
+     - 0.0
+     - 3.4
+     - 17 proofs passed
+   * - ``four-state``
+     - 0.0
+     - 7.0
+     - 29 of 29 as expected
+   * - ``elab``
+     - 0.0
+     - 0.2
+     - passed
+   * - ``coverage-report``
+     - 20.1
+     - 0.2
+     - line 97.3%, branch 96.0%, 81 of 81 cover points
+   * - ``mutant-check``
+     - 20.1
+     - 0.0
+     - 63 killed, 18 proved equal, 2 waived
+
+No random test was shortened beyond the eight default-build runs and the
+queue depth random test that run at part of their length in CI (section
+"Suites per build"), and no directed test left CI.
 
 Test record
 ~~~~~~~~~~~

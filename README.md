@@ -80,22 +80,21 @@ versions and the tool that runs each step.
 
 ## Release
 
-This is release 1.3, tagged `v1.3` on commit `f438d88`. It adds per-partition
-threshold controllers and the reporting of supply faults to release 1.2
-(`v1.2`, commit `7f80297`). Every unit that the requirements name is built and
-tested at the top level, and no data corruption or hang is known while the
-ports, the memory and the power-good inputs are used as the interface
-specification says.
+This is release 1.4, tagged `v1.4` on commit `6699ca5`. It adds cost
+weighted by downstream queue depth to release 1.3 (`v1.3`, commit `f438d88`),
+brings the CI run within half an hour, and runs each mutant row against the
+test that kills it. Every unit that the requirements name is built and tested
+at the top level, and no data corruption or hang is known while the ports,
+the memory and the power-good inputs are used as the interface specification
+says. Background ECC scrubbing, the last item of the requirements' later
+work, is not built yet.
 
-The RTL, constraints and flow settings of `f438d88` are byte for byte those
-of commit `880e1b8`, on which synthesis, layout, equivalence and the netlist
-checks ran. Later commits change no RTL except one removed comment.
-
-No release check fails. `.ci/run` passed on `f438d88`, but in 47.1 minutes
-against the half-hour aim, which is listed as a missed target. `make soak`
-has not been run on the release RTL (its last run is on commit `ded7cbd`),
-and the flat top is timed in synthesis only. The features of the
-requirements that are not built yet are listed among the known issues.
+On commit `6699ca5`, `.ci/run` passed on a clean clone with an empty HOME in
+20.4 minutes on 8 cores. Its RTL, constraints and flow settings are byte for
+byte those of commit `7f055d9`, on which `make pnr`, `make equiv` and
+`make netlist` passed. `make synth` fails on the same RTL: the flat top misses
+450 MHz by 78.9 ps and the default slice by 32.9 ps (known issues). Later
+commits change documents only.
 
 ## Make targets
 
@@ -107,7 +106,8 @@ requirements that are not built yet are listed among the known issues.
 | `make coverage-report` | judges the line, branch and cover-point coverage of the last `make test` |
 | `make coverage` | `make test`, then `make coverage-report` |
 | `make formal` | the SymbiYosys proofs of the formal proof guide |
-| `make four-state` | top-level tests on the four-state simulator from unknown register and RAM contents |
+| `make four-state` | one top-level test of every module on the four-state simulator from unknown register and RAM contents |
+| `make four-state-full` | every top-level test of the min build and the basic and reset tests of the other builds on the four-state simulator, outside CI |
 | `make mutants` | every row of the mutant table against its tests, and the proofs of the rows proved equal |
 | `make ci` | `lint`, `test`, `coverage-report`, `elab`, `formal`, `four-state` and `mutants` in one parallel make, with a summary of times and results (`.ci/run` calls it) |
 | `make undone-fixes` | undoes fixes of the design review in copies of the tree and runs the tests that must catch them |
@@ -135,34 +135,37 @@ netlist checks) explain the synthesis and layout figures.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Idle read-hit latency, AR handshake to first R beat, every port and slice | at most 12 cycles | 10 cycles (commit `f438d88`) | `make test` |
-| Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% (commit `f438d88`) | `make test` |
-| Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% (commit `f438d88`) | `make test` |
-| Streaming misses, every slice | 85% of the memory R peak | 87.0% (commit `f438d88`) | `make test` |
-| Idle read-hit latency in partition scope | at most 12 cycles | 10 cycles (commit `f438d88`) | `make test` |
-| Read-hit throughput in partition scope, 64-byte reads | 90% | 100.0% (commit `f438d88`) | `make test` |
-| Streaming misses in partition scope, every slice | 85% of the memory R peak | 87.0% (commit `f438d88`) | `make test` |
-| CI run on 8 cores, clean clone, empty HOME | at most 30 minutes | 47.1 minutes, passed (commit `f438d88`) | `.ci/run` |
-| Lint of every build | no warning without a waiver and its reason | passed in 4.3 minutes (commit `f438d88`) | `make lint` |
-| Elaboration of every build | no latch, loop, undriven or multiply driven net | passed in 0.2 minutes (commit `f438d88`) | `make elab` |
-| Unit, model and top-level tests | every test passes | 1,048 passed, 5 skipped, in 27.3 minutes (commit `f438d88`) | `make test` |
-| Line coverage of `rtl/`, whole suite | at least 90% | 97.2% (596 of 613 points, commit `f438d88`) | `make test coverage-report` |
-| Branch coverage of `rtl/`, whole suite | at least 90% | 96.1% (763 of 794 points, commit `f438d88`) | `make test coverage-report` |
-| Cover points of the test plan | every one hit, also in its own test on every build it runs on | 60 of 60 (commit `f438d88`) | `make test coverage-report` |
-| Formal proofs | every proof passes | 16 passed in 4.5 minutes (commit `f438d88`) | `make formal` |
-| Four-state runs | every run as expected | 155 of 155 in 12.3 minutes (commit `f438d88`) | `make four-state` |
-| Mutants | every row killed or proved equal, at most two waived | 71 rows: 56 killed, 13 proved equal, 2 waived, in 19.4 minutes (commit `f438d88`) | `make mutants` |
-| Soak, random top-level tests, seeds 1 to 4 at scale 2 on every build | no failure | 264 runs, 386,986 transactions, none failed, 33.6 minutes (RTL of commit `ded7cbd`) | `make soak JOBS=3 SOAK_SEEDS=1-4 SOAK_SCALE=2 SOAK_BUILDS=min,odd,mid,max,default SOAK_TIMEOUT=2400` |
-| Clock, slow corner, synthesized flat default build | 450 MHz (2,222 ps) | met, worst slack +16.4 ps (commit `880e1b8`) | `make synth-llc` (within `make synth SYNTH_THREADS=4`) |
-| Clock, slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +23.9 ps (commit `880e1b8`) | `make synth-slice_256k` (within `make synth SYNTH_THREADS=4` and `make pnr`) |
-| Clock, slow corner, every synthesized unit | 450 MHz (2,222 ps) | met, from +23.9 ps (256 KiB slice) to +518.2 ps (response crossbar), the top without slices +134.1 ps (commit `880e1b8`) | `make synth SYNTH_THREADS=4` |
-| Setup, 256 KiB slice layout, extracted wires | 450 MHz at both corners | met, +57.8 ps slow and +446.3 ps fast (commit `880e1b8`) | `make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4` |
-| Hold, 256 KiB slice layout, extracted wires | no negative slack at either corner | met, +8.2 ps slow and +2.9 ps fast (commit `880e1b8`) | `make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4` |
-| Routed 256 KiB slice | every net routed, no DRC violation | met, 487,302 nets routed, 0 router violations and 0 in the filled layout (commit `880e1b8`) | `make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4` |
-| Synthesized 256 KiB slice equal to the RTL | proved | proved unit by unit, 35 unit jobs and the flat netlist against the units (commit `880e1b8`) | `make equiv SYNTH_OUT=build/synth_pnr EQUIV_JOBS=2` |
-| Routed netlist equal to the RTL | proved | proved against the flat netlist register by register, 37 jobs in all (commit `880e1b8`) | `make equiv SYNTH_OUT=build/synth_pnr EQUIV_JOBS=2` |
-| Control outputs known after reset from x, min build netlist | every cycle | passed, 400 cycles, `way_power_req` included (commit `880e1b8`) | `make netlist-reset` (within `make netlist SYNTH_THREADS=2`) |
-| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed in 177 s (commit `880e1b8`) | `make netlist-top` (within `make netlist SYNTH_THREADS=2`) |
+| Idle read-hit latency, AR handshake to first R beat, every port and slice | at most 12 cycles | 10 cycles (commit `6699ca5`) | `make test` |
+| Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% (commit `6699ca5`) | `make test` |
+| Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% (commit `6699ca5`) | `make test` |
+| Streaming misses, every slice | 85% of the memory R peak | 87.0% (commit `6699ca5`) | `make test` |
+| Idle read-hit latency in partition scope | at most 12 cycles | 10 cycles (commit `6699ca5`) | `make test` |
+| Read-hit throughput in partition scope, 64-byte reads | 90% | 100.0% (commit `6699ca5`) | `make test` |
+| Streaming misses in partition scope, every slice | 85% of the memory R peak | 87.0% (commit `6699ca5`) | `make test` |
+| Idle read-hit latency at `QDEPTH_WEIGHT` 16 | at most 12 cycles | 10 cycles (commit `6699ca5`) | `make test` |
+| Read-hit throughput at `QDEPTH_WEIGHT` 16, 64-byte reads | 90% | 100.0% (commit `6699ca5`) | `make test` |
+| Streaming misses at `QDEPTH_WEIGHT` 16, every slice | 85% of the memory R peak | 87.0% (commit `6699ca5`) | `make test` |
+| CI run on 8 cores, clean clone, empty HOME | at most 30 minutes | 20.4 minutes, passed (commit `6699ca5`) | `.ci/run` |
+| Lint of every build | no warning without a waiver and its reason | passed in 3.3 minutes (commit `6699ca5`) | `make lint` |
+| Elaboration of every build | no latch, loop, undriven or multiply driven net | passed in 0.2 minutes (commit `6699ca5`) | `make elab` |
+| Unit, model and top-level tests | every test passes | 1,116 passed, 5 skipped, in 20.1 minutes (commit `6699ca5`) | `make test` |
+| Line coverage of `rtl/`, whole suite | at least 90% | 97.3% (603 of 620 points, commit `6699ca5`) | `make test coverage-report` |
+| Branch coverage of `rtl/`, whole suite | at least 90% | 96.0% (776 of 808 points, commit `6699ca5`) | `make test coverage-report` |
+| Cover points of the test plan | every one hit, also in its own test on every build it runs on | 81 of 81 (commit `6699ca5`) | `make test coverage-report` |
+| Formal proofs | every proof passes | 17 passed in 3.4 minutes (commit `6699ca5`) | `make formal` |
+| Four-state runs, CI subset | every run as expected | 29 of 29 in 7.0 minutes (commit `6699ca5`) | `make four-state` |
+| Mutants | every row killed or proved equal, at most two waived | 83 rows: 63 killed, 18 proved equal, 2 waived, in 12.2 minutes (commit `6699ca5`) | `make mutants` (as `mutant-rows` and `mutant-check` in `make ci`) |
+| Soak, every test of the soak list, seeds 1 to 4 at scale 2 on the min, odd, mid, max and default builds | no failure | 480 runs, 628,787 transactions, none failed, 67.7 minutes (RTL of release 1.3, commit `ebdc1bc`) | `make soak JOBS=2 SOAK_SEEDS=1-4 SOAK_SCALE=2 SOAK_BUILDS=min,odd,mid,max,default SOAK_TIMEOUT=2400` |
+| Clock, slow corner, synthesized flat default build | 450 MHz (2,222 ps) | missed by 78.9 ps (commit `7f055d9`) | `make synth-llc` (within `make synth SYNTH_THREADS=4`) |
+| Clock, slow corner, synthesized default slice | 450 MHz (2,222 ps) | missed by 32.9 ps (commit `7f055d9`) | `make synth-slice` (within `make synth SYNTH_THREADS=4`) |
+| Clock, slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +63.8 ps (commit `7f055d9`) | `make synth-slice_256k` (within `make synth` and `make pnr`) |
+| Clock, slow corner, every other synthesized unit | 450 MHz (2,222 ps) | met, from +170.3 ps (top without slices) to +518.2 ps (response crossbar) (commit `7f055d9`) | `make synth SYNTH_THREADS=4` |
+| Setup, 256 KiB slice layout, extracted wires | 450 MHz at both corners | met, +143.4 ps slow and +445.1 ps fast (commit `7f055d9`) | `make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4` |
+| Hold, 256 KiB slice layout, extracted wires | no negative slack at either corner | met, +8.6 ps slow and +6.5 ps fast (commit `7f055d9`) | `make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4` |
+| Routed 256 KiB slice | every net routed, no DRC violation | met, 491,275 nets routed, 0 router violations and 0 in the filled layout (commit `7f055d9`) | `make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4` |
+| Routed netlist equal to the RTL | proved | proved, 37 jobs (commit `7f055d9`) | `make equiv SYNTH_OUT=build/synth_pnr EQUIV_JOBS=2` |
+| Control outputs known after reset from x, min build netlist | every cycle | passed, 400 cycles (commit `7f055d9`) | `make netlist-reset` (within `make netlist SYNTH_THREADS=2`) |
+| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed in 62 s (commit `7f055d9`) | `make netlist-top` (within `make netlist SYNTH_THREADS=2`) |
 
 The five skipped tests are reset values of the register header that depend
 on the build or on the power-good pins (test plan, section "Register
