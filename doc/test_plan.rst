@@ -2495,6 +2495,19 @@ not yet run in a soak.
 Results
 ~~~~~~~
 
+``make soak JOBS=2 SOAK_SEEDS=1-4 SOAK_SCALE=2
+SOAK_BUILDS=min,odd,mid,max,default SOAK_TIMEOUT=2400`` ran every test of the
+list, the random threshold test among them, on every build on commit
+``ebdc1bc``, whose RTL is that of release 1.3 but for one removed comment. All
+480 runs passed, with 628,787 transactions in 67.7 minutes. On the RTL with
+cost weighted by queue depth (commit ``1275d07``, the RTL of ``6699ca5``), the
+same settings with ``JOBS=6`` and ``SOAK_TESTS`` naming
+``top_qdepth.random_traffic_with_weights``,
+``top_basic.random_mix_with_backpressure`` and
+``top_thresh.random_traffic_over_every_partition`` ran 60 runs, 146,400
+transactions in 11.0 minutes, and all passed. The other tests of the list
+have not run in a soak on this RTL. The runs below are older.
+
 The mid and max builds had never run the maintenance, RAM error, error log,
 hazard, unexpected response, stash, cost, core cost, burst and way power
 tests of the list, nor max the partition tests, because the soak used to

@@ -156,6 +156,7 @@ netlist checks) explain the synthesis and layout figures.
 | Four-state runs, CI subset | every run as expected | 29 of 29 in 7.0 minutes (commit `6699ca5`) | `make four-state` |
 | Mutants | every row killed or proved equal, at most two waived | 83 rows: 63 killed, 18 proved equal, 2 waived, in 12.2 minutes (commit `6699ca5`) | `make mutants` (as `mutant-rows` and `mutant-check` in `make ci`) |
 | Soak, every test of the soak list, seeds 1 to 4 at scale 2 on the min, odd, mid, max and default builds | no failure | 480 runs, 628,787 transactions, none failed, 67.7 minutes (RTL of release 1.3, commit `ebdc1bc`) | `make soak JOBS=2 SOAK_SEEDS=1-4 SOAK_SCALE=2 SOAK_BUILDS=min,odd,mid,max,default SOAK_TIMEOUT=2400` |
+| Soak, `top_qdepth.random_traffic_with_weights`, `top_basic.random_mix_with_backpressure` and `top_thresh.random_traffic_over_every_partition`, seeds 1 to 4 at scale 2 on every build | no failure | 60 runs, 146,400 transactions, none failed, 11.0 minutes (commit `1275d07`, RTL of `6699ca5`) | `make soak JOBS=6 SOAK_TESTS=top_qdepth.random_traffic_with_weights,top_basic.random_mix_with_backpressure,top_thresh.random_traffic_over_every_partition SOAK_SEEDS=1-4 SOAK_SCALE=2 SOAK_BUILDS=min,odd,mid,max,default SOAK_TIMEOUT=2400` |
 | Clock, slow corner, synthesized flat default build | 450 MHz (2,222 ps) | missed by 78.9 ps (commit `7f055d9`) | `make synth-llc` (within `make synth SYNTH_THREADS=4`) |
 | Clock, slow corner, synthesized default slice | 450 MHz (2,222 ps) | missed by 32.9 ps (commit `7f055d9`) | `make synth-slice` (within `make synth SYNTH_THREADS=4`) |
 | Clock, slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +63.8 ps (commit `7f055d9`) | `make synth-slice_256k` (within `make synth` and `make pnr`) |
