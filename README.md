@@ -94,7 +94,7 @@ On commit `6699ca5`, `.ci/run` passed on a clean clone with an empty HOME in
 byte those of commit `7f055d9`, on which `make pnr`, `make equiv` and
 `make netlist` passed. `make synth` fails on the same RTL: the flat top misses
 450 MHz by 78.9 ps and the default slice by 32.9 ps (known issues). Later
-commits change documents only.
+commits change documents and the known-issues list only.
 
 ## Make targets
 
