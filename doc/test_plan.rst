@@ -547,7 +547,7 @@ Each memory port is served by the ``AxiSlaveRead`` and ``AxiSlaveWrite`` models 
 
 * Every AR gets its latency when the monitor sees its handshake (``read_latency`` plus a random part up to ``read_jitter``). The model reads the data when it takes the AR.
 * At every falling edge the stage chooses the R beat that the source presents from the next cycle on, among the bursts whose latency has passed and that are the oldest of their ID. It takes the oldest such burst, or a random one when ``interleave`` is set, so beats of different IDs can interleave.
-* A B response waits ``write_latency`` cycles after the model has taken the last W beat, and ``hold_b_until`` or a changed ``accept_cycle`` holds it longer.
+* A B response waits ``write_latency`` cycles after the model has taken the last W beat, and ``hold_b_until`` or a changed ``accept_cycle`` holds it longer. A B whose ID is in ``held_b_ids`` waits until the test takes the ID out of that set, so Bs can be released one write-back entry at a time.
 * The first R beat of a burst is valid exactly ``read_latency`` cycles after the AR handshake when nothing is queued ahead of it, which gives the fixed 100-cycle memory of ``top_perf``.
 
 Random backpressure and gaps on every channel come from the pause generators of cocotbext-axi: AR, AW and W gaps and R and B ready patterns on the slave ports, and AR, AW and W ready (``ar_ready_prob``, ``aw_ready_prob``, ``w_ready_prob``, ``stall_writes_until``) and R and B gaps (``r_gap``, ``b_gap``) on the memory ports. A slave-port generator runs only while its channel has a request to send or a response to wait for, because each one costs a coroutine step in every cycle. Note that a pause applies one edge after the generator gives it, so a ready pattern of a test is known to the cycle only to within one cycle.

@@ -488,6 +488,7 @@ class MemorySlave:
         self.write_error_lines = set()
         self.read_error_prob = 0.0
         self.hold_b_until = None
+        self.held_b_ids = set()
         self.stats = {"reads": 0, "writes": 0, "r_beats": 0, "first_ar": None, "last_r": None}
         self.guest = None
 
@@ -540,6 +541,8 @@ class MemorySlave:
         if self.stall_writes_until is not None and cycle < self.stall_writes_until:
             return True
         if self.hold_b_until is not None and cycle < self.hold_b_until and self.bs:
+            return True
+        if any(write.id in self.held_b_ids for write in self.bs):
             return True
         return any(self.pins.get(name) for name in ("arvalid", "awvalid", "wvalid"))
 
@@ -677,7 +680,8 @@ class MemorySlave:
         # Hand one B to the source once it holds no other
         held = self.hold_b_until is not None and upcoming < self.hold_b_until
         if self.b_source.empty() and not held:
-            write = self._pick(self.bs, upcoming, "accept_cycle")
+            free = [write for write in self.bs if write.id not in self.held_b_ids]
+            write = self._pick(free, upcoming, "accept_cycle")
             if write is not None:
                 write.sent = True
                 self.b_sent.append(write)
