@@ -7,7 +7,9 @@ interface bw_wb_if;
   logic [WB_W:0] free_count;
 
   // Stage C match, newest entry for the line
+  logic match_valid;
   line_addr_t match_line;
+  logic advance;
   logic match_hit;
   logic [WB_W-1:0] match_entry;
 
@@ -27,7 +29,9 @@ interface bw_wb_if;
 
   modport pipe(
       input free_count,
+      output match_valid,
       output match_line,
+      output advance,
       input match_hit,
       input match_entry,
       input findable,
@@ -41,7 +45,9 @@ interface bw_wb_if;
   );
   modport wbuf(
       output free_count,
+      input match_valid,
       input match_line,
+      input advance,
       output match_hit,
       output match_entry,
       output findable,

@@ -239,7 +239,9 @@ module bw_tag_pipe
   maint_filter_e maint_filter;
   logic [PART_W-1:0] maint_part;
 
+  assign wb.match_valid = c_valid;
   assign wb.match_line = c_line;
+  assign wb.advance = advance;
 
   bw_tag_pipe_lookup #(
       .NUM_WAYS(NUM_WAYS),

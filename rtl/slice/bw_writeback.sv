@@ -64,8 +64,7 @@ module bw_writeback #(
   logic [WB_W-1:0] wait_entry_q[ENTRIES];
   logic [COPY_COUNT_W-1:0] copies_q[ENTRIES];
   logic [ENTRIES-1:0] seen_last_q;
-  logic [ENTRIES-1:0] seen_before_q;
-  line_addr_t last_match_line_q;
+  logic [ENTRIES-1:0] seen_held_q;
 
   logic [ENTRIES-1:0] free;
   logic [ENTRIES-1:0] matchable;
@@ -78,7 +77,6 @@ module bw_writeback #(
   logic [WB_W-1:0] free_pick;
   logic [WB_W-1:0] match_pick;
   logic [WB_W-1:0] older_pick;
-  logic match_changed;
   logic alloc_for_match;
 
   // Note an eviction of the line in C, which D may pick up in its recheck
@@ -110,8 +108,9 @@ module bw_writeback #(
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       same_as_match[entry] = line_q[entry] == pipe.match_line;
       newest_hits[entry] = matchable[entry] && newest_q[entry] && same_as_match[entry];
-      seen_now[entry] = newest_hits[entry] || (seen_last_q[entry] && same_as_match[entry]) ||
-          (alloc_for_match && free_pick == WB_W'(entry));
+      seen_now[entry] = pipe.match_valid && (newest_hits[entry] ||
+          (seen_last_q[entry] && same_as_match[entry]) ||
+          (alloc_for_match && free_pick == WB_W'(entry)));
       same_as_alloc[entry] = matchable[entry] && newest_q[entry] &&
           line_q[entry] == pipe.alloc_line;
     end
@@ -202,16 +201,13 @@ module bw_writeback #(
   assign pipe.findable = matchable | b_last_q;
 
   // An entry past its B stays until its copies are read and no op in C or D can still name it.
-  // A hit, or an eviction of the line in C, stays marked while that line sits in C and through
-  // the next change of line for the op in D. This relies on match_line holding still while the
-  // pipeline is held.
-  assign match_changed = pipe.match_line != last_match_line_q;
-
+  // The op in C marks a hit, or an eviction of its line, and keeps the mark while it is held. The
+  // op in D keeps the marks it took from C. Bubbles mark nothing, so an idle slice frees every
+  // drained entry.
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       release_entry[entry] = state_q[entry] == ENTRY_DRAINING && !seen_now[entry] &&
-          !seen_last_q[entry] && !seen_before_q[entry] &&
-          !(fetch_copy && fetch.fetch.wb_entry == WB_W'(entry)) &&
+          !seen_held_q[entry] && !(fetch_copy && fetch.fetch.wb_entry == WB_W'(entry)) &&
           (copies_q[entry] == '0 ||
            (copies_q[entry] == COPY_COUNT_W'(1) && copy_go && copy_head.entry == WB_W'(entry)));
     end
@@ -219,14 +215,12 @@ module bw_writeback #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_match_line_q <= '0;
       seen_last_q <= '0;
-      seen_before_q <= '0;
+      seen_held_q <= '0;
     end else begin
-      last_match_line_q <= pipe.match_line;
       seen_last_q <= seen_now;
-      if (match_changed) begin
-        seen_before_q <= seen_last_q;
+      if (pipe.advance) begin
+        seen_held_q <= seen_now;
       end
     end
   end
