@@ -402,6 +402,13 @@ module bw_llc_tb
   c_tb_qdepth_write_back_in_depth : cover property (@(posedge clk) tb_qdepth_mark[10]);
   c_tb_qdepth_dropped_response_then_miss : cover property (@(posedge clk) tb_qdepth_mark[11]);
 
+  // Write-back case found by the testbench
+  // The test sets the bit for one cycle when a read hit is answered while every other write-back
+  // entry of its slice waits for its B, as the memory port shows it.
+  logic tb_hazard_mark = 1'b0;
+
+  c_tb_hit_while_fifteen_write_backs_wait : cover property (@(posedge clk) tb_hazard_mark);
+
   // Hold the block in reset until an edge has sampled rst_n low
   // The simulator starts clk and rst_n at random values and may take an edge at time 0, before cocotb
   // drives them, so the bound checkers would judge state that no reset has touched yet.

@@ -8,9 +8,13 @@ from llc_agents import TestbenchError, make_write
 from llc_defs import BURST_INCR, LINE_BYTES, pattern_line
 from llc_env import LlcEnv, Registers, WatchdogError
 from llc_stimulus import Stimulus
+from top_perf import LATENCY_TARGET
 
 SLOW_LATENCY = 900
 FAST_LATENCY = 30
+WRITE_BACK_ENTRIES = 16
+IDLE_HIT_WATCHDOG = 400
+RELEASE_GAP = 30
 
 
 async def setup(dut, watchdog=6000):
@@ -321,4 +325,112 @@ async def write_after_fifth_read_hits_behind_its_fill(dut):
     for gap in range(1, 4):
         for offset in range(150, 164):
             await case(gap, offset)
+    await env.end()
+
+
+def memory_events(env, mark, name, s):
+    return [event for event in env.events[mark:] if event[0] == name and event[2] == s]
+
+
+@cocotb.test()
+async def drained_write_back_entry_frees_while_idle(dut):
+    env, regs, stim = await setup(dut, watchdog=IDLE_HIT_WATCHDOG)
+    build = env.build
+    way = build.ways - 1
+    set_index = 8 % build.sets
+    hazard_mark = dut.tb_hazard_mark
+
+    for s in sorted({0, env.slices - 1}):
+        mem = env.mems[s]
+        tag = 0x60 + 0x20 * s
+        hit_line = env.addr_for(s, (set_index + 1) % build.sets, tag) // LINE_BYTES
+        lines = [env.addr_for(s, set_index, tag + 1 + index) // LINE_BYTES for index in range(WRITE_BACK_ENTRIES)]
+
+        # Fill line H, then give every partition the one way
+        fill = env.send(0, stim.full_line_read(hit_line, ident=1))
+        await env.drain()
+        if final_record(fill)["outcome_name"] != "miss":
+            raise TestbenchError(f"slice {s}: the first read of line {hit_line:#x} did not miss")
+        for part in range(build.parts):
+            assert not await regs.set_way_mask(part, 1 << way), f"WAY_MASK[{part}] write refused"
+        env.log.info("slice %d: line H %#x filled, every partition masked to way %d", s, hit_line, way)
+
+        # Hold every B of the slice and write X0 to X15 one after another
+        mem.held_b_ids = set(range(WRITE_BACK_ENTRIES))
+        mark = len(env.events)
+        for index, line in enumerate(lines):
+            write = env.send(0, stim.full_line_write(line, ident=2))
+            await env.drain()
+            record = final_record(write)
+            if record["outcome_name"] != "miss" or record["evict"] != (index > 0):
+                raise TestbenchError(f"slice {s}: write of X{index} ({line:#x}) committed as {record['outcome_name']} "
+                                     f"with evict {record['evict']}")
+        await wait_for(env, lambda: len(memory_events(env, mark, "mem_w", s)) == 2 * (WRITE_BACK_ENTRIES - 1), 200,
+                       f"W beats of the {WRITE_BACK_ENTRIES - 1} write-backs")
+        entries = {event[4] // LINE_BYTES: event[3] for event in memory_events(env, mark, "mem_aw", s)}
+        if sorted(entries) != sorted(lines[:-1]) or len(set(entries.values())) != WRITE_BACK_ENTRIES - 1:
+            raise TestbenchError(f"slice {s}: memory took write-backs {entries}, expected X0 to X14 in "
+                                 f"{WRITE_BACK_ENTRIES - 1} entries")
+        entry = entries[lines[-2]]
+        env.log.info("slice %d: X0 to X14 wait for their Bs in %d entries, X14 in entry %d", s, len(entries), entry)
+
+        # Read X14 back from its entry, which evicts X15 into the last one
+        mark = len(env.events)
+        read = env.send(1, stim.full_line_read(lines[-2], ident=3))
+        await env.drain()
+        record = final_record(read)
+        if record["outcome_name"] != "miss" or record["src_name"] != "wbuf" or not record["evict"]:
+            raise TestbenchError(f"slice {s}: read of X14 committed as {record['outcome_name']} from "
+                                 f"{record['src_name']} with evict {record['evict']}, expected a miss from the "
+                                 f"write-back buffer that evicts X15")
+        if memory_events(env, mark, "mem_ar", s):
+            raise TestbenchError(f"slice {s}: the read of X14 reached memory")
+        await wait_for(env, lambda: len(memory_events(env, mark, "mem_w", s)) == 2, 200, "W beats of X15")
+        waiting = {event[3] for event in memory_events(env, mark, "mem_aw", s)} | set(entries.values())
+        if len(waiting) != WRITE_BACK_ENTRIES:
+            raise TestbenchError(f"slice {s}: {len(waiting)} write-back entries wait for Bs, expected "
+                                 f"{WRITE_BACK_ENTRIES}")
+        await env.cycles(max(0, read.done_cycle + RELEASE_GAP - env.cycle))
+        env.log.info("slice %d: read of X14 answered in cycle %d from entry %d, all %d entries wait for Bs", s,
+                     read.done_cycle, entry, WRITE_BACK_ENTRIES)
+
+        # Release the B of entry E alone
+        mark = len(env.events)
+        mem.held_b_ids.discard(entry)
+        await wait_for(env, lambda: memory_events(env, mark, "mem_b", s), 100, f"B of entry {entry}")
+        b_cycle = memory_events(env, mark, "mem_b", s)[0][1]
+        await env.cycles(max(0, b_cycle + RELEASE_GAP - env.cycle))
+        env.log.info("slice %d: B of entry %d in cycle %d, %d entries still wait", s, entry, b_cycle,
+                     WRITE_BACK_ENTRIES - 1)
+
+        # Read H on another port while the slice is idle
+        env.log.info("slice %d: reading line H on port 2, the watchdog stops the test after %d idle cycles", s,
+                     IDLE_HIT_WATCHDOG)
+        hit = env.send(2, stim.full_line_read(hit_line, ident=4))
+        await env.drain()
+        latency = hit.first_cycle - hit.accept_cycle
+        if final_record(hit)["outcome_name"] != "hit":
+            raise TestbenchError(f"slice {s}: the read of line H committed as {final_record(hit)['outcome_name']}")
+        if len(mem.bs) != WRITE_BACK_ENTRIES - 1:
+            raise TestbenchError(f"slice {s}: {len(mem.bs)} Bs held when line H was answered, expected "
+                                 f"{WRITE_BACK_ENTRIES - 1}")
+        hazard_mark.value = 1
+        await env.cycles(1)
+        hazard_mark.value = 0
+        env.log.info("slice %d: read of line H accepted in cycle %d, first R beat %d cycles later (target at most %d)",
+                     s, hit.accept_cycle, latency, LATENCY_TARGET)
+        if latency > LATENCY_TARGET:
+            raise TestbenchError(f"slice {s}: read hit of line H took {latency} cycles from AR to first R beat, "
+                                 f"target at most {LATENCY_TARGET}")
+
+        # Release the other Bs and read H again with nothing held
+        mem.held_b_ids = set()
+        await env.drain_memory()
+        again = env.send(2, stim.full_line_read(hit_line, ident=4))
+        await env.drain()
+        env.log.info("slice %d: with every B back, read of line H took %d cycles", s,
+                     again.first_cycle - again.accept_cycle)
+
+    for part in range(build.parts):
+        assert not await regs.set_way_mask(part, (1 << build.ways) - 1)
     await env.end()
