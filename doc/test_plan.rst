@@ -2150,7 +2150,7 @@ twelve rows on commit ``fb64eac`` with ``--jobs 1``, which took 12 minutes.
      - Result
      - Killing test or proof (min build)
    * - M075
-     - ``bw_writeback.sv`` 556
+     - ``bw_writeback.sv`` 550
      - the depth is recorded in every cycle without an AR handshake instead
        of in the cycle of one
      - killed
@@ -2211,7 +2211,7 @@ twelve rows on commit ``fb64eac`` with ``--jobs 1``, which took 12 minutes.
      - killed
      - ``top_qdepth.weight_reads_back``, on the register read
    * - M086
-     - ``bw_writeback.sv`` 675
+     - ``bw_writeback.sv`` 669
      - a line copied from the write-back buffer carries a depth of all ones
      - equal
      - ``netlist`` proof of ``dv/mutants/bw_writeback_seen.sv``

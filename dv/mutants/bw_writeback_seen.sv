@@ -10,7 +10,9 @@ module bw_writeback_seen
     input count_t [NUM_CORES-1:0] issued,
     input weight_t weight,
 
+    input logic match_valid,
     input line_addr_t match_line,
+    input logic advance,
     input logic alloc,
     input line_addr_t alloc_line,
     input logic data_valid,
@@ -47,7 +49,9 @@ module bw_writeback_seen
   depth_t in_flight;
 
   // Drive the interfaces from the pins
+  assign pipe.match_valid = match_valid;
   assign pipe.match_line = match_line;
+  assign pipe.advance = advance;
   assign pipe.alloc = alloc;
   assign pipe.alloc_line = alloc_line;
   assign pipe.data_valid = data_valid;
