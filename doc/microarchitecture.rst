@@ -651,11 +651,14 @@ to be ``findable``, that is not past its B or past it by one cycle
 given in the interface specification, section "Write-back buffer". A
 draining entry is released only when no copy ordered from it is
 unread, no copy is being ordered in the same cycle, and no op in C or D can
-still name it. The last rule is kept by marking an entry that the line in C
-hits, or that is allocated for that line, and keeping the mark until the line
-in C has changed twice. An idle pipeline can therefore keep about two
-drained entries out of the free count. A set walk in C presents its set
-number as the match line, so it can mark an entry whose line has that
+still name it. For the last rule, a valid op in C (``match_valid``) marks the
+newest entry that its line hits and an entry allocated for its line, and the
+mark stays while C holds an op of that line (``seen_now``, ``seen_last_q``).
+When the pipeline advances, the op takes its marks into D (``seen_held_q``),
+where they stay until it leaves. A bubble marks nothing, so in an idle slice
+a drained entry whose copies have been read is released after one cycle in
+``ENTRY_DRAINING`` and counts as free for admission. A set walk in C presents
+its set number as the match line, so it can mark an entry whose line has that
 number. This only delays the release of that entry.
 
 An entry does not load its AW while an older entry of the same line waits for
