@@ -33,6 +33,10 @@ SUITES = {
 SUITES["mid"] += ["top_regs", "top_ecc_log", "top_stray", "top_waypower"]
 SUITES["max"] += ["top_regs", "top_ecc_log"]
 
+# The short write-back entry case on the builds that leave out top_hazards
+SUITES["mid"] += ["top_hazards.drained_write_back_entry_frees_while_idle"]
+SUITES["max"] += ["top_hazards.drained_write_back_entry_frees_while_idle"]
+
 # Queue depth on max, whose 64 MSHRs give the largest depth, as far as its short tests go
 SUITES["max"] += ["top_qdepth.largest_depth_at_weight_255", "top_qdepth.same_cycle_handshakes_at_a_miss_ar",
                   "top_qdepth.weight_zero_read_after_fill_hits", "top_qdepth.dropped_responses_keep_the_depth"]
