@@ -208,6 +208,10 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - default, min, odd
      - in the first and last slice, a one-way mask over 16 sets that each hold a dirty line, bursts of 16 full-line write misses while memory refuses writes: the first use of the write-back entries, a burst after every entry has had its B and the pipeline stood idle for 200 cycles, and a burst to the lines that those drained entries named, then a burst of 17
      - every miss of a 16-miss burst commits before memory takes writes again, exactly one of 17 waits, commit spans logged
+   * - top_hazards.drained_write_back_entry_frees_while_idle
+     - all
+     - in the first and last slice, line H filled in set s + 1, every partition masked to one way, memory holding every B of the slice, and full-line writes of X0 to X15 in set s, each sent after the B of the one before, which leave X0 to X14 in 15 write-back entries. A read of X14 takes its line from entry E and evicts X15, memory sends the B of E alone 30 cycles after that read is answered, and 30 cycles after that B line H is read from another port
+     - the read of X14 misses with its line from the write-back buffer and reads no memory, the read of H hits while 15 entries still wait for their Bs, with at most 12 cycles from AR handshake to first R beat, watchdog 400 cycles
    * - top_perf.idle_read_hit_latency
      - default
      - one resident line per slice read alone from every port
@@ -321,11 +325,13 @@ hold (section "Soak run").
    * - mid
      - ``top_basic``, ``top_order``, ``top_reset``, ``top_partition``,
        ``top_review``, ``top_errors``, ``top_regs``, ``top_ecc_log``,
-       ``top_stray``, ``top_waypower``
+       ``top_stray``, ``top_waypower``, and
+       ``top_hazards.drained_write_back_entry_frees_while_idle``
    * - max
      - ``top_basic``, ``top_order``, ``top_reset``, ``top_review``,
-       ``top_errors``, ``top_regs``, ``top_ecc_log``, and four tests of
-       ``top_qdepth`` (section "Cost weighted by queue depth")
+       ``top_errors``, ``top_regs``, ``top_ecc_log``,
+       ``top_hazards.drained_write_back_entry_frees_while_idle``, and four
+       tests of ``top_qdepth`` (section "Cost weighted by queue depth")
 
 ``top_regs``, ``top_ecc_log``, ``top_stray`` and ``top_waypower`` are new on
 mid, and ``top_regs`` and ``top_ecc_log`` on max. They were chosen among the
@@ -1654,6 +1660,12 @@ case. The trace is built from the ports, the register writes and the commit
 records, so these points are only as right as the model, which the
 scoreboard holds to the design in the same run.
 
+The point on ``tb_hazard_mark`` is set by
+``top_hazards.drained_write_back_entry_frees_while_idle`` for one cycle after
+its read hit is answered, when the memory port still holds 15 writes of the
+slice without their B. It marks the state in which only the write-back entry
+that has had its B can be free.
+
 .. list-table::
    :header-rows: 1
 
@@ -1829,6 +1841,10 @@ scoreboard holds to the design in the same run.
    * - c_tb_qdepth_dropped_response_then_miss
      - a probe miss follows a dropped R beat or B
      - top_qdepth.dropped_responses_keep_the_depth
+   * - c_tb_hit_while_fifteen_write_backs_wait
+     - a read hit is answered while every other write-back entry of its
+       slice has its write at memory and waits for its B
+     - top_hazards.drained_write_back_entry_frees_while_idle
    * - c_way_miss_takes_leaving_way_last_cycle
      - an allocation takes a way that the tag pipeline's view of the ways
        that are on drops in the next cycle (a miss of ``t + 1``)
