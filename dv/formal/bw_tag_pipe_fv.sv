@@ -281,8 +281,29 @@ module bw_tag_pipe_fv
     end
   end
 
+  // Note stage C as the write-back buffer sees it
+  logic reset_done_q;
+  logic advance_q;
+  logic match_valid_q;
+  line_addr_t match_line_q;
+
+  always_ff @(posedge clk) begin
+    reset_done_q <= rst_n;
+    advance_q <= wb.advance;
+    match_valid_q <= wb.match_valid;
+    match_line_q <= wb.match_line;
+  end
+
   // Properties
   always_comb begin
+    if (started_q && !advance_q) begin
+      a_match_line_held : assert (wb.match_line == match_line_q);
+    end
+    if (started_q && !reset_done_q) begin
+      a_match_empty_after_reset : assert (!wb.match_valid);
+    end else if (started_q && !advance_q) begin
+      a_match_valid_held : assert (wb.match_valid == match_valid_q);
+    end
     if (started_q && rst_n) begin
       for (int unsigned i = 0; i < NUM_MSHRS; i++) begin
         for (int unsigned j = i + 1; j < NUM_MSHRS; j++) begin

@@ -5,13 +5,16 @@ module bw_writeback_fv
 #(
     parameter int unsigned NUM_MSHRS = 2,
     parameter int unsigned LINE_BITS = 2,
-    parameter int unsigned COUNT_ENTRIES = 0
+    parameter int unsigned COUNT_ENTRIES = 0,
+    parameter int unsigned RELEASE_ENTRIES = 0
 ) (
     input logic clk,
     input logic rst_n,
     input count_t [NUM_CORES-1:0] issued,
     input weight_t weight,
+    input logic match_valid,
     input logic [LINE_BITS-1:0] match_line,
+    input logic advance,
     input logic alloc,
     input logic [LINE_BITS-1:0] alloc_line,
     input logic data_valid,
@@ -44,7 +47,9 @@ module bw_writeback_fv
   depth_t in_flight;
 
   // Use a few lines only
+  assign pipe.match_valid = match_valid;
   assign pipe.match_line = LINE_ADDR_W'(match_line);
+  assign pipe.advance = advance;
   assign pipe.alloc = alloc;
   assign pipe.alloc_line = LINE_ADDR_W'(alloc_line);
   assign pipe.data_valid = data_valid;
@@ -93,6 +98,33 @@ module bw_writeback_fv
 
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
+  end
+
+  // Shadow stage C and the op that stage D took from it
+  logic reset_done_q;
+  logic advance_q;
+  logic c_valid_q;
+  logic [LINE_BITS-1:0] c_line_q;
+  logic d_valid_q;
+  logic [LINE_BITS-1:0] d_line_q;
+  logic d_hit_q;
+  logic [WB_W-1:0] d_entry_q;
+
+  always_ff @(posedge clk) begin
+    reset_done_q <= rst_n;
+    advance_q <= advance;
+    c_valid_q <= match_valid;
+    c_line_q <= match_line;
+    if (!rst_n) begin
+      d_valid_q <= 1'b0;
+    end else if (advance) begin
+      d_valid_q <= match_valid;
+    end
+    if (advance) begin
+      d_line_q <= match_line;
+      d_hit_q <= pipe.match_hit;
+      d_entry_q <= pipe.match_entry;
+    end
   end
 
   // Shadow each entry from allocation to the B of its write
@@ -147,12 +179,20 @@ module bw_writeback_fv
     end
   end
 
-  // Environment: the pipeline allocates what admission reserved, sends each victim once, reads a
-  // line for a miss entry only when it owes no read, and copies only from live entries, and memory
-  // answers each write once
+  // Environment: stage C empties at reset and holds its op while the pipeline stands, the pipeline
+  // allocates what admission reserved, sends each victim once, reads a line for a miss entry only
+  // when it owes no read, and copies only from live entries, and memory answers each write once
   always_comb begin
     if (!started_q) begin
       assume (!rst_n);
+    end
+    if (started_q && !advance_q) begin
+      assume (match_line == c_line_q);
+    end
+    if (started_q && !reset_done_q) begin
+      assume (!match_valid);
+    end else if (started_q && !advance_q) begin
+      assume (match_valid == c_valid_q);
     end
     if (alloc) begin
       assume (pipe.free_count != '0);
@@ -186,6 +226,74 @@ module bw_writeback_fv
     always_comb begin
       if (started_q && rst_n) begin
         a_free_not_owed : assert (!(owed_q[e] && u_wb.free[e]));
+      end
+    end
+  end
+
+  // Free a drained entry in the next cycle once no copy and no valid op in C or D needs it, and keep
+  // the entry that the op in D matched while that op is in D. The marks of the buffer stand in for
+  // these lines, so the proof first shows that the marks of D follow the op there, that D's match is
+  // marked and that a line has one newest matchable entry. The pipeline keeps at most
+  // RELEASE_ENTRIES entries busy for this proof.
+  if (RELEASE_ENTRIES != 0) begin : g_release
+    always_comb begin
+      if (alloc) begin
+        assume (32'(pipe.free_count) > WB_ENTRIES - RELEASE_ENTRIES);
+      end
+    end
+
+    for (genvar e = 0; e < WB_ENTRIES; e++) begin : g_entry
+      logic drained;
+      logic copy_ordered;
+      logic c_names;
+      logic d_names;
+      logic release_due_q;
+      logic d_keeps_q;
+
+      assign drained = u_wb.has_data[e] && !u_wb.matchable[e];
+      assign copy_ordered = fetch_valid && fetch_fields.src == SRC_WBUF &&
+          fetch_fields.wb_entry == WB_W'(e);
+      assign c_names = match_valid && u_wb.line_q[e] == pipe.match_line;
+      assign d_names = d_valid_q && u_wb.line_q[e] == LINE_ADDR_W'(d_line_q);
+
+      always_ff @(posedge clk) begin
+        release_due_q <= drained && u_wb.copies_q[e] == '0 && !copy_ordered && !c_names && !d_names;
+        d_keeps_q <= d_valid_q && d_hit_q && d_entry_q == WB_W'(e) && !u_wb.free[e];
+      end
+
+      always_comb begin
+        if (started_q && reset_done_q && rst_n) begin
+          if (release_due_q) begin
+            a_drained_free : assert (u_wb.free[e]);
+          end
+          if (d_keeps_q) begin
+            a_d_entry_kept : assert (!u_wb.free[e]);
+          end
+        end
+      end
+
+      always_comb begin
+        if (started_q && rst_n) begin
+          if (u_wb.seen_held_q[e]) begin
+            a_marks_in_d : assert (d_valid_q && u_wb.line_q[e] == LINE_ADDR_W'(d_line_q) &&
+                                   !u_wb.free[e]);
+          end
+          if (d_valid_q && d_hit_q && d_entry_q == WB_W'(e)) begin
+            a_d_match_marked : assert (u_wb.seen_held_q[e]);
+          end
+        end
+      end
+    end
+
+    // Leave this one unlabelled, because the proof front end gives every unrolled copy one name
+    always_comb begin
+      if (started_q && rst_n) begin
+        for (int unsigned e = 0; e < WB_ENTRIES; e++) begin
+          for (int unsigned other = e + 1; other < WB_ENTRIES; other++) begin
+            assert (!(u_wb.matchable[e] && u_wb.newest_q[e] && u_wb.matchable[other] &&
+                      u_wb.newest_q[other] && u_wb.line_q[e] == u_wb.line_q[other]));
+          end
+        end
       end
     end
   end

@@ -7,9 +7,9 @@ FORMAL_JOBS    ?= $(JOBS)
 FORMAL_TIMEOUT ?= 960
 
 # Job name, proof file and task
-FORMAL_JOBS_LIST := tag_pipe tag_pipe_reach rob_order4_order rob_order4_one_id rob_order4 rob_order3 \
-  rob_order2 writeback writeback_in_flight repl_ways8 repl_ways10 repl_ways12 repl_ways16 mshr3 \
-  mshr4 cost_parts2 cost_parts3
+FORMAL_JOBS_LIST := writeback_release tag_pipe tag_pipe_reach rob_order4_order rob_order4_one_id \
+  rob_order4 rob_order3 rob_order2 writeback writeback_in_flight repl_ways8 repl_ways10 repl_ways12 \
+  repl_ways16 mshr3 mshr4 cost_parts2 cost_parts3
 FORMAL_FILE_repl_ways8  := bw_repl.sby ways8
 FORMAL_FILE_repl_ways10 := bw_repl.sby ways10
 FORMAL_FILE_repl_ways12 := bw_repl.sby ways12
@@ -21,6 +21,7 @@ FORMAL_FILE_rob_order4_one_id := bw_rob_order.sby entries4_one_id
 FORMAL_FILE_rob_order4_order := bw_rob_order.sby entries4_order
 FORMAL_FILE_writeback   := bw_writeback.sby entries
 FORMAL_FILE_writeback_in_flight := bw_writeback.sby in_flight
+FORMAL_FILE_writeback_release := bw_writeback.sby release
 FORMAL_FILE_mshr3       := bw_mshr.sby mshrs3
 FORMAL_FILE_mshr4       := bw_mshr.sby mshrs4
 FORMAL_FILE_cost_parts2 := bw_cost_period.sby parts2
