@@ -34,6 +34,11 @@ module bw_writeback_chk #(
     input logic rlast,
     // Pipeline side
     input logic [bw_pkg::WB_W:0] free_count,
+    input logic match_valid,
+    input bw_pkg::line_addr_t match_line,
+    input logic advance,
+    input logic match_hit,
+    input logic [bw_pkg::WB_W-1:0] match_entry,
     input logic alloc,
     input logic [bw_pkg::WB_W-1:0] alloc_entry,
     input logic data_valid,
@@ -50,6 +55,7 @@ module bw_writeback_chk #(
     input logic copy_in_ready,
     input logic [bw_pkg::WB_ENTRIES-1:0] busy,
     input logic [bw_pkg::WB_ENTRIES-1:0] findable,
+    input logic [$clog2(NUM_MSHRS + 1)-1:0] copies[bw_pkg::WB_ENTRIES],
     // Fill buffer writes and reports
     input logic fb_valid,
     input bw_pkg::fill_src_e fb_source,
@@ -378,6 +384,44 @@ module bw_writeback_chk #(
     end
   end
 
+  // Follow the op that stage D took from stage C, with the entry it matched there
+  logic d_valid_q;
+  line_addr_t d_line_q;
+  logic d_hit_q;
+  logic [WB_W-1:0] d_entry_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d_valid_q <= 1'b0;
+    end else if (advance) begin
+      d_valid_q <= match_valid;
+    end
+    if (advance) begin
+      d_line_q  <= match_line;
+      d_hit_q   <= match_hit;
+      d_entry_q <= match_entry;
+    end
+  end
+
+  // Free a drained entry at once when no copy and no valid op in C or D needs it
+  for (genvar e = 0; e < WB_ENTRIES; e++) begin : g_release
+    logic drained;
+    logic copy_ordered;
+    logic named;
+
+    assign drained = has_data[e] && !matchable[e];
+    assign copy_ordered = fetch_valid && fetch.src == SRC_WBUF && fetch.wb_entry == WB_W'(e);
+    assign named = (match_valid && line[e] == match_line) || (d_valid_q && line[e] == d_line_q);
+
+    a_drained_free :
+    assert property (@(posedge clk) disable iff (checks_off)
+        drained && copies[e] == '0 && !copy_ordered && !named |=> free[e]);
+
+    a_d_entry_kept :
+    assert property (@(posedge clk) disable iff (checks_off)
+        d_valid_q && d_hit_q && d_entry_q == WB_W'(e) && !free[e] |=> !free[e]);
+  end
+
   // Count the reads and writes in flight from the port's own windows
   localparam int unsigned IN_FLIGHT_BOUND = NUM_MSHRS + WB_ENTRIES;
 
@@ -453,6 +497,11 @@ bind bw_writeback bw_writeback_chk #(
     .rid          (mem.rid),
     .rlast        (mem.rlast),
     .free_count   (pipe.free_count),
+    .match_valid  (pipe.match_valid),
+    .match_line   (pipe.match_line),
+    .advance      (pipe.advance),
+    .match_hit    (pipe.match_hit),
+    .match_entry  (pipe.match_entry),
     .alloc        (pipe.alloc),
     .alloc_entry  (pipe.alloc_entry),
     .data_valid   (pipe.data_valid),
@@ -468,6 +517,7 @@ bind bw_writeback bw_writeback_chk #(
     .copy_in_ready(copy_in_ready),
     .busy         (busy),
     .findable     (pipe.findable),
+    .copies       (copies_q),
     .fb_valid     (fb.valid),
     .fb_source    (fb.source),
     .fb_idx       (fb.idx),

@@ -13,7 +13,10 @@ module bw_writeback_cover
     input logic                  b_fire,
     input depth_t                in_flight,
     input logic [WB_ENTRIES-1:0] aw_sent,
-    input weight_t               weight
+    input weight_t               weight,
+    input logic                  match_valid,
+    input logic                  advance,
+    input logic [WB_ENTRIES-1:0] release_entry
 );
 
   // Stay silent until the first reset and at each edge that releases reset
@@ -77,18 +80,37 @@ module bw_writeback_cover
   c_qdepth_weight_after_last_r :
   cover property (@(posedge clk) disable iff (checks_off) read_done_q && weight_changed);
 
+
+  // Free a drained entry while stages C and D are empty
+  logic d_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d_valid_q <= 1'b0;
+    end else if (advance) begin
+      d_valid_q <= match_valid;
+    end
+  end
+
+  c_drained_free_while_idle :
+  cover property (@(posedge clk) disable iff (checks_off)
+      |release_entry && !match_valid && !d_valid_q);
+
 endmodule
 
 bind bw_writeback bw_writeback_cover #(
     .NUM_MSHRS(NUM_MSHRS)
 ) u_bw_writeback_cover (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .ar_fire  (ar_fire),
-    .aw_fire  (aw_fire),
-    .read_done(read_done),
-    .b_fire   (b_fire),
-    .in_flight(in_flight_q),
-    .aw_sent  (aw_sent_q),
-    .weight   (weight)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ar_fire      (ar_fire),
+    .aw_fire      (aw_fire),
+    .read_done    (read_done),
+    .b_fire       (b_fire),
+    .in_flight    (in_flight_q),
+    .aw_sent      (aw_sent_q),
+    .weight       (weight),
+    .match_valid  (pipe.match_valid),
+    .advance      (pipe.advance),
+    .release_entry(release_entry)
 );
