@@ -1841,6 +1841,10 @@ that has had its B can be free.
    * - c_tb_qdepth_dropped_response_then_miss
      - a probe miss follows a dropped R beat or B
      - top_qdepth.dropped_responses_keep_the_depth
+   * - c_drained_free_while_idle
+     - a write-back entry whose B has arrived and whose fills have read it is
+       freed while stages C and D hold no op
+     - top_hazards.drained_write_back_entry_frees_while_idle
    * - c_tb_hit_while_fifteen_write_backs_wait
      - a read hit is answered while every other write-back entry of its
        slice has its write at memory and waits for its B
