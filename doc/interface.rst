@@ -212,9 +212,12 @@ Each port can accept one AR and one AW in every cycle. A port accepts nothing
 while the block is in reset or initializing (``INIT_STATUS``). An AR also
 waits for a free read reorder entry. An AW waits for room in the port's
 four-entry write address queue, and the write takes its reorder entry when its
-last W beat has arrived, in AW order. W beats are accepted only for a write
-whose AW has been accepted. The beat count comes from ``AWLEN``. A port stalls
-while the slice input that its oldest request needs is full.
+last W beat has arrived, in AW order. A reorder entry is freed when its answer
+moves into the port's R or B output register. A port whose R channel is
+stalled therefore accepts up to 129 reads, and one whose B channel is stalled
+up to 70 writes. W beats are accepted only for a write whose AW has been
+accepted. The beat count comes from ``AWLEN``. A port stalls while the slice
+input that its oldest request needs is full.
 
 Supported bursts
 ~~~~~~~~~~~~~~~~
@@ -432,8 +435,9 @@ miss's commit. A fill that commits in the cycle between uses the old
 threshold and counts toward the new period. At the end of a period:
 
 #. The threshold moves up by 8 when the high-cost count is below the band's
-   low edge, and down by 8 when it is above the high edge. The step is
-   computed one bit wider and clamped to the limits.
+   low edge, and down by 8 when it is above the high edge. Otherwise ``T``
+   takes the live threshold. The step is computed one bit wider and clamped
+   to the limits.
 #. The average is the issued sum shifted right by ``PERIOD``. In automatic
    mode, CS turns on when this average and the previous period's differ by at
    most ``TOLERANCE``, and off otherwise.
@@ -1222,8 +1226,8 @@ Power-good changes the state of a way in two cases only: a draining way
 whose RAMs are shut down becomes off when it falls, and a waking way whose
 RAMs are shut down leaves shutdown when it rises. The integration must keep
 the supply of a way on while its ``way_power_req`` is high, and may switch it
-off only after the request falls. Any other change of power-good is a supply
-fault (see `Supply faults`_).
+off only after the request falls. The changes listed in section
+`Supply faults`_ are supply faults, and any other change is ignored.
 
 No data is lost in a transition. A draining way takes only two kinds of
 fill: the fill of a miss that chose it as its victim and committed by cycle
@@ -1235,8 +1239,8 @@ are invalid and stay invalid.
 Supply faults
 ^^^^^^^^^^^^^
 
-A supply fault is a change of the synchronized power-good of way ``w``
-between cycle ``c - 1`` and cycle ``c`` that the handshake does not expect:
+A supply fault is one of the following changes of the synchronized
+power-good of way ``w`` between cycle ``c - 1`` and cycle ``c``:
 
 * a fall while, in cycle ``c``, the way is on, draining with its RAMs still
   running (``c`` at most ``X``), or waking with its RAMs out of shutdown
@@ -1244,11 +1248,11 @@ between cycle ``c - 1`` and cycle ``c`` that the handshake does not expect:
 * a rise while, in cycle ``c``, the way is off.
 
 A fault sets bit ``w`` of ``WAY_FAULT`` and ``IRQ_STATUS`` bit 6 from cycle
-``c + 2``, so from the third cycle after the edge that first samples the new
-value on the ``way_power_ack`` pin. A fault and a write that clears its bit in
-one cycle leave the bit set. A fault changes nothing else. The way keeps its
-state, a transition goes on by the cycles above, and the falls and rises that
-the handshake expects are read as before.
+``c + 2``, where the edge that first samples the new value on the
+``way_power_ack`` pin starts cycle ``c - 1``. A fault and a write that clears
+its bit in one cycle leave the bit set. A fault changes nothing else. The way
+keeps its state, a transition goes on by the cycles above, and the falls and
+rises that the handshake expects are read as before.
 
 The block cannot tell whether the supply really failed, so it goes on using
 the RAMs of a way whose power-good fell. Its lines still hit, and their tags

@@ -374,12 +374,13 @@ count of cycle ``t - 1``, as the interface specification defines it in
 section "Queue depth weighting". In partition scope
 ``SLICE_STATUS[s]`` shows controller ``THRESH_SELECT`` of slice s, and in
 slice scope controller 0, whatever the select. The live threshold and CS
-state that it shows in a cycle are those that a fill of the selected
-partition committing in that cycle would use, so a restart or a
-``THRESH_INIT`` load shows in the cycle it takes effect. A read whose setup
-phase is in cycle ``a + 3`` or later, where ``a`` is the access phase of a
-``THRESH_SELECT`` or ``THRESH_SCOPE`` write, shows the new choice, and the
-transfer right after the write still shows the old one.
+state registered in a cycle are those that a fill of the selected partition
+committing in that cycle would use. A read whose setup phase is in the cycle
+after a restart or a ``THRESH_INIT`` load takes effect, or later, therefore
+shows the new values. A read whose setup phase is in cycle ``a + 3`` or
+later, where ``a`` is the access phase of a ``THRESH_SELECT`` or
+``THRESH_SCOPE`` write, shows the new choice, and the transfer right after the
+write still shows the old one.
 
 Interrupts
 ~~~~~~~~~~
@@ -472,13 +473,13 @@ The counts add every error that every slice reports in a cycle, and they
 saturate at 0xFFFF_FFFF. When several errors of one kind are reported in one
 cycle, the capture takes the one from the lowest-numbered slice, and within
 that slice's report the lowest-numbered word, or the R beat before the B. A
-capture whose valid bit is
-set takes no error. The overflow bit of a kind is set when an error of that
-kind is counted and not captured, and only then: either another error of the
-same cycle was captured or the valid bit was already set. An error reported
-in the cycle in which your write clears the valid bit is captured. A tag
-error and a data error reported together, by one slice or by two, each fill
-their own capture.
+capture whose valid bit is set takes no error. The overflow bit of a kind is
+set when an error of that kind is counted and not captured, and only then:
+either another error of the same cycle was captured or the valid bit was
+already set. An error reported in the setup phase of the write that clears
+the valid bit, or later, is captured, and one reported earlier finds the bit
+set. A tag error and a data error reported together, by one slice or by two,
+each fill their own capture.
 
 The capture fields, valid bits and overflow bits change in the second cycle
 after the report, and the counts in the third. Clearing a valid bit leaves
