@@ -56,6 +56,7 @@ WB_RESP_ERR = 1 << 11
 IRQ_WRITE_BACK = 1 << 0
 WB_FLAGS = WB_VALID | WB_OVERFLOW | WB_POISON | WB_RESP_ERR
 WB_FIELDS = ("wb_status", "wb_addr", "irq_write_back")
+COUNT_REGS = (REG_ERR_CORR_COUNT, REG_ERR_UNCORR_COUNT, REG_TAG_CORR_COUNT, REG_TAG_UNCORR_COUNT)
 
 # Cycles over which a test reads the log registers one after another before it asks the model
 WB_READ_SPAN = 32
@@ -183,6 +184,7 @@ class ErrorLog:
         self.corrected = 0
         self.uncorrectable = 0
         self.first = None
+        self.valid = False
         self.overflow = False
 
     def report(self, events):
@@ -195,14 +197,16 @@ class ErrorLog:
         captured = sorted((event for event in events if event.uncorrectable), key=lambda event: (event.slice, event.word))
         if not captured:
             return False
-        if self.first is None:
+        if not self.valid:
+            # The capture fields stay after a clear of the valid bit, until the next capture
             self.first = captured[0]
+            self.valid = True
             captured = captured[1:]
         self.overflow |= bool(captured)
         return True
 
     def status(self):
-        return (LOG_VALID if self.first is not None else 0) | (LOG_OVERFLOW if self.overflow else 0)
+        return (LOG_VALID if self.valid else 0) | (LOG_OVERFLOW if self.overflow else 0)
 
 
 @dataclass
@@ -255,18 +259,21 @@ class WriteBackLog:
         """True when a report falls within ``span`` cycles of ``cycle`` on either side."""
         return any(abs(error.report_cycle - cycle) <= span for error in self.pending)
 
-    def clear(self, which, cycle, near):
+    def clear(self, which, cycle):
         """Clear ``valid``, ``overflow`` or ``irq`` as a write acting in ``cycle`` does.
 
-        A report in the same cycle is logged after the clear. When a report lies so near the clear
-        that the model cannot order them, the field is left unpredicted until it is cleared again.
+        A report from cycle ``cycle - CAPTURE_DELAY`` on, the setup phase of the write, is logged
+        after the clear, because its bits change in the cycle of the clear or later and a bit set
+        and cleared in one cycle stays set. Without a cycle the field is left unpredicted until it
+        is cleared again.
         """
-        self.settle(None if cycle is None else cycle - 1)
-        setattr(self, which, False)
-        if near:
+        if cycle is None:
+            self.settle()
             self.unsure.add(which)
         else:
+            self.settle(cycle - CAPTURE_DELAY - 1)
             self.unsure.discard(which)
+        setattr(self, which, False)
 
     def values(self):
         """WB status bits, byte address and interrupt bit 0; None where the model cannot tell."""
@@ -557,13 +564,14 @@ class EccModel:
     def register_write(self, addr, value, cycle=None):
         """Clear what an accepted write to the error log or interrupt status clears.
 
-        ``cycle`` is the access phase. The write acts in the next cycle, and a status bit set by a
-        report shows in the second cycle after it, so a report within two cycles of the write cannot
-        be ordered against it.
+        ``cycle`` is the access phase, and the write acts in the next cycle. Captures, status bits
+        and interrupt bits change in the second cycle after a report and counts in the third, and
+        a change that meets the clear in one cycle stays. A report in the setup phase or later is
+        therefore logged after a clear of a bit, and one in the cycle before the setup phase or
+        later after a clear of a count.
         """
         act = None if cycle is None else cycle + 1
         self._stray_write(addr, value, act)
-        near = act is None or self.write_back_log.recent(act, CAPTURE_DELAY)
         clears = []
         if addr == REG_ERR_STATUS:
             clears += ["valid"] if value & WB_VALID else []
@@ -571,11 +579,15 @@ class EccModel:
         if addr == REG_IRQ_STATUS and value & IRQ_WRITE_BACK:
             clears.append("irq")
         for which in clears:
-            self.write_back_log.clear(which, act, near)
+            self.write_back_log.clear(which, act)
+
+        # Log the data and tag reports that come before the clear
+        delay = COUNT_DELAY if addr in COUNT_REGS else CAPTURE_DELAY
+        self.flush(None if act is None else act - delay - 1)
         if addr in (REG_ERR_STATUS, REG_TAG_ERR_STATUS):
             log = self.logs[SOURCE_DATA if addr == REG_ERR_STATUS else SOURCE_TAG]
             if value & LOG_VALID:
-                log.first = None
+                log.valid = False
             if value & LOG_OVERFLOW:
                 log.overflow = False
         elif addr == REG_ERR_CORR_COUNT:
@@ -604,8 +616,7 @@ class EccModel:
         elif addr == REG_IRQ_STATUS and value & IRQ_STRAY:
             clears.append("irq")
         for which in clears:
-            span = COUNT_DELAY if which == "count" else CAPTURE_DELAY
-            log.clear(which, act, act is None or log.recent(act, span))
+            log.clear(which, act)
 
     def expected_log(self, cycle=None):
         """Register values of the log once every report so far has arrived.

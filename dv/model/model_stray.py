@@ -79,18 +79,20 @@ class StrayLog:
         """True when a report falls within ``span`` cycles of ``cycle`` on either side."""
         return any(abs(response.report_cycle - cycle) <= span for response in self.pending)
 
-    def clear(self, which, cycle, near):
+    def clear(self, which, cycle):
         """Clear ``valid``, ``overflow``, ``irq`` or ``count`` as a write acting in ``cycle`` does.
 
-        A report in the same cycle is logged after the clear. When a report lies so near the clear that
-        the model cannot order them, the field is left unpredicted until it is cleared again.
+        A change that meets the clear in one cycle stays, so a report from cycle ``cycle - CAPTURE_DELAY``
+        on (``cycle - COUNT_DELAY`` for the count) is logged after the clear. Without a cycle the field is
+        left unpredicted until it is cleared again.
         """
-        self.settle(None if cycle is None else cycle - 1)
-        setattr(self, which, 0 if which == "count" else False)
-        if near:
+        if cycle is None:
+            self.settle()
             self.unsure.add(which)
         else:
+            self.settle(cycle - (COUNT_DELAY if which == "count" else CAPTURE_DELAY) - 1)
             self.unsure.discard(which)
+        setattr(self, which, 0 if which == "count" else False)
 
     def values(self):
         """Register values of the log; None where the model cannot tell."""

@@ -427,7 +427,6 @@ class Scoreboard:
         stable = power.stable_ways(cycle - 1) if REG_WAY_MASK_BASE <= addr < REG_WAY_MASK_BASE + 64 else None
         refused, changes = self.registers.write(addr, data, strb, stable_ways=stable)
         if not refused:
-            self.model.ecc.flush(cycle + 1)
             self.model.ecc.register_write(addr, data & byte_mask_bits(strb), cycle)
             if addr == REG_IRQ_STATUS:
                 power.irq_status_write(cycle, data, strb)

@@ -9,6 +9,8 @@ from model_ecc import (
     CLEAN,
     CORRECTED,
     DATA_CODE,
+    LOG_OVERFLOW,
+    LOG_VALID,
     InjectionError,
     POISON_FLIP,
     SOURCE_DATA,
@@ -23,6 +25,7 @@ from model_ecc import (
     WriteBackLog,
     tag_code,
 )
+from model_registers import REG_ERR_CORR_COUNT, REG_ERR_STATUS, REG_TAG_ERR_STATUS
 from model_testkit import commit, fill, install, one_slice_model, read, write
 
 SET = 5
@@ -298,8 +301,8 @@ def test_write_back_log_takes_the_first_report_and_counts_the_rest():
     assert log.values()["wb_status"] == WB_VALID | WB_OVERFLOW | WB_POISON
 
     # Cleared with nothing near, the capture stays until the next one, which takes the lowest slice
-    log.clear("valid", 300, False)
-    log.clear("overflow", 300, False)
+    log.clear("valid", 300)
+    log.clear("overflow", 300)
     assert log.values() == {"wb_status": WB_POISON, "wb_addr": 0x40 * 64, "irq_write_back": 1}
     log.add(WriteBackError(2, 0x81, False, True, b_cycle=360))
     log.add(WriteBackError(1, 0x82, True, True, b_cycle=360))
@@ -308,20 +311,75 @@ def test_write_back_log_takes_the_first_report_and_counts_the_rest():
     assert log.values()["wb_addr"] == 0x82 * 64
 
 
-def test_write_back_log_orders_a_report_after_a_clear_of_its_cycle():
-    # A report in the cycle in which the clear acts is captured after it
+@pytest.mark.parametrize("offset", [-1, 0, 1, 2])
+def test_write_back_log_clear_takes_a_report_from_its_setup_phase_on(offset):
+    # The clear acts in cycle 151, so its setup phase is in cycle 149
     log = WriteBackLog()
     log.add(WriteBackError(0, 0x40, False, True, b_cycle=99))
-    log.add(WriteBackError(0, 0x41, False, True, b_cycle=150))
-    log.clear("valid", 151, False)
+    log.add(WriteBackError(0, 0x41, True, False, b_cycle=149 + offset - 1))
+    log.clear("valid", 151)
     log.settle()
-    assert log.values()["wb_addr"] == 0x41 * 64
+    if offset < 0:
+        assert log.values()["wb_status"] == WB_OVERFLOW | WB_RESP_ERR and log.values()["wb_addr"] == 0x40 * 64
+    else:
+        assert log.values()["wb_status"] == WB_VALID | WB_POISON and log.values()["wb_addr"] == 0x41 * 64
 
-    # A clear that the model cannot order against a report leaves the field open
-    log.clear("irq", 160, True)
-    assert log.values()["irq_write_back"] is None
-    log.clear("irq", 400, False)
+
+def test_write_back_log_interrupt_bit_stays_for_a_report_in_the_setup_phase():
+    log = WriteBackLog()
+    log.add(WriteBackError(0, 0x40, False, True, b_cycle=147))
+    log.clear("irq", 151)
     assert log.values()["irq_write_back"] == 0
+    log.add(WriteBackError(0, 0x41, False, True, b_cycle=158))
+    log.clear("irq", 161)
+    log.settle()
+    assert log.values()["irq_write_back"] == 1
+
+    # A clear that the model cannot place in time leaves the field open
+    log.clear("irq", None)
+    assert log.values()["irq_write_back"] is None
+    log.clear("irq", 400)
+    assert log.values()["irq_write_back"] == 0
+
+
+@pytest.mark.parametrize("offset", [-1, 0, 1, 2])
+def test_data_log_clear_takes_a_report_from_its_setup_phase_on(offset):
+    # A read reports in the fourth cycle after its commit, and the write's setup phase is in cycle 39
+    model = one_slice_model()
+    line, _ = resident(model)
+    model.ecc.inject_data(0, SET, 2, 6, 1 << 3 | 1 << 70)
+    commit(model, read(line), 10)
+    commit(model, read(line), 39 + offset - 4)
+    model.ecc.register_write(REG_ERR_STATUS, LOG_VALID, 40)
+    log = model.ecc.expected_log()
+    assert log["err_uncorr_count"] == 2
+    assert log["err_status"] == (LOG_OVERFLOW if offset < 0 else LOG_VALID)
+
+
+@pytest.mark.parametrize("offset", [-1, 0, 1, 2])
+def test_tag_log_clear_takes_a_report_from_its_setup_phase_on(offset):
+    model = one_slice_model()
+    first, _ = resident(model, way=2)
+    second, _ = resident(model, way=4, tag=0x42)
+    model.ecc.inject_tag(0, SET, 2, 1 << 0 | 1 << 9)
+    assert "dropped" in commit(model, read(first), 10).reason
+    model.ecc.inject_tag(0, SET, 4, 1 << 1 | 1 << 5)
+    assert "dropped" in commit(model, read(second), 39 + offset - 1).reason
+    model.ecc.register_write(REG_TAG_ERR_STATUS, LOG_VALID, 40)
+    log = model.ecc.expected_log()
+    status, way = (LOG_OVERFLOW, 2) if offset < 0 else (LOG_VALID, 4)
+    assert (log["tag_uncorr_count"], log["tag_err_status"], log["tag_first_loc"] >> 16 & 0xF) == (2, status, way)
+
+
+@pytest.mark.parametrize("offset,count", [(-2, 0), (-1, 1)])
+def test_count_clear_keeps_an_increment_of_its_cycle(offset, count):
+    # Counts change in the third cycle after a report, so one in the cycle before the setup phase meets the clear
+    model = one_slice_model()
+    line, _ = resident(model)
+    model.ecc.inject_data(0, SET, 2, 3, 1 << 17)
+    commit(model, read(line), 39 + offset - 4)
+    model.ecc.register_write(REG_ERR_CORR_COUNT, 0, 40)
+    assert model.ecc.expected_log()["err_corr_count"] == count
 
 
 def test_state_changes_follow_the_table_of_the_specification():

@@ -117,9 +117,9 @@ def test_log_takes_the_lowest_slice_and_r_before_b():
                             "irq_stray": 1}
 
     # Cleared with nothing near, the capture stays until the next one
-    log.clear("valid", 100, False)
-    log.clear("overflow", 100, False)
-    log.clear("count", 100, False)
+    log.clear("valid", 100)
+    log.clear("overflow", 100)
+    log.clear("count", 100)
     assert log.values()["stray_first"] == 4 | 1 << 12 and log.values()["stray_status"] == 0
     log.add(StrayResponse(0, CHANNEL_B, 11, 120))
     log.settle()
@@ -127,18 +127,35 @@ def test_log_takes_the_lowest_slice_and_r_before_b():
                             "irq_stray": 1}
 
 
-def test_report_in_the_cycle_of_a_clear_is_captured_after_it():
+@pytest.mark.parametrize("offset", [-1, 0, 1, 2])
+def test_clear_takes_a_report_from_its_setup_phase_on(offset):
+    # The clear acts in cycle 100, so its setup phase is in cycle 98, and a response reports in the next cycle
     log = StrayLog()
     log.add(StrayResponse(0, CHANNEL_R, 1, 40))
-    log.add(StrayResponse(0, CHANNEL_R, 2, 99))
-    log.clear("valid", 100, False)
+    log.add(StrayResponse(0, CHANNEL_B, 2, 98 + offset - 1))
+    log.clear("valid", 100)
     log.settle()
-    assert log.values()["stray_first"] == 2 and log.values()["stray_status"] == STRAY_VALID
+    if offset < 0:
+        assert (log.values()["stray_first"], log.values()["stray_status"]) == (1, STRAY_OVERFLOW)
+    else:
+        assert (log.values()["stray_first"], log.values()["stray_status"]) == (2 | 1 << 8, STRAY_VALID)
 
-    # A clear that the model cannot order against a report leaves its field open
-    log.clear("irq", 101, True)
+
+@pytest.mark.parametrize("offset,count", [(-2, 0), (-1, 1)])
+def test_count_clear_keeps_an_increment_of_its_cycle(offset, count):
+    log = StrayLog()
+    log.add(StrayResponse(0, CHANNEL_R, 1, 98 + offset - 1))
+    log.clear("count", 100)
+    log.settle()
+    assert log.values()["stray_count"] == count
+
+
+def test_clear_without_a_cycle_leaves_its_field_open():
+    log = StrayLog()
+    log.add(StrayResponse(0, CHANNEL_R, 1, 40))
+    log.clear("irq", None)
     assert log.values()["irq_stray"] is None
-    log.clear("irq", 300, False)
+    log.clear("irq", 300)
     assert log.values()["irq_stray"] == 0
 
 
