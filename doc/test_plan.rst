@@ -797,13 +797,15 @@ Model tests
    * - ``test_model_ecc.py::test_two_slices*``, ``test_one_uncorrectable_word*``, ``test_register_writes*``
      - The capture takes the lowest slice and then the lowest word, overflow is set exactly when an error is counted and not captured, and writes clear the counts, captures and interrupt causes
    * - ``test_model_ecc.py::test_write_back_log*``
-     - The write-back log captures a poisoned write-back alone, counts later errors as overflow, keeps the capture after a clear of the valid bit, takes the lowest slice among reports of one cycle with both flags, captures a report of the cycle in which a clear acts, and leaves interrupt bit 0 open after a clear that meets a report
+     - The write-back log captures a poisoned write-back alone, counts later errors as overflow, keeps the capture after a clear of the valid bit, takes the lowest slice among reports of one cycle with both flags, and orders a report against a clear by the setup phase of the clearing write, for the valid bit and for interrupt bit 0
+   * - ``test_model_ecc.py::test_data_log_clear*``, ``test_tag_log_clear*``, ``test_count_clear*``
+     - A data or tag report in the cycle before the setup phase of a write that clears the valid bit finds the bit set and overflows, one in the setup phase, the access phase or the cycle after is captured, and a count clear keeps an increment of a report in the cycle before its setup phase
    * - ``test_model_ecc.py::test_state_changes*``
      - Valid cleared keeps the occupancy and makes the line miss, dirty and pending set and cleared as written, a pending valid way still hits, and changes outside the table of the specification are refused
    * - ``test_model_ecc.py::test_a_held_tag_bit*``
      - A held tag bit is corrected once and then dropped by the next read of the set, and once let go while its way is invalid it leaves no error
    * - ``test_model_stray.py::*``
-     - R beats outside a miss entry's wait (an ID with no miss or beyond the entries, in the cycle of the AR handshake, a third beat, after the fill) and Bs outside a write-back entry's wait (before the AW, in the cycle of the second W beat, an ID beyond the entries, a second B) are dropped with no fill data, poison or write-back error, and are logged: the count, saturation, the capture of the lowest slice and of R before B, overflow, the clears, a report in the cycle of a clear, the register delays and ``IRQ_ENABLE`` bit 4
+     - R beats outside a miss entry's wait (an ID with no miss or beyond the entries, in the cycle of the AR handshake, a third beat, after the fill) and Bs outside a write-back entry's wait (before the AW, in the cycle of the second W beat, an ID beyond the entries, a second B) are dropped with no fill data, poison or write-back error, and are logged: the count, saturation, the capture of the lowest slice and of R before B, overflow, the clears, a report before, in and after the setup phase of a clear of the valid bit or the count, a clear without a cycle, the register delays and ``IRQ_ENABLE`` bit 4
    * - ``test_model_registers.py::*``
      - Reset values, the BUILD word, refused writes (PSLVERR), unmapped and unaligned offsets, byte strobes, the two-cycle effect delay, the partition lookup at acceptance, SLICE_STATUS two cycles after a limit write, and partition counters read after traffic has stopped
    * - ``test_model_qdepth.py::*``
@@ -1154,6 +1156,49 @@ the same RAM rows with the scoreboard off and reads the error log.
      - A line with two correctable and two uncorrectable words counts 2 and
        2 on every read, logs the lowest uncorrectable word with overflow,
        sets IRQ bit 1 and counts no tag error
+
+Error log clear tests
+---------------------
+
+The module ``top_log_clear`` runs on the default, min and odd builds with the
+scoreboard on. Each test feeds one of the four logs. In every round a first
+error sets the valid bit, and a second error of the same kind is then aimed
+at an APB write that clears the valid bit alone. Its report falls in the
+cycle before the write's setup phase, in the setup phase, in the access
+phase or in the cycle after, one offset per round. The test measures the
+cycles from a submit to the setup phase and from the start of an error to
+its report, aims by them, and stops when the report or the setup phase
+misses its cycle.
+
+After each round the capture, the valid and overflow bits, the count and the
+interrupt bit are compared with the rule of the register guide and with the
+reference model. The report before the setup phase must be counted as an
+overflow, with the valid bit clear and the first capture kept, and every
+later report must be captured with no overflow. The log is cleared before
+the next round.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Error
+     - Report cycle
+   * - data_log_clear_meets_a_report
+     - A read of a resident line in the last slice with a two-bit error in
+       one word, alternating between two such lines
+     - Fourth cycle after the read's commit
+   * - tag_log_clear_meets_a_report
+     - A read of a new resident clean line in the last slice with a two-bit
+       tag error, which drops the way
+     - First cycle after the read's replay
+   * - write_back_log_clear_meets_a_report
+     - The write-back of a dirty line of slice 0 answered with SLVERR, whose
+       B the memory holds and then sends eight cycles after the release
+     - First cycle after the B
+   * - stray_log_clear_meets_a_report
+     - An R beat for a free miss entry of slice 0, sent by the responder of
+       ``top_stray``
+     - First cycle after the handshake
 
 Slice testbench
 ---------------
