@@ -84,6 +84,14 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - all
      - 16 resident lines read from port 0 as single-beat reads with distinct IDs, AR held valid
      - all 16 AR handshakes within 32 cycles, so a port does not wait for earlier R beats before it accepts the next read
+   * - top_reorder.stalled_r_accepts_129_reads
+     - default, min, odd
+     - 64 resident lines, R ready of port 0 held low, 161 single-beat and full-line reads with random IDs on port 0
+     - exactly 129 AR handshakes and no answer, then ARVALID high and ARREADY low for 500 cycles, and after the release every answer (scoreboard)
+   * - top_reorder.stalled_b_accepts_70_writes
+     - default, min, odd
+     - as above with B ready held low and 86 writes of random shapes
+     - exactly 70 AW handshakes and no answer, then AWVALID high and AWREADY low for 500 cycles, and after the release every answer and a read of every line (scoreboard)
    * - top_regs.reset_values_and_write_back
      - default, min, mid, max
      - reads of every configuration register, writes, PSTRB
