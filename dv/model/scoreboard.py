@@ -407,7 +407,9 @@ class Scoreboard:
         high. The write takes effect in the slices two cycles later.
         Returns True (refused, PSLVERR expected) or False (accepted).
         Refused writes change nothing. Writes to the interrupt status and
-        the error log are accepted but not modelled.
+        the error log clear their bits and counts after the reports made
+        before the write's setup phase (before the cycle before it for a
+        count), and before the later ones.
 
         A MAINT_CMD write starts an operation, so call this hook from the
         cycle after the access phase, before any op of that operation can
