@@ -68,7 +68,8 @@ top_ecc_log.tag_errors_counted_once,top_hazards.fifth_read_replayed_twice_keeps_
 top_soak.random_mix_seed_2_write_after_fifth_read,top_stash.core_read_merged_into_stash_miss,\
 top_stray.stray_responses_one_by_one,top_waypower.dirty_lines_written_back_before_power_down,\
 top_wayfault.reset_clears_faults_and_reports_nothing,top_waypower_cycles.way_enable_written_around_completion,\
-top_qdepth.raw_above_and_weighted_below_the_threshold;\
+top_qdepth.raw_above_and_weighted_below_the_threshold,\
+top_log_clear.write_back_log_clear_meets_a_report,top_reorder.stalled_b_accepts_70_writes;\
 odd,mid,max:top_basic.smoke_every_port_and_slice,top_reset.reset_alone;default:top_perf.idle_read_hit_latency
 FOUR_STATE_FULL_PLAN ?= min:all;odd,mid,max:top_basic,top_reset;default:top_perf
 FOUR_STATE_TESTS ?=
