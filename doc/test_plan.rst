@@ -1635,6 +1635,7 @@ The report goes to ``build/coverage/report.txt``, with annotated sources in
 
 The cover points are cover properties bound into the design by
 ``dv/checkers/bw_tag_pipe_cover.sv``, ``dv/checkers/bw_cost_cover.sv``,
+``dv/checkers/bw_writeback_cover.sv``,
 ``dv/checkers/bw_way_power_chk.sv``, ``dv/checkers/bw_regs_chk.sv`` and
 ``dv/checkers/bw_maint_chk.sv``, and cover properties of the testbench in
 ``dv/tb/bw_llc_tb.sv``. ``dv/coverage/cover_points.txt`` lists them with the test that must reach
@@ -1783,6 +1784,10 @@ scoreboard holds to the design in the same run.
    * - c_qdepth_discount_above_delta
      - a trained fill commits with a discount larger than its delta
      - top_qdepth.raw_above_and_weighted_below_the_threshold
+   * - c_drained_free_while_idle
+     - a drained write-back entry is freed while stages C and D hold no
+       valid op
+     - top_hazards.drained_write_backs_take_a_full_burst
    * - c_tb_qdepth_ar_with_aw
      - a probe miss's memory AR handshake meets an AW handshake of its slice
        in the same cycle, which its depth leaves out

@@ -384,6 +384,11 @@ module bw_writeback_chk #(
     end
   end
 
+  // Stage C holds its op while the pipeline stands
+  a_match_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !advance |=> $stable(match_valid) && $stable(match_line));
+
   // Follow the op that stage D took from stage C, with the entry it matched there
   logic d_valid_q;
   line_addr_t d_line_q;
