@@ -1688,6 +1688,7 @@ The report goes to ``build/coverage/report.txt``, with annotated sources in
 
 The cover points are cover properties bound into the design by
 ``dv/checkers/bw_tag_pipe_cover.sv``, ``dv/checkers/bw_cost_cover.sv``,
+``dv/checkers/bw_writeback_cover.sv``,
 ``dv/checkers/bw_way_power_chk.sv``, ``dv/checkers/bw_regs_chk.sv`` and
 ``dv/checkers/bw_maint_chk.sv``, and cover properties of the testbench in
 ``dv/tb/bw_llc_tb.sv``. ``dv/coverage/cover_points.txt`` lists them with the test that must reach
@@ -1836,6 +1837,10 @@ scoreboard holds to the design in the same run.
    * - c_qdepth_discount_above_delta
      - a trained fill commits with a discount larger than its delta
      - top_qdepth.raw_above_and_weighted_below_the_threshold
+   * - c_drained_free_while_idle
+     - a drained write-back entry is freed while stages C and D hold no
+       valid op
+     - top_hazards.drained_write_backs_take_a_full_burst
    * - c_tb_qdepth_ar_with_aw
      - a probe miss's memory AR handshake meets an AW handshake of its slice
        in the same cycle, which its depth leaves out
@@ -2203,7 +2208,7 @@ twelve rows on commit ``fb64eac`` with ``--jobs 1``, which took 12 minutes.
      - Result
      - Killing test or proof (min build)
    * - M075
-     - ``bw_writeback.sv`` 556
+     - ``bw_writeback.sv`` 550
      - the depth is recorded in every cycle without an AR handshake instead
        of in the cycle of one
      - killed
@@ -2264,7 +2269,7 @@ twelve rows on commit ``fb64eac`` with ``--jobs 1``, which took 12 minutes.
      - killed
      - ``top_qdepth.weight_reads_back``, on the register read
    * - M086
-     - ``bw_writeback.sv`` 675
+     - ``bw_writeback.sv`` 669
      - a line copied from the write-back buffer carries a depth of all ones
      - equal
      - ``netlist`` proof of ``dv/mutants/bw_writeback_seen.sv``
