@@ -483,6 +483,8 @@ class MemorySlave:
         self.read_latency = 100
         self.read_jitter = 0
         self.write_latency = 4
+        self.write_jitter = 0
+        self.held_b_ids = set()
         self.interleave = False
         self.read_error_lines = {}
         self.write_error_lines = set()
@@ -541,6 +543,8 @@ class MemorySlave:
             return True
         if self.hold_b_until is not None and cycle < self.hold_b_until and self.bs:
             return True
+        if any(write.id in self.held_b_ids for write in self.bs):
+            return True
         return any(self.pins.get(name) for name in ("arvalid", "awvalid", "wvalid"))
 
     def line_data(self, line):
@@ -590,6 +594,27 @@ class MemorySlave:
     b_gap = property(lambda self: self._gaps["b"], lambda self, value: self._set_gap("b", value))
     stall_writes_until = property(lambda self: self._stall_writes_until, _set_stall)
 
+    # Held write responses
+
+    def hold_b(self, ids):
+        """Keep back the Bs of these IDs until release_b. The Bs of one ID still leave in order."""
+        self.held_b_ids.update(ids)
+
+    def release_b(self, ids=None):
+        """Let the Bs of these IDs, or of every ID, leave again."""
+        if ids is None:
+            self.held_b_ids.clear()
+        else:
+            self.held_b_ids.difference_update(ids)
+
+    def waiting_b_ids(self):
+        """IDs of the writes whose last W beat memory has taken and whose B it has not sent, oldest first."""
+        ids = []
+        for write in self.bs:
+            if not write.sent and write.id not in ids:
+                ids.append(write.id)
+        return ids
+
     # Memory of the slave models
 
     async def read(self, address, length):
@@ -634,7 +659,10 @@ class MemorySlave:
         write = self.write_burst
         error = (write.addr // LINE_BYTES) in self.write_error_lines
         write.resp = RESP_SLVERR if error or int(response.bresp) != RESP_OKAY else RESP_OKAY
-        write.accept_cycle = self.env.now() + self.write_latency
+        latency = self.write_latency
+        if self.write_jitter:
+            latency += self.rng.randrange(self.write_jitter + 1)
+        write.accept_cycle = self.env.now() + latency
         self.bs.append(write)
         self.stats["writes"] += 1
 
@@ -677,7 +705,10 @@ class MemorySlave:
         # Hand one B to the source once it holds no other
         held = self.hold_b_until is not None and upcoming < self.hold_b_until
         if self.b_source.empty() and not held:
-            write = self._pick(self.bs, upcoming, "accept_cycle")
+            candidates = self.bs
+            if self.held_b_ids:
+                candidates = [write for write in self.bs if write.id not in self.held_b_ids]
+            write = self._pick(candidates, upcoming, "accept_cycle")
             if write is not None:
                 write.sent = True
                 self.b_sent.append(write)
