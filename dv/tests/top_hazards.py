@@ -322,3 +322,311 @@ async def write_after_fifth_read_hits_behind_its_fill(dut):
         for offset in range(150, 164):
             await case(gap, offset)
     await env.end()
+
+
+# Random traffic with late write responses
+
+HIT_LATENCY_LIMIT = 12
+WRITE_BACK_ENTRIES = 16
+PROBE_WAIT = 300
+VALVE_CYCLES = 100
+
+
+class WriteBackLedger:
+    """Write-back entries of each slice as the commit records and the memory ports show them."""
+
+    def __init__(self, env):
+        self.env = env
+        self.busy = [0] * env.slices
+        self.entry_line = [{} for _ in range(env.slices)]
+        self.b_cycle = [{} for _ in range(env.slices)]
+        self.recent = [[] for _ in range(env.slices)]
+        self.last_commit = [-100] * env.slices
+        self.full = [0] * env.slices
+        env.commit_hooks.append(self.commit)
+        env.event_hooks.append(self.event)
+
+    def commit(self, record):
+        s = record["slice"]
+        self.last_commit[s] = record["cycle"]
+        if record["outcome_name"] == "replay":
+            return
+        if record["evict"]:
+            self.busy[s] += 1
+            self.full[s] += self.busy[s] == WRITE_BACK_ENTRIES
+        if record["kind_name"] in ("read", "write", "fill"):
+            self.recent[s] = (self.recent[s] + [record["line"]])[-4:]
+
+    def event(self, name, *args):
+        if name == "mem_aw":
+            _, s, ident, addr = args[:4]
+            self.entry_line[s][ident] = addr // LINE_BYTES
+        elif name == "mem_b":
+            cycle, s, ident = args[:3]
+            self.busy[s] -= 1
+            self.b_cycle[s][ident] = cycle
+
+    def idle(self, s):
+        """Every request and fill of the slice is done and it has shown no commit for four cycles."""
+        env = self.env
+        if env.busy or any(fill[0] == s for fill in env.pending_fills):
+            return False
+        return env.cycle - 1 - self.last_commit[s] > 4
+
+
+class TimedHolds:
+    """Bs of single IDs held back for a random time, released from the clock loop."""
+
+    def __init__(self, env):
+        self.env = env
+        self.due = []
+        env.cycle_hooks.append(self.tick)
+
+    def hold(self, s, ident, cycles):
+        self.env.mems[s].hold_b([ident])
+        self.due.append((self.env.cycle + cycles, s, ident))
+
+    def tick(self, cycle):
+        for item in [item for item in self.due if item[0] <= cycle]:
+            self.due.remove(item)
+            self.env.mems[item[1]].release_b([item[2]])
+
+    def release_all(self):
+        self.due.clear()
+        for mem in self.env.mems:
+            mem.release_b()
+
+
+class ProbeResults:
+    def __init__(self):
+        self.latencies = []
+        self.after_single_b = 0
+        self.touched_first = 0
+        self.filled = 0
+
+    def summary(self):
+        if not self.latencies:
+            return "no probes"
+        return (f"{len(self.latencies)} probes, {self.after_single_b} after a single B, latency "
+                f"{min(self.latencies)} to {max(self.latencies)} cycles")
+
+
+class LateResponseBench:
+    """Traffic, held Bs and probe reads of the test below."""
+
+    def __init__(self, env, stim, rng):
+        self.env = env
+        self.stim = stim
+        self.rng = rng
+        self.ledger = WriteBackLedger(env)
+        self.holds = TimedHolds(env)
+        self.results = ProbeResults()
+        self.probe_lines = []
+
+    def open_requests(self):
+        return len(self.env.outstanding) + sum(len(port.ar_queue) + len(port.aw_queue) for port in self.env.ports)
+
+    async def probe(self, s, what):
+        """Read a line that the model holds in slice s while the slice is idle, and check the idle hit latency."""
+        env, ledger, rng = self.env, self.ledger, self.rng
+        lines = self.probe_lines[s]
+        if env.scoreboard is not None:
+            model = env.scoreboard.model.slices[s]
+            lines = [line for line in lines if model.find_way(line) is not None]
+        if not lines:
+            raise TestbenchError(f"slice {s}: the model holds none of the probe lines")
+        line = rng.choice(lines)
+        await wait_for(env, lambda: ledger.idle(s), 2000, f"slice {s} idle before the probe")
+        busy, held = ledger.busy[s], env.mems[s].waiting_b_ids()
+        txn = env.send(rng.randrange(4), self.stim.full_line_read(line, ident=rng.randrange(16),
+                                                                  user=rng.randrange(32)))
+        start = env.cycle
+        while not txn.done and env.cycle - start < PROBE_WAIT:
+            await env.cycles(1)
+        if txn.done and txn.first_cycle - txn.accept_cycle <= HIT_LATENCY_LIMIT:
+            if final_record(txn)["outcome_name"] != "hit":
+                raise TestbenchError(f"slice {s}: probe of line {line:#x} did not hit, so the model's view was stale")
+            self.results.latencies.append(txn.first_cycle - txn.accept_cycle)
+            return
+
+        # Release every B, so that the report also tells when the probe was answered
+        latency = None if not txn.done else txn.first_cycle - txn.accept_cycle
+        env.log.info("slice %d, %s: %d of %d write-back entries wait for B, Bs of IDs %s held, lines of the latest "
+                     "ops %s", s, what, busy, WRITE_BACK_ENTRIES, held, [hex(value) for value in ledger.recent[s]])
+        self.holds.release_all()
+        await env.drain()
+        if latency is None:
+            seen = (f"no R beat within {PROBE_WAIT} cycles while the Bs were held, first R beat in cycle "
+                    f"{txn.first_cycle} once they were released")
+        else:
+            seen = f"first R beat in cycle {txn.first_cycle}, {latency} cycles later"
+        raise TestbenchError(
+            f"slice {s}: {what}: read hit of line {line:#x} on port {txn.port}, AR handshake in cycle "
+            f"{txn.accept_cycle}, {seen}; expected at most {HIT_LATENCY_LIMIT} cycles in an idle slice with "
+            f"{busy} of its {WRITE_BACK_ENTRIES} write-back entries waiting for B")
+
+    async def traffic(self, pools, count):
+        """Write-heavy random mix over the pools, with single Bs held back for a few hundred cycles."""
+        env, rng, stim = self.env, self.rng, self.stim
+        for port in env.ports:
+            port.rready_fn = lambda cycle, rng=port.rng: rng.random() < 0.8
+        for index in range(count):
+            line = rng.choice(rng.choice(pools))
+            write = rng.random() < 0.7
+            ident, user = rng.randrange(16), rng.randrange(32)
+            if write and rng.random() < 0.5:
+                txn = stim.full_line_write(line, ident=ident, user=user)
+            else:
+                txn = stim.burst(line, write, ident=ident, user=user, density=rng.choice([1.0, 0.5]))
+            env.send(rng.randrange(4), txn)
+            if rng.random() < 0.05:
+                self.holds.hold(rng.randrange(env.slices), rng.randrange(WRITE_BACK_ENTRIES), rng.randrange(100, 800))
+            if rng.random() < 0.1:
+                await env.cycles(rng.randrange(1, 30))
+
+    async def drain_with_held_responses(self, tail):
+        """Hold every B once at most tail requests are open, and let one B of a slice go whenever the slice has
+        made no progress for a while, so that the traffic ends with the write-back entries nearly all taken."""
+        env, ledger = self.env, self.ledger
+        while self.open_requests() > tail:
+            await env.cycles(1)
+        self.holds.release_all()
+        for mem in env.mems:
+            mem.hold_b(range(WRITE_BACK_ENTRIES))
+        last_release = [env.cycle] * env.slices
+        while env.busy or env.pending_fills:
+            await env.cycles(1)
+            for s, mem in enumerate(env.mems):
+                waiting = mem.waiting_b_ids()
+                if waiting and env.cycle - max(last_release[s], ledger.last_commit[s]) > VALVE_CYCLES:
+                    mem.release_b([self.rng.choice(waiting)])
+                    last_release[s] = env.cycle
+
+    async def fill_buffer(self, s, pool):
+        """Take the free write-back entries of slice s with full-line write misses, to lines that entries with
+        held Bs still hold where there are such lines, so that the last op names the line of such an entry."""
+        env, ledger, rng = self.env, self.ledger, self.rng
+        if env.scoreboard is None:
+            return
+        model = env.scoreboard.model.slices[s]
+        for _ in range(2 * WRITE_BACK_ENTRIES):
+            if ledger.busy[s] >= WRITE_BACK_ENTRIES:
+                self.results.filled += 1
+                return
+            absent = [line for line in pool if model.find_way(line) is None]
+            held = {ledger.entry_line[s].get(ident) for ident in env.mems[s].waiting_b_ids()}
+            choices = [line for line in absent if line in held] or absent
+            if not choices:
+                return
+            txn = env.send(rng.randrange(4), self.stim.full_line_write(rng.choice(choices), ident=rng.randrange(16),
+                                                                       user=rng.randrange(32)))
+            await wait_for(env, lambda: txn.done, 2000, f"full-line write {txn.describe()}")
+            await wait_for(env, lambda: ledger.idle(s), 2000, f"slice {s} idle")
+
+    async def idle_gap(self, pools):
+        """Drain the traffic with every B held, then in each slice take the last free write-back entries now and
+        then, release one B, probe, and release the other Bs in random order."""
+        env, ledger, rng = self.env, self.ledger, self.rng
+        await self.drain_with_held_responses(rng.randrange(4, 24))
+        for port in env.ports:
+            port.rready_fn = None
+        order = list(range(env.slices))
+        rng.shuffle(order)
+        for s in order:
+            mem = env.mems[s]
+            await wait_for(env, lambda: ledger.idle(s), 2000, f"slice {s} idle")
+            if rng.random() < 0.5:
+                await self.fill_buffer(s, pools[s])
+            if ledger.busy[s] < WRITE_BACK_ENTRIES:
+                await self.probe(s, f"probe after the traffic with {ledger.busy[s]} write-back entries waiting")
+            waiting = mem.waiting_b_ids()
+            if not waiting:
+                continue
+
+            # Release first, most of the time, an entry whose line one of the latest ops named, so that its B
+            # comes after a fill or write of that line
+            touched = [ident for ident in waiting if ledger.entry_line[s].get(ident) in ledger.recent[s]]
+            first = rng.choice(touched if touched and rng.random() < 0.75 else waiting)
+            self.results.touched_first += first in touched
+            released = env.cycle
+            mem.release_b([first])
+            await wait_for(env, lambda: ledger.b_cycle[s].get(first, -1) >= released, 2000, f"B of entry {first}")
+
+            # Probe at least four cycles after the B, because a miss may still take the line in the cycle after it
+            await env.cycles(rng.randrange(4, 41))
+            self.results.after_single_b += 1
+            await self.probe(s, f"probe {env.cycle - ledger.b_cycle[s][first]} cycles after the B of entry {first} "
+                                f"(line {ledger.entry_line[s][first]:#x}), {len(waiting) - 1} other Bs held")
+
+        # Release the rest in random order, with a probe now and then
+        rest = [(s, ident) for s in range(env.slices) for ident in env.mems[s].waiting_b_ids()]
+        rng.shuffle(rest)
+        for s, ident in rest:
+            env.mems[s].release_b([ident])
+            await env.cycles(rng.randrange(1, 20))
+            if rng.random() < 0.2 and ledger.idle(s) and ledger.busy[s] < WRITE_BACK_ENTRIES:
+                await self.probe(s, "probe while the other Bs are released")
+        self.holds.release_all()
+
+
+@cocotb.test()
+async def random_traffic_with_late_write_responses(dut):
+    from llc_stimulus import scaled
+
+    env = LlcEnv(dut)
+    env.watchdog_cycles = 4000
+    env.progress_every = 5000
+    await env.start()
+    rng = random.Random(env.seed + 307)
+    bench = LateResponseBench(env, Stimulus(env, rng), rng)
+    build = env.build
+    rounds = scaled(24)
+
+    # Two traffic sets per slice with more lines than ways, and a probe set that traffic never touches
+    traffic_sets = [5 % build.sets, (build.sets // 2 + 6) % build.sets]
+    probe_set = (traffic_sets[1] + 3) % build.sets
+    pools = []
+    for s in range(env.slices):
+        bench.probe_lines.append([env.addr_for(s, probe_set, 0x700 + tag) // LINE_BYTES for tag in range(4)])
+        pools.append([env.addr_for(s, set_index, 0x300 + tag) // LINE_BYTES
+                      for set_index in traffic_sets for tag in range(build.ways + max(3, build.ways // 2))])
+    for index, line in enumerate(line for lines in bench.probe_lines for line in lines):
+        env.send(index % 4, bench.stim.full_line_write(line, ident=index % 16))
+    await env.drain()
+    await env.drain_memory()
+    env.log.info("%d probe lines resident in set %d, traffic in sets %s", sum(map(len, bench.probe_lines)),
+                 probe_set, traffic_sets)
+
+    # Set memory to long random write latency, Bs in random order, and backpressure
+    for mem in env.mems:
+        mem.read_latency = 20
+        mem.read_jitter = 40
+        mem.write_latency = 20
+        mem.write_jitter = 400
+        mem.interleave = True
+        mem.ar_ready_prob = 0.8
+        mem.aw_ready_prob = 0.8
+        mem.w_ready_prob = 0.8
+        mem.r_gap = 0.1
+        mem.b_gap = 0.1
+    for port in env.ports:
+        port.bready_fn = lambda cycle, rng=port.rng: rng.random() < 0.7
+        port.ar_gap = 0.2
+        port.aw_gap = 0.2
+        port.w_gap = 0.1
+
+    # Run rounds of traffic aimed at one or two slices, each followed by an idle gap
+    for round_index in range(rounds):
+        focus = rng.sample(range(env.slices), min(env.slices, rng.choice([1, 2])))
+        count = rng.randrange(40, 121)
+        await bench.traffic([pools[s] for s in focus], count)
+        await bench.idle_gap(pools)
+        env.log.info("round %d of %d: %d requests to slices %s, %s, write-back buffer full %d times", round_index + 1,
+                     rounds, count, focus, bench.results.summary(), sum(bench.ledger.full))
+
+    env.log.info("%s (limit %d), %d first releases of an entry that a latest op named, %d gaps with the write-back "
+                 "buffer filled by full-line writes", bench.results.summary(), HIT_LATENCY_LIMIT,
+                 bench.results.touched_first, bench.results.filled)
+    if not bench.results.after_single_b:
+        raise TestbenchError("no probe followed a single released B, so the case was not reached")
+    await env.end()
