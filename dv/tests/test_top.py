@@ -53,6 +53,7 @@ CI_SCALE = {
     ("default", "top_qdepth.random_traffic_with_weights"): 0.5,
     ("min", "top_qdepth.random_traffic_with_weights"): 0.5,
     ("odd", "top_qdepth.random_traffic_with_weights"): 0.5,
+    ("default", "top_hazards.random_traffic_with_late_write_responses"): 0.25,
 }
 
 
