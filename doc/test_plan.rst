@@ -208,6 +208,10 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - default, min, odd
      - in the first and last slice, a one-way mask over 16 sets that each hold a dirty line, bursts of 16 full-line write misses while memory refuses writes: the first use of the write-back entries, a burst after every entry has had its B and the pipeline stood idle for 200 cycles, and a burst to the lines that those drained entries named, then a burst of 17
      - every miss of a 16-miss burst commits before memory takes writes again, exactly one of 17 waits, commit spans logged
+   * - top_hazards.random_traffic_with_late_write_responses
+     - default, min, odd
+     - 24 rounds of 40 to 120 random requests (70% writes, half of them full-line) to one or two slices, into two sets per slice with more lines than ways, with Bs 20 to 420 cycles late in random order and single IDs held for up to 800 cycles. Once at most 4 to 23 requests of a round are open, every B is held, and one B of a slice is let go only when the slice has made no progress for 100 cycles. In the idle gap that follows, each slice in turn may have its last free write-back entries taken by full-line writes to lines that held entries still hold, then gets one B back (most often of an entry whose line one of the latest four ops named), and the other Bs follow in random order
+     - a read hit of a resident line, sent while its slice is idle and at least one write-back entry of the slice has had its B, has its first R beat at most 12 cycles after its AR handshake (before and at least four cycles after the single B, and now and then while the rest are released), scoreboard
    * - top_perf.idle_read_hit_latency
      - default
      - one resident line per slice read alone from every port
@@ -455,7 +459,9 @@ shorter. The table ``CI_SCALE`` in ``dv/tests/test_top.py`` multiplies
 No directed test was dropped or shortened, and every other build that runs
 these tests in CI runs them at full length. The random test of cost weighted by queue depth
 (``top_qdepth.random_traffic_with_weights``) runs at half its length in CI on
-the default, min and odd builds, and at full length in ``make soak``. ``make soak`` calls the tests
+the default, min and odd builds, and at full length in ``make soak``. The random test of late write
+responses (``top_hazards.random_traffic_with_late_write_responses``) runs at a quarter of its length on
+the default build only, because its idle gaps visit all eight slices in turn. ``make soak`` calls the tests
 without this table, so it runs them at full length times ``SOAK_SCALE`` on
 every build. The eight shortened tests passed in one ``make test`` of the
 default build with ``TESTS`` naming them and the three tests below
@@ -516,6 +522,11 @@ before the table existed.
      - 750 requests (also on min and odd)
      - not measured
      - not measured
+   * - top_hazards.random_traffic_with_late_write_responses
+     - 24 rounds
+     - 6 rounds
+     - not measured
+     - not measured
 
 The eight tests simulate 32% less time in CI (79,338 ns against 116,892).
 Each test's saving was estimated from its wall time in the shortened run and
@@ -547,7 +558,7 @@ Each memory port is served by the ``AxiSlaveRead`` and ``AxiSlaveWrite`` models 
 
 * Every AR gets its latency when the monitor sees its handshake (``read_latency`` plus a random part up to ``read_jitter``). The model reads the data when it takes the AR.
 * At every falling edge the stage chooses the R beat that the source presents from the next cycle on, among the bursts whose latency has passed and that are the oldest of their ID. It takes the oldest such burst, or a random one when ``interleave`` is set, so beats of different IDs can interleave.
-* A B response waits ``write_latency`` cycles after the model has taken the last W beat, and ``hold_b_until`` or a changed ``accept_cycle`` holds it longer.
+* A B response waits ``write_latency`` cycles, plus a random part up to ``write_jitter``, after the model has taken the last W beat. ``hold_b_until`` holds every B until a cycle, ``hold_b`` holds the Bs of chosen IDs until ``release_b`` lets them go, and a changed ``accept_cycle`` holds one B longer. The Bs of one ID always leave in order, and among the IDs whose B is due the stage takes the oldest, or a random one when ``interleave`` is set.
 * The first R beat of a burst is valid exactly ``read_latency`` cycles after the AR handshake when nothing is queued ahead of it, which gives the fixed 100-cycle memory of ``top_perf``.
 
 Random backpressure and gaps on every channel come from the pause generators of cocotbext-axi: AR, AW and W gaps and R and B ready patterns on the slave ports, and AR, AW and W ready (``ar_ready_prob``, ``aw_ready_prob``, ``w_ready_prob``, ``stall_writes_until``) and R and B gaps (``r_gap``, ``b_gap``) on the memory ports. A slave-port generator runs only while its channel has a request to send or a response to wait for, because each one costs a coroutine step in every cycle. Note that a pause applies one edge after the generator gives it, so a ready pattern of a test is known to the cycle only to within one cycle.
@@ -2488,8 +2499,13 @@ other traffic, but their length is fixed by the period count and
        memory backpressure, random ``QDEPTH_WEIGHT`` writes and in-flight
        field reads under traffic
      - 1,500 requests
+   * - top_hazards.random_traffic_with_late_write_responses
+     - write-heavy random traffic with Bs late, held and released in
+       random order, idle gaps with read hits that must meet the idle
+       latency
+     - 24 rounds
 
-The last two tests joined the list after the soak runs below, so they have
+The last three tests joined the list after the soak runs below, so they have
 not yet run in a soak.
 
 Results
