@@ -326,6 +326,7 @@ async def write_after_fifth_read_hits_behind_its_fill(dut):
 
 # Random traffic with late write responses
 
+# Idle read-hit target, AR handshake to first R beat (microarchitecture guide, section "Budgets")
 HIT_LATENCY_LIMIT = 12
 WRITE_BACK_ENTRIES = 16
 PROBE_WAIT = 300
