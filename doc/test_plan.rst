@@ -84,6 +84,14 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - all
      - 16 resident lines read from port 0 as single-beat reads with distinct IDs, AR held valid
      - all 16 AR handshakes within 32 cycles, so a port does not wait for earlier R beats before it accepts the next read
+   * - top_reorder.stalled_r_accepts_129_reads
+     - default, min, odd
+     - 64 resident lines, R ready of port 0 held low, 161 single-beat and full-line reads with random IDs on port 0
+     - exactly 129 AR handshakes and no answer, then ARVALID high and ARREADY low for 500 cycles, and after the release every answer (scoreboard)
+   * - top_reorder.stalled_b_accepts_70_writes
+     - default, min, odd
+     - as above with B ready held low and 86 writes of random shapes
+     - exactly 70 AW handshakes and no answer, then AWVALID high and AWREADY low for 500 cycles, and after the release every answer and a read of every line (scoreboard)
    * - top_regs.reset_values_and_write_back
      - default, min, mid, max
      - reads of every configuration register, writes, PSTRB
@@ -212,6 +220,10 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - all
      - in the first and last slice, line H filled in set s + 1, every partition masked to one way, memory holding every B of the slice, and full-line writes of X0 to X15 in set s, each sent after the B of the one before, which leave X0 to X14 in 15 write-back entries. A read of X14 takes its line from entry E and evicts X15, memory sends the B of E alone 30 cycles after that read is answered, and 30 cycles after that B line H is read from another port
      - the read of X14 misses with its line from the write-back buffer and reads no memory, the read of H hits while 15 entries still wait for their Bs, with at most 12 cycles from AR handshake to first R beat, watchdog 400 cycles
+   * - top_hazards.random_traffic_with_late_write_responses
+     - default, min, odd
+     - 24 rounds of 40 to 120 random requests (70% writes, half of them full-line) to one or two slices, into two sets per slice with more lines than ways, with Bs 20 to 420 cycles late in random order and single IDs held for up to 800 cycles. Once at most 4 to 23 requests of a round are open, every B is held, and one B of a slice is let go only when the slice has made no progress for 100 cycles. In the idle gap that follows, each slice in turn may have its last free write-back entries taken by full-line writes to lines that held entries still hold, then gets one B back (most often of an entry whose line one of the latest four ops named), and the other Bs follow in random order
+     - a read hit of a resident line, sent while its slice is idle and at least one write-back entry of the slice has had its B, has its first R beat at most 12 cycles after its AR handshake (before and at least four cycles after the single B, and now and then while the rest are released), scoreboard
    * - top_perf.idle_read_hit_latency
      - default
      - one resident line per slice read alone from every port
@@ -461,7 +473,9 @@ shorter. The table ``CI_SCALE`` in ``dv/tests/test_top.py`` multiplies
 No directed test was dropped or shortened, and every other build that runs
 these tests in CI runs them at full length. The random test of cost weighted by queue depth
 (``top_qdepth.random_traffic_with_weights``) runs at half its length in CI on
-the default, min and odd builds, and at full length in ``make soak``. ``make soak`` calls the tests
+the default, min and odd builds, and at full length in ``make soak``. The random test of late write
+responses (``top_hazards.random_traffic_with_late_write_responses``) runs at a quarter of its length on
+the default build only, because its idle gaps visit all eight slices in turn. ``make soak`` calls the tests
 without this table, so it runs them at full length times ``SOAK_SCALE`` on
 every build. The eight shortened tests passed in one ``make test`` of the
 default build with ``TESTS`` naming them and the three tests below
@@ -522,6 +536,11 @@ before the table existed.
      - 750 requests (also on min and odd)
      - not measured
      - not measured
+   * - top_hazards.random_traffic_with_late_write_responses
+     - 24 rounds
+     - 6 rounds
+     - not measured
+     - not measured
 
 The eight tests simulate 32% less time in CI (79,338 ns against 116,892).
 Each test's saving was estimated from its wall time in the shortened run and
@@ -553,7 +572,7 @@ Each memory port is served by the ``AxiSlaveRead`` and ``AxiSlaveWrite`` models 
 
 * Every AR gets its latency when the monitor sees its handshake (``read_latency`` plus a random part up to ``read_jitter``). The model reads the data when it takes the AR.
 * At every falling edge the stage chooses the R beat that the source presents from the next cycle on, among the bursts whose latency has passed and that are the oldest of their ID. It takes the oldest such burst, or a random one when ``interleave`` is set, so beats of different IDs can interleave.
-* A B response waits ``write_latency`` cycles after the model has taken the last W beat, and ``hold_b_until`` or a changed ``accept_cycle`` holds it longer. A B whose ID is in ``held_b_ids`` waits until the test takes the ID out of that set, so Bs can be released one write-back entry at a time.
+* A B response waits ``write_latency`` cycles, plus a random part up to ``write_jitter``, after the model has taken the last W beat. ``hold_b_until`` holds every B until a cycle, ``hold_b`` holds the Bs of chosen IDs until ``release_b`` lets them go, and a changed ``accept_cycle`` holds one B longer. The Bs of one ID always leave in order, and among the IDs whose B is due the stage takes the oldest, or a random one when ``interleave`` is set.
 * The first R beat of a burst is valid exactly ``read_latency`` cycles after the AR handshake when nothing is queued ahead of it, which gives the fixed 100-cycle memory of ``top_perf``.
 
 Random backpressure and gaps on every channel come from the pause generators of cocotbext-axi: AR, AW and W gaps and R and B ready patterns on the slave ports, and AR, AW and W ready (``ar_ready_prob``, ``aw_ready_prob``, ``w_ready_prob``, ``stall_writes_until``) and R and B gaps (``r_gap``, ``b_gap``) on the memory ports. A slave-port generator runs only while its channel has a request to send or a response to wait for, because each one costs a coroutine step in every cycle. Note that a pause applies one edge after the generator gives it, so a ready pattern of a test is known to the cycle only to within one cycle.
@@ -803,13 +822,15 @@ Model tests
    * - ``test_model_ecc.py::test_two_slices*``, ``test_one_uncorrectable_word*``, ``test_register_writes*``
      - The capture takes the lowest slice and then the lowest word, overflow is set exactly when an error is counted and not captured, and writes clear the counts, captures and interrupt causes
    * - ``test_model_ecc.py::test_write_back_log*``
-     - The write-back log captures a poisoned write-back alone, counts later errors as overflow, keeps the capture after a clear of the valid bit, takes the lowest slice among reports of one cycle with both flags, captures a report of the cycle in which a clear acts, and leaves interrupt bit 0 open after a clear that meets a report
+     - The write-back log captures a poisoned write-back alone, counts later errors as overflow, keeps the capture after a clear of the valid bit, takes the lowest slice among reports of one cycle with both flags, and orders a report against a clear by the setup phase of the clearing write, for the valid bit and for interrupt bit 0
+   * - ``test_model_ecc.py::test_data_log_clear*``, ``test_tag_log_clear*``, ``test_count_clear*``
+     - A data or tag report in the cycle before the setup phase of a write that clears the valid bit finds the bit set and overflows, one in the setup phase, the access phase or the cycle after is captured, and a count clear keeps an increment of a report in the cycle before its setup phase
    * - ``test_model_ecc.py::test_state_changes*``
      - Valid cleared keeps the occupancy and makes the line miss, dirty and pending set and cleared as written, a pending valid way still hits, and changes outside the table of the specification are refused
    * - ``test_model_ecc.py::test_a_held_tag_bit*``
      - A held tag bit is corrected once and then dropped by the next read of the set, and once let go while its way is invalid it leaves no error
    * - ``test_model_stray.py::*``
-     - R beats outside a miss entry's wait (an ID with no miss or beyond the entries, in the cycle of the AR handshake, a third beat, after the fill) and Bs outside a write-back entry's wait (before the AW, in the cycle of the second W beat, an ID beyond the entries, a second B) are dropped with no fill data, poison or write-back error, and are logged: the count, saturation, the capture of the lowest slice and of R before B, overflow, the clears, a report in the cycle of a clear, the register delays and ``IRQ_ENABLE`` bit 4
+     - R beats outside a miss entry's wait (an ID with no miss or beyond the entries, in the cycle of the AR handshake, a third beat, after the fill) and Bs outside a write-back entry's wait (before the AW, in the cycle of the second W beat, an ID beyond the entries, a second B) are dropped with no fill data, poison or write-back error, and are logged: the count, saturation, the capture of the lowest slice and of R before B, overflow, the clears, a report before, in and after the setup phase of a clear of the valid bit or the count, a clear without a cycle, the register delays and ``IRQ_ENABLE`` bit 4
    * - ``test_model_registers.py::*``
      - Reset values, the BUILD word, refused writes (PSLVERR), unmapped and unaligned offsets, byte strobes, the two-cycle effect delay, the partition lookup at acceptance, SLICE_STATUS two cycles after a limit write, and partition counters read after traffic has stopped
    * - ``test_model_qdepth.py::*``
@@ -886,7 +907,7 @@ Not covered by these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 
-The tag and data error log is predicted by ``expected_error_log`` for reads made once the slices are idle, and by ``expected_error_log_at`` for reads made under traffic, with the register delays of the register guide. Under traffic the tag fields and the interrupt status are left open while an op behind a tag correction has left the next error of its set to a later op, because the model cannot tell whether that op read the tags before or after the correction was written. The write-back error log and interrupt bit 0 are predicted from the report in the cycle after each B that carried poisoned words or an error response, with the capture rules of the register guide. A clear that meets a report within two cycles leaves its field open until the next clear, and the write-back fields are not compared when a report falls within 32 cycles of the model's cycle, because a test reads the log registers one after another before it asks the model. The unexpected response log and interrupt bit 4 are predicted in the same way, from a report in the cycle after each memory R beat or B that no entry waits for, with the waits of the specification: a miss entry from the cycle after its AR handshake to its second beat, a write-back entry from the cycle after the later of its AW and second W beat to its B. The capture, status and interrupt bit follow two cycles after the report and the count three. A held tag bit is followed with the rule of the specification that the next op of the set to read the tags after a correction was written drops the way when it finds the error again. Which op that is may differ between the model and the design within the three commits after the correction, and the model then takes the design's handling as it does for other tag errors. Changed state bits follow the table of the specification, and a change that the table does not cover (valid or dirty set on an invalid way, pending cleared, a partition that the build lacks) stops the test with an injection error. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Another op of a set whose tag was corrected may replay without another cause when it is one of the three ops that the slice commits next after the op that handled the error and was accepted before that op committed, because the specification lets those ops replay and the model does not know which of them read the tags before the corrected tag was written. The op that handled the correction may not replay again for it, and no op may replay behind a dropped way. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
+The tag and data error log is predicted by ``expected_error_log`` for reads made once the slices are idle, and by ``expected_error_log_at`` for reads made under traffic, with the register delays of the register guide. Under traffic the tag fields and the interrupt status are left open while an op behind a tag correction has left the next error of its set to a later op, because the model cannot tell whether that op read the tags before or after the correction was written. The write-back error log and interrupt bit 0 are predicted from the report in the cycle after each B that carried poisoned words or an error response, with the capture rules of the register guide. A report in the setup phase of a write that clears its bit, or later, is logged after the clear, and one in the cycle before that setup phase, or later, after a clear of its count. This holds for all four logs and for the interrupt bits, so no clear leaves a field open. The capture fields keep their values after a clear of the valid bit until the next capture. The write-back fields are not compared when a report falls within 32 cycles of the model's cycle, because a test reads the log registers one after another before it asks the model. The unexpected response log and interrupt bit 4 are predicted in the same way, from a report in the cycle after each memory R beat or B that no entry waits for, with the waits of the specification: a miss entry from the cycle after its AR handshake to its second beat, a write-back entry from the cycle after the later of its AW and second W beat to its B. The capture, status and interrupt bit follow two cycles after the report and the count three. A held tag bit is followed with the rule of the specification that the next op of the set to read the tags after a correction was written drops the way when it finds the error again. Which op that is may differ between the model and the design within the three commits after the correction, and the model then takes the design's handling as it does for other tag errors. Changed state bits follow the table of the specification, and a change that the table does not cover (valid or dirty set on an invalid way, pending cleared, a partition that the build lacks) stops the test with an injection error. Partition counters are predicted only when no slice has committed for 12 cycles, because the cycle in which a slice reports an event is not specified. The synthetic stream injects no memory errors, because its flat image cannot stand for lost poisoned data. Memory errors are covered by the model tests and one directed stream only. Another op of a set whose tag was corrected may replay without another cause when it is one of the three ops that the slice commits next after the op that handled the error and was accepted before that op committed, because the specification lets those ops replay and the model does not know which of them read the tags before the corrected tag was written. The op that handled the correction may not replay again for it, and no op may replay behind a dropped way. The model answers the read that allocated a miss entry like the reads that merged into it, with the line as the fill leaves it, because the fill answers every read target. For a merge the scoreboard compares only ``mshr``, and it does not compare ``tag_entry`` with the reorder entry, which is not visible at the ports.
 
 Error-path tests
 ----------------
@@ -1160,6 +1181,49 @@ the same RAM rows with the scoreboard off and reads the error log.
      - A line with two correctable and two uncorrectable words counts 2 and
        2 on every read, logs the lowest uncorrectable word with overflow,
        sets IRQ bit 1 and counts no tag error
+
+Error log clear tests
+---------------------
+
+The module ``top_log_clear`` runs on the default, min and odd builds with the
+scoreboard on. Each test feeds one of the four logs. In every round a first
+error sets the valid bit, and a second error of the same kind is then aimed
+at an APB write that clears the valid bit alone. Its report falls in the
+cycle before the write's setup phase, in the setup phase, in the access
+phase or in the cycle after, one offset per round. The test measures the
+cycles from a submit to the setup phase and from the start of an error to
+its report, aims by them, and stops when the report or the setup phase
+misses its cycle.
+
+After each round the capture, the valid and overflow bits, the count and the
+interrupt bit are compared with the rule of the register guide and with the
+reference model. The report before the setup phase must be counted as an
+overflow, with the valid bit clear and the first capture kept, and every
+later report must be captured with no overflow. The log is cleared before
+the next round.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Error
+     - Report cycle
+   * - data_log_clear_meets_a_report
+     - A read of a resident line in the last slice with a two-bit error in
+       one word, alternating between two such lines
+     - Fourth cycle after the read's commit
+   * - tag_log_clear_meets_a_report
+     - A read of a new resident clean line in the last slice with a two-bit
+       tag error, which drops the way
+     - First cycle after the read's replay
+   * - write_back_log_clear_meets_a_report
+     - The write-back of a dirty line of slice 0 answered with SLVERR, whose
+       B the memory holds and then sends eight cycles after the release
+     - First cycle after the B
+   * - stray_log_clear_meets_a_report
+     - An R beat for a free miss entry of slice 0, sent by the responder of
+       ``top_stray``
+     - First cycle after the handshake
 
 Slice testbench
 ---------------
@@ -1641,6 +1705,7 @@ The report goes to ``build/coverage/report.txt``, with annotated sources in
 
 The cover points are cover properties bound into the design by
 ``dv/checkers/bw_tag_pipe_cover.sv``, ``dv/checkers/bw_cost_cover.sv``,
+``dv/checkers/bw_writeback_cover.sv``,
 ``dv/checkers/bw_way_power_chk.sv``, ``dv/checkers/bw_regs_chk.sv`` and
 ``dv/checkers/bw_maint_chk.sv``, and cover properties of the testbench in
 ``dv/tb/bw_llc_tb.sv``. ``dv/coverage/cover_points.txt`` lists them with the test that must reach
@@ -1795,6 +1860,11 @@ that has had its B can be free.
    * - c_qdepth_discount_above_delta
      - a trained fill commits with a discount larger than its delta
      - top_qdepth.raw_above_and_weighted_below_the_threshold
+   * - c_drained_free_while_idle
+     - a drained write-back entry is freed while stages C and D hold no
+       valid op
+     - top_hazards.drained_write_backs_take_a_full_burst,
+       top_hazards.drained_write_back_entry_frees_while_idle
    * - c_tb_qdepth_ar_with_aw
      - a probe miss's memory AR handshake meets an AW handshake of its slice
        in the same cycle, which its depth leaves out
@@ -1841,10 +1911,6 @@ that has had its B can be free.
    * - c_tb_qdepth_dropped_response_then_miss
      - a probe miss follows a dropped R beat or B
      - top_qdepth.dropped_responses_keep_the_depth
-   * - c_drained_free_while_idle
-     - a write-back entry whose B has arrived and whose fills have read it is
-       freed while stages C and D hold no op
-     - top_hazards.drained_write_back_entry_frees_while_idle
    * - c_tb_hit_while_fifteen_write_backs_wait
      - a read hit is answered while every other write-back entry of its
        slice has its write at memory and waits for its B
@@ -2508,8 +2574,13 @@ other traffic, but their length is fixed by the period count and
        memory backpressure, random ``QDEPTH_WEIGHT`` writes and in-flight
        field reads under traffic
      - 1,500 requests
+   * - top_hazards.random_traffic_with_late_write_responses
+     - write-heavy random traffic with Bs late, held and released in
+       random order, idle gaps with read hits that must meet the idle
+       latency
+     - 24 rounds
 
-The last two tests joined the list after the soak runs below, so they have
+The last three tests joined the list after the soak runs below, so they have
 not yet run in a soak.
 
 Results

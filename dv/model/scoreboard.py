@@ -407,7 +407,9 @@ class Scoreboard:
         high. The write takes effect in the slices two cycles later.
         Returns True (refused, PSLVERR expected) or False (accepted).
         Refused writes change nothing. Writes to the interrupt status and
-        the error log are accepted but not modelled.
+        the error log clear their bits and counts after the reports made
+        before the write's setup phase (before the cycle before it for a
+        count), and before the later ones.
 
         A MAINT_CMD write starts an operation, so call this hook from the
         cycle after the access phase, before any op of that operation can
@@ -427,7 +429,6 @@ class Scoreboard:
         stable = power.stable_ways(cycle - 1) if REG_WAY_MASK_BASE <= addr < REG_WAY_MASK_BASE + 64 else None
         refused, changes = self.registers.write(addr, data, strb, stable_ways=stable)
         if not refused:
-            self.model.ecc.flush(cycle + 1)
             self.model.ecc.register_write(addr, data & byte_mask_bits(strb), cycle)
             if addr == REG_IRQ_STATUS:
                 power.irq_status_write(cycle, data, strb)

@@ -14,16 +14,16 @@ SUITES = {
                 "top_thresh",
                 "top_cost", "top_cost_cores", "top_review", "top_perf", "top_errors", "top_maint", "top_ecc",
                 "top_ecc_log", "top_hazards", "top_stash", "top_stray", "top_waypower",
-                "top_wayfault", "top_waypower_cycles", "top_qdepth"],
+                "top_wayfault", "top_waypower_cycles", "top_qdepth", "top_log_clear", "top_reorder"],
     "min": ["top_basic", "top_bursts", "top_order", "top_regs", "top_reset", "top_partition", "top_cost",
             "top_thresh",
             "top_cost_cores", "top_review", "top_errors", "top_maint", "top_ecc", "top_ecc_log", "top_hazards",
             "top_soak", "top_stash", "top_stray", "top_waypower",
-            "top_wayfault", "top_waypower_cycles", "top_qdepth"],
+            "top_wayfault", "top_waypower_cycles", "top_qdepth", "top_log_clear", "top_reorder"],
     "odd": ["top_basic", "top_order", "top_reset", "top_partition", "top_cost_cores", "top_review", "top_errors",
             "top_thresh",
             "top_maint", "top_ecc", "top_hazards", "top_stash", "top_stray", "top_waypower",
-            "top_wayfault", "top_waypower_cycles", "top_qdepth"],
+            "top_wayfault", "top_waypower_cycles", "top_qdepth", "top_log_clear", "top_reorder"],
     "max": ["top_basic", "top_order", "top_reset", "top_review", "top_errors"],
     "mid": ["top_basic", "top_order", "top_reset", "top_partition", "top_review", "top_errors", "top_thresh"],
 }
@@ -57,6 +57,7 @@ CI_SCALE = {
     ("default", "top_qdepth.random_traffic_with_weights"): 0.5,
     ("min", "top_qdepth.random_traffic_with_weights"): 0.5,
     ("odd", "top_qdepth.random_traffic_with_weights"): 0.5,
+    ("default", "top_hazards.random_traffic_with_late_write_responses"): 0.25,
 }
 
 
