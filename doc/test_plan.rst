@@ -2932,6 +2932,31 @@ goes behind every waiting op of the replay queue.
 replays after each replay of the older one, so it goes behind it again and
 the two still commit in order.
 
+``drained_release_by_line.diff`` (rows U54 and U55) undoes the release of
+drained write-back entries of the interface specification, section "Cache
+behaviour". The patched unit marks entries by the line in stage C whether or
+not an op holds it, and keeps the mark until that line changes, so an entry
+of the last line in C stays busy while the slice is idle. U55 also leaves the
+memory master checker ``bw_writeback_chk`` out of the copy. Both rows ran
+with ``make undone-fixes UNDONE_IDS="U54 U55" JOBS=2`` on the RTL and
+checkers of commit ``689141e``.
+
+.. list-table:: Results of ``make undone-fixes`` for the drained write-back entry
+   :header-rows: 1
+
+   * - Row
+     - Test
+     - min
+   * - U54
+     - ``top_hazards.drained_write_back_entry_frees_while_idle``
+     - fails in ``a_drained_free`` of ``bw_writeback_chk`` for entry 14 of
+       slice 0, three cycles after the B of that entry
+   * - U55
+     - ``top_hazards.drained_write_back_entry_frees_while_idle``
+     - fails, the read of line H gets no R beat and the cycle watchdog stops
+       the test after 400 cycles without progress (``WatchdogError`` in
+       cycle 1005)
+
 Top-level maintenance tests
 ---------------------------
 
