@@ -120,6 +120,22 @@ def test_step_is_clamped_to_the_limits():
     assert unit(model).threshold == 0
 
 
+def test_period_end_inside_the_band_stores_the_live_threshold():
+    # T below the lower limit, then above the upper one: each end stores the clamped value
+    for init, lower, upper, wide, live in ((100, 300, 1024, (16, 1024), 300), (2000, 16, 1024, (16, 4000), 1024)):
+        model = one_slice_model()
+        model.set_config({"period_log2": 4, "band_lo": 0, "band_hi": 16, "thresh_init": init,
+                          "thresh_lo": lower, "thresh_hi": upper})
+        trainer = Trainer(model)
+        last = trainer.period([10] * 16, first_cycle=100)
+        model.advance(last + 1)
+        assert unit(model).threshold == init
+        model.advance(last + 2)
+        assert unit(model).threshold == live
+        model.set_config({"thresh_lo": wide[0], "thresh_hi": wide[1]})
+        assert model.slices[0].status_at(last + 3)[0] == live
+
+
 def test_live_threshold_follows_limit_writes_at_once():
     model = one_slice_model()
     trainer = Trainer(model)

@@ -13,6 +13,7 @@ from model_power import (
     FAULT_FALL_WAKING,
     FAULT_RISE_OFF,
     IGNORED_FALL_WAKING,
+    IGNORED_RISE,
     IRQ_PREDICTED,
     IRQ_SUPPLY_FAULT,
     IRQ_WAY_POWER,
@@ -525,6 +526,45 @@ def test_rise_while_off_and_a_join_that_finds_power_good_high():
     power.write(200, REG_WAY_ENABLE, ALL)
     power.advance(300)
     assert power.transitions[-1].power_good[7] == 201 and power.state(7, 266) == STATE_ON
+
+
+def test_rise_while_on_draining_or_waking_is_ignored():
+    model = one_slice_model()
+    power = model.power
+
+    # On: a fall in 200 is cleared, the rise in 210 sets nothing
+    power.record_pins(198, ack=ALL & ~0x04)
+    power.record_pins(208, ack=ALL)
+    power.write(205, REG_WAY_FAULT, 0x04)
+    power.irq_status_write(205, IRQ_SUPPLY_FAULT)
+
+    # Draining: way 7 leaves in 300, falls in 320 and rises in 330 before the drain is done in 350
+    power.write(299, REG_WAY_ENABLE, 0x7F)
+    power.advance(301)
+    power.record_pins(318, ack=0x7F)
+    power.record_pins(328, ack=ALL)
+    power.write(325, REG_WAY_FAULT, 0x80)
+    power.irq_status_write(325, IRQ_SUPPLY_FAULT)
+    power.advance(345)
+    power.set_drain_done(power.transitions[-1], 350)
+    power.record_pins(360, ack=0x7F)
+
+    # Waking: P in 420, a fall in 422 and a rise in 440 before the way is on in 421 + 64
+    power.write(400, REG_WAY_ENABLE, ALL)
+    power.record_pins(418, ack=ALL)
+    power.record_pins(420, ack=0x7F)
+    power.write(430, REG_WAY_FAULT, 0x80)
+    power.irq_status_write(430, IRQ_SUPPLY_FAULT)
+    power.record_pins(438, ack=ALL)
+    power.advance(500)
+    assert power.faults.changes == [(200, 2, FAULT_FALL_ON), (210, 2, IGNORED_RISE),
+                                    (320, 7, FAULT_FALL_DRAINING), (330, 7, IGNORED_RISE),
+                                    (362, 7, EXPECTED_FALL_DRAINED), (420, 7, EXPECTED_RISE_WAKING),
+                                    (422, 7, FAULT_FALL_WAKING), (440, 7, IGNORED_RISE)]
+    assert power.state(7, 440) == STATE_WAKING and power.state(7, 485) == STATE_ON
+    for cycle in (213, 333, 443, 460):
+        assert power.read(cycle, REG_WAY_FAULT)[0] == 0
+        assert power.read(cycle, REG_IRQ_STATUS)[0] & IRQ_SUPPLY_FAULT == 0
 
 
 def test_clear_by_write_and_a_fault_in_the_same_cycle_leave_the_bit_set():

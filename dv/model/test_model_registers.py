@@ -100,6 +100,16 @@ def test_threshold_write_reaches_every_slice():
     assert scoreboard.expected_slice_status(0) == {"threshold": 300, "cs_on": True}
 
 
+def test_status_shows_a_threshold_load_from_the_cycle_after_its_effect():
+    scoreboard = Scoreboard("odd")
+    scoreboard.init_seen = True
+
+    # Access phase 10, effect in 12: a read set up in 12 shows the old value, one set up in 13 the new
+    assert scoreboard.reg_write(10, REG_THRESH_INIT, 700) is False
+    reads = [scoreboard.reg_read(access, REG_SLICE_STATUS_BASE + 8) & 0xFFFF for access in (12, 13, 14)]
+    assert reads == [THRESH_RESET, THRESH_RESET, 700]
+
+
 def test_status_readback_after_initialization():
     scoreboard = Scoreboard("odd")
     scoreboard.issued(5, [0] * 32)
