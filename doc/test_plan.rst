@@ -1219,6 +1219,63 @@ the next round.
        ``top_stray``
      - First cycle after the handshake
 
+Specification edge tests
+------------------------
+
+The module ``top_spec_edges`` runs on the default, min and odd builds with the
+scoreboard on. Each test aims at a cycle or a case of the interface
+specification or the register guide that no other test pins. A transfer aimed
+at cycle ``s`` has its setup phase in ``s``, and the scoreboard compares every
+read with the reference model beside the test's own check. A power-good change
+aimed at cycle ``c`` is driven on the pin in cycle ``c - 2``, as in section
+`Supply faults`_.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it drives
+     - What it checks
+   * - rises_while_on_draining_or_waking_are_ignored
+     - Read traffic and one dirty line per slice in the leaving way, then three
+       rounds: a fall of a way that is on, a fall of a draining way whose drain
+       waits for a held B, and a fall in ``P + 2`` of a joining way with
+       ``WAY_WAKE`` 40. Each fault is read, its bit and ``IRQ_STATUS`` bit 6
+       are cleared, and power-good rises again before the drain ends or the
+       way is on.
+     - ``WAY_FAULT`` reads 0 in the cycle before each rise and in the second
+       and fifth cycles after it, ``IRQ_STATUS`` bit 6 stays clear, the way
+       is still draining with its drain open, or still waking, and the model
+       sorts each rise as ignored
+   * - slice_status_shows_a_load_from_the_cycle_after_its_effect
+     - ``THRESH_INIT`` writes of 300 and 500, then twice a period of 16
+       high-cost misses in slice 0 followed by a ``THRESH_SCOPE`` write of 0
+     - ``SLICE_STATUS`` set up in ``e - 1`` or in the effect cycle ``e``
+       shows the old threshold, and set up in ``e + 1`` or ``e + 2`` the new
+       one, for the load in the last slice and for the restart in slice 0
+   * - period_end_inside_the_band_stores_the_live_threshold
+     - ``BAND`` 0 to 16 and ``PERIOD`` 4, then ``THRESH_INIT`` 100 with limits
+       300 to 1024 and ``THRESH_INIT`` 2000 with limits 16 to 1024, each
+       followed by 16 high-cost misses in slice 0 and wider limits
+     - Wider limits show ``T`` unchanged (100, 2000) before the period end.
+       After it, slice 0 shows the live threshold it stored (300, 1024) and
+       the other slices still show 100 and 2000
+
+The first cycle of a ``WAY_FAULT`` bit, ``c + 2``, is pinned by
+``top_wayfault``, whose reads in ``c + 2`` show the fault of cycle ``c`` and
+not the one of ``c + 1``. In that module the rises of power-good while a way is
+on come while other fault bits or ``IRQ_STATUS`` bit 6 are set, and they are
+read only after a clear, so only the model's sorting checks them there.
+
+On the RTL of commit ``4053f5f``, ``make test TESTS=dv/tests/test_top.py
+BW_TB_BUILDS=<build> BW_TB_MODULES=top_spec_edges JOBS=1`` passed the three
+tests on each of the min, odd and default builds. The command took 2.1, 3.1
+and 8.0 minutes of wall time when it built the simulation model, and 7, 10 and
+52 seconds with the model already built. Each test ran in under 2 seconds on
+min and odd and in 10 to 29 seconds on default. ``make four-state FOUR_STATE_PLAN=min:top_spec_edges`` with
+the three tests in ``FOUR_STATE_TESTS`` passed all three, in 3 to 4 seconds
+each. The mid and max builds were not run.
+
 Slice testbench
 ---------------
 
@@ -2339,8 +2396,12 @@ issue that passes. Known issues of this run are listed in
        ``top_stash.core_read_merged_into_stash_miss``,
        ``top_stray.stray_responses_one_by_one``,
        ``top_waypower.dirty_lines_written_back_before_power_down``,
-       ``top_wayfault.reset_clears_faults_and_reports_nothing`` and
-       ``top_waypower_cycles.way_enable_written_around_completion``
+       ``top_wayfault.reset_clears_faults_and_reports_nothing``,
+       ``top_waypower_cycles.way_enable_written_around_completion``,
+       ``top_qdepth.raw_above_and_weighted_below_the_threshold``,
+       ``top_log_clear.write_back_log_clear_meets_a_report``,
+       ``top_reorder.stalled_b_accepts_70_writes`` and
+       ``top_spec_edges.slice_status_shows_a_load_from_the_cycle_after_its_effect``
    * -
      - odd, mid, max
      - ``top_basic.smoke_every_port_and_slice`` and ``top_reset.reset_alone``
@@ -4445,7 +4506,8 @@ missed its cycle fails the test.
 The model's own tests in ``dv/model/test_model_power.py`` cover each kind of
 change, the boundaries ``X`` and ``X + 1``, ``P`` and ``P + 1``, ``t`` and
 ``t + 1``, a fall while waking before ``P``, a clear that meets a fault,
-byte strobes, the ``irq`` pin and a reset. ``dv/tests/test_power_switches.py``
+byte strobes, the ``irq`` pin, a reset, and the rises while on, draining or
+waking that are ignored. ``dv/tests/test_power_switches.py``
 tests the fault and restore of the supply switches.
 
 On the RTL of commit ``69ecf41``, ``make test TESTS=dv/tests/test_top.py
