@@ -4,7 +4,8 @@ Formal proof guide
 A few rules of the cache are hard to break in simulation and easy to state as
 safety properties: one live MSHR per line, legal victims, same-ID response
 order, one answer per reorder entry, no write-back entry reused before its
-B, an in-flight count of the memory port that equals its waiting entries,
+B, a drained write-back entry freed once no op in C or D needs it, an
+in-flight count of the memory port that equals its waiting entries,
 stash fields that a live MSHR keeps from its allocation and threshold
 controllers whose live thresholds stay within ``THRESH_LIMITS``. SymbiYosys proves them on small instances of the RTL. Each harness in
 ``dv/formal`` instantiates one unit, drives its inputs freely within the
@@ -109,6 +110,15 @@ Results
      - unbounded
      - proved
      - 32 s (33 s)
+   * - Drained entry freed once no copy and no valid op in C or D needs it,
+       entry matched by D kept while its op is in D, with three invariants
+       of the marks
+     - ``bw_writeback`` (``writeback_release``)
+     - 16 entries with at most 4 busy, 2 MSHRs, 4 lines
+     - abc pdr
+     - unbounded
+     - proved
+     - 94 s (91 s)
    * - Stash flag and stash cost of a live MSHR as allocation wrote them,
        allocation of a free MSHR
      - ``bw_mshr`` (``mshr3``, ``mshr4``)
@@ -163,6 +173,15 @@ FORMAL_JOBS=2`` on commit ``c63b4ae``, which passed all 16 jobs in 415
 seconds of wall time while the load average of the shared machine stood
 between 14 and 25. In that run ``tag_pipe`` used 140 s of processor time
 (218 s wall) and ``tag_pipe_reach`` 265 s (375 s).
+
+The release row comes from commit ``c056f8c``, on which only the five jobs
+of the write-back and tag pipeline harnesses were run, two at a time through
+their targets of the make fragment (``make -j2 build/formal/JOB.pass``), while
+the load average of the shared machine stayed below 6. All five passed.
+``writeback_release`` used 94 s of processor time (91 s wall), ``writeback``
+12 s (10 s), ``writeback_in_flight`` 40 s (38 s), ``tag_pipe`` 106 s (104 s)
+and ``tag_pipe_reach`` 231 s (227 s). The other jobs of ``make formal`` were
+not run on that commit.
 
 The runs below were made on earlier RTL, mostly on a heavily loaded machine,
 and show why each job has a limit of 900 seconds. The first, before stage O
@@ -333,6 +352,29 @@ answered, at any time after that. AW, W, AR and R handshakes and read data are
 free. Lines are limited to 4 values, which lets two entries of one line and
 one of another line coexist.
 
+Stage C is given by ``match_valid`` and ``match_line``, and ``advance`` moves
+its op into D. These are free inputs, except that C is empty after a reset
+cycle and holds its op while ``advance`` is low. The tag pipeline harness
+asserts both facts of ``bw_tag_pipe`` within its bound (``a_match_line_held``,
+``a_match_valid_held``, ``a_match_empty_after_reset``). Allocations and copy
+orders may come in any cycle, not only when D advances.
+
+In a job of its own (``writeback_release``), the harness follows the op that
+D took from C, with the entry that C matched for it, and proves two rules of
+release. A drained entry with no copy to read, no copy ordered in the cycle
+and a line that no valid op in C or D holds is free in the next cycle
+(``a_drained_free``), so an idle slice frees it. The entry that the op in D
+matched is not freed while that op is in D (``a_d_entry_kept``). The proof
+needs three invariants of the marks, which it proves too: the marks of D name
+only live entries of the line in D (``a_marks_in_d``), the entry that D
+matched is marked (``a_d_match_marked``), and a line has at most one newest
+matchable entry. The pipeline keeps at most four entries busy in this job
+(``RELEASE_ENTRIES``), which still holds two entries of one line beside an
+entry of another. With all 16 entries (``RELEASE_ENTRIES=16`` in a copy of
+the proof file) the job was proved on commit ``c056f8c`` in 770 s of
+processor time (860 s wall, load average 12 to 14), too close to its limit of
+900 seconds for CI.
+
 Of the Bs that no entry waits for (interface specification, section
 "Unexpected memory responses"), only one that arrives between the AW handshake
 and the last W beat of its entry is among the inputs of the proof. The others
@@ -434,7 +476,9 @@ recorded MSHR for the recorded line, and a fill commit frees it. It checks
 that no two live MSHRs hold one line, that the fill buffer allocation and the
 commit record agree, that an allocation takes a free MSHR and a fill frees a
 live one, and that every victim taken lies in the requester's way mask and is
-not pending.
+not pending. It also checks what the write-back proof assumes of stage C: the
+line and valid bit that the pipeline gives the write-back buffer hold while
+``advance`` is low, and C is empty after a reset cycle.
 
 The four port inputs carry any request on 4 lines, and the maintenance port
 carries any line op on those lines or any set op, with any settings. The
@@ -537,6 +581,15 @@ formal``.
      - an entry in flight drains without waiting for B
      - ``writeback``
      - no owed entry free, at cycle 7
+   * - ``bw_writeback``
+     - marks compare the line in C whether or not C holds an op, and a mark
+       is kept until that line changes (``seen_before_q``, the earlier RTL)
+     - ``writeback_release``, bounded to 24 cycles
+     - ``a_drained_free``, at step 9, with C empty since reset
+   * - ``bw_writeback``
+     - a drained entry is released whatever the marks of D say
+     - ``writeback_release``, bounded to 24 cycles
+     - ``a_d_entry_kept``, at step 9
    * - ``bw_tag_pipe_decide``
      - no recheck against an allocation by the op one ahead
      - ``tag_pipe``
@@ -565,6 +618,12 @@ formal``.
      - the fill takes controller 1 whenever ``THRESH_SELECT`` is not 0
      - ``cost_parts3``
      - ``a_read_is_fill``, in the base case
+
+The two ``writeback_release`` rows ran as a bounded check of 24 cycles with
+smtbmc and bitwuzla, on a copy of the harness without the three invariants of
+the marks, because the first bug has no ``seen_held_q``. Each failed within
+90 s of wall time. On the unchanged RTL of commit ``c056f8c`` the same copy
+found no failure in 24 cycles.
 
 The late release in the second ``bw_rob_order`` row keeps order and the
 starvation bound, because the new entry is released when the slot of the
@@ -856,6 +915,13 @@ Checkers in simulation
      - ``bw_rob_order_chk``: ``a_answer_after_alloc``
    * - No write-back entry freed before its B
      - ``bw_writeback_chk``: ``a_alloc_not_owed``, ``a_free_not_owed``
+   * - A drained write-back entry is freed in the next cycle once no copy
+       and no valid op in C or D needs it, and the entry that the op in D
+       matched is kept while that op is in D
+     - ``bw_writeback_chk``: ``a_drained_free``, ``a_d_entry_kept``
+   * - Stage C holds its op while the pipeline stands (assumed by the
+       write-back proof)
+     - ``bw_writeback_chk``: ``a_match_held``
    * - In-flight count equal to the waiting read and write entries, within
        its bound, and the depth and weight of every fill event
      - ``bw_writeback_chk``: ``a_in_flight_waiting``, ``a_in_flight_open``,
