@@ -23,8 +23,8 @@ Running the proofs
 
 You run every proof with ``make formal``, which is part of CI. The make
 fragment ``dv/formal/formal.mk`` writes an absolute file list of the RTL into
-``build/formal``, runs each proof in its own folder there, four at a time
-(``FORMAL_JOBS``, which ``JOBS`` does not change) or, under a parallel make
+``build/formal``, runs each proof in its own folder there, ``FORMAL_JOBS`` at a time
+(``JOBS`` by default, which follows ``nproc``) or, under a parallel make
 such as ``make ci``, as many as its job server allows, and passes only when
 SymbiYosys reports ``PASS`` for every job. A counterexample, an undecided result, a tool error and a time-out all
 fail the target. A bounded job passes when no assertion fails up to its
