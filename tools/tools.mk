@@ -69,7 +69,8 @@ top_soak.random_mix_seed_2_write_after_fifth_read,top_stash.core_read_merged_int
 top_stray.stray_responses_one_by_one,top_waypower.dirty_lines_written_back_before_power_down,\
 top_wayfault.reset_clears_faults_and_reports_nothing,top_waypower_cycles.way_enable_written_around_completion,\
 top_qdepth.raw_above_and_weighted_below_the_threshold,\
-top_log_clear.write_back_log_clear_meets_a_report,top_reorder.stalled_b_accepts_70_writes;\
+top_log_clear.write_back_log_clear_meets_a_report,top_reorder.stalled_b_accepts_70_writes,\
+top_wb_idle.full_line_write_hit_after_one_drained_entry;\
 odd,mid,max:top_basic.smoke_every_port_and_slice,top_reset.reset_alone;default:top_perf.idle_read_hit_latency
 FOUR_STATE_FULL_PLAN ?= min:all;odd,mid,max:top_basic,top_reset;default:top_perf
 FOUR_STATE_TESTS ?=
