@@ -220,6 +220,18 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - default, min, odd
      - 24 rounds of 40 to 120 random requests (70% writes, half of them full-line) to one or two slices, into two sets per slice with more lines than ways, with Bs 20 to 420 cycles late in random order and single IDs held for up to 800 cycles. Once at most 4 to 23 requests of a round are open, every B is held, and one B of a slice is let go only when the slice has made no progress for 100 cycles. In the idle gap that follows, each slice in turn may have its last free write-back entries taken by full-line writes to lines that held entries still hold, then gets one B back (most often of an entry whose line one of the latest four ops named), and the other Bs follow in random order
      - a read hit of a resident line, sent while its slice is idle and at least one write-back entry of the slice has had its B, has its first R beat at most 12 cycles after its AR handshake (before and at least four cycles after the single B, and now and then while the rest are released), scoreboard
+   * - top_wb_idle.full_line_write_hit_after_one_drained_entry
+     - default, min, odd
+     - in the first and last slice, line H read into set s + 1 and written whole from port 2 while the slice is idle, every partition masked to one way, memory holding every B of the slice, and full-line writes of X0 to X15 in set s, each sent after the B of the one before, which leave X0 to X14 in 15 write-back entries. A read of X14 takes its line from its entry E and evicts X15, memory sends the B of E alone 30 cycles after that read is answered, and 30 cycles after that B port 2 writes all of line H again
+     - the last write hits, and its B follows its AW handshake by exactly as many cycles as on the idle slice, with no other B sent while it is open. A request that is not answered within 200 cycles while the Bs are held fails the test, which then lets every B go and reports when the request was answered
+   * - top_wb_idle.partial_write_hit_after_one_drained_entry
+     - default, min, odd
+     - as above, but the write on the idle slice and the last write are one 32-byte beat at byte 32 of line H whose strobes cover one whole 64-bit word and parts of two others
+     - the last write commits as a self-fill, and its B is timed and checked as above
+   * - top_wb_idle.read_and_write_hits_after_two_drained_entries
+     - default, min, odd
+     - as above, but on the idle slice port 2 reads line H and port 3 writes all of it in one cycle, and after the B of E a read of X13 takes its line from its own entry, which memory lets go alone 30 cycles after the read is answered. The read of X13 evicts nothing, because X14 came clean from the write-back buffer, so two entries have had their Bs, and 30 cycles after the second B ports 2 and 3 send the read and write of line H again in one cycle
+     - both requests of line H hit, each is answered as many cycles after its handshake as on the idle slice, and memory sends no other B while they are open. Each read back is also answered without a further B
    * - top_perf.idle_read_hit_latency
      - default
      - one resident line per slice read alone from every port
@@ -2339,8 +2351,12 @@ issue that passes. Known issues of this run are listed in
        ``top_stash.core_read_merged_into_stash_miss``,
        ``top_stray.stray_responses_one_by_one``,
        ``top_waypower.dirty_lines_written_back_before_power_down``,
-       ``top_wayfault.reset_clears_faults_and_reports_nothing`` and
-       ``top_waypower_cycles.way_enable_written_around_completion``
+       ``top_wayfault.reset_clears_faults_and_reports_nothing``,
+       ``top_waypower_cycles.way_enable_written_around_completion``,
+       ``top_qdepth.raw_above_and_weighted_below_the_threshold``,
+       ``top_log_clear.write_back_log_clear_meets_a_report``,
+       ``top_reorder.stalled_b_accepts_70_writes`` and
+       ``top_wb_idle.full_line_write_hit_after_one_drained_entry``
    * -
      - odd, mid, max
      - ``top_basic.smoke_every_port_and_slice`` and ``top_reset.reset_alone``
