@@ -89,8 +89,7 @@ class DrainedEntryBench:
         self.env.log.info("slice %d: line H %#x filled", self.s, self.hit_line)
 
     def send_last(self, make_requests):
-        txns = [self.env.send(port, txn) for port, txn in zip(LAST_PORTS, make_requests())]
-        return txns
+        return [self.env.send(port, txn) for port, txn in zip(LAST_PORTS, make_requests())]
 
     def check_last(self, txns, outcomes, when):
         if len({txn.accept_cycle for txn in txns}) != 1:
@@ -141,7 +140,7 @@ class DrainedEntryBench:
     async def take_every_entry(self):
         env, memory = self.env, self.memory
 
-        # Hold every B and write X0 to X15, each after the B of the one before
+        # Write X0 to X15 with Bs held
         self.mem.hold_b(range(WRITE_BACK_ENTRIES))
         aw_mark, w_mark = len(memory.aw), memory.w
         for index, line in enumerate(self.lines):
@@ -152,7 +151,7 @@ class DrainedEntryBench:
                 self.fail(f"write of X{index} ({line:#x}) committed as {record['outcome_name']} with evict "
                           f"{record['evict']}")
 
-        # Check that X0 to X14 wait in fifteen entries
+        # Check the fifteen busy entries
         busy = WRITE_BACK_ENTRIES - 1
         await wait_for(env, lambda: memory.w - w_mark == 2 * busy, 200, f"W beats of {busy} write-backs")
         self.entries = {line: ident for _, ident, line in memory.aw[aw_mark:]}
@@ -196,17 +195,17 @@ class DrainedEntryBench:
     async def run(self, make_requests, outcomes, read_backs):
         env = self.env
 
-        # Fill H, then measure the idle latencies of the last requests
-        # No figure is specified for a write hit, so the same requests on the idle slice set every latency
-        # that the end of the sequence must repeat.
+        # Fill H, measure idle latencies
+        # No latency is specified for a write hit, so the last requests are timed here on the idle slice
+        # first, and the end of the sequence must repeat those latencies exactly.
         await self.fill_hit_line()
         idle = await self.idle_latencies(make_requests, outcomes)
 
-        # Fill the write-back buffer through one way
+        # Take every entry through one way
         await self.mask_one_way()
         await self.take_every_entry()
 
-        # Read lines back from their entries and let each entry's B alone go
+        # Read back, release each B alone
         b_cycle = None
         for step, index in enumerate(read_backs):
             if b_cycle is not None:
@@ -214,7 +213,7 @@ class DrainedEntryBench:
             read = await self.read_back(index, evict=int(step == 0))
             b_cycle = await self.release(index, read.done_cycle + RESPONSE_GAP)
 
-        # Send the last requests on the idle slice with every other B held
+        # Repeat the last requests
         await env.cycles(max(0, b_cycle + RESPONSE_GAP - env.cycle))
         b_count = len(self.memory.b)
         held = len(self.mem.waiting_b_ids())
@@ -251,7 +250,7 @@ def full_line_write(bench, stim):
 
 
 def partial_write(bench, stim):
-    # Bytes 42 to 44 and 61 leave two words partly written, so the hit starts a self-fill
+    # Leave words 5 and 7 partly written, which makes the hit a self-fill
     base = bench.hit_line * LINE_BYTES
     offsets = list(range(32, 40)) + [42, 43, 44, 61]
     values = {base + offset: stim.rng.randrange(256) for offset in offsets}
