@@ -224,6 +224,18 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - default, min, odd
      - 24 rounds of 40 to 120 random requests (70% writes, half of them full-line) to one or two slices, into two sets per slice with more lines than ways, with Bs 20 to 420 cycles late in random order and single IDs held for up to 800 cycles. Once at most 4 to 23 requests of a round are open, every B is held, and one B of a slice is let go only when the slice has made no progress for 100 cycles. In the idle gap that follows, each slice in turn may have its last free write-back entries taken by full-line writes to lines that held entries still hold, then gets one B back (most often of an entry whose line one of the latest four ops named), and the other Bs follow in random order
      - a read hit of a resident line, sent while its slice is idle and at least one write-back entry of the slice has had its B, has its first R beat at most 12 cycles after its AR handshake (before and at least four cycles after the single B, and now and then while the rest are released), scoreboard
+   * - top_wb_idle.full_line_write_hit_after_one_drained_entry
+     - default, min, odd
+     - in the first and last slice, line H read into set s + 1 and written whole from port 2 while the slice is idle, every partition masked to one way, memory holding every B of the slice, and full-line writes of X0 to X15 in set s, each sent after the B of the one before, which leave X0 to X14 in 15 write-back entries. A read of X14 takes its line from its entry E and evicts X15, memory sends the B of E alone 30 cycles after that read is answered, and 30 cycles after that B port 2 writes all of line H again
+     - the last write hits, and its B follows its AW handshake by exactly as many cycles as on the idle slice, with no other B sent while it is open. A request that is not answered within 200 cycles while the Bs are held fails the test, which then lets every B go and reports when the request was answered
+   * - top_wb_idle.partial_write_hit_after_one_drained_entry
+     - default, min, odd
+     - as above, but the write on the idle slice and the last write are one 32-byte beat at byte 32 of line H whose strobes cover one whole 64-bit word and parts of two others
+     - the last write commits as a self-fill, and its B is timed and checked as above
+   * - top_wb_idle.read_and_write_hits_after_two_drained_entries
+     - default, min, odd
+     - as above, but on the idle slice port 2 reads line H and port 3 writes all of it in one cycle, and after the B of E a read of X13 takes its line from its own entry, which memory lets go alone 30 cycles after the read is answered. The read of X13 evicts nothing, because X14 came clean from the write-back buffer, so two entries have had their Bs, and 30 cycles after the second B ports 2 and 3 send the read and write of line H again in one cycle
+     - both requests of line H hit, each is answered as many cycles after its handshake as on the idle slice, and memory sends no other B while they are open. Each read back is also answered without a further B
    * - top_perf.idle_read_hit_latency
      - default
      - one resident line per slice read alone from every port
@@ -1224,6 +1236,63 @@ the next round.
      - An R beat for a free miss entry of slice 0, sent by the responder of
        ``top_stray``
      - First cycle after the handshake
+
+Specification edge tests
+------------------------
+
+The module ``top_spec_edges`` runs on the default, min and odd builds with the
+scoreboard on. Each test aims at a cycle or a case of the interface
+specification or the register guide that no other test pins. A transfer aimed
+at cycle ``s`` has its setup phase in ``s``, and the scoreboard compares every
+read with the reference model beside the test's own check. A power-good change
+aimed at cycle ``c`` is driven on the pin in cycle ``c - 2``, as in section
+`Supply faults`_.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it drives
+     - What it checks
+   * - rises_while_on_draining_or_waking_are_ignored
+     - Read traffic and one dirty line per slice in the leaving way, then three
+       rounds: a fall of a way that is on, a fall of a draining way whose drain
+       waits for a held B, and a fall in ``P + 2`` of a joining way with
+       ``WAY_WAKE`` 40. Each fault is read, its bit and ``IRQ_STATUS`` bit 6
+       are cleared, and power-good rises again before the drain ends or the
+       way is on.
+     - ``WAY_FAULT`` reads 0 in the cycle before each rise and in the second
+       and fifth cycles after it, ``IRQ_STATUS`` bit 6 stays clear, the way
+       is still draining with its drain open, or still waking, and the model
+       sorts each rise as ignored
+   * - slice_status_shows_a_load_from_the_cycle_after_its_effect
+     - ``THRESH_INIT`` writes of 300 and 500, then twice a period of 16
+       high-cost misses in slice 0 followed by a ``THRESH_SCOPE`` write of 0
+     - ``SLICE_STATUS`` set up in ``e - 1`` or in the effect cycle ``e``
+       shows the old threshold, and set up in ``e + 1`` or ``e + 2`` the new
+       one, for the load in the last slice and for the restart in slice 0
+   * - period_end_inside_the_band_stores_the_live_threshold
+     - ``BAND`` 0 to 16 and ``PERIOD`` 4, then ``THRESH_INIT`` 100 with limits
+       300 to 1024 and ``THRESH_INIT`` 2000 with limits 16 to 1024, each
+       followed by 16 high-cost misses in slice 0 and wider limits
+     - Wider limits show ``T`` unchanged (100, 2000) before the period end.
+       After it, slice 0 shows the live threshold it stored (300, 1024) and
+       the other slices still show 100 and 2000
+
+The first cycle of a ``WAY_FAULT`` bit, ``c + 2``, is pinned by
+``top_wayfault``, whose reads in ``c + 2`` show the fault of cycle ``c`` and
+not the one of ``c + 1``. In that module the rises of power-good while a way is
+on come while other fault bits or ``IRQ_STATUS`` bit 6 are set, and they are
+read only after a clear, so only the model's sorting checks them there.
+
+On the RTL of commit ``4053f5f``, ``make test TESTS=dv/tests/test_top.py
+BW_TB_BUILDS=<build> BW_TB_MODULES=top_spec_edges JOBS=1`` passed the three
+tests on each of the min, odd and default builds. The command took 2.1, 3.1
+and 8.0 minutes of wall time when it built the simulation model, and 7, 10 and
+52 seconds with the model already built. Each test ran in under 2 seconds on
+min and odd and in 10 to 29 seconds on default. ``make four-state FOUR_STATE_PLAN=min:top_spec_edges`` with
+the three tests in ``FOUR_STATE_TESTS`` passed all three, in 3 to 4 seconds
+each. The mid and max builds were not run.
 
 Slice testbench
 ---------------
@@ -2356,8 +2425,13 @@ issue that passes. Known issues of this run are listed in
        ``top_stash.core_read_merged_into_stash_miss``,
        ``top_stray.stray_responses_one_by_one``,
        ``top_waypower.dirty_lines_written_back_before_power_down``,
-       ``top_wayfault.reset_clears_faults_and_reports_nothing`` and
-       ``top_waypower_cycles.way_enable_written_around_completion``
+       ``top_wayfault.reset_clears_faults_and_reports_nothing``,
+       ``top_waypower_cycles.way_enable_written_around_completion``,
+       ``top_qdepth.raw_above_and_weighted_below_the_threshold``,
+       ``top_log_clear.write_back_log_clear_meets_a_report``,
+       ``top_reorder.stalled_b_accepts_70_writes``,
+       ``top_spec_edges.slice_status_shows_a_load_from_the_cycle_after_its_effect`` and
+       ``top_wb_idle.full_line_write_hit_after_one_drained_entry``
    * -
      - odd, mid, max
      - ``top_basic.smoke_every_port_and_slice`` and ``top_reset.reset_alone``
@@ -4487,7 +4561,8 @@ missed its cycle fails the test.
 The model's own tests in ``dv/model/test_model_power.py`` cover each kind of
 change, the boundaries ``X`` and ``X + 1``, ``P`` and ``P + 1``, ``t`` and
 ``t + 1``, a fall while waking before ``P``, a clear that meets a fault,
-byte strobes, the ``irq`` pin and a reset. ``dv/tests/test_power_switches.py``
+byte strobes, the ``irq`` pin, a reset, and the rises while on, draining or
+waking that are ignored. ``dv/tests/test_power_switches.py``
 tests the fault and restore of the supply switches.
 
 On the RTL of commit ``69ecf41``, ``make test TESTS=dv/tests/test_top.py
