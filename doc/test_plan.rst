@@ -24,8 +24,11 @@ ccache when it is installed, with the cache in ``build/ccache``. You can
 narrow a run with ``TESTS`` (a pytest path), ``BW_TB_BUILDS`` and
 ``BW_TB_MODULES`` (comma-separated build and module names), for example
 ``make test TESTS=dv/tests/test_top.py BW_TB_BUILDS=min BW_TB_MODULES=top_basic
-JOBS=2``. Every test listed as a known issue is expected to fail, and one that
-passes fails the run until its entry is removed.
+JOBS=2``. Under a parallel make (``make -j2 test``) the compiles share its
+job server. Outside one, each compile runs one job per processor unless
+``BW_BUILD_JOBS`` sets its count, so ``JOBS`` alone does not limit them. Every
+test listed as a known issue is expected to fail, and one that passes fails
+the run until its entry is removed.
 
 Top-level tests
 ---------------
