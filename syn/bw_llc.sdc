@@ -4,14 +4,15 @@
 set clock_period 2222
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Give setup and hold their own uncertainty. Setup keeps 50 ps for period jitter and the variation
-# of the clock tree. A hold check launches and captures on the same edge, so jitter cancels, and the
-# timer propagates the tree with its skew at each corner after it is built. Hold keeps only 20 ps for
-# the variation of the tree that the timer does not model (no derate is set), about 5% of the tree's
-# insertion delay of roughly 400 ps at the fast corner. With 50 ps on hold the layout added about
-# 87,000 hold buffers to a slice of 76,584 registers.
+# Clock uncertainty, setup for period jitter and the variation of the tree
 set_clock_uncertainty -setup 50 [get_clocks clk]
-set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# Hold keeps 5% of the clock tree's insertion delay, for the variation of the tree that the timer
+# does not model. The tree reaches its last sinks about 1,100 ps after the port at the slow corner and
+# 630 ps at the fast one, and the layout times both corners from one reading of these constraints,
+# so both take the slow corner's 55 ps. The layout report fails where a corner's uncertainty is under
+# 5% of its latest clock arrival.
+set_clock_uncertainty -hold 55 [get_clocks clk]
 
 # Pick the reference register of the port delays
 # The neighbouring blocks register both ends of every port on the same clock tree, so the port
