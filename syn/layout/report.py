@@ -11,8 +11,11 @@ LINES = {
     "ports": re.compile(r"^port delays (complete|incomplete)$"),
     "references": re.compile(r"^port delays without reference pin (\d+)$"),
     "slack": re.compile(r"^(setup|hold) (\w+) slack (-?[\d.]+)$"),
+    "uncertainty": re.compile(r"^hold uncertainty (\w+) (-?[\d.]+)$"),
+    "latency": re.compile(r"^clock latency (\w+) (-?[\d.]+) (-?[\d.]+)$"),
 }
 CORNERS = ("WC", "BC")
+HOLD_SHARE = 0.05
 EXCEPTIONS = re.compile(r"^\s*(set_false_path|set_multicycle_path|set_max_delay|set_min_delay"
                         r"|set_disable_timing|set_case_analysis)\b")
 
@@ -45,6 +48,11 @@ def signoff(reports):
             figures["port delays"] = match.group(1)
         elif kind == "references":
             figures["port delays without reference"] = int(match.group(1))
+        elif kind == "uncertainty":
+            figures[f"hold uncertainty {match.group(1)} (ps)"] = float(match.group(2))
+        elif kind == "latency":
+            figures[f"first clock arrival {match.group(1)} (ps)"] = float(match.group(2))
+            figures[f"last clock arrival {match.group(1)} (ps)"] = float(match.group(3))
         else:
             figures[f"{match.group(1)} slack {match.group(2)} (ps)"] = float(match.group(3))
     return figures
@@ -84,13 +92,23 @@ def main():
         print(f"  {name:<28} {value}")
     failures = []
     expected = [f"{check} slack {corner} (ps)" for corner in CORNERS for check in ("setup", "hold")]
-    for name in expected + ["routed nets", "port delays", "port delays without reference",
-                            "DRC violations after fill"]:
+    clock = [f"{name} {corner} (ps)" for corner in CORNERS
+             for name in ("hold uncertainty", "last clock arrival")]
+    for name in expected + clock + ["routed nets", "port delays", "port delays without reference",
+                                    "DRC violations after fill"]:
         if name not in figures:
             failures.append(f"no figure for {name}")
     for name in expected:
         if name in figures and figures[name] < 0:
             failures.append(f"{name} is negative")
+
+    # Hold uncertainty must cover its share of each corner's clock tree
+    for corner in CORNERS:
+        uncertainty = figures.get(f"hold uncertainty {corner} (ps)")
+        latest = figures.get(f"last clock arrival {corner} (ps)")
+        if uncertainty is not None and latest is not None and uncertainty < HOLD_SHARE * latest:
+            failures.append(f"hold uncertainty {uncertainty} ps at {corner} is under "
+                            f"{HOLD_SHARE:.0%} of the last clock arrival ({latest} ps)")
     for name in ("unrouted nets", "router DRC violations", "DRC violations after fill"):
         if figures.get(name, 0):
             failures.append(f"{figures[name]} {name}")
@@ -105,7 +123,8 @@ def main():
         for failure in failures:
             print(f"layout report: FAILED: {failure}")
         sys.exit(1)
-    print("layout report: every net routed, no DRC violation, setup and hold met at both corners")
+    print("layout report: every net routed, no DRC violation, setup and hold met at both corners, "
+          "hold uncertainty covers each corner's clock tree")
 
 
 if __name__ == "__main__":

@@ -91,6 +91,21 @@ foreach corner $::env(CORNERS) {
     puts $report "$check $corner slack $slack"
     puts $paths "Worst $check path, corner $corner\n$text\n"
   }
+
+  # Read the uncertainty that the worst hold path carries
+  if {![regexp -line {^\s*(-?[0-9.]+)\s+-?[0-9.]+\s+clock uncertainty$} $text -> uncertainty]} {
+    set uncertainty none
+  }
+  puts $report "hold uncertainty $corner $uncertainty"
+
+  # Read the earliest and latest rising clock arrival at the register clock pins
+  with_output_to_variable text {report_clock_latency -corner $corner -digits 1}
+  if {![regexp {rise -> rise.*?\n\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency\n} $text -> earliest latest]} {
+    set earliest none
+    set latest none
+  }
+  puts $report "clock latency $corner $earliest $latest"
+  puts $paths "Clock latency, corner $corner\n$text\n"
 }
 
 close $paths
