@@ -46,12 +46,13 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_A
   N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
 
 # Repair the worst 5% of failing endpoints only, because the full repair of about 27,000 failing
-# endpoints gained 85 ps in its first pass. Hold is repaired with 25 ps in hand after the clock tree
-# and again after global routing, as the tree grows with the wires. With 10 ps in hand, a memory
-# read data input ended at -5.9 ps of hold at the fast corner once the wires were extracted.
+# endpoints gained 85 ps in its first pass. Hold is repaired with 50 ps in hand after the clock tree
+# and again after global routing, as the tree grows with the wires. With 25 ps in hand, a data
+# macro read into stage O's codeword ended at -4.8 ps of hold at the slow corner once the wires
+# were extracted.
 export TNS_END_PERCENT = 5
 export SKIP_LAST_GASP = 1
-export HOLD_SLACK_MARGIN = 25
+export HOLD_SLACK_MARGIN = 50
 
 # The platform has no GDS of its fakeram and fakeregfile macros and lets only the fakeram ones stay
 # empty, so the merge would stop on the fakeregfile macros. Both stay empty boxes in the GDS.
