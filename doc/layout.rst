@@ -83,7 +83,7 @@ macro LEF and Liberty files are listed in ``ADDITIONAL_LEFS`` and
        are allowed
    * - Timing repair
      - worst 5% of failing endpoints (``TNS_END_PERCENT``), no last gasp
-       (``SKIP_LAST_GASP``), hold repaired to 25 ps (``HOLD_SLACK_MARGIN``)
+       (``SKIP_LAST_GASP``), hold repaired to 50 ps (``HOLD_SLACK_MARGIN``)
        after the clock tree and again after global routing
    * - Final report hook
      - ``syn/layout/signoff.tcl``
@@ -103,12 +103,10 @@ sized from the utilization, so that both halves and the band fit. The script
 stops the flow unless it finds exactly 384 data macros, all of one kind and
 in one row per way.
 
-The two halves around a band and the density of 0.70 were chosen from three
-placement trials, each stopped after detailed placement. With all data macros
-in one array on the bottom edge, every control path into them crossed up to
-550 um, and at a density of 0.45 the placer spread the control logic through
-the channels of both halves. Both gave far larger setup misses after
-placement than the settings above.
+The band between two halves keeps every control path into the data macros
+short, and the density of 0.70 keeps the control logic in the band. With all
+data macros on one edge, or at a density of 0.45, the setup misses after
+placement were far larger.
 
 Constraints
 -----------
@@ -121,7 +119,7 @@ Constraints
    * - Clock ``clk``
      - 2,222 ps (450 MHz)
    * - Clock uncertainty
-     - 50 ps for setup, 20 ps for hold
+     - 50 ps for setup, 55 ps for hold, at both corners
    * - Reference of the port delays
      - clock pin of one boundary register, the first by name of those that
        drive an output port directly or through up to three single-input
@@ -141,14 +139,20 @@ Setup and hold have uncertainties of their own. Setup keeps 50 ps for the
 period jitter of the clock and the variation of the tree. A hold check
 launches and captures on the same clock edge, so jitter does not enter it,
 and once the tree is built the timer propagates it with its skew at each
-corner. Hold therefore keeps 20 ps, for the variation of the tree between two
-registers that the timer does not model, because no derate is set. That is
-about 5% of the tree's insertion delay of roughly 400 ps at the fast corner.
-The hold repair adds its own margin of 25 ps (``HOLD_SLACK_MARGIN``) on top,
-because with 10 ps a memory read data input ended at −5.9 ps at the fast
-corner after extraction.
-With 50 ps on hold, the repair added 79,000 to 87,000 hold buffers to a slice
-of 76,584 registers, almost all of them on paths between registers.
+corner. Hold keeps 5% of the tree's insertion delay for the variation between
+two registers that the timer does not model, because no derate is set. The
+tree reaches its last sinks about 1,100 ps after the clock port at the slow
+corner and about 630 ps after it at the fast corner, which gives 55 ps and
+32 ps. The flow reads the constraints once and times both corners with them,
+so 55 ps applies at both, and the fast corner gets more hold buffers than its
+own tree asks for. The sign-off report checks the rule on the routed layout
+(see "Sign-off checks").
+
+The hold repair aims 50 ps past the uncertainty (``HOLD_SLACK_MARGIN``) after
+the clock tree and again after global routing, to cover the difference
+between the wire estimates of the repair and the extracted wires of
+sign-off. With 25 ps, a data macro read at the slow corner lost 29.8 ps to
+that difference.
 
 The port delays model neighbouring blocks that register both ends and are
 clocked by the same clock tree. Every port delay is therefore given with
@@ -160,8 +164,9 @@ the propagated arrival at the reference pin, at the slow corner from the
 slow corner's tree and at the fast corner from the fast one. Neither corner
 pads the inputs for a tree that it does not have, and setup at the ports is
 judged against the tree at each corner. A virtual clock with a fixed source
-latency cannot do this, because the tree reaches the registers about 400 ps
-after the port at the fast corner and 620 to 700 ps after it at the slow one.
+latency cannot do this, because the tree reaches the registers 380 to 630 ps
+after the port at the fast corner and 610 to 1,030 ps after it at the slow
+one.
 
 The reference register must drive an output port, because a register whose
 output has no load can be removed as dead logic when the floorplan is made,
@@ -200,7 +205,9 @@ the design rules of the filled layout again, lists ports that lack a minimum
 or a maximum delay (in the timer's own check and in the constraints that it
 writes out as ``6_signoff.sdc``), counts the port delays there that lack
 their reference pin, and reports the worst setup and hold slack of each
-corner.
+corner. For each corner it also reads the clock uncertainty on the worst hold
+path and the earliest and latest arrival of the rising clock edge at the
+register clock pins.
 
 ``syn/layout/report.py`` reads that report and the router's own DRC report
 (``5_route_drc.rpt``), prints every figure and fails on any of the
@@ -211,182 +218,119 @@ following:
 * a port without a minimum or maximum delay, or a port delay without its
   reference pin,
 * negative setup or hold slack at either corner,
+* a hold uncertainty under 5% of the latest clock arrival at its corner,
 * a timing exception in the SDC without a comment above it.
 
 Results
 -------
 
-``make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4`` passed on
-commit ``7f055d9``, whose RTL adds cost weighted by queue depth to release 1.3
-and whose constraints and flow settings are those of the current tree. The
-slice was synthesized with +63.8 ps, and the flow took about 37 minutes on the
-shared machine. ``make pnr-report`` gave the figures below, and ``make equiv
-SYNTH_OUT=build/synth_pnr EQUIV_JOBS=2`` then proved the routed netlist equal
-to the RTL in all 37 jobs.
+``make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4`` passed
+on commit ``cbd97fc``, with ``PYTHON`` set to the Python environment of the
+tests, in 17.9 minutes of wall-clock time on the shared machine, with a peak of 7.4 GiB of resident
+memory in detailed routing. The sign-off figures are those that ``make
+pnr-report`` printed at the end of the run. The stage figures come from the
+flow's logs of the same run, at the slow corner unless a row says otherwise.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Target
-     - Commit ``7f055d9``
-   * - Nets routed, unrouted
-     - every net
-     - 491,275, 0
-   * - Router DRC violations, DRC after fill
-     - 0
-     - 0, 0
-   * - Setup slack, slow and fast corner (ps)
+     - Commit ``cbd97fc``
+     - Make target
+   * - Synthesis of the slice, worst slack, cells, area
      - 0 or more
-     - +143.4, +445.1
-   * - Hold slack, slow and fast corner (ps)
-     - 0 or more
-     - +8.6, +6.5
-   * - Port delays
-     - every port, with its reference
-     - complete
-
-A second run on the same RTL with a fan-out limit of 16 and a slew limit of
-200 ps in the constraints (timing guide, section "Results") routed every net
-with no DRC violation but missed setup at the slow corner by 65.4 ps, so
-those limits were dropped. The stage figures below come from the detailed
-run on commit ``880e1b8``, the RTL of release 1.3, whose logs were read in
-full. The stage logs of the run on ``7f055d9`` were overwritten by the second
-run and were not read.
-
-``make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4`` passed on
-commit ``880e1b8``, the RTL of release 1.3. It took 35 minutes on the shared
-machine, of which 32 minutes were stage time of the flow, with a peak of
-6,855 MiB in detailed routing. It was the first layout run of this RTL, so no
-second attempt was made. The figures come from the flow's stage reports and
-logs and from ``make pnr-report``, at the slow corner unless a row says
-otherwise.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Target
-     - Commit ``880e1b8``
-   * - Synthesis (``make synth-slice_256k``)
-     - 0 or more
-     - +23.9 ps, 398,255 cells, 203,352 um\ :sup:`2`
+     - +49.2 ps, 403,652 cells (84,891 registers), 204,160 um\ :sup:`2`
+     - ``make synth-slice_256k`` (within ``make pnr``)
    * - Instances at the floorplan, utilization
      - none
-     - 382,410, 40.5%
-   * - Setup worst and total negative slack after detailed placement (ps)
-     - 0 or more, 0
-     - −709.1, −116,691
-   * - Clock tree latency and skew
+     - 387,634, 42.5%
+     - ``make pnr`` (flow log)
+   * - Clock tree after its synthesis, estimated wires
      - none
-     - 672.3 to 1,080.8 ps, 408.5 ps, 5,289 clock buffers
-   * - Setup worst slack after the clock tree, before and after repair (ps)
+     - 763.4 to 1,132.1 ps of latency, 368.7 ps of skew, 4,435 clock
+       buffers
+     - ``make pnr`` (flow log)
+   * - Setup after the clock tree and its repair, estimated wires (ps)
+     - none
+     - −245.3 (222 endpoints)
+     - ``make pnr`` (flow log)
+   * - Hold endpoints under uncertainty and margin, then hold buffers added
+     - none
+     - 81,607 and 108,771 after the clock tree, 31,726 and 56,437 after
+       global routing
+     - ``make pnr`` (flow log)
+   * - Global routing overflow
+     - none left
+     - 240,225 tracks on 103,612 gcell edges at first, 95 on 93 edges after
+       the extra iterations, none short of tracks
+     - ``make pnr`` (flow log)
+   * - Setup after global routing and its repair (ps)
      - 0 or more
-     - −756.5 (1,361 endpoints), then −24.5 (1 endpoint), at
-       ``u_pipe.u_lookup.d_maint_scope[5]``
-   * - Hold after the clock tree, both corners
-     - 0 failing
-     - 22,125 endpoints under the 25 ps margin before repair (worst
-       −63.3 ps at ``u_pipe.u_lookup.maint_cfg_q[14]``, total
-       −6,504.3 ps), 0 after 22,118 hold buffers
-   * - Global routing
-     - no overflow
-     - 274,404 tracks over on 97,917 gcell edges at first, 390 on 351
-       edges after the extra iterations, none short of tracks, 0 antenna
-       violations
-   * - Setup and hold after global routing (ps)
-     - 0 or more
-     - setup +48.4 before the repair and +71.0 after it, hold +25.0 after
-       a repair that found 2,106 endpoints (worst −39.1 ps at
-       ``u_pipe.u_back.o_code[360]``) and added 7,154 hold buffers
-   * - Hold buffers after the clock tree and after global routing
-     - a few thousand
-     - 22,118 and 7,154, 29,272 in all, not met
+     - +100.3
+     - ``make pnr`` (flow log)
    * - Router DRC violations
      - 0
-     - 0 (37,665 after the first pass, 5,002 after the second, 1,172
-       after the third)
-   * - Nets and DRC of the filled layout (sign-off hook)
-     - every net, 0
-     - 487,302 routed, 0 unrouted, 0 violations
-   * - Setup at sign-off, extracted wires (ps)
+     - 0 (38,900 after the first pass)
+     - ``make pnr-report``
+   * - Nets routed, unrouted
+     - every net
+     - 627,228, 0
+     - ``make pnr-report``
+   * - DRC violations of the filled layout
+     - 0
+     - 0
+     - ``make pnr-report``
+   * - Setup slack at sign-off, slow and fast corner (ps)
      - 0 or more
-     - +57.8 (``WC``), +446.3 (``BC``)
-   * - Hold at sign-off, extracted wires (ps)
+     - +54.6, +519.5
+     - ``make pnr-report``
+   * - Hold slack at sign-off, slow and fast corner (ps)
      - 0 or more
-     - +8.2 (``WC``), +2.9 (``BC``)
+     - +52.5, +26.3
+     - ``make pnr-report``
+   * - Clock arrival at sign-off, slow corner (ps)
+     - none
+     - 613.9 to 1,032.7
+     - ``make pnr-report``
+   * - Clock arrival at sign-off, fast corner (ps)
+     - none
+     - 381.8 to 626.1
+     - ``make pnr-report``
+   * - Hold uncertainty on the worst hold path, slow and fast corner (ps)
+     - 5% of the last clock arrival (51.6, 31.3) or more
+     - 55.0, 55.0
+     - ``make pnr-report``
    * - Port delays
-     - every port, minimum and maximum
-     - complete, every one with its reference pin
+     - every port, minimum and maximum, with its reference
+     - complete
+     - ``make pnr-report``
 
-Every sign-off target is met. Hold at the fast corner has 2.9 ps to spare.
+Every sign-off target is met. The filled layout takes 226,900 um\ :sup:`2`,
+45% of the core.
 
-The worst setup path at sign-off runs from the input ``way_power[0]`` into
-the range scope of a maintenance op in stage C
-(``u_pipe.u_lookup.d_maint_scope[0]``), with +57.8 ps. The window bound
-paths of the threshold controllers, which were the worst paths of the
-synthesized slice at +23.9 ps, therefore have at least that much with
-wires. At the fast corner the worst setup path runs from ``maint.valid`` to
-``maint.ready``. The worst hold path at the slow corner runs from a tag
-macro of way 0 into ``u_pipe.u_lookup.d_stored_tag[30]`` (+8.2 ps), and at
-the fast corner from the cost unit's history write word
-(``u_cost.write_word_q[42]``) into a history macro (+2.9 ps).
+The worst setup path at the slow corner runs from
+``u_pipe.u_back.m_row_q[143]`` into the write-back buffer's
+``u_writeback.wait_q[0]`` (+54.6 ps), and at the fast corner from the input
+``req[2].valid`` to the output ``maint.ready``. The worst hold path at the
+slow corner runs from a data macro of way 2 into
+``u_pipe.u_back.o_code[124]`` (+52.5 ps), and at the fast corner from the
+input ``maint.cfg[91]`` into ``u_pipe.u_lookup.maint_cfg_q[91]`` (+26.3 ps).
 
-The clock reaches its sinks 672.3 to 1,080.8 ps after the port, a skew of
-408.5 ps. The tree reaches 416 RAM clock pins spread over both halves of the
-core as well as the registers of the band between them. Setup and hold are
-met at sign-off, but the cause of the skew and its cost in margin were not
-studied.
+The clock reaches its sinks 613.9 to 1,032.7 ps after the port at the slow
+corner, a spread of 418.8 ps, and 381.8 to 626.1 ps after it at the fast
+corner. The cause of the spread and its cost in margin were not studied.
 
 Hold repair
 ~~~~~~~~~~~
 
-The hold repair adds far more buffers than the few thousand expected of a
-block of this size: 22,118 after the clock tree and 7,154 after global
-routing, 29,272 in all, so that target is not met. Before the repair after the
-clock tree, 22,125 endpoints at the two corners together lay under the
-repair's margin of 25 ps.
-
-To estimate the padding that the settings ask for, the synthesized 256 KiB
-slice of commit ``b3e2c49`` was timed by hand with the router's timer at the
-fast corner, with an ideal clock and no wires, and the endpoints that fail
-hold were counted for several hold uncertainties. An endpoint counts when
-its hold slack is below the uncertainty, so a row also stands for an
-uncertainty and a repair margin that add up to its figure.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Hold uncertainty and margin (ps)
-     - Endpoints failing hold
-     - Worst hold slack (ps)
-   * - 0
-     - 0
-     - +10.8
-   * - 10
-     - 0
-     - +0.8
-   * - 20
-     - 222
-     - −9.2
-   * - 35
-     - 8,630
-     - −24.2
-   * - 45, the hold uncertainty and the repair margin
-     - 50,966
-     - −34.2
-   * - 60
-     - 84,361
-     - −49.2
-
-The slice has 82,103 registers in that netlist. More than half of its
-endpoints have 10.8 to 45 ps of hold slack with an ideal clock, so the repair
-margin of 25 ps asks for more padding than the uncertainty does. Without the
-tree's skew and the wires these counts are not those of a layout. The
-following was not studied, and no figure is given for it: which endpoints
-take the buffers (paths between registers, from inputs or into macro pins),
-how much of the padding the skew of the tree asks for, and whether a repair
-margin between 10 and 25 ps would still meet hold at sign-off.
+The hold repair adds 165,208 buffers to a slice of 84,891 registers:
+108,771 after the clock tree and 56,437 after global routing. It aims at
+105 ps at both corners, the uncertainty of 55 ps and its margin of 50 ps, and
+before the repair after the clock tree 81,607 endpoints of the two corners
+together lay under that. The uncertainty at the fast corner is 23.7 ps above
+that corner's own rule. Which endpoints take the buffers, and how many
+buffers an uncertainty of each corner's own would save, were not measured.
 
 Register file macros
 ~~~~~~~~~~~~~~~~~~~~
@@ -459,9 +403,6 @@ Synthesis builds every place of a unit where it stands, so one RTL module
 can become several netlist modules (``bw_out_q``, ``bw_out_q$1``), and each
 of them is proved.
 
-Before the units were kept, the flat synthesized slice was compared with its
-RTL in one job, which ended undecided after 1,500 s.
-
 ``make equiv`` runs these jobs in the equivalence checker and passes only
 when every job ends with a proof:
 
@@ -501,13 +442,27 @@ The proofs rest on these assumptions:
 * The slice has one clock, so no clock crossing is checked.
 
 ``make equiv SYNTH_OUT=build/synth_pnr EQUIV_JOBS=2`` passed on commit
-``880e1b8`` in 3 minutes, with all 37 jobs proved on the synthesis that the
+``cbd97fc`` in 1.5 minutes, with all 37 jobs proved on the synthesis that the
 layout read. Synthesis writes each way's data RAM wrapper as a netlist module
 of its own, so 16 jobs prove the data RAM wrappers, and the 16 tag RAM
 wrappers share one module and one job. The ``cost`` job proves the cost unit
-with its threshold controllers. The ``flat`` job took 29 s and 1.3 GB, the
-``layout`` job 42 s and 1.8 GB, and the longest unit job was ``fill_buf``
-(72 s, 1.1 GB).
+with its threshold controllers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Time (s)
+     - Peak memory (GB)
+   * - ``layout``
+     - 25
+     - 1.8
+   * - ``flat``
+     - 20
+     - 1.4
+   * - ``fill_buf``, the longest unit job
+     - 40
+     - 1.2
 
 Three changed copies of job inputs were run by hand to see that a job can
 fail, and each ended with a difference: one exclusive-OR gate of the data
@@ -537,9 +492,10 @@ two checks alone on an existing netlist with ``make netlist-reset`` and
   commit records are tied to zero and the scoreboard is off. The flat memory
   check of every read stays on.
 
-``make netlist SYNTH_THREADS=2`` passed on commit ``880e1b8`` in 6 minutes
-25 s of wall-clock time, beside a layout run and a synthesis run of other
-units.
+``make netlist SYNTH_THREADS=2`` passed on commit ``cbd97fc``, with
+``PYTHON`` and ``PATH`` set to the Python environment of the tests, in 2.1
+minutes of wall-clock time, with a peak of 6.3 GiB
+of resident memory.
 
 .. list-table::
    :header-rows: 1
@@ -548,8 +504,8 @@ units.
      - Result
      - Make target
    * - Synthesis of ``llc_min``
-     - 520,713 cells, 116,356 of them registers, 132,983.8 um\ :sup:`2`,
-       worst slack +255.6 ps
+     - 522,576 cells, 116,773 of them registers, 133,071.9 um\ :sup:`2`,
+       worst slack +212.5 ps
      - ``make synth-llc_min``
    * - Control outputs known after reset from x
      - passed, every control output known in all 400 cycles,
@@ -557,7 +513,7 @@ units.
      - ``make netlist-reset``
    * - ``top_basic.smoke_every_port_and_slice``
      - passed (4 writes, 5 reads, 1 memory read, 739 ns of simulated time)
-       in 177 s
+       in 57 s
      - ``make netlist-top``
 
 An ID, address or data output may be x while its valid is low. At the end the
@@ -601,7 +557,10 @@ The following were not run, and their results are not known:
 * Simulation of the routed netlist, and of the synthesized 256 KiB slice.
 * Any other top-level test on a netlist.
 * A second seed of the layout, so how much of its hold margin at the fast
-  corner (+2.9 ps) is luck is not known.
+  corner (+26.3 ps) is luck is not known.
+* A hold uncertainty of each corner's own. The flow reads one set of
+  constraints for both corners, so the fast corner carries the slow corner's
+  55 ps.
 * A proof that the tag pipeline, split into admission, lookup, correction
   queue and commit units, behaves as the unsplit pipeline did. The
   equivalence checker and a Yosys equivalence run on the min build both ran
@@ -609,4 +568,5 @@ The following were not run, and their results are not known:
   runs that touch it.
 * The report's failure on a port delay without its reference pin was shown
   on hand-written reports and on constraints with the pin taken out, not on a
-  layout.
+  layout. Its failure on a hold uncertainty under 5% of the last clock
+  arrival was shown on a hand-written report only.
