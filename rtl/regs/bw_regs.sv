@@ -80,6 +80,10 @@ module bw_regs #(
     $error("bw_regs: parameters outside the supported range");
   end
 
+  if (REG_PART_CNT_BASE[9] || !REG_STASH_CNT_BASE[9]) begin : g_bad_counter_map
+    $error("bw_regs: address bit 9 must tell the stash counters from the partition counters");
+  end
+
   typedef enum logic [4:0] {
     TARGET_NONE,
     TARGET_COST,
@@ -136,6 +140,7 @@ module bw_regs #(
 
   // Attach counters and error log
   logic counter_sample;
+  logic counter_window;
   logic counter_stash;
   logic [PART_W-1:0] counter_part;
   logic [2:0] counter_word;
@@ -285,11 +290,17 @@ module bw_regs #(
   logic [31:0] map_value;
 
   assign map_value = part_map_q[index[2:0]*MAP_FIELDS+:MAP_FIELDS];
-  assign counter_stash = paddr[15:7] == REG_STASH_CNT_BASE[15:7];
+  assign counter_window = paddr[15:9] == REG_PART_CNT_BASE[15:9] ||
+      paddr[15:7] == REG_STASH_CNT_BASE[15:7];
+
+  // Select the counter array with address bit 9 alone, which tells the two windows apart, so that
+  // the wide counter mux does not wait for the full compare. Outside the windows the counters'
+  // read is not used and no sample is taken.
+  assign counter_stash = paddr[9];
   assign counter_part = counter_stash ? paddr[6:3] : paddr[8:5];
   assign counter_word = counter_stash ? {2'b00, paddr[2]} : paddr[4:2];
   assign counter_sample = setup && !pwrite &&
-      (paddr[15:9] == REG_PART_CNT_BASE[15:9] || counter_stash);
+      counter_window;
 
   always_comb begin
     read_value = '0;
@@ -302,7 +313,7 @@ module bw_regs #(
 
     if (paddr[1:0] != 2'b00) begin
       mapped = 1'b0;
-    end else if (paddr[15:9] == REG_PART_CNT_BASE[15:9] || counter_stash) begin
+    end else if (counter_window) begin
       read_value = counter_data;
       mapped = counter_mapped;
     end else if (paddr[15:6] == REG_WAY_MASK_BASE[15:6]) begin
