@@ -225,24 +225,25 @@ Results
 -------
 
 ``make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4`` passed
-on commit ``cbd97fc``, with ``PYTHON`` set to the Python environment of the
-tests, in 17.9 minutes of wall-clock time on the shared machine, with a peak of 7.4 GiB of resident
-memory in detailed routing. The sign-off figures are those that ``make
-pnr-report`` printed at the end of the run. The stage figures come from the
-flow's logs of the same run, at the slow corner unless a row says otherwise.
+on commit ``8100f79``, with ``PYTHON`` set to the Python environment of the
+tests, in 23.1 minutes of wall-clock time on the shared machine, with a peak
+of 7.4 GiB of resident memory in detailed routing. The sign-off figures are
+those that ``make pnr-report`` printed at the end of the run. The stage
+figures come from the flow's logs of the same run, at the slow corner unless a
+row says otherwise.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Target
-     - Commit ``cbd97fc``
+     - Commit ``8100f79``
      - Make target
    * - Synthesis of the slice, worst slack, cells, area
      - 0 or more
      - +49.2 ps, 403,652 cells (84,891 registers), 204,160 um\ :sup:`2`
      - ``make synth-slice_256k`` (within ``make pnr``)
-   * - Instances at the floorplan, utilization
+   * - Instances at the floorplan, utilization after detailed placement
      - none
      - 387,634, 42.5%
      - ``make pnr`` (flow log)
@@ -442,7 +443,7 @@ The proofs rest on these assumptions:
 * The slice has one clock, so no clock crossing is checked.
 
 ``make equiv SYNTH_OUT=build/synth_pnr EQUIV_JOBS=2`` passed on commit
-``cbd97fc`` in 1.5 minutes, with all 37 jobs proved on the synthesis that the
+``8100f79`` in 2.4 minutes, with all 37 jobs proved on the synthesis that the
 layout read. Synthesis writes each way's data RAM wrapper as a netlist module
 of its own, so 16 jobs prove the data RAM wrappers, and the 16 tag RAM
 wrappers share one module and one job. The ``cost`` job proves the cost unit
@@ -455,14 +456,14 @@ with its threshold controllers.
      - Time (s)
      - Peak memory (GB)
    * - ``layout``
-     - 25
-     - 1.8
+     - 36
+     - 1.7
    * - ``flat``
-     - 20
+     - 19
      - 1.4
    * - ``fill_buf``, the longest unit job
-     - 40
-     - 1.2
+     - 55
+     - 1.1
 
 Three changed copies of job inputs were run by hand to see that a job can
 fail, and each ended with a difference: one exclusive-OR gate of the data
@@ -492,10 +493,10 @@ two checks alone on an existing netlist with ``make netlist-reset`` and
   commit records are tied to zero and the scoreboard is off. The flat memory
   check of every read stays on.
 
-``make netlist SYNTH_THREADS=2`` passed on commit ``cbd97fc``, with
-``PYTHON`` and ``PATH`` set to the Python environment of the tests, in 2.1
-minutes of wall-clock time, with a peak of 6.3 GiB
-of resident memory.
+``make netlist SYNTH_THREADS=4`` passed on commit ``8100f79``, with
+``PYTHON`` and ``PATH`` set to the Python environment of the tests, in 4.4
+minutes of wall-clock time on the shared machine, with a peak of 6.4 GiB of
+resident memory.
 
 .. list-table::
    :header-rows: 1
@@ -504,8 +505,8 @@ of resident memory.
      - Result
      - Make target
    * - Synthesis of ``llc_min``
-     - 522,576 cells, 116,773 of them registers, 133,071.9 um\ :sup:`2`,
-       worst slack +212.5 ps
+     - 522,593 cells, 116,773 of them registers, 133,123.8 um\ :sup:`2`,
+       worst slack +274.1 ps
      - ``make synth-llc_min``
    * - Control outputs known after reset from x
      - passed, every control output known in all 400 cycles,
@@ -513,7 +514,7 @@ of resident memory.
      - ``make netlist-reset``
    * - ``top_basic.smoke_every_port_and_slice``
      - passed (4 writes, 5 reads, 1 memory read, 739 ns of simulated time)
-       in 57 s
+       in 137 s
      - ``make netlist-top``
 
 An ID, address or data output may be x while its valid is low. At the end the

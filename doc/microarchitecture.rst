@@ -1661,6 +1661,11 @@ The following choices keep stages within the clock:
   the 48-bit counters add in halves with a registered carry. The high half of
   a counter is latched a cycle after its low half is read, from the
   registered address, when it already holds the carry of the read cycle.
+* The register read picks the counter array by address bit 9 alone, which
+  tells the partition counters (0x1000 to 0x11FF) from the stash counters
+  (0x1200 to 0x127F) inside their windows, so the wide counter mux does not
+  wait for the full compare of ``paddr``. Elaboration stops with an error if
+  the register map moves a window so that bit 9 no longer tells them apart.
 * Stage C sorts the ways for victim choice (see "Replacement"), and each
   slice registers its configuration at its edge.
 * The reorder buffer offers its free entry a cycle ahead, and links a new

@@ -4,7 +4,7 @@ Synthesis and timing
 Basswood-LLC is synthesized for ASAP7 with the RVT standard cells at the slow
 corner (SS). The clock and port budgets are those of ``syn/bw_llc.sdc``: one
 clock ``clk`` of 2222 ps (450 MHz), 50 ps of uncertainty for setup and
-20 ps for hold, and 30% of the period as input and output delay on every
+55 ps for hold, and 30% of the period as input and output delay on every
 port. The synthesis timer reports setup only. The port delays count from
 the clock at the clock pin of one register of the block (``-reference_pin``),
 which the synthesis timer reads as the ideal clock itself, so synthesis
@@ -86,9 +86,10 @@ changing), and ``SYNTH_THREADS`` sets the thread count (4 by default).
      - ``bw_cost``
      - 16 partitions, 16,384 history entries
 
-The flat ``llc`` took 26 minutes on 4 threads on commit ``880e1b8`` and
-peaked at 18.1 GiB of resident memory, so you need a machine with at least
-20 GB free and should not start it beside another large run.
+On commit ``8100f79``, ``make synth SYNTH_THREADS=4`` took 18.4 minutes of
+wall-clock time on the shared build machine, and the flat ``llc`` peaked at
+14.7 GiB of resident memory. You need a machine with about 16 GB free for it,
+and should not start it beside another large run.
 
 Each unit writes its netlist, cell and area reports, the worst paths and the
 log to ``build/synth/<unit>/``. Units listed in ``syn/stages.txt`` also get
@@ -115,11 +116,9 @@ corners remains the sign-off.
 Results
 -------
 
-``make synth SYNTH_THREADS=4`` ran on commit ``7f055d9``, whose RTL,
-constraints and flow settings are those of the current tree: release 1.3
-with cost weighted by queue depth. The target fails. The flat top misses
-450 MHz by 78.9 ps and the default slice by 32.9 ps, and every other unit
-meets it. Area includes the macros.
+``make synth SYNTH_THREADS=4`` ran on commit ``8100f79``. The target fails,
+because the flat top misses 450 MHz by 114.8 ps. Every other unit meets it.
+Area includes the macros.
 
 .. list-table::
    :header-rows: 1
@@ -133,37 +132,37 @@ meets it. Area includes the macros.
      - Estimate (ps)
      - Register to register (ps)
    * - ``llc``
-     - 3,453,800
+     - 3,405,720
      - 3,072
-     - 7,985,759
-     - -78.9
-     - -2,468.9
-     - +215
-     - -78.9
+     - 7,984,239
+     - −114.8
+     - −3,082.5
+     - +237
+     - −114.8
    * - ``top_shell``
-     - 313,521
+     - 313,737
      - 64
-     - 58,298
-     - +170.3
+     - 58,309
+     - +199.2
      - 0
-     - +460
-     - +282.2
+     - +446
+     - +271.8
    * - ``slice``
-     - 386,305
+     - 386,767
      - 376
-     - 990,716
-     - -32.9
-     - -1,530.4
-     - +349
-     - +67.9
-   * - ``slice_256k``
-     - 404,212
-     - 436
-     - 204,207
-     - +63.8
+     - 990,658
+     - +101.0
      - 0
-     - +316
-     - +63.8
+     - +334
+     - +101.0
+   * - ``slice_256k``
+     - 403,652
+     - 436
+     - 204,160
+     - +49.2
+     - 0
+     - +215
+     - +49.2
    * - ``ingress``
      - 7,339
      - 0
@@ -189,13 +188,13 @@ meets it. Area includes the macros.
      - +441
      - +1,173.6
    * - ``regs``
-     - 36,099
+     - 35,330
      - 0
-     - 5,084
-     - +373.6
+     - 5,073
+     - +351.2
      - 0
-     - +463
-     - +499.6
+     - +445
+     - +383.6
    * - ``maint``
      - 7,700
      - 0
@@ -213,32 +212,25 @@ meets it. Area includes the macros.
      - +171
      - +312.2
 
-Both misses lie on nets of 27 to 32 loads that synthesis drives from a single
-``INVx1`` or ``INVx2`` cell, at slews of 400 ps and more. In the flat top the
-path runs from the response crossbar's output register of port 2
-(``u_rsp_xbar.out_q``) into the done flags of the read order unit
-(``u_rd_order.done_q``) over 23 cells, two of which take 484 ps on such
-nets. The response unit built alone meets the clock by +404.6 ps, and its RTL
-is that of release 1.3, where the flat top met the clock by +16.4 ps. In the
-default slice the path runs from the maintenance request input into stage
-A's op over 27 cells. The worst path of ``slice_256k`` starts at the
-threshold scope bit (``cfg_q[517]``) and ends in the lower bound of the
-average window (+63.8 ps).
+The worst path of the flat top lies between registers in the read order unit
+of port 2, from ``u_rd_order.wait_q[3]`` into ``wait_q[102]`` over 29 cells.
+Three ``INVx1`` cells in a row on that path each drive 26 to 30 loads, at
+slews of 300 to 411 ps, and take 775 ps together. The 40 worst endpoints of
+the flat top are all wait flags of the read order units of ports 1 to 3, down
+to −36.9 ps. The response unit built alone, with the same RTL, meets the clock
+by +404.6 ps. The worst path of the register block built alone runs from the
+APB input ``paddr[9]`` into ``prdata_q[5]``. In the default slice the worst
+path runs from stage D's op into the lower bound of the average window
+(``u_cost.u_period.lower_bound_q[24]``), and the worst path of ``slice_256k``
+from stage O's op into an address pin of a tag macro.
 
-Two constraint settings were tried on this RTL, each with the same clock.
-With a fan-out limit of 16 in place of 32, the default slice met the clock
-by +241.1 ps and the flat top missed by 65.0 ps, on a path from the copy
-order queue of slice 3's memory master into the fill event queue. With a
-fan-out limit of 16 and a slew limit of 200 ps, every unit met the clock
-(flat top +5.2 ps, default slice +221.0 ps, ``slice_256k`` +105.3 ps), but the
-flat top's own estimate with wires fell to -32 ps, and ``make pnr`` under the
-same limits missed setup at the slow corner by 65.4 ps, where the layout
-with the limit of 32 meets it by +143.4 ps (layout guide, section
-"Results"). The constraints therefore keep the limit of 32, and the misses
-above stand as known issues.
+The register read picks the counter array by address bit 9 alone, so the
+APB read paths into the register block's read data do not wait for the full
+window compare of ``paddr`` (microarchitecture guide, section "Timing
+structure").
 
-The paths of the queue depth weighting in ``slice_256k`` (stage lines of
-``syn/stages.txt``) are far from the worst one.
+The stage lines of ``syn/stages.txt`` time the paths of the queue depth
+weighting and of stage D in ``slice_256k``.
 
 .. list-table::
    :header-rows: 1
@@ -248,115 +240,34 @@ The paths of the queue depth weighting in ``slice_256k`` (stage lines of
      - Slack (ps)
    * - ``qdepth_count``
      - memory ``rid`` input into the in-flight count
-     - +361.7
+     - +223.5
    * - ``qdepth_discount``
      - depth register of stage T into the discount
-     - +711.2
+     - +679.3
    * - ``qdepth_weighted``
-     - discount into the weighted delta of stage C
-     - +970.7
+     - discount of stage C into the weighted delta of stage D
+     - +928.0
    * - ``qdepth_classify``
      - weighted delta into the cost unit's queue
-     - +890.5
+     - +759.7
    * - ``tag_stage_d``
-     - stage D's op into the lower window bound
-     - +113.3
+     - stage D's same-set flag into the write-back buffer's wait flags
+       (``u_writeback.wait_q[1]``)
+     - +192.9
 
 Threshold controllers
 ---------------------
 
-The figures of this section come from ``make synth`` on commit ``880e1b8``,
-the RTL of release 1.3.
-
 The threshold controllers select the fill's controller in the commit cycle
-(microarchitecture guide, section "Threshold controllers"), and the path from
-that choice into the average window bounds is the worst path of the flat top
-and of ``slice_256k``. The netlists of ``make synth`` on commit ``880e1b8``
-were timed again by its stage timing, given a list with one line per slice
-for every path into the window bounds (``u_cost.u_period.lower_bound_q`` and
-``upper_bound_q``), such as ``llc window_bound_s4 *
-g_slice[4].u_slice.u_cost.u_period.*_bound_q*``. The last column counts the
-nets of fan-out 20 or more on each path that an ``INVx1`` cell drives.
-``cfg_q[517]`` is the threshold scope bit.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Netlist
-     - Start
-     - End
-     - Slack (ps)
-     - Cells
-     - ``INVx1`` nets of fan-out 20 or more
-   * - ``llc`` slice 0
-     - ``d_op[12]``
-     - ``upper_bound_q[7]``
-     - +113.3
-     - 35
-     - one, fan-out 30
-   * - ``llc`` slice 1
-     - ``d_op[14]``
-     - ``upper_bound_q[6]``
-     - +153.1
-     - 33
-     - two, fan-out 20 and 32
-   * - ``llc`` slice 2
-     - ``d_op[15]``
-     - ``upper_bound_q[30]``
-     - +117.4
-     - 36
-     - one, fan-out 32
-   * - ``llc`` slice 3
-     - ``d_op[12]``
-     - ``lower_bound_q[24]``
-     - +94.7
-     - 35
-     - one, fan-out 30
-   * - ``llc`` slice 4
-     - ``d_op[14]``
-     - ``lower_bound_q[30]``
-     - +16.4
-     - 33
-     - two, fan-out 28 and 30
-   * - ``llc`` slice 5
-     - ``d_op[12]``
-     - ``upper_bound_q[17]``
-     - +166.2
-     - 37
-     - one, fan-out 30
-   * - ``llc`` slice 6
-     - ``cfg_q[517]``
-     - ``upper_bound_q[26]``
-     - +406.2
-     - 33
-     - none
-   * - ``llc`` slice 7
-     - ``d_op[13]``
-     - ``lower_bound_q[24]``
-     - +213.0
-     - 32
-     - one, fan-out 20
-   * - ``slice``
-     - ``cfg_q[517]``
-     - ``upper_bound_q[16]``
-     - +326.2
-     - 37
-     - none
-   * - ``slice_256k``
-     - ``cfg_q[517]``
-     - ``upper_bound_q[16]``
-     - +23.9
-     - 42
-     - one, fan-out 32
-
-The eight slices of the flat top are one RTL module, yet the same path
-ranges from +16.4 ps to +406.2 ps, and the default slice built alone has
-+326.2 ps where the 256 KiB slice has +23.9 ps. Seven of the ten paths have
-an ``INVx1`` cell that drives a net of fan-out 28 or more. Why the copies
-differ was not studied, so these figures do not bound the margin of this
-logic in another run or another build. In the layout of ``slice_256k``, which
-places and resizes these cells with wires, the worst setup path lies
-elsewhere (layout guide, section "Results").
+(microarchitecture guide, section "Threshold controllers"). The path from that
+choice into the average window bounds is the worst path of the default slice
+in ``make synth`` on commit ``8100f79``, with +101.0 ps over 30 cells from
+stage D's op (``d_op[13]``) into ``u_cost.u_period.lower_bound_q[24]``. The
+cost unit built alone has +212.2 ps into the same bound, from the threshold
+scope bit of the configuration input (``cfg[517]``). In ``slice_256k`` and
+in slice 0 of the flat top, every path that starts at stage D's registers,
+those into the window bounds among them, has at least +192.9 ps and
++167.9 ps (stage line ``tag_stage_d``).
 
 Not run
 -------
