@@ -22,10 +22,15 @@ foreach net [[ord::get_db_block] getNets] {
 puts $report "nets routed $routed unrouted $unrouted"
 
 # Check the routed layout with fill cells in place
-drt::check_drc -output_file $::env(REPORTS_DIR)/6_drc.rpt
-set handle [open $::env(REPORTS_DIR)/6_drc.rpt]
-set violations [regexp -all -line {^\s*violation type:} [read $handle]]
-close $handle
+# The count comes from the markers that the check stores, because its report file is empty both
+# when the layout is clean and when nothing was written. make pnr-report checks the file against it.
+drt::check_drc -output_file $::env(REPORTS_DIR)/6_drc.rpt -marker_name signoff_drc
+set category [[ord::get_db_block] findMarkerCategory signoff_drc]
+if {$category eq "NULL"} {
+  set violations none
+} else {
+  set violations [$category getMarkerCount]
+}
 puts $report "drc violations $violations"
 
 # List ports that lack a minimum or maximum delay
@@ -78,29 +83,69 @@ if {$missing ne {}} {
   puts $paths "Ports without delays\n$missing\n"
 }
 
-# Worst setup and hold path of each corner
+# Count endpoints that no check times
+# The timer prints nothing when there are none. Any other mention of them is not a count of zero.
+with_output_to_variable text {check_setup -verbose -unconstrained_endpoints}
+set text [string trim $text]
+set pattern {^Warning: There (?:is|are) ([0-9]+) unconstrained endpoints?\.$}
+if {![regexp -line $pattern $text -> unconstrained]} {
+  set unconstrained [expr {[string match -nocase "*unconstrained*" $text] ? "none" : 0}]
+}
+puts $report "unconstrained endpoints $unconstrained"
+if {$text ne {}} {
+  puts $paths "Unconstrained endpoints\n$text\n"
+}
+
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
+    # Report the worst path over every path group, with the timer's verdict
     with_output_to_variable text {
-      report_checks -path_delay $delay -corner $corner -group_path_count 1 \
-        -format full_clock_expanded -fields {slew cap fanout} -digits 1
+      report_checks -path_delay $delay -corner $corner -group_path_count 1 -sort_by_slack \
+        -format full_clock_expanded -fields {slew cap fanout} -digits 3
     }
-    if {![regexp -line {^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)} $text -> slack]} {
+    if {![regexp -line {^\s*(-?[0-9]+\.[0-9]+)\s+slack \((MET|VIOLATED)\)$} $text -> slack verdict]} {
       set slack none
+      set verdict none
     }
-    puts $report "$check $corner slack $slack"
-    puts $paths "Worst $check path, corner $corner\n$text\n"
+    puts $report "$check $corner slack $slack $verdict"
+    puts $paths "Worst $check path of each path group, corner $corner\n$text\n"
+    set path_text($check) $text
+
+    # Cross-check with the worst slack of the corner
+    # With no timed path the timer returns a huge slack, which is written as none.
+    set worst [worst_slack -$delay -corner $corner]
+    if {abs($worst) < 1e20} {
+      set worst [format %.3f $worst]
+    } else {
+      set worst none
+    }
+    puts $report "$check $corner worst slack $worst"
   }
 
+  # Check that the worst hold path was timed on the propagated clock tree
+  # The expanded report lists the tree's pins and prints no propagated line, so the capture
+  # clock's own setting is read as well as the absence of an ideal network delay.
+  set mode none
+  set hold_path [lindex [find_timing_paths -path_delay min -corner $corner -group_path_count 1 \
+    -sort_by_slack] 0]
+  if {$hold_path ne {}
+      && ![catch {get_property [get_property $hold_path endpoint_clock] is_propagated} propagated]} {
+    set ideal [string match "*clock network delay (ideal)*" $path_text(hold)]
+    set mode [expr {$propagated && !$ideal ? "propagated" : "ideal"}]
+  }
+  puts $report "hold clock $corner $mode"
+
   # Read the uncertainty that the worst hold path carries
-  if {![regexp -line {^\s*(-?[0-9.]+)\s+-?[0-9.]+\s+clock uncertainty$} $text -> uncertainty]} {
+  if {![regexp -line {^\s*(-?[0-9]+\.[0-9]+)\s+-?[0-9]+\.[0-9]+\s+clock uncertainty$} $path_text(hold) \
+        -> uncertainty]} {
     set uncertainty none
   }
   puts $report "hold uncertainty $corner $uncertainty"
 
-  # Read the earliest and latest rising clock arrival at the register clock pins
+  # Read the earliest and latest rising clock arrival at the register and macro clock pins
   with_output_to_variable text {report_clock_latency -corner $corner -digits 1}
-  if {![regexp {rise -> rise.*?\n\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency\n} $text -> earliest latest]} {
+  if {![regexp {rise -> rise.*?\n\s*(-?[0-9]+\.[0-9]+)\s+(-?[0-9]+\.[0-9]+) latency\n} $text \
+        -> earliest latest]} {
     set earliest none
     set latest none
   }
