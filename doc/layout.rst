@@ -198,28 +198,56 @@ Sign-off checks
 
 The final report hook (``syn/layout/signoff.tcl``) runs on the routed and
 filled layout with parasitics extracted from the wires. It writes
-``6_signoff.rpt`` and the worst setup and hold path of each corner to
-``6_signoff_paths.rpt``, both in ``build/pnr/reports/asap7/bw_slice_256k/base``.
-It counts the signal nets with two or more pins that have no wire, checks
-the design rules of the filled layout again, lists ports that lack a minimum
-or a maximum delay (in the timer's own check and in the constraints that it
-writes out as ``6_signoff.sdc``), counts the port delays there that lack
-their reference pin, and reports the worst setup and hold slack of each
-corner. For each corner it also reads the clock uncertainty on the worst hold
-path and the earliest and latest arrival of the rising clock edge at the
-register clock pins.
+``6_signoff.rpt`` and the worst setup and hold path of each path group and
+corner to ``6_signoff_paths.rpt``, both in
+``build/pnr/reports/asap7/bw_slice_256k/base``. It counts the signal nets
+with two or more pins that have no wire, and checks the design rules of the
+filled layout again, taking the count from the markers that the check stores
+in the design. It lists ports that lack a minimum or a maximum delay (in the
+timer's own check and in the constraints that it writes out as
+``6_signoff.sdc``), counts the port delays there that lack their reference
+pin, and counts the endpoints that no timing check reaches. For each corner
+in ``CORNERS`` it reports the worst setup and hold path over all path
+groups with the timer's verdict (MET or VIOLATED), and the corner's worst
+slack as the timer returns it, to three decimals. It also reads whether the
+worst hold path was timed with the propagated clock, the clock uncertainty
+on that path, and the earliest and latest arrival of the rising clock edge
+at the register and macro clock pins.
 
-``syn/layout/report.py`` reads that report and the router's own DRC report
-(``5_route_drc.rpt``), prints every figure and fails on any of the
-following:
+``syn/layout/report.py`` reads that report, the DRC report of the filled
+layout (``6_drc.rpt``), the router's own DRC report (``5_route_drc.rpt``),
+the written constraints and the layout settings. It takes ``CORNERS`` and
+``SDC_FILE`` from ``syn/layout/config.mk`` as make reads them. It prints
+every figure and fails on any of the following:
 
-* a missing report or a line that it cannot parse,
+* a missing report, settings file or constraints file,
+* a line that it cannot parse, a malformed number, a repeated line, or a
+  corner that is not in ``CORNERS``,
+* a missing figure, such as a corner of ``CORNERS`` without its slacks,
 * an unrouted net, or a DRC violation in either report,
+* a DRC report with content in an unknown format, or a ``6_drc.rpt`` that
+  lists a different number of violations than the check counted,
 * a port without a minimum or maximum delay, or a port delay without its
   reference pin,
-* negative setup or hold slack at either corner,
+* an unconstrained endpoint,
+* a VIOLATED verdict or a negative slack at any corner, ``-0.000``
+  included, or a worst path whose slack differs from the corner's worst
+  slack by more than 0.001 ps,
+* a worst hold path timed with an ideal clock,
+* a first clock arrival at or below zero, or later than the last one,
 * a hold uncertainty under 5% of the latest clock arrival at its corner,
-* a timing exception in the SDC without a comment above it.
+* a timing exception or clock group in ``SDC_FILE`` without a comment
+  directly above it, found anywhere on its line,
+* more exceptions of a kind in ``6_signoff.sdc`` than ``SDC_FILE`` gives.
+
+An empty ``5_route_drc.rpt`` counts as no violation, because that report
+holds no total line. The check of the filled layout counts the same wires
+again from its markers. The slice has no power-good port and therefore no
+false path, and no unconstrained endpoint is allowed. Note that on a small
+netlist the timer counted an endpoint that only a false path reached as
+unconstrained when the false path named its start (``-from``), and not when
+it named the endpoint (``-to``). Such an exception is caught only by the
+check of ``6_signoff.sdc``.
 
 Results
 -------
@@ -570,3 +598,11 @@ The following were not run, and their results are not known:
   on hand-written reports and on constraints with the pin taken out, not on a
   layout. Its failure on a hold uncertainty under 5% of the last clock
   arrival was shown on a hand-written report only.
+* The sign-off checks described above have not run on a layout. The results
+  of commit ``cbd97fc`` come from an earlier report, which read the first
+  path group only, printed the slack to one decimal without the verdict, and
+  had none of the checks of unconstrained endpoints, the worst slack, the
+  propagated clock and ``6_signoff.sdc``. The hook was run by hand in the
+  timer on a netlist of three registers at both corners, and every failure
+  of the report is tested on written reports
+  (``make test TESTS=dv/tests/test_layout_report.py``).

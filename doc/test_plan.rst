@@ -2346,6 +2346,22 @@ those words fails the test, so that the list is updated with the guide.
 once, so that an error in a macro body fails as well as one in the header's
 own lines.
 
+Layout report
+-------------
+
+``dv/tests/test_layout_report.py`` runs ``syn/layout/report.py`` on sign-off
+reports, DRC reports, constraints and settings that the test writes into a
+temporary folder. A set of passing files must pass, also with the corners and
+constraints of ``syn/layout/config.mk`` and with an applied false path that
+the constraints give with its reason. Each failing case changes one thing and
+must end with exit 1, the expected ``FAILED`` line and no traceback. The cases
+cover every failure that the layout guide (Layout and netlist checks, section
+"Sign-off checks") lists, among them a slack of ``0.000`` with the verdict
+VIOLATED, a worst slack of ``-0.000``, a worst path that differs from the
+corner's worst slack, a repeated line, a corner outside ``CORNERS``, a DRC
+report in an unknown format, an ideal clock and a set of clock groups without
+a reason. The test needs no simulator and runs with ``make test``.
+
 Soak run
 --------
 
