@@ -30,4 +30,4 @@ pnr-flow:
 	@echo "pnr: flow finished"
 
 pnr-report:
-	$(PYTHON) syn/layout/report.py $(PNR_REPORTS) $(SYNTH_SDC)
+	$(PYTHON) syn/layout/report.py $(PNR_REPORTS) $(PNR_CONFIG)
