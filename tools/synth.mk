@@ -15,8 +15,8 @@ SYNTH_LIBS := $(addprefix $(SYNTH_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.li
 SYNTH_MACRO_LIBS := $(addprefix $(SYNTH_LIB_DIR)/,$(addsuffix .lib,$(ASAP7_MACROS)))
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# Units: top module, parameters and modules kept as black boxes. The flat top (llc) reached 19.2 GB
-# on 6 threads, so do not start it beside another large run.
+# Units: top module, parameters and modules kept as black boxes. The flat top (llc) peaks near 15 GB
+# on 4 threads, so do not start it beside another large run.
 SYNTH_UNITS := llc top_shell slice slice_256k ingress resp rsp_xbar regs maint cost
 SYNTH_TOP_llc := bw_llc
 SYNTH_PARAMS_llc := $(BUILD_default)
