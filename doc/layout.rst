@@ -253,9 +253,9 @@ Results
 -------
 
 ``make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4`` passed
-on commit ``8100f79``, with ``PYTHON`` set to the Python environment of the
-tests, in 23.1 minutes of wall-clock time on the shared machine, with a peak
-of 7.4 GiB of resident memory in detailed routing. The sign-off figures are
+on commit ``84f7619``, with ``PYTHON`` set to the Python environment of the
+tests, in 37.5 minutes of wall-clock time on a machine that ran ``.ci/run``
+beside it, with a peak of 7.4 GiB of resident memory in detailed routing. The sign-off figures are
 those that ``make pnr-report`` printed at the end of the run. The stage
 figures come from the flow's logs of the same run, at the slow corner unless a
 row says otherwise.
@@ -265,7 +265,7 @@ row says otherwise.
 
    * - Figure
      - Target
-     - Commit ``8100f79``
+     - Commit ``84f7619``
      - Make target
    * - Synthesis of the slice, worst slack, cells, area
      - 0 or more
@@ -333,6 +333,14 @@ row says otherwise.
    * - Port delays
      - every port, minimum and maximum, with its reference
      - complete
+     - ``make pnr-report``
+   * - Unconstrained endpoints, timing exceptions applied
+     - none
+     - none, none
+     - ``make pnr-report``
+   * - Clock of the worst hold path, slow and fast corner
+     - propagated
+     - propagated, propagated
      - ``make pnr-report``
 
 Every sign-off target is met. The filled layout takes 226,900 um\ :sup:`2`,
@@ -471,7 +479,7 @@ The proofs rest on these assumptions:
 * The slice has one clock, so no clock crossing is checked.
 
 ``make equiv SYNTH_OUT=build/synth_pnr EQUIV_JOBS=2`` passed on commit
-``8100f79`` in 2.4 minutes, with all 37 jobs proved on the synthesis that the
+``84f7619`` in 3.5 minutes, with all 37 jobs proved on the synthesis that the
 layout read. Synthesis writes each way's data RAM wrapper as a netlist module
 of its own, so 16 jobs prove the data RAM wrappers, and the 16 tag RAM
 wrappers share one module and one job. The ``cost`` job proves the cost unit
@@ -521,10 +529,10 @@ two checks alone on an existing netlist with ``make netlist-reset`` and
   commit records are tied to zero and the scoreboard is off. The flat memory
   check of every read stays on.
 
-``make netlist SYNTH_THREADS=4`` passed on commit ``8100f79``, with
-``PYTHON`` and ``PATH`` set to the Python environment of the tests, in 4.4
-minutes of wall-clock time on the shared machine, with a peak of 6.4 GiB of
-resident memory.
+``make netlist SYNTH_THREADS=4`` passed on commit ``84f7619``, with
+``PYTHON`` and ``PATH`` set to the Python environment of the tests, in 5.5
+minutes of wall-clock time on a machine that ran ``.ci/run`` beside it, with
+a peak of 6.3 GiB of resident memory.
 
 .. list-table::
    :header-rows: 1
@@ -542,7 +550,7 @@ resident memory.
      - ``make netlist-reset``
    * - ``top_basic.smoke_every_port_and_slice``
      - passed (4 writes, 5 reads, 1 memory read, 739 ns of simulated time)
-       in 137 s
+       in 138 s
      - ``make netlist-top``
 
 An ID, address or data output may be x while its valid is low. At the end the
@@ -599,11 +607,6 @@ The following were not run, and their results are not known:
   on hand-written reports and on constraints with the pin taken out, not on a
   layout. Its failure on a hold uncertainty under 5% of the last clock
   arrival was shown on a hand-written report only.
-* The sign-off checks described above have not run on a layout. The results
-  of commit ``cbd97fc`` come from an earlier report, which read the first
-  path group only, printed the slack to one decimal without the verdict, and
-  had none of the checks of unconstrained endpoints, the worst slack, the
-  propagated clock and ``6_signoff.sdc``. The hook was run by hand in the
-  timer on a netlist of three registers at both corners, and every failure
-  of the report is tested on written reports
-  (``make test TESTS=dv/tests/test_layout_report.py``).
+* The failures of the sign-off checks were shown on written reports
+  (``make test TESTS=dv/tests/test_layout_report.py``) and, in the timer, on
+  a netlist of three registers at both corners, not on a failing layout.
