@@ -86,9 +86,9 @@ changing), and ``SYNTH_THREADS`` sets the thread count (4 by default).
      - ``bw_cost``
      - 16 partitions, 16,384 history entries
 
-On commit ``8100f79``, ``make synth SYNTH_THREADS=4`` took 18.4 minutes of
-wall-clock time on the shared build machine, and the flat ``llc`` peaked at
-14.7 GiB of resident memory. You need a machine with about 16 GB free for it,
+On commit ``84f7619``, ``make synth SYNTH_THREADS=4`` took 23.5 minutes of
+wall-clock time on a machine that ran ``.ci/run`` beside it, and the flat
+``llc`` peaked at 14.6 GiB of resident memory. You need a machine with about 16 GB free for it,
 and should not start it beside another large run.
 
 Each unit writes its netlist, cell and area reports, the worst paths and the
@@ -116,7 +116,7 @@ corners remains the sign-off.
 Results
 -------
 
-``make synth SYNTH_THREADS=4`` ran on commit ``8100f79``. The target fails,
+``make synth SYNTH_THREADS=4`` ran on commit ``84f7619``. The target fails,
 because the flat top misses 450 MHz by 114.8 ps. Every other unit meets it.
 Area includes the macros.
 
@@ -229,6 +229,11 @@ APB read paths into the register block's read data do not wait for the full
 window compare of ``paddr`` (microarchitecture guide, section "Timing
 structure").
 
+A rewrite of the read order unit's pick with prefix ORs, proved equal to the
+current one, gave those paths +81.3 ps in the flat top but left other paths
+of the flat top at −225.5 ps in ``make synth-llc``, so it is not used. The
+miss of the flat top is listed as a known issue.
+
 The stage lines of ``syn/stages.txt`` time the paths of the queue depth
 weighting and of stage D in ``slice_256k``.
 
@@ -261,7 +266,7 @@ Threshold controllers
 The threshold controllers select the fill's controller in the commit cycle
 (microarchitecture guide, section "Threshold controllers"). The path from that
 choice into the average window bounds is the worst path of the default slice
-in ``make synth`` on commit ``8100f79``, with +101.0 ps over 30 cells from
+in ``make synth`` on commit ``84f7619``, with +101.0 ps over 30 cells from
 stage D's op (``d_op[13]``) into ``u_cost.u_period.lower_bound_q[24]``. The
 cost unit built alone has +212.2 ps into the same bound, from the threshold
 scope bit of the configuration input (``cfg[517]``). In ``slice_256k`` and
