@@ -49,6 +49,7 @@ module bw_rob_order_chk
   localparam int unsigned AGE_W = 32;
 
   logic [ENTRIES-1:0] live_q;
+  logic [ENTRIES-1:0] left_q;
   logic [ENTRIES-1:0] done_q;
   logic [ENTRIES-1:0][AXI_ID_W-1:0] id_q;
   logic [ENTRIES-1:0][AGE_W-1:0] age_q;
@@ -149,21 +150,25 @@ module bw_rob_order_chk
       complete && alloc && avail |-> complete_entry[INDEX_W-1:0] != new_index);
 
   // Shadow each entry from allocation to its single leave and check same-ID order
-  // A waiting entry must wait on an older live entry of its ID, or it would never leave.
+  // A waiting entry must wait on an older entry of its ID that is live or left in the cycle before,
+  // whose leave releases it in this cycle, or it would never leave.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live_q  <= '0;
+      left_q  <= '0;
       done_q  <= '0;
       clock_q <= '0;
     end else if (reset_seen) begin
       clock_q <= clock_q + 1;
+      left_q  <= leaving;
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         if (linked[e] && waiting[e]) begin
           a_wait_on_live :
-          assert (live_q[prev[e]] && id_q[prev[e]] == id_q[e] && age_q[prev[e]] < age_q[e])
+          assert ((live_q[prev[e]] || left_q[prev[e]]) && id_q[prev[e]] == id_q[e] &&
+                  age_q[prev[e]] < age_q[e])
           else
             $error(
-                "entry %0d waits on entry %0d, which is not an older live entry of its ID",
+                "entry %0d waits on entry %0d, which is not an older entry of its ID that is live or just left",
                 e,
                 prev[e]
             );

@@ -102,6 +102,8 @@ module bw_rob_order_fv
   // Shadow every entry from allocation to its leave
   logic [ENTRIES-1:0] live_q;
   logic [ENTRIES-1:0] answered_q;
+  logic [ENTRIES-1:0] ripe_q;
+  logic [ENTRIES-1:0] gone_q;
   logic [ENTRIES-1:0] settled_q;
   logic [ENTRIES-1:0] young_q;
   logic [ENTRIES-1:0] joining_q;
@@ -121,12 +123,15 @@ module bw_rob_order_fv
   assign select_index = select_entry[INDEX_W-1:0];
   assign unused_info = ^{query_info, select_info[$bits(rob_info_t)-1:1], held_info[$bits(rob_info_t)-1:1]};
 
+  // An entry is eligible once it is linked, its answer came two cycles ago or it is in error, and no
+  // older entry of its ID is live or left in the cycle before, because the unit registers answers
+  // and leaves before they reach the entry flags.
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       leaving[e] = (select_leave && 32'(select_entry) == e) || (bypass && 32'(arrive_entry) == e);
-      eligible[e] = live_q[e] && answered_q[e] && settled_q[e];
+      eligible[e] = live_q[e] && ripe_q[e] && settled_q[e];
       for (int unsigned o = 0; o < ENTRIES; o++) begin
-        if (live_q[o] && older_q[o][e] && id_q[o] == id_q[e]) begin
+        if ((live_q[o] || gone_q[o]) && older_q[o][e] && id_q[o] == id_q[e]) begin
           eligible[e] = 1'b0;
         end
       end
@@ -137,6 +142,8 @@ module bw_rob_order_fv
     if (!rst_n) begin
       live_q <= '0;
       answered_q <= '0;
+      ripe_q <= '0;
+      gone_q <= '0;
       settled_q <= '0;
       young_q <= '0;
       joining_q <= '0;
@@ -145,6 +152,8 @@ module bw_rob_order_fv
     end else begin
       settled_q <= settled_q | (live_q & joining_q);
       joining_q <= live_q & young_q;
+      ripe_q <= answered_q & live_q & ~leaving;
+      gone_q <= leaving;
       young_q <= '0;
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         starved_q[e] <= eligible[e] && take && !leaving[e] ? starved_q[e] + 1'b1 : '0;

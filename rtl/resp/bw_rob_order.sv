@@ -68,7 +68,12 @@ module bw_rob_order
   rob_info_t join_info_q;
   logic [INDEX_W-1:0] join_tail_q;
   logic join_behind_q;
-  logic [ENTRIES-1:0][INDEX_W-1:0] clear_prev;
+  logic [ENTRIES-1:0] released;
+  logic query_released;
+
+  logic answer_q;
+  logic [INDEX_W-1:0] answer_index_q;
+  logic answer_err_q;
 
   logic [ENTRIES-1:0] ready;
   logic [ENTRIES-1:0] priority_q;
@@ -86,6 +91,8 @@ module bw_rob_order
   logic bypass_leave;
 
   logic [INDEX_W-1:0] complete_index;
+  logic [ENTRIES-1:0] answer_hot;
+  logic [ENTRIES-1:0] bypass_hot;
   logic link_answer_err;
   logic [ENTRIES-1:0] answer_err;
 
@@ -215,8 +222,25 @@ module bw_rob_order
     end
   end
 
-  // Carry an error answer that came while linking, because the join rewrites the record
-  assign link_answer_err = complete && complete_err && complete_index == link_entry_q;
+  // Register each answer before it reaches the entries. Its index comes straight from the response
+  // crossbar, and the answer depends on the bypass decision, so decoding it to every entry in the
+  // arrival cycle put that decision and a decode on one path into the done flags.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_q <= 1'b0;
+    end else begin
+      answer_q <= complete;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    answer_index_q <= complete_index;
+    answer_err_q   <= complete_err;
+  end
+
+  // Carry an error answer that reaches the entries while linking, because the join rewrites the
+  // record
+  assign link_answer_err = answer_q && answer_err_q && answer_index_q == link_entry_q;
 
   always_ff @(posedge clk) begin
     if (link_valid_q) begin
@@ -227,11 +251,25 @@ module bw_rob_order
     end
   end
 
-  // Check a joining entry against its new predecessor, which may leave in the join cycle
+  // Release the successors of the entries that left in the cycle before, from registered copies of
+  // the leaves. Comparing each predecessor with the pick of the same cycle put the round-robin
+  // pick, its encode and a compare at every entry on one path. A successor is therefore selectable
+  // from the second cycle after its predecessor left. A joining entry takes the wait decided by the
+  // link step, which already counts the tail's leaves up to the link cycle, and a later leave of
+  // the tail is compared here against the predecessor that the join writes.
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      clear_prev[e] = join_hot_q[e] ? join_tail_q : prev_q[e];
+      released[e] = (left_select_q && prev_q[e] == left_select_index_q)
+          || (left_bypass_q && prev_q[e] == left_query_index_q);
     end
+  end
+
+  // Decode the registered answer and bypass leave
+  always_comb begin
+    answer_hot = '0;
+    answer_hot[answer_index_q] = answer_q;
+    bypass_hot = '0;
+    bypass_hot[left_query_index_q] = left_bypass_q;
   end
 
   // Entry state
@@ -243,21 +281,19 @@ module bw_rob_order
       wait_q   <= '0;
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        if ((select_leave && clear_prev[e] == select_index)
-            || (bypass_leave && clear_prev[e] == query_index)) begin
-          wait_q[e] <= 1'b0;
-        end else if (join_hot_q[e]) begin
+        if (join_hot_q[e]) begin
           wait_q[e] <= join_behind_q;
+        end else if (released[e]) begin
+          wait_q[e] <= 1'b0;
         end
       end
 
-      if (complete) begin
-        done_q[complete_index] <= 1'b1;
-      end
-
-      // Set done only for an entry in error. An answer may already have come, and the done flag of a
-      // free entry is low.
+      // Set done at a registered answer, and at the join only for an entry in error, because an
+      // answer may already have come and the done flag of a free entry is low.
       for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (answer_hot[e]) begin
+          done_q[e] <= 1'b1;
+        end
         if (join_hot_q[e]) begin
           linked_q[e] <= 1'b1;
           if (join_info_q.err) begin
@@ -270,27 +306,21 @@ module bw_rob_order
         busy_q[offer_q] <= 1'b1;
       end
 
+      // A selected entry leaves at once, from the one-hot pick. A bypassed entry is cleared a cycle
+      // later from the registered leave: it is not done, so it cannot be selected in between, and
+      // its busy flag keeps it from being offered.
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        if (select_leave && select_hot[e]) begin
+        if ((select_leave && select_hot[e]) || bypass_hot[e]) begin
           busy_q[e]   <= 1'b0;
           linked_q[e] <= 1'b0;
           done_q[e]   <= 1'b0;
         end
       end
-      if (bypass_leave) begin
-        busy_q[query_index]   <= 1'b0;
-        linked_q[query_index] <= 1'b0;
-        done_q[query_index]   <= 1'b0;
-      end
     end
   end
 
   // Keep the burst record and predecessor of each entry
-  always_comb begin
-    for (int unsigned e = 0; e < ENTRIES; e++) begin
-      answer_err[e] = complete && complete_err && complete_index == INDEX_W'(e);
-    end
-  end
+  assign answer_err = answer_err_q ? answer_hot : '0;
 
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
@@ -341,17 +371,21 @@ module bw_rob_order
   always_comb begin
     select_bits = '0;
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      select_bits |= info_q[e] & {$bits(rob_info_t){select_hot[e]}};
+      select_bits |= info_q[e] & {$bits(rob_info_t) {select_hot[e]}};
     end
   end
 
   assign select_valid = |ready;
   assign select_entry = ROB_W'(select_index);
-  assign select_info  = rob_info_t'(select_bits);
-  assign held_info    = info_q[held_index];
+  assign select_info = rob_info_t'(select_bits);
+  assign held_info = info_q[held_index];
 
-  // Report whether an arriving line may go straight out
-  assign query_head   = linked_q[query_index] && !wait_q[query_index];
-  assign query_info   = info_q[query_index];
+  // Report whether an arriving line may go straight out. An entry whose predecessor left in the
+  // cycle before is at the head although its wait flag clears only in this cycle, so that a
+  // same-ID stream in order keeps bypassing. This compares the one predecessor read by the index.
+  assign query_released = (left_select_q && prev_q[query_index] == left_select_index_q)
+      || (left_bypass_q && prev_q[query_index] == left_query_index_q);
+  assign query_head = linked_q[query_index] && (!wait_q[query_index] || query_released);
+  assign query_info = info_q[query_index];
 
 endmodule
