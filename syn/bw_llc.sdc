@@ -88,3 +88,9 @@ if {[llength $power_good_ports] > 0} {
 # Reset is synchronous. rst_n feeds one register at the block's edge, and the registered copies that
 # reset the units are timed like data. The fan-out limit also gives their nets buffer trees.
 set_max_fanout 32 [current_design]
+
+# Hold every net to the cell library's slew limit
+# Synthesis drives a net that fans out to some 30 gates from a single INVx1 and leaves the slew for
+# layout to repair, so the timing of the netlist swung by hundreds of picoseconds from run to run.
+# The limit is the library's own default, so the layout's repair works to the same figure.
+set_max_transition 320 [current_design]
