@@ -60,41 +60,42 @@ Results
      - proved
      - 0 to 1 s each (1 to 2 s)
    * - Same-ID order, every entry answered once, no starving or stalled
-       entry, error flags, no offer of a held entry
+       entry, error flags, no offer of a held entry, head reported for the
+       first line of an ID
      - ``bw_rob_order`` (``rob_order2``)
      - 2 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 2 s (2 s)
+     - 2 s (5 s)
    * - As above
      - ``bw_rob_order`` (``rob_order3``)
      - 3 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 21 s (22 s)
+     - 17 s (21 s)
    * - As above
      - ``bw_rob_order`` (``rob_order4_one_id``)
      - 4 entries, 1 ID
      - abc pdr
      - unbounded
      - proved
-     - 34 s (34 s)
+     - 48 s (52 s)
    * - As above, without same-ID order
      - ``bw_rob_order`` (``rob_order4``)
      - 4 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 12 s (12 s)
+     - 21 s (24 s)
    * - Same-ID order
      - ``bw_rob_order`` (``rob_order4_order``)
      - 4 entries, 2 IDs
      - abc bmc3
      - bounded, 16 cycles
      - no failure
-     - 15 s (16 s)
+     - 7 s (12 s)
    * - No write-back entry allocated or counted free before its B
      - ``bw_writeback`` (``writeback``)
      - 16 entries, 2 MSHRs, 4 lines
@@ -161,6 +162,13 @@ come from one run of ``make formal FORMAL_JOBS=2`` on the RTL of commit
 time while a synthesis run ended beside it on the shared build machine
 (8 cores, load average 3 to 5). The reach of the tag pipeline bound is the
 longest job, at 139 seconds of processor time.
+
+The reorder rows come from the RTL of commit ``c5f0aeb``, which registers
+the answers and leaves before they reach the entry flags. Only the five jobs
+of the reorder harness were run on it, five at a time through their targets
+of the make fragment (``make -j5 build/formal/JOB.pass``), while a synthesis
+run shared the machine (load average 5 to 7). All five passed in 52 seconds
+of wall time. The other jobs of ``make formal`` were not run on that commit.
 
 The in-flight count row comes from ``make formal FORMAL_JOBS=2`` on commit
 ``aea09c7``, with cost weighted by queue depth, which passed all 17 jobs in
@@ -271,11 +279,21 @@ following at every cycle:
 - An answered entry at the head of its ID is passed over in fewer than
   ``ENTRIES`` cycles in which the unit takes an entry, so every entry is
   answered exactly once.
-- While a linked, answered entry has no older live entry of its ID, some
-  entry is ready (``select_valid``, ``a_ready_when_eligible``). The bound
-  above counts only cycles in which an entry is taken, so without this
-  property an entry that waits on a predecessor that has already left, or
-  whose answer was lost, would stall the unit unnoticed.
+- While a linked entry whose answer arrived two or more cycles before has
+  no older entry of its ID that is live or left in the cycle before, some
+  entry is ready (``select_valid``, ``a_ready_when_eligible``). The unit
+  registers each answer and each leave before they reach the entry flags,
+  so an entry is ready at the earliest two cycles after its answer and two
+  cycles after its predecessor left. The bound above counts only cycles in
+  which an entry is taken, so without this property an entry that waits on
+  a predecessor that has already left, or whose answer was lost, would stall
+  the unit unnoticed.
+- A line that arrives for a linked entry with no older live entry of its ID
+  finds ``query_head`` high (``a_head_when_first``). This includes the cycle
+  after the predecessor left, in which the entry's wait flag is still set
+  and the unit compares the predecessor with the registered leave
+  (``query_released``). Without it, the lines of an in-order same-ID stream
+  would all go through the RAM, which no order property notices.
 - The error flag in the record of a selected entry, and of the entry held in
   the RAM stage, is set exactly when the entry was allocated in error or an
   answer for it carried an error (``a_select_err``, ``a_held_err``).
@@ -292,9 +310,10 @@ The environment follows the ingress and the response unit:
   allocation, and names an entry below ``ENTRIES``. A real answer passes the
   request register of the ingress and stages A to D of a slice, so it comes
   four or more cycles after allocation, but the unit does not rely on this.
-  An answer that arrives while the entry is being linked keeps its done flag,
-  because the join sets that flag only for an entry in error. An error answer
-  in the first link cycle is carried into the record that the join writes.
+  An answer reaches the entry flags a cycle after it arrives, so an answer
+  in the first link cycle reaches them in the join cycle. It keeps its done
+  flag, because the join sets that flag only for an entry in error, and its
+  error is merged into the record that the join writes.
   ``bw_rob_order_chk`` asserts in simulation that no answer comes in the
   allocation cycle (``a_answer_after_alloc``).
 - Entries with ``err`` set are answered at allocation and get no slice answer.
@@ -316,7 +335,13 @@ The proof runs at three sizes. At 2 and 3 entries with both IDs, and at 4
 entries with ID 0 alone (``IDS`` set to 1), every property is proved without
 a bound. At 4 entries with both IDs the properties other than same-ID order
 are proved without a bound, and same-ID order is checked to a depth of 16
-cycles from reset. Longer sequences with an entry of another ID between two of one ID are
+cycles from reset. A run of that job at 24 cycles, outside ``make formal``
+on the RTL of commit ``c5f0aeb``, found no failure in 668 s of processor
+time (679 s wall). Cover statements in a copy of the harness reach, by cycle
+11, the bypass of an entry reused after a bypass, in the cycle after an
+older entry of its ID left and with three entries live, so the 16 cycles
+include the release from the registered leave and the late clear of a
+bypassed entry. Longer sequences with an entry of another ID between two of one ID are
 not covered at that size, but 3 entries with both IDs hold such a sequence
 and are proved without a bound. The bounded job checks only the order
 properties, because the others are proved without a bound at the same size.
@@ -325,6 +350,25 @@ allocation, the bounded job reached only depth 14 within its 900 seconds on
 the loaded machine. An unbounded run of the order properties at 4 entries
 with both IDs (abc pdr) was stopped after 15 minutes without an answer, on
 the harness that still held answers back for three cycles.
+
+As a check that ``a_head_when_first`` sees a head reported too late, the
+four unbounded jobs were run on a copy of the tree outside the repository
+with a deliberate test bug.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Result
+   * - ``query_released`` tied to 0, so an entry is at the head only once
+       its wait flag is low
+     - ``a_head_when_first`` fails at step 6 in ``rob_order2``,
+       ``rob_order3``, ``rob_order4`` and ``rob_order4_one_id``
+
+In the shortest case, entry 0 is allocated in error and entry 1 of the same
+ID behind it. Entry 0 is selected in the cycle in which entry 1 joins, and
+the line of entry 1 arrives in the next cycle, while its wait flag is still
+set.
 
 At 3 entries the index field of an answer can hold 3, which names no entry.
 The harness must keep the arriving index below ``ENTRIES``, because an index

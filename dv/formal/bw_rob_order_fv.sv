@@ -112,6 +112,7 @@ module bw_rob_order_fv
   logic [ENTRIES-1:0][ENTRIES-1:0] older_q;
   logic [ENTRIES-1:0][INDEX_W:0] starved_q;
   logic [ENTRIES-1:0] eligible;
+  logic [ENTRIES-1:0] first;
   logic [ENTRIES-1:0] leaving;
   logic select_leave;
   logic [INDEX_W-1:0] new_index;
@@ -130,9 +131,13 @@ module bw_rob_order_fv
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       leaving[e] = (select_leave && 32'(select_entry) == e) || (bypass && 32'(arrive_entry) == e);
       eligible[e] = live_q[e] && ripe_q[e] && settled_q[e];
+      first[e] = 1'b1;
       for (int unsigned o = 0; o < ENTRIES; o++) begin
         if ((live_q[o] || gone_q[o]) && older_q[o][e] && id_q[o] == id_q[e]) begin
           eligible[e] = 1'b0;
+        end
+        if (live_q[o] && older_q[o][e] && id_q[o] == id_q[e]) begin
+          first[e] = 1'b0;
         end
       end
     end
@@ -218,6 +223,10 @@ module bw_rob_order_fv
       end
       if (select_leave && bypass) begin
         a_one_leave_each : assert (select_entry != arrive_entry);
+      end
+      // Report the head for a line whose older entries have left, even while its wait flag is set
+      if (arrive && settled_q[arrive_index] && first[arrive_index]) begin
+        a_head_when_first : assert (query_head);
       end
       if (|eligible) begin
         a_ready_when_eligible : assert (select_valid);
