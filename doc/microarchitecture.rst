@@ -1243,22 +1243,50 @@ in the handshake cycle. One cycle after allocation, it links the new entry
 behind the youngest live entry of the same ID (one tail pointer and one live
 flag per ID). Linking takes two cycles. The first looks up the tail, makes
 the new entry the tail, and decides whether the new entry waits. A tail that
-leaves in that cycle clears its ID's live flag and does not count. The second
-cycle writes the entry's state from registers, with the entry as a one-hot
-vector, and clears the wait if the predecessor leaves in that cycle. An
-entry is ready when it is linked, complete and no longer waiting for its
-predecessor, and one ready entry leaves per cycle, round-robin. An entry in
-error is complete as soon as it is linked. An answer can arrive at any cycle
-after allocation, also before the entry is linked. The join sets the done
-flag only for an entry in error and leaves it as it is otherwise, and an
-error answer that arrives in the first link cycle is carried into the record
-that the join writes.
+leaves in that cycle or the cycle before does not count. The second cycle
+writes the entry's state from registers, with the entry as a one-hot vector.
+An entry is ready when it is linked, complete and no longer waiting for its
+predecessor, and one ready entry leaves per cycle, round-robin.
+
+Answers and bypass leaves reach the entry flags through registers, and a
+waiting entry is released from registered copies of the leaves. A decode of
+an index that is fresh from the pick or from the crossbar to all 128 entries
+does not fit in a cycle of the flat top. The flags therefore change as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event in cycle t
+     - Effect on the entry flags
+   * - An answer arrives and does not bypass
+     - The entry is complete from cycle t + 2.
+   * - An entry is selected
+     - The entry is freed at the end of cycle t, from the one-hot pick.
+   * - A line bypasses
+     - The entry is freed at the end of cycle t + 1. It is not complete, so it
+       cannot be selected in between.
+   * - An entry leaves by either path
+     - Its successor stops waiting at the end of cycle t + 1, so it can be
+       selected from cycle t + 2. A line that arrives for the successor in
+       cycle t + 1 counts as at the head and may bypass.
+
+A same-ID stream that arrives in order therefore bypasses at one burst per
+cycle. A same-ID chain that waits in the RAM drains at one entry every two
+cycles, which costs no R bandwidth for 64-byte reads, whose bursts take two
+beats, but halves the rate of a chain of single-beat reads or of B responses
+of one ID. An entry in error is complete as soon as it is linked. An answer
+can arrive at any cycle after allocation, also before the entry is linked.
+The join sets the done flag only for an entry in error and leaves it as it
+is otherwise, and an error answer that reaches the entries in the first link
+cycle is carried into the record that the join writes.
 
 Read lines go into a 1R1W RAM of 128 lines. A line whose entry is already at
 the head of its ID bypasses that RAM and loads the R register directly, when
 the R register is free and no line is staged from the RAM. Otherwise the
 line is written into the RAM, waits to be selected, and passes through a RAM
-read and a staging register, two cycles more than the bypass. The R register
+read and a staging register, three cycles more than the bypass. The R register
 holds one burst until its last beat, so bursts do not interleave. It walks the
 burst's beat addresses inside the line and drives the 32-byte half that holds
 each one. A line in error is sent as SLVERR beats with zero data. Write
@@ -1522,9 +1550,10 @@ test``, which runs ``dv/tests/test_top.py`` with the tests of
 read latency of 100 cycles. The measured figures below were taken on the RTL
 of commit ``ded7cbd`` with every way on, by ``make test JOBS=2
 TESTS=dv/tests/test_top.py BW_TB_BUILDS=default BW_TB_MODULES=top_perf``,
-which passed its 4 tests. The bound checkers are in the simulation build, as
-``make test`` builds it. The clock figures come from ``make synth`` on the
-same RTL.
+which passed its 4 tests. The single-beat figure comes from the same tests
+on commit ``c5f0aeb``, which changed the timing of the reorder units, and
+where the other figures kept their percentages and latency. The bound
+checkers are in the simulation build, as ``make test`` builds it.
 
 .. list-table::
    :header-rows: 1
@@ -1547,7 +1576,7 @@ same RTL.
    * - Read-hit throughput, single-beat reads
      - 90%
      - 100%
-     - 99.7%, 4,802 beats in 1,204 cycles
+     - 99.6%, 4,799 beats in 1,204 cycles
        (``top_perf::read_hit_throughput_single_beat``)
    * - Streaming misses, one slice
      - 85% of one R beat per cycle
@@ -1557,10 +1586,8 @@ same RTL.
    * - Clock
      - 450 MHz (2.22 ns) at the slow corner
      - about 1.7 32-bit adds of logic per stage after the macro output delay
-     - met by the flat top with 16.4 ps to spare, by the slice built
-       alone with 248.2 ps and by the 256 KiB slice with 23.9 ps (``make
-       synth``, commit ``880e1b8``). The layout of the 256 KiB slice meets it
-       at both corners (layout guide).
+     - given in the timing guide, section "Results", for synthesis, and in
+       the layout guide for the layout of the 256 KiB slice
 
 Read-hit latency
 ~~~~~~~~~~~~~~~~
@@ -1693,6 +1720,10 @@ Known limitations
   whose ID waits again is taken as the answer, and the real answer is then
   dropped and logged (interface specification, section "Unexpected memory
   responses").
+* A chain of single-beat reads of one ID that waits in the read reorder RAM,
+  and a chain of write responses of one ID, leave at one every two cycles,
+  because a waiting entry is released a cycle after its predecessor leaves
+  (section "Response path").
 * A range of line ops has one op in flight between the engine and the
   slices, so a slice that does not take its op holds the range for every
   slice. Line ops therefore run at most one per cycle for the whole block.

@@ -5,7 +5,9 @@ Basswood-LLC is synthesized for ASAP7 with the RVT standard cells at the slow
 corner (SS). The clock and port budgets are those of ``syn/bw_llc.sdc``: one
 clock ``clk`` of 2222 ps (450 MHz), 50 ps of uncertainty for setup and
 55 ps for hold, and 30% of the period as input and output delay on every
-port. The synthesis timer reports setup only. The port delays count from
+port. Every net is limited to 32 loads and to a slew of 320 ps, the cell
+library's own limit, so that synthesis buffers nets of high fan-out instead of
+leaving them to the layout's repair. The synthesis timer reports setup only. The port delays count from
 the clock at the clock pin of one register of the block (``-reference_pin``),
 which the synthesis timer reads as the ideal clock itself, so synthesis
 times the ports as against registers on the same ideal clock. The method and
@@ -86,9 +88,9 @@ changing), and ``SYNTH_THREADS`` sets the thread count (4 by default).
      - ``bw_cost``
      - 16 partitions, 16,384 history entries
 
-On commit ``84f7619``, ``make synth SYNTH_THREADS=4`` took 23.5 minutes of
-wall-clock time on a machine that ran ``.ci/run`` beside it, and the flat
-``llc`` peaked at 14.6 GiB of resident memory. You need a machine with about 16 GB free for it,
+On commit ``8f1d159``, ``make synth SYNTH_THREADS=4`` took 14.3 minutes of
+wall-clock time on a machine that ran a layout beside it. On commit
+``84f7619`` the flat ``llc`` peaked at 14.6 GiB of resident memory. You need a machine with about 16 GB free for it,
 and should not start it beside another large run.
 
 Each unit writes its netlist, cell and area reports, the worst paths and the
@@ -116,9 +118,9 @@ corners remains the sign-off.
 Results
 -------
 
-``make synth SYNTH_THREADS=4`` ran on commit ``84f7619``. The target fails,
-because the flat top misses 450 MHz by 114.8 ps. Every other unit meets it.
-Area includes the macros.
+``make synth SYNTH_THREADS=4`` ran on commit ``8f1d159``. The target fails,
+because the flat top misses 450 MHz by 49.4 ps and the 256 KiB slice by
+9.6 ps. Every other unit meets it. Area includes the macros.
 
 .. list-table::
    :header-rows: 1
@@ -132,107 +134,114 @@ Area includes the macros.
      - Estimate (ps)
      - Register to register (ps)
    * - ``llc``
-     - 3,405,720
+     - 3,395,028
      - 3,072
-     - 7,984,239
-     - −114.8
-     - −3,082.5
-     - +237
-     - −114.8
+     - 7,984,721
+     - −49.4
+     - −11,747.9
+     - −4
+     - +28.6
    * - ``top_shell``
-     - 313,737
+     - 310,677
      - 64
-     - 58,309
-     - +199.2
-     - 0
-     - +446
-     - +271.8
-   * - ``slice``
-     - 386,767
-     - 376
-     - 990,658
-     - +101.0
-     - 0
-     - +334
-     - +101.0
-   * - ``slice_256k``
-     - 403,652
-     - 436
-     - 204,160
-     - +49.2
-     - 0
-     - +215
-     - +49.2
-   * - ``ingress``
-     - 7,339
-     - 0
-     - 1,019
-     - +430.6
-     - 0
-     - +459
-     - +450.3
-   * - ``resp``
-     - 55,519
-     - 16
-     - 11,319
-     - +404.6
-     - 0
-     - +455
-     - +429.1
-   * - ``rsp_xbar``
-     - 3,402
-     - 0
-     - 498
-     - +518.2
-     - 0
-     - +441
-     - +1,173.6
-   * - ``regs``
-     - 35,330
-     - 0
-     - 5,073
-     - +351.2
+     - 57,883
+     - +181.5
      - 0
      - +445
-     - +383.6
+     - +288.0
+   * - ``slice``
+     - 387,304
+     - 376
+     - 990,761
+     - +127.9
+     - 0
+     - +333
+     - +154.2
+   * - ``slice_256k``
+     - 403,143
+     - 436
+     - 204,199
+     - −9.6
+     - −85.6
+     - +210
+     - −9.6
+   * - ``ingress``
+     - 7,312
+     - 0
+     - 1,017
+     - +424.0
+     - 0
+     - +469
+     - +788.0
+   * - ``resp``
+     - 55,216
+     - 16
+     - 11,285
+     - +375.0
+     - 0
+     - +484
+     - +375.0
+   * - ``rsp_xbar``
+     - 3,404
+     - 0
+     - 498
+     - +538.1
+     - 0
+     - +446
+     - +1,169.7
+   * - ``regs``
+     - 37,195
+     - 0
+     - 5,176
+     - +355.6
+     - 0
+     - +446
+     - +386.9
    * - ``maint``
-     - 7,700
+     - 7,701
      - 0
-     - 1,089
-     - +299.2
+     - 1,088
+     - +336.1
      - 0
-     - +450
-     - +421.9
+     - +447
+     - +427.6
    * - ``cost``
-     - 11,432
+     - 11,499
      - 8
-     - 3,519
-     - +212.2
+     - 3,521
+     - +213.9
      - 0
      - +171
-     - +312.2
+     - +308.9
 
-The worst path of the flat top lies between registers in the read order unit
-of port 2, from ``u_rd_order.wait_q[3]`` into ``wait_q[102]`` over 29 cells.
-Three ``INVx1`` cells in a row on that path each drive 26 to 30 loads, at
-slews of 300 to 411 ps, and take 775 ps together. The 40 worst endpoints of
-the flat top are all wait flags of the read order units of ports 1 to 3, down
-to −36.9 ps. The response unit built alone, with the same RTL, meets the clock
-by +404.6 ps. The worst path of the register block built alone runs from the
-APB input ``paddr[9]`` into ``prdata_q[5]``. In the default slice the worst
-path runs from stage D's op into the lower bound of the average window
-(``u_cost.u_period.lower_bound_q[24]``), and the worst path of ``slice_256k``
-from stage O's op into an address pin of a tag macro.
+Every path between registers of the flat top meets the clock, with +28.6 ps
+on the worst. The flat top's misses are all input paths, from the AR fields
+of port 2 (``s_axi_arlen[16]``) into the ingress request register
+``g_port[2].u_ingress.req_q``, over 27 cells, on which an ``INVx1`` drives 32
+loads at a slew of 374 ps. The ingress built alone meets the clock on the
+same paths by +424.0 ps. The worst path of ``slice_256k`` runs from the
+threshold scope bit of the configuration (``cfg_q[517]``) into the lower
+bound of the average window (``u_cost.u_period.lower_bound_q[27]``) over 40
+cells, where an ``INVx1`` drives 32 loads at 436 ps (section "Threshold
+controllers").
 
-The register read picks the counter array by address bit 9 alone, so the
-APB read paths into the register block's read data do not wait for the full
-window compare of ``paddr`` (microarchitecture guide, section "Timing
-structure").
+The reorder units' entry flags take answers and leaves from registers
+(microarchitecture guide, section "Response path"). In the flat top the
+worst paths into them have +535.6 ps (``done_q``), +562.2 ps (``linked_q``),
++535.2 ps (``busy_q``) and +1,297.6 ps (``wait_q``), from the stage lines
+``rob_done``, ``rob_linked``, ``rob_busy`` and ``rob_wait``.
 
-A rewrite of the read order unit's pick with prefix ORs, proved equal to the
-current one, gave those paths +81.3 ps in the flat top but left other paths
-of the flat top at −225.5 ps in ``make synth-llc``, so it is not used. The
-miss of the flat top is listed as a known issue.
+The slew limit of 320 ps on the design is the second of two changes made
+against the flat top's miss. On commit ``c5f0aeb``, with the registered
+reorder flags but without the limit, ``make synth-llc`` reported −319.0 ps,
+from stage O of slice 2 into the write data of its tag RAMs and from
+``m_axi_rid`` into the read window of slice 6, paths that met the clock on
+earlier commits. With the limit the flat top reports −49.4 ps and the
+256 KiB slice −9.6 ps, where it had +49.2 ps on commit ``84f7619``. A third
+setting, tried on commit ``c5f0aeb`` without the limit, had synthesis build
+its buffer trees for the layout to keep rather than to rebuild. The flat top
+then reported −525.9 ps, so that setting is not used. The miss of the flat top
+and of the 256 KiB slice is listed as a known issue.
 
 The stage lines of ``syn/stages.txt`` time the paths of the queue depth
 weighting and of stage D in ``slice_256k``.
@@ -245,34 +254,32 @@ weighting and of stage D in ``slice_256k``.
      - Slack (ps)
    * - ``qdepth_count``
      - memory ``rid`` input into the in-flight count
-     - +223.5
+     - +368.8
    * - ``qdepth_discount``
      - depth register of stage T into the discount
-     - +679.3
+     - +702.5
    * - ``qdepth_weighted``
      - discount of stage C into the weighted delta of stage D
-     - +928.0
+     - +970.6
    * - ``qdepth_classify``
      - weighted delta into the cost unit's queue
-     - +759.7
+     - +736.5
    * - ``tag_stage_d``
-     - stage D's same-set flag into the write-back buffer's wait flags
-       (``u_writeback.wait_q[1]``)
-     - +192.9
+     - stage D's op into the lower bound of the average window
+       (``u_cost.u_period.lower_bound_q[27]``)
+     - +88.1
 
 Threshold controllers
 ---------------------
 
 The threshold controllers select the fill's controller in the commit cycle
-(microarchitecture guide, section "Threshold controllers"). The path from that
-choice into the average window bounds is the worst path of the default slice
-in ``make synth`` on commit ``84f7619``, with +101.0 ps over 30 cells from
-stage D's op (``d_op[13]``) into ``u_cost.u_period.lower_bound_q[24]``. The
-cost unit built alone has +212.2 ps into the same bound, from the threshold
-scope bit of the configuration input (``cfg[517]``). In ``slice_256k`` and
-in slice 0 of the flat top, every path that starts at stage D's registers,
-those into the window bounds among them, has at least +192.9 ps and
-+167.9 ps (stage line ``tag_stage_d``).
+(microarchitecture guide, section "Threshold controllers"). The path from the
+threshold scope bit of the configuration (``cfg_q[517]``) into the average
+window bounds is the worst path of ``slice_256k`` in ``make synth`` on commit
+``8f1d159``, at −9.6 ps over 40 cells. The default slice has +127.9 ps on its
+worst path, and the cost unit built alone +213.9 ps into the same bound, from
+``cfg[517]``. Paths from stage D's registers into the bounds have +88.1 ps in
+``slice_256k`` (stage line ``tag_stage_d``).
 
 Not run
 -------

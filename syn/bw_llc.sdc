@@ -91,6 +91,6 @@ set_max_fanout 32 [current_design]
 
 # Hold every net to the cell library's slew limit
 # Synthesis drives a net that fans out to some 30 gates from a single INVx1 and leaves the slew for
-# layout to repair, so the timing of the netlist swung by hundreds of picoseconds from run to run.
+# layout to repair, so the flat top's timing moved by hundreds of picoseconds with unrelated changes.
 # The limit is the library's own default, so the layout's repair works to the same figure.
 set_max_transition 320 [current_design]

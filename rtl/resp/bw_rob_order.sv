@@ -238,8 +238,8 @@ module bw_rob_order
     answer_err_q   <= complete_err;
   end
 
-  // Carry an error answer that reaches the entries while linking, because the join rewrites the
-  // record
+  // Carry an error answer that reaches the entries in the link cycle, because the join rewrites the
+  // record. Only an answer in the allocation cycle gets here, which the slices never send.
   assign link_answer_err = answer_q && answer_err_q && answer_index_q == link_entry_q;
 
   always_ff @(posedge clk) begin
