@@ -95,6 +95,26 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - default, min, odd
      - as above with B ready held low and 86 writes of random shapes
      - exactly 70 AW handshakes and no answer, then AWVALID high and AWREADY low for 500 cycles, and after the release every answer and a read of every line (scoreboard)
+   * - top_same_id.in_order_same_id_single_beat_stream
+     - default, min, odd
+     - 48 resident lines in each of slices 0 to 3 (fewer slices on min and odd), 1,200 single-beat hits of slice 0 with one ID on port 0, then 600 on every port at once, one ID per port, port p reading slice p modulo the slice count
+     - at least 90% of the R beats of port 0 in the cycle after the one before, over the middle 80% of its beats. With four ports, each port reaches 90% of its share of its slice, which decides one op per cycle, and a port with a slice of its own also has 90% of its beats back to back. On min the four ports share one slice and on odd ports 0 and 3 share slice 0, so only the share is checked there. Data and order (scoreboard)
+   * - top_same_id.same_id_chain_drains_from_the_reorder_ram
+     - default, min, odd
+     - 100-cycle memory, and on one port at a time and then on all four, a read of a new line followed by 24 (16 on four ports) same-ID hits of the other slices (of the one slice on min), first as 64-byte reads and then as single-beat reads, RREADY high
+     - every hit answered by its slice at least 8 cycles before the miss, so that the hits wait in the reorder RAM, then no idle cycle between the beats of the 64-byte hits and at most two cycles from one single-beat burst to the next, data and order (scoreboard). The idle cycles between the miss and the first hit are logged
+   * - top_same_id.same_id_write_responses_in_order
+     - default, min, odd
+     - on port 0 with slice 0 and on port 3 with the last slice, reads of new lines into every way of one set with a 300-cycle memory, a partial write into that set, which replays for want of an eligible way, and 16 writes with its ID behind it: full-line, single-beat and partial-word hits, full-line misses and unsupported bursts spread over every slice
+     - the head replays and every write behind it is answered by its slice at least 8 cycles before it, B order and BRESP per ID (scoreboard), and with BREADY high the Bs from the head's on are exactly two cycles apart
+   * - top_same_id.random_same_id_mix
+     - default, min, odd
+     - 480 requests (times ``BW_TB_SCALE``) with one ID on ports 0 and 1 and two IDs on ports 2 and 3: single-beat, 64-byte, other supported and unsupported bursts, reads and writes of resident lines, of two crowded sets per slice and of new lines, memory latency of 10 to 130 cycles with interleaved R, random R and B ready
+     - data and order per ID (scoreboard), and at least one read and one write answered by its slice before an older request of its port and ID
+   * - top_same_id.answers_around_the_head_leaving
+     - default, min, odd
+     - a read of a new line with a 100-cycle memory and, 97 to 119 cycles after its handshake, one cycle later in each round, three hits and an unsupported read with its ID, as 64-byte and as single-beat reads. Then a partial write that replays until a 60-cycle fill and, 50 to 79 cycles after the first fetch, two unsupported writes and two hits with its ID
+     - data, order and responses (scoreboard), and the earliest answer behind the head moves from at least 8 cycles before the head's answer to at least 8 cycles after it
    * - top_regs.reset_values_and_write_back
      - default, min, mid, max
      - reads of every configuration register, writes, PSTRB
@@ -2433,8 +2453,9 @@ issue that passes. Known issues of this run are listed in
        ``top_qdepth.raw_above_and_weighted_below_the_threshold``,
        ``top_log_clear.write_back_log_clear_meets_a_report``,
        ``top_reorder.stalled_b_accepts_70_writes``,
-       ``top_spec_edges.slice_status_shows_a_load_from_the_cycle_after_its_effect`` and
-       ``top_wb_idle.full_line_write_hit_after_one_drained_entry``
+       ``top_spec_edges.slice_status_shows_a_load_from_the_cycle_after_its_effect``,
+       ``top_wb_idle.full_line_write_hit_after_one_drained_entry`` and
+       ``top_same_id.same_id_write_responses_in_order``
    * -
      - odd, mid, max
      - ``top_basic.smoke_every_port_and_slice`` and ``top_reset.reset_alone``
@@ -2672,8 +2693,12 @@ other traffic, but their length is fixed by the period count and
        random order, idle gaps with read hits that must meet the idle
        latency
      - 24 rounds
+   * - top_same_id.random_same_id_mix
+     - one or two IDs per port, single-beat, 64-byte and unsupported
+       bursts, hits and misses, memory latency, R and B backpressure
+     - 480 requests
 
-The last three tests joined the list after the soak runs below, so they have
+The last four tests joined the list after the soak runs below, so they have
 not yet run in a soak.
 
 Results
