@@ -71,7 +71,7 @@ top_wayfault.reset_clears_faults_and_reports_nothing,top_waypower_cycles.way_ena
 top_qdepth.raw_above_and_weighted_below_the_threshold,\
 top_log_clear.write_back_log_clear_meets_a_report,top_reorder.stalled_b_accepts_70_writes,\
 top_spec_edges.slice_status_shows_a_load_from_the_cycle_after_its_effect,\
-top_wb_idle.full_line_write_hit_after_one_drained_entry;\
+top_wb_idle.full_line_write_hit_after_one_drained_entry,top_same_id.same_id_write_responses_in_order;\
 odd,mid,max:top_basic.smoke_every_port_and_slice,top_reset.reset_alone;default:top_perf.idle_read_hit_latency
 FOUR_STATE_FULL_PLAN ?= min:all;odd,mid,max:top_basic,top_reset;default:top_perf
 FOUR_STATE_TESTS ?=
