@@ -1957,6 +1957,10 @@ that has had its B can be free.
        valid op
      - top_hazards.drained_write_backs_take_a_full_burst,
        top_hazards.drained_write_back_entry_frees_while_idle
+   * - c_bypass_behind_leave
+     - a read line bypasses the reorder RAM in the cycle after its same-ID
+       predecessor left, while its wait flag is still set
+     - top_same_id.in_order_same_id_single_beat_stream
    * - c_tb_qdepth_ar_with_aw
      - a probe miss's memory AR handshake meets an AW handshake of its slice
        in the same cycle, which its depth leaves out

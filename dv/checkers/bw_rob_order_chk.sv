@@ -134,6 +134,10 @@ module bw_rob_order_chk
   a_no_starving :
   assert property (@(posedge clk) disable iff (checks_off) !starving);
 
+  // Bypass of an entry released by the leave of the cycle before
+  c_bypass_behind_leave :
+  cover property (@(posedge clk) disable iff (checks_off) bypass && waiting[query_index]);
+
   a_alloc_avail :
   assert property (@(posedge clk) disable iff (checks_off) alloc |-> avail);
   a_offer_range :
