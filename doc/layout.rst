@@ -253,58 +253,59 @@ Results
 -------
 
 ``make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4`` passed
-on commit ``84f7619``, with ``PYTHON`` set to the Python environment of the
-tests, in 37.5 minutes of wall-clock time on a machine that ran ``.ci/run``
-beside it, with a peak of 7.4 GiB of resident memory in detailed routing. The sign-off figures are
-those that ``make pnr-report`` printed at the end of the run. The stage
-figures come from the flow's logs of the same run, at the slow corner unless a
-row says otherwise.
+on commit ``8f1d159`` in 10.8 minutes of wall-clock time. For part of that
+time the machine also ran ``make netlist``, smaller simulations and a soak run
+on 2 jobs. Detailed routing took the most memory, with a peak of 7.5 GiB
+resident. The sign-off figures are those that ``make pnr-report`` printed at
+the end of the run. The stage figures come from the flow's logs of the same
+run, at the slow corner unless a row says otherwise.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Target
-     - Commit ``84f7619``
+     - Commit ``8f1d159``
      - Make target
    * - Synthesis of the slice, worst slack, cells, area
      - 0 or more
-     - +49.2 ps, 403,652 cells (84,891 registers), 204,160 um\ :sup:`2`
+     - −9.6 ps, 403,143 cells (84,891 registers), 204,199 um\ :sup:`2`
      - ``make synth-slice_256k`` (within ``make pnr``)
    * - Instances at the floorplan, utilization after detailed placement
      - none
-     - 387,634, 42.5%
+     - 387,215, 42.6%
      - ``make pnr`` (flow log)
    * - Clock tree after its synthesis, estimated wires
      - none
-     - 763.4 to 1,132.1 ps of latency, 368.7 ps of skew, 4,435 clock
+     - 747.4 to 1,136.5 ps of latency, 389.1 ps of skew, 5,603 clock
        buffers
      - ``make pnr`` (flow log)
    * - Setup after the clock tree and its repair, estimated wires (ps)
      - none
-     - −245.3 (222 endpoints)
+     - −222.0 (1,178 endpoints)
      - ``make pnr`` (flow log)
    * - Hold endpoints under uncertainty and margin, then hold buffers added
      - none
-     - 81,607 and 108,771 after the clock tree, 31,726 and 56,437 after
+     - 82,735 and 110,811 after the clock tree, 32,095 and 57,539 after
        global routing
      - ``make pnr`` (flow log)
    * - Global routing overflow
      - none left
-     - 240,225 tracks on 103,612 gcell edges at first, 95 on 93 edges after
-       the extra iterations, none short of tracks
+     - 373,406 tracks on 135,410 gcell edges at first, 1,547 on 1,425 edges
+       after the extra iterations and 1,330 on 1,285 edges after the
+       repairs, none short of tracks
      - ``make pnr`` (flow log)
    * - Setup after global routing and its repair (ps)
      - 0 or more
-     - +100.3
+     - −12.5 (7 endpoints)
      - ``make pnr`` (flow log)
    * - Router DRC violations
      - 0
-     - 0 (38,900 after the first pass)
+     - 0 (39,887 after the first pass)
      - ``make pnr-report``
    * - Nets routed, unrouted
      - every net
-     - 627,228, 0
+     - 646,135, 0
      - ``make pnr-report``
    * - DRC violations of the filled layout
      - 0
@@ -312,22 +313,22 @@ row says otherwise.
      - ``make pnr-report``
    * - Setup slack at sign-off, slow and fast corner (ps)
      - 0 or more
-     - +54.6, +519.5
+     - +70.7, +471.4
      - ``make pnr-report``
    * - Hold slack at sign-off, slow and fast corner (ps)
      - 0 or more
-     - +52.5, +26.3
+     - +26.0, +20.1
      - ``make pnr-report``
    * - Clock arrival at sign-off, slow corner (ps)
      - none
-     - 613.9 to 1,032.7
+     - 610.1 to 1,023.3
      - ``make pnr-report``
    * - Clock arrival at sign-off, fast corner (ps)
      - none
-     - 381.8 to 626.1
+     - 380.3 to 612.0
      - ``make pnr-report``
    * - Hold uncertainty on the worst hold path, slow and fast corner (ps)
-     - 5% of the last clock arrival (51.6, 31.3) or more
+     - 5% of the last clock arrival (51.2, 30.6) or more
      - 55.0, 55.0
      - ``make pnr-report``
    * - Port delays
@@ -343,31 +344,43 @@ row says otherwise.
      - propagated, propagated
      - ``make pnr-report``
 
-Every sign-off target is met. The filled layout takes 226,900 um\ :sup:`2`,
-45% of the core.
+Every sign-off target is met. Two targets before sign-off are missed. The
+synthesis of the slice misses the clock by 9.6 ps, as the timing guide
+(section "Results") describes, and setup after global routing and its repair
+ends at −12.5 ps on 7 endpoints. The filled layout takes 228,726
+um\ :sup:`2`, 45% of the core.
 
 The worst setup path at the slow corner runs from
-``u_pipe.u_back.m_row_q[143]`` into the write-back buffer's
-``u_writeback.wait_q[0]`` (+54.6 ps), and at the fast corner from the input
-``req[2].valid`` to the output ``maint.ready``. The worst hold path at the
-slow corner runs from a data macro of way 2 into
-``u_pipe.u_back.o_code[124]`` (+52.5 ps), and at the fast corner from the
-input ``maint.cfg[91]`` into ``u_pipe.u_lookup.maint_cfg_q[91]`` (+26.3 ps).
+``u_pipe.u_back.m_res[141]`` into a data macro of way 1 (+70.7 ps), and at
+the fast corner from the input ``maint.valid`` to the output ``maint.ready``
+(+471.4 ps). At both corners the worst hold path runs from the input
+``maint.cfg[97]`` into ``u_pipe.u_lookup.maint_cfg_q[97]``, with +26.0 ps at
+the slow corner and +20.1 ps at the fast corner.
 
-The clock reaches its sinks 613.9 to 1,032.7 ps after the port at the slow
-corner, a spread of 418.8 ps, and 381.8 to 626.1 ps after it at the fast
-corner. The cause of the spread and its cost in margin were not studied.
+The clock reaches its sinks 610.1 to 1,023.3 ps after the port at the slow
+corner, a spread of 413.2 ps, and 380.3 to 612.0 ps after it at the fast
+corner, a spread of 231.7 ps. Clock tree synthesis builds paths of 15 to 28
+levels from the port to the sinks. The cause of the spread and its cost in
+margin were not studied.
 
 Hold repair
 ~~~~~~~~~~~
 
-The hold repair adds 165,208 buffers to a slice of 84,891 registers:
-108,771 after the clock tree and 56,437 after global routing. It aims at
-105 ps at both corners, the uncertainty of 55 ps and its margin of 50 ps, and
-before the repair after the clock tree 81,607 endpoints of the two corners
-together lay under that. The uncertainty at the fast corner is 23.7 ps above
-that corner's own rule. Which endpoints take the buffers, and how many
-buffers an uncertainty of each corner's own would save, were not measured.
+The hold repair adds 168,350 buffers to a slice of 84,891 registers:
+110,811 after the clock tree and 57,539 after global routing. It aims at
+105 ps at both corners, the uncertainty of 55 ps and its margin of 50 ps.
+Before the repair after the clock tree 82,735 endpoints lay under that, and
+32,095 before the repair after global routing.
+
+The repair after the clock tree stops at its buffer limit (110,815), with
+the worst hold slack still at −60.3 ps, so the repair after global routing
+carries the rest and leaves +48.9 ps on the global routes. With the estimated
+wires after clock tree synthesis the latest clock arrival is 1,136.5 ps, and
+5% of it is 56.8 ps, more than the 55 ps of hold uncertainty. The rule holds
+at sign-off, where 5% of the last arrival is 51.2 ps at the slow corner. The
+uncertainty at the fast corner is 24.4 ps above that corner's own rule.
+Which endpoints take the buffers, and how many buffers an uncertainty of each
+corner's own would save, were not measured.
 
 Register file macros
 ~~~~~~~~~~~~~~~~~~~~
@@ -479,11 +492,12 @@ The proofs rest on these assumptions:
 * The slice has one clock, so no clock crossing is checked.
 
 ``make equiv SYNTH_OUT=build/synth_pnr EQUIV_JOBS=2`` passed on commit
-``84f7619`` in 3.5 minutes, with all 37 jobs proved on the synthesis that the
-layout read. Synthesis writes each way's data RAM wrapper as a netlist module
-of its own, so 16 jobs prove the data RAM wrappers, and the 16 tag RAM
-wrappers share one module and one job. The ``cost`` job proves the cost unit
-with its threshold controllers.
+``8f1d159`` in about one minute, with all 35 jobs proved on the synthesis that
+the layout read. Synthesis writes the 16 data RAM wrappers as 14 netlist
+modules, because ways 9 and 12 share one module and ways 13 and 14 another,
+so 14 jobs prove the data RAM wrappers. The 16 tag RAM wrappers share one
+module and one job. The ``cost`` job proves the cost unit with its threshold
+controllers.
 
 .. list-table::
    :header-rows: 1
@@ -492,13 +506,13 @@ with its threshold controllers.
      - Time (s)
      - Peak memory (GB)
    * - ``layout``
-     - 36
-     - 1.7
+     - 16
+     - 1.8
    * - ``flat``
-     - 19
+     - 8
      - 1.4
    * - ``fill_buf``, the longest unit job
-     - 55
+     - 20
      - 1.1
 
 Three changed copies of job inputs were run by hand to see that a job can
@@ -529,10 +543,9 @@ two checks alone on an existing netlist with ``make netlist-reset`` and
   commit records are tied to zero and the scoreboard is off. The flat memory
   check of every read stays on.
 
-``make netlist SYNTH_THREADS=4`` passed on commit ``84f7619``, with
-``PYTHON`` and ``PATH`` set to the Python environment of the tests, in 5.5
-minutes of wall-clock time on a machine that ran ``.ci/run`` beside it, with
-a peak of 6.3 GiB of resident memory.
+``make netlist SYNTH_THREADS=4`` passed on commit ``8f1d159`` in 1.7 minutes
+of wall-clock time, beside the layout of the same commit. The logs of this
+run do not record its peak memory.
 
 .. list-table::
    :header-rows: 1
@@ -541,22 +554,20 @@ a peak of 6.3 GiB of resident memory.
      - Result
      - Make target
    * - Synthesis of ``llc_min``
-     - 522,593 cells, 116,773 of them registers, 133,123.8 um\ :sup:`2`,
-       worst slack +274.1 ps
+     - 520,598 cells, 116,789 of them registers, 133,116.0 um\ :sup:`2`,
+       worst slack +209.2 ps
      - ``make synth-llc_min``
    * - Control outputs known after reset from x
-     - passed, every control output known in all 400 cycles,
-       ``way_power_req`` included
+     - passed, every control output known in all 400 cycles
      - ``make netlist-reset``
    * - ``top_basic.smoke_every_port_and_slice``
-     - passed (4 writes, 5 reads, 1 memory read, 739 ns of simulated time)
-       in 138 s
+     - passed (4 writes, 5 reads, 1 memory read, 741 ns of simulated time)
+       in 55 s
      - ``make netlist-top``
 
 An ID, address or data output may be x while its valid is low. At the end the
 memory-side ID and address outputs were still x, and the slave-side IDs,
-responses and ``prdata`` were known. The top-level check needs more than 6 GB
-while it compiles, so do not start it beside a large synthesis run.
+responses and ``prdata`` were known.
 
 Runs of the reset check by hand on earlier netlists showed that it can fail.
 With ``RESET_CYCLES=0`` it failed with an unknown control output in all 400
@@ -594,7 +605,7 @@ The following were not run, and their results are not known:
 * Simulation of the routed netlist, and of the synthesized 256 KiB slice.
 * Any other top-level test on a netlist.
 * A second seed of the layout, so how much of its hold margin at the fast
-  corner (+26.3 ps) is luck is not known.
+  corner (+20.1 ps) is luck is not known.
 * A hold uncertainty of each corner's own. The flow reads one set of
   constraints for both corners, so the fast corner carries the slow corner's
   55 ps.
