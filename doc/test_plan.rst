@@ -2702,8 +2702,8 @@ other traffic, but their length is fixed by the period count and
        bursts, hits and misses, memory latency, R and B backpressure
      - 480 requests
 
-The last four tests joined the list after the soak runs below, so they have
-not yet run in a soak.
+The last two tests joined the list last and have run only in the soak of
+commit ``d1ca4cc`` below.
 
 Results
 ~~~~~~~
@@ -2718,8 +2718,18 @@ same settings with ``JOBS=6`` and ``SOAK_TESTS`` naming
 ``top_qdepth.random_traffic_with_weights``,
 ``top_basic.random_mix_with_backpressure`` and
 ``top_thresh.random_traffic_over_every_partition`` ran 60 runs, 146,400
-transactions in 11.0 minutes, and all passed. The other tests of the list
-have not run in a soak on this RTL. The runs below are older.
+transactions in 11.0 minutes, and all passed. On the RTL with registered
+reorder flags (commit ``d1ca4cc``), ``make soak JOBS=2 SOAK_SEEDS=1-2
+SOAK_SCALE=2 SOAK_BUILDS=min,odd,default SOAK_TIMEOUT=2400`` with
+``SOAK_TESTS`` naming ``top_basic.random_mix_with_backpressure``,
+``top_order.same_id_over_slices_keeps_order``,
+``top_bursts.supported_shapes_read_and_write``,
+``top_errors.random_traffic_with_memory_errors``,
+``top_same_id.random_same_id_mix``,
+``top_hazards.random_traffic_with_late_write_responses`` and
+``top_reset.reset_in_mid_traffic`` ran 42 runs, 71,609 transactions in 14.4
+minutes, and all passed. The other tests of the list, and the mid and max
+builds, have not run in a soak on this RTL. The runs below are older.
 
 The mid and max builds had never run the maintenance, RAM error, error log,
 hazard, unexpected response, stash, cost, core cost, burst and way power
