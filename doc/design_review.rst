@@ -475,7 +475,7 @@ layout and timing guides give the current figures.
        min and odd builds, and ``top_perf`` on the default build.
        ``make synth-llc`` was not run on either change.
    * - The flat top missed 450 MHz by 114.8 ps in the read reorder units
-       (commit ``fcc64bb``). Each entry cleared its wait flag by comparing
+       (commit ``84f7619``). Each entry cleared its wait flag by comparing
        its predecessor with the round-robin pick encoded in the same cycle,
        and set its done flag by decoding the index of an arriving answer
        behind the bypass decision. Both ran through nets of fan-out 26 to 30
@@ -485,15 +485,15 @@ layout and timing guides give the current figures.
        flags, and a waiting entry is released from the registered leaves. A
        line whose predecessor left in the cycle before still counts as at
        the head, so an in-order stream of one ID keeps bypassing. The
-       constraints hold every net to the library's slew limit of 320 ps.
+       constraints set the library's slew limit of 320 ps on every net.
      - ``make synth`` on commit ``8f1d159``, where the paths into the entry
        flags of the flat top have +535.2 ps or more (stage lines
        ``rob_wait``, ``rob_done``, ``rob_linked`` and ``rob_busy``) and the
        flat top still misses by 49.4 ps on input paths of the ingress
-       (known issues). The reorder proofs of ``make formal``, with
-       ``a_head_when_first`` for the bypass after a leave, ``top_same_id``
-       on the min, odd and default builds, and ``make test`` on commit
-       ``c5f0aeb``.
+       (known issues). On commit ``d1ca4cc``, the reorder proofs of ``make
+       formal``, with ``a_head_when_first`` for the bypass after a leave, and
+       ``make test``, with ``top_same_id`` on the min, odd and default builds
+       and the cover point ``c_bypass_behind_leave``.
    * - The flat top missed 450 MHz by 111.7 ps from ``penable`` into the
        uncorrectable data count of the error log (29 failing endpoints),
        because the clear of a count went through its adder and saturation.

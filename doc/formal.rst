@@ -163,12 +163,14 @@ time while a synthesis run ended beside it on the shared build machine
 (8 cores, load average 3 to 5). The reach of the tag pipeline bound is the
 longest job, at 139 seconds of processor time.
 
-The reorder rows come from the RTL of commit ``c5f0aeb``, which registers
-the answers and leaves before they reach the entry flags. Only the five jobs
-of the reorder harness were run on it, five at a time through their targets
-of the make fragment (``make -j5 build/formal/JOB.pass``), while a synthesis
-run shared the machine (load average 5 to 7). All five passed in 52 seconds
-of wall time. The other jobs of ``make formal`` were not run on that commit.
+The reorder rows come from the harness of commit ``d802bfd`` on the RTL of
+commit ``c5f0aeb``, which registers the answers and leaves before they reach
+the entry flags. Only the five jobs of the reorder harness were run there,
+five at a time through their targets of the make fragment (``make -j5
+build/formal/JOB.pass``), while a synthesis run shared the machine (load
+average 5 to 7). All five passed in 52 seconds of wall time. ``make formal``
+within ``.ci/run`` on commit ``d1ca4cc``, which has the same harness and RTL,
+passed all 18 jobs in 256 seconds.
 
 The in-flight count row comes from ``make formal FORMAL_JOBS=2`` on commit
 ``aea09c7``, with cost weighted by queue depth, which passed all 17 jobs in

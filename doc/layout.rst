@@ -131,6 +131,8 @@ Constraints
      - 20 ps after the clock at the reference pin, every port but ``clk``
    * - Maximum fan-out
      - 32
+   * - Maximum transition
+     - 320 ps, the cell library's own limit
    * - Timing exceptions
      - a false path from the power-good inputs ``way_power_ack`` in the
        units that have them, none in the slice
@@ -142,8 +144,8 @@ and once the tree is built the timer propagates it with its skew at each
 corner. Hold keeps 5% of the tree's insertion delay for the variation between
 two registers that the timer does not model, because no derate is set. The
 tree reaches its last sinks about 1,100 ps after the clock port at the slow
-corner and about 630 ps after it at the fast corner, which gives 55 ps and
-32 ps. The flow reads the constraints once and times both corners with them,
+corner and about 610 ps after it at the fast corner, which gives 55 ps and
+31 ps (section "Results" gives the measured arrivals). The flow reads the constraints once and times both corners with them,
 so 55 ps applies at both, and the fast corner gets more hold buffers than its
 own tree asks for. The sign-off report checks the rule on the routed layout
 (see "Sign-off checks").

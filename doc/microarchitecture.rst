@@ -930,12 +930,10 @@ it. The index comes from stage D's registered fill fields and the scope from
 the registered configuration, so the selection adds one multiplexer level in
 front of the existing compare. The clamp into ``THRESH_LIMITS``, the forced
 modes and the scope are applied in the same cycle, so a fill that waited in
-the pipeline always uses the settings of its commit cycle. Selecting in the
-commit cycle met the clock in the unit synthesis, in the flat top and in the
-layout of the 256 KiB slice, so nothing is selected ahead. In synthesis the
-path into the average window bounds is the worst path of the flat top and of
-the 256 KiB slice, with +16.4 ps and +23.9 ps (timing guide, section
-"Threshold controllers").
+the pipeline always uses the settings of its commit cycle. The path into the
+average window bounds is the worst path of the 256 KiB slice in synthesis,
+and its layout meets the clock (timing guide, section "Threshold
+controllers", and layout guide, section "Results").
 
 The end pipeline is the same two stages as before. Each stage carries the
 index of its controller: ``end_ctrl_q`` with the captured step inputs, and
@@ -1551,8 +1549,8 @@ read latency of 100 cycles. The measured figures below were taken on the RTL
 of commit ``ded7cbd`` with every way on, by ``make test JOBS=2
 TESTS=dv/tests/test_top.py BW_TB_BUILDS=default BW_TB_MODULES=top_perf``,
 which passed its 4 tests. The single-beat figure comes from the same tests
-on commit ``c5f0aeb``, which changed the timing of the reorder units, and
-where the other figures kept their percentages and latency. The bound
+on commit ``c5f0aeb``, where the other figures have the same percentages and
+latency. The bound
 checkers are in the simulation build, as ``make test`` builds it.
 
 .. list-table::
@@ -1587,7 +1585,8 @@ checkers are in the simulation build, as ``make test`` builds it.
      - 450 MHz (2.22 ns) at the slow corner
      - about 1.7 32-bit adds of logic per stage after the macro output delay
      - given in the timing guide, section "Results", for synthesis, and in
-       the layout guide for the layout of the 256 KiB slice
+       the layout guide, section "Results", for the layout of the 256 KiB
+       slice
 
 Read-hit latency
 ~~~~~~~~~~~~~~~~

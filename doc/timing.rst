@@ -5,9 +5,10 @@ Basswood-LLC is synthesized for ASAP7 with the RVT standard cells at the slow
 corner (SS). The clock and port budgets are those of ``syn/bw_llc.sdc``: one
 clock ``clk`` of 2222 ps (450 MHz), 50 ps of uncertainty for setup and
 55 ps for hold, and 30% of the period as input and output delay on every
-port. Every net is limited to 32 loads and to a slew of 320 ps, the cell
-library's own limit, so that synthesis buffers nets of high fan-out instead of
-leaving them to the layout's repair. The synthesis timer reports setup only. The port delays count from
+port. The constraints set a limit of 32 loads and a slew of 320 ps, the cell
+library's own limit, on every net, so that synthesis buffers nets of high
+fan-out instead of leaving them to the layout's repair. Synthesis still
+leaves a few nets above the slew limit (section "Results"). The synthesis timer reports setup only. The port delays count from
 the clock at the clock pin of one register of the block (``-reference_pin``),
 which the synthesis timer reads as the ideal clock itself, so synthesis
 times the ports as against registers on the same ideal clock. The method and
@@ -231,17 +232,10 @@ worst paths into them have +535.6 ps (``done_q``), +562.2 ps (``linked_q``),
 +535.2 ps (``busy_q``) and +1,297.6 ps (``wait_q``), from the stage lines
 ``rob_done``, ``rob_linked``, ``rob_busy`` and ``rob_wait``.
 
-The slew limit of 320 ps on the design is the second of two changes made
-against the flat top's miss. On commit ``c5f0aeb``, with the registered
-reorder flags but without the limit, ``make synth-llc`` reported −319.0 ps,
-from stage O of slice 2 into the write data of its tag RAMs and from
-``m_axi_rid`` into the read window of slice 6, paths that met the clock on
-earlier commits. With the limit the flat top reports −49.4 ps and the
-256 KiB slice −9.6 ps, where it had +49.2 ps on commit ``84f7619``. A third
-setting, tried on commit ``c5f0aeb`` without the limit, had synthesis build
-its buffer trees for the layout to keep rather than to rebuild. The flat top
-then reported −525.9 ps, so that setting is not used. The miss of the flat top
-and of the 256 KiB slice is listed as a known issue.
+Without the slew limit, ``make synth-llc`` on commit ``c5f0aeb`` reported
+−319.0 ps for the flat top, on slice paths from stage O into the write data
+of the tag RAMs and from ``m_axi_rid`` into the read window. The miss of the
+flat top and of the 256 KiB slice is listed as a known issue.
 
 The stage lines of ``syn/stages.txt`` time the paths of the queue depth
 weighting and of stage D in ``slice_256k``.

@@ -89,8 +89,8 @@ if {[llength $power_good_ports] > 0} {
 # reset the units are timed like data. The fan-out limit also gives their nets buffer trees.
 set_max_fanout 32 [current_design]
 
-# Hold every net to the cell library's slew limit
-# Synthesis drives a net that fans out to some 30 gates from a single INVx1 and leaves the slew for
-# layout to repair, so the flat top's timing moved by hundreds of picoseconds with unrelated changes.
+# Limit every net to the cell library's slew
+# Without a limit, synthesis leaves nets of some 30 gate loads on a single INVx1 for the layout to
+# repair, and the flat top's timing then moves by hundreds of picoseconds with unrelated changes.
 # The limit is the library's own default, so the layout's repair works to the same figure.
 set_max_transition 320 [current_design]
