@@ -2163,12 +2163,13 @@ the targets that were measured one at a time.
 
 ``make test``, ``lint`` and ``elab`` were not measured this way.
 
-``.ci/run`` passed on a clean clone of commit ``6699ca5`` with an empty HOME
-in 20.4 minutes on 8 cores with nothing else running. The table gives each
+``.ci/run`` passed on a clean clone of commit ``d1ca4cc`` with an empty HOME
+in 21.5 minutes on 8 cores with nothing else running. The table gives each
 target's wall time in that run. The installs took 10 s, because the system
-packages were already present.
+packages were already present. A clean run of commit ``fcc64bb`` on the same
+machine took 43.8 minutes, and the cause of the difference is not known.
 
-.. list-table:: Targets of ``.ci/run`` on commit ``6699ca5``, 8 cores
+.. list-table:: Targets of ``.ci/run`` on commit ``d1ca4cc``, 8 cores
    :header-rows: 1
 
    * - Target
@@ -2177,34 +2178,34 @@ packages were already present.
      - Result
    * - ``test``
      - 0.0
-     - 20.1
-     - 1,116 passed, 5 skipped
+     - 21.2
+     - 1,254 passed, 5 skipped
    * - ``mutant-rows``
      - 0.0
-     - 12.2
+     - 12.5
      - every row done
    * - ``lint``
      - 0.0
-     - 3.3
+     - 3.0
      - passed
    * - ``formal``
      - 0.0
-     - 3.4
-     - 17 proofs passed
+     - 4.3
+     - 18 proofs passed
    * - ``four-state``
      - 0.0
-     - 7.0
-     - 29 of 29 as expected
+     - 6.1
+     - 34 of 34 as expected
    * - ``elab``
      - 0.0
      - 0.2
      - passed
    * - ``coverage-report``
-     - 20.1
+     - 21.2
      - 0.2
-     - line 97.3%, branch 96.0%, 81 of 81 cover points
+     - line 97.3%, branch 96.0%, 84 of 84 cover points
    * - ``mutant-check``
-     - 20.1
+     - 21.2
      - 0.0
      - 63 killed, 18 proved equal, 2 waived
 
