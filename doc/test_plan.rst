@@ -95,6 +95,26 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - default, min, odd
      - as above with B ready held low and 86 writes of random shapes
      - exactly 70 AW handshakes and no answer, then AWVALID high and AWREADY low for 500 cycles, and after the release every answer and a read of every line (scoreboard)
+   * - top_same_id.in_order_same_id_single_beat_stream
+     - default, min, odd
+     - 48 resident lines in each of slices 0 to 3 (fewer slices on min and odd), 1,200 single-beat hits of slice 0 with one ID on port 0, then 600 on every port at once, one ID per port, port p reading slice p modulo the slice count
+     - at least 90% of the R beats of port 0 in the cycle after the one before, over the middle 80% of its beats. With four ports, each port reaches 90% of its share of its slice, which decides one op per cycle, and a port with a slice of its own also has 90% of its beats back to back. On min the four ports share one slice and on odd ports 0 and 3 share slice 0, so only the share is checked there. Data and order (scoreboard)
+   * - top_same_id.same_id_chain_drains_from_the_reorder_ram
+     - default, min, odd
+     - 100-cycle memory, and on one port at a time and then on all four, a read of a new line followed by 24 (16 on four ports) same-ID hits of the other slices (of the one slice on min), first as 64-byte reads and then as single-beat reads, RREADY high
+     - every hit answered by its slice at least 8 cycles before the miss, so that the hits wait in the reorder RAM, then no idle cycle between the beats of the 64-byte hits and at most two cycles from one single-beat burst to the next, data and order (scoreboard). The idle cycles between the miss and the first hit are logged
+   * - top_same_id.same_id_write_responses_in_order
+     - default, min, odd
+     - on port 0 with slice 0 and on port 3 with the last slice, reads of new lines into every way of one set with a 300-cycle memory, a partial write into that set, which replays for want of an eligible way, and 16 writes with its ID behind it: full-line, single-beat and partial-word hits, full-line misses and unsupported bursts spread over every slice
+     - the head replays and every write behind it is answered by its slice at least 8 cycles before it, B order and BRESP per ID (scoreboard), and with BREADY high the Bs from the head's on are exactly two cycles apart
+   * - top_same_id.random_same_id_mix
+     - default, min, odd
+     - 480 requests (times ``BW_TB_SCALE``) with one ID on ports 0 and 1 and two IDs on ports 2 and 3: single-beat, 64-byte, other supported and unsupported bursts, reads and writes of resident lines, of two crowded sets per slice and of new lines, memory latency of 10 to 130 cycles with interleaved R, random R and B ready
+     - data and order per ID (scoreboard), and at least one read and one write answered by its slice before an older request of its port and ID
+   * - top_same_id.answers_around_the_head_leaving
+     - default, min, odd
+     - a read of a new line with a 100-cycle memory and, 97 to 119 cycles after its handshake, one cycle later in each round, three hits and an unsupported read with its ID, as 64-byte and as single-beat reads. Then a partial write that replays until a 60-cycle fill and, 50 to 79 cycles after the first fetch, two unsupported writes and two hits with its ID
+     - data, order and responses (scoreboard), and the earliest answer behind the head moves from at least 8 cycles before the head's answer to at least 8 cycles after it
    * - top_regs.reset_values_and_write_back
      - default, min, mid, max
      - reads of every configuration register, writes, PSTRB
@@ -1937,6 +1957,10 @@ that has had its B can be free.
        valid op
      - top_hazards.drained_write_backs_take_a_full_burst,
        top_hazards.drained_write_back_entry_frees_while_idle
+   * - c_bypass_behind_leave
+     - a read line bypasses the reorder RAM in the cycle after its same-ID
+       predecessor left, while its wait flag is still set
+     - top_same_id.in_order_same_id_single_beat_stream
    * - c_tb_qdepth_ar_with_aw
      - a probe miss's memory AR handshake meets an AW handshake of its slice
        in the same cycle, which its depth leaves out
@@ -2139,12 +2163,13 @@ the targets that were measured one at a time.
 
 ``make test``, ``lint`` and ``elab`` were not measured this way.
 
-``.ci/run`` passed on a clean clone of commit ``6699ca5`` with an empty HOME
-in 20.4 minutes on 8 cores with nothing else running. The table gives each
+``.ci/run`` passed on a clean clone of commit ``d1ca4cc`` with an empty HOME
+in 21.5 minutes on 8 cores with nothing else running. The table gives each
 target's wall time in that run. The installs took 10 s, because the system
-packages were already present.
+packages were already present. A clean run of commit ``fcc64bb`` on the same
+machine took 43.8 minutes, and the cause of the difference is not known.
 
-.. list-table:: Targets of ``.ci/run`` on commit ``6699ca5``, 8 cores
+.. list-table:: Targets of ``.ci/run`` on commit ``d1ca4cc``, 8 cores
    :header-rows: 1
 
    * - Target
@@ -2153,34 +2178,34 @@ packages were already present.
      - Result
    * - ``test``
      - 0.0
-     - 20.1
-     - 1,116 passed, 5 skipped
+     - 21.2
+     - 1,254 passed, 5 skipped
    * - ``mutant-rows``
      - 0.0
-     - 12.2
+     - 12.5
      - every row done
    * - ``lint``
      - 0.0
-     - 3.3
+     - 3.0
      - passed
    * - ``formal``
      - 0.0
-     - 3.4
-     - 17 proofs passed
+     - 4.3
+     - 18 proofs passed
    * - ``four-state``
      - 0.0
-     - 7.0
-     - 29 of 29 as expected
+     - 6.1
+     - 34 of 34 as expected
    * - ``elab``
      - 0.0
      - 0.2
      - passed
    * - ``coverage-report``
-     - 20.1
+     - 21.2
      - 0.2
-     - line 97.3%, branch 96.0%, 81 of 81 cover points
+     - line 97.3%, branch 96.0%, 84 of 84 cover points
    * - ``mutant-check``
-     - 20.1
+     - 21.2
      - 0.0
      - 63 killed, 18 proved equal, 2 waived
 
@@ -2433,8 +2458,9 @@ issue that passes. Known issues of this run are listed in
        ``top_qdepth.raw_above_and_weighted_below_the_threshold``,
        ``top_log_clear.write_back_log_clear_meets_a_report``,
        ``top_reorder.stalled_b_accepts_70_writes``,
-       ``top_spec_edges.slice_status_shows_a_load_from_the_cycle_after_its_effect`` and
-       ``top_wb_idle.full_line_write_hit_after_one_drained_entry``
+       ``top_spec_edges.slice_status_shows_a_load_from_the_cycle_after_its_effect``,
+       ``top_wb_idle.full_line_write_hit_after_one_drained_entry`` and
+       ``top_same_id.same_id_write_responses_in_order``
    * -
      - odd, mid, max
      - ``top_basic.smoke_every_port_and_slice`` and ``top_reset.reset_alone``
@@ -2672,9 +2698,13 @@ other traffic, but their length is fixed by the period count and
        random order, idle gaps with read hits that must meet the idle
        latency
      - 24 rounds
+   * - top_same_id.random_same_id_mix
+     - one or two IDs per port, single-beat, 64-byte and unsupported
+       bursts, hits and misses, memory latency, R and B backpressure
+     - 480 requests
 
-The last three tests joined the list after the soak runs below, so they have
-not yet run in a soak.
+The last two tests joined the list last and have run only in the soak of
+commit ``d1ca4cc`` below.
 
 Results
 ~~~~~~~
@@ -2689,8 +2719,18 @@ same settings with ``JOBS=6`` and ``SOAK_TESTS`` naming
 ``top_qdepth.random_traffic_with_weights``,
 ``top_basic.random_mix_with_backpressure`` and
 ``top_thresh.random_traffic_over_every_partition`` ran 60 runs, 146,400
-transactions in 11.0 minutes, and all passed. The other tests of the list
-have not run in a soak on this RTL. The runs below are older.
+transactions in 11.0 minutes, and all passed. On the RTL with registered
+reorder flags (commit ``d1ca4cc``), ``make soak JOBS=2 SOAK_SEEDS=1-2
+SOAK_SCALE=2 SOAK_BUILDS=min,odd,default SOAK_TIMEOUT=2400`` with
+``SOAK_TESTS`` naming ``top_basic.random_mix_with_backpressure``,
+``top_order.same_id_over_slices_keeps_order``,
+``top_bursts.supported_shapes_read_and_write``,
+``top_errors.random_traffic_with_memory_errors``,
+``top_same_id.random_same_id_mix``,
+``top_hazards.random_traffic_with_late_write_responses`` and
+``top_reset.reset_in_mid_traffic`` ran 42 runs, 71,609 transactions in 14.4
+minutes, and all passed. The other tests of the list, and the mid and max
+builds, have not run in a soak on this RTL. The runs below are older.
 
 The mid and max builds had never run the maintenance, RAM error, error log,
 hazard, unexpected response, stash, cost, core cost, burst and way power

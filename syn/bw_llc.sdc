@@ -88,3 +88,9 @@ if {[llength $power_good_ports] > 0} {
 # Reset is synchronous. rst_n feeds one register at the block's edge, and the registered copies that
 # reset the units are timed like data. The fan-out limit also gives their nets buffer trees.
 set_max_fanout 32 [current_design]
+
+# Limit every net to the cell library's slew
+# Without a limit, synthesis leaves nets of some 30 gate loads on a single INVx1 for the layout to
+# repair, and the flat top's timing then moves by hundreds of picoseconds with unrelated changes.
+# The limit is the library's own default, so the layout's repair works to the same figure.
+set_max_transition 320 [current_design]
