@@ -22,6 +22,7 @@ module bw_rob_order_chk
     input logic held,
     input logic [ROB_W-1:0] held_entry,
     input logic [ENTRIES-1:0] linked,
+    input logic [ENTRIES-1:0] done,
     input logic [ENTRIES-1:0] waiting,
     input logic [ENTRIES-1:0][$clog2(ENTRIES)-1:0] prev
 );
@@ -134,9 +135,11 @@ module bw_rob_order_chk
   a_no_starving :
   assert property (@(posedge clk) disable iff (checks_off) !starving);
 
-  // Bypass of an entry released by the leave of the cycle before
+  // Leaves of entries released by the leave of the cycle before
   c_bypass_behind_leave :
   cover property (@(posedge clk) disable iff (checks_off) bypass && waiting[query_index]);
+  c_select_behind_leave :
+  cover property (@(posedge clk) disable iff (checks_off) select_leave && waiting[select_index]);
 
   a_alloc_avail :
   assert property (@(posedge clk) disable iff (checks_off) alloc |-> avail);
@@ -155,7 +158,9 @@ module bw_rob_order_chk
 
   // Shadow each entry from allocation to its single leave and check same-ID order
   // A waiting entry must wait on an older entry of its ID that is live or left in the cycle before,
-  // whose leave releases it in this cycle, or it would never leave.
+  // or it would never leave. Once that entry has left, the waiting entry must be selectable at
+  // once, so that a same-ID chain leaves at one entry per cycle, and it may leave by selection in
+  // no other cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live_q  <= '0;
@@ -176,7 +181,27 @@ module bw_rob_order_chk
                 e,
                 prev[e]
             );
+          if (done[e] && left_q[prev[e]]) begin
+            a_ready_behind_leave :
+            assert (select_valid)
+            else
+              $error(
+                  "entry %0d is complete and its predecessor %0d left in the cycle before, but no entry is ready",
+                  e,
+                  prev[e]
+              );
+          end
         end
+      end
+      if (select_leave && waiting[select_index]) begin
+        a_select_behind_leave :
+        assert (left_q[prev[select_index]])
+        else
+          $error(
+              "entry %0d selected while waiting on entry %0d, which did not leave in the cycle before",
+              select_index,
+              prev[select_index]
+          );
       end
       if (alloc && avail) begin
         a_alloc_free :
@@ -260,6 +285,7 @@ bind bw_rob_order bw_rob_order_chk #(
     .held(held),
     .held_entry(held_entry),
     .linked(linked_q),
+    .done(done_q),
     .waiting(wait_q),
     .prev(prev_q)
 );

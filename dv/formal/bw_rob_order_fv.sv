@@ -113,6 +113,7 @@ module bw_rob_order_fv
   logic [ENTRIES-1:0][INDEX_W:0] starved_q;
   logic [ENTRIES-1:0] eligible;
   logic [ENTRIES-1:0] first;
+  logic [ENTRIES-1:0] behind_leave;
   logic [ENTRIES-1:0] leaving;
   logic select_leave;
   logic [INDEX_W-1:0] new_index;
@@ -125,21 +126,22 @@ module bw_rob_order_fv
   assign unused_info = ^{query_info, select_info[$bits(rob_info_t)-1:1], held_info[$bits(rob_info_t)-1:1]};
 
   // An entry is eligible once it is linked, its answer came two cycles ago or it is in error, and no
-  // older entry of its ID is live or left in the cycle before, because the unit registers answers
-  // and leaves before they reach the entry flags.
+  // older entry of its ID is live. The unit registers answers before they reach the entry flags, but
+  // an entry whose predecessor left in the cycle before is eligible.
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       leaving[e] = (select_leave && 32'(select_entry) == e) || (bypass && 32'(arrive_entry) == e);
-      eligible[e] = live_q[e] && ripe_q[e] && settled_q[e];
       first[e] = 1'b1;
+      behind_leave[e] = 1'b0;
       for (int unsigned o = 0; o < ENTRIES; o++) begin
-        if ((live_q[o] || gone_q[o]) && older_q[o][e] && id_q[o] == id_q[e]) begin
-          eligible[e] = 1'b0;
-        end
         if (live_q[o] && older_q[o][e] && id_q[o] == id_q[e]) begin
           first[e] = 1'b0;
         end
+        if (gone_q[o] && older_q[o][e] && id_q[o] == id_q[e]) begin
+          behind_leave[e] = 1'b1;
+        end
       end
+      eligible[e] = live_q[e] && ripe_q[e] && settled_q[e] && first[e];
     end
   end
 
@@ -230,6 +232,10 @@ module bw_rob_order_fv
       end
       if (|eligible) begin
         a_ready_when_eligible : assert (select_valid);
+      end
+      // Let a same-ID chain in the RAM leave at one entry per cycle
+      if (|(eligible & behind_leave) && (!held_q || cur_free)) begin
+        a_leave_behind_leave : assert (select_leave);
       end
     end
   end

@@ -69,7 +69,6 @@ module bw_rob_order
   logic [INDEX_W-1:0] join_tail_q;
   logic join_behind_q;
   logic [ENTRIES-1:0] released;
-  logic query_released;
 
   logic answer_q;
   logic [INDEX_W-1:0] answer_index_q;
@@ -251,12 +250,11 @@ module bw_rob_order
     end
   end
 
-  // Release the successors of the entries that left in the cycle before, from registered copies of
-  // the leaves. Comparing each predecessor with the pick of the same cycle put the round-robin
-  // pick, its encode and a compare at every entry on one path. A successor is therefore selectable
-  // from the second cycle after its predecessor left. A joining entry takes the wait decided by the
-  // link step, which already counts the tail's leaves up to the link cycle, and a later leave of
-  // the tail is compared here against the predecessor that the join writes.
+  // Release the successors of the entries that left in the cycle before
+  // A released entry is ready at once and its wait flag clears at the end of the cycle. A joining
+  // entry takes the wait decided by the link step, which counts the tail's leaves up to the link
+  // cycle, and a later leave of the tail is compared here against the predecessor that the join
+  // writes.
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       released[e] = (left_select_q && prev_q[e] == left_select_index_q)
@@ -333,7 +331,10 @@ module bw_rob_order
   end
 
   // Pick among complete entries at the head of their ID
-  assign ready = linked_q & done_q & ~wait_q;
+  // A release counts only for a linked entry whose wait flag is set, and such an entry's prev_q
+  // names its live predecessor, whose index is not offered again before that release. A free or
+  // joining entry may compare high against a stale prev_q, but its linked flag is low.
+  assign ready = linked_q & done_q & (~wait_q | released);
 
   // Select round robin from a priority mask of the entries at or after the start, one register per
   // entry. The entry flags are cleared from the one-hot pick, because a start index decoded to every
@@ -380,12 +381,8 @@ module bw_rob_order
   assign select_info = rob_info_t'(select_bits);
   assign held_info = info_q[held_index];
 
-  // Report whether an arriving line may go straight out. An entry whose predecessor left in the
-  // cycle before is at the head although its wait flag clears only in this cycle, so that a
-  // same-ID stream in order keeps bypassing. This compares the one predecessor read by the index.
-  assign query_released = (left_select_q && prev_q[query_index] == left_select_index_q)
-      || (left_bypass_q && prev_q[query_index] == left_query_index_q);
-  assign query_head = linked_q[query_index] && (!wait_q[query_index] || query_released);
+  // Report whether an arriving line may go straight out
+  assign query_head = linked_q[query_index] && (!wait_q[query_index] || released[query_index]);
   assign query_info = info_q[query_index];
 
 endmodule
