@@ -1961,6 +1961,10 @@ that has had its B can be free.
      - a read line bypasses the reorder RAM in the cycle after its same-ID
        predecessor left, while its wait flag is still set
      - top_same_id.in_order_same_id_single_beat_stream
+   * - c_select_behind_leave
+     - a waiting reorder entry is selected in the cycle after its same-ID
+       predecessor left, while its wait flag is still set
+     - top_same_id.same_id_chain_drains_from_the_reorder_ram
    * - c_tb_qdepth_ar_with_aw
      - a probe miss's memory AR handshake meets an AW handshake of its slice
        in the same cycle, which its depth leaves out
