@@ -60,42 +60,43 @@ Results
      - proved
      - 0 to 1 s each (1 to 2 s)
    * - Same-ID order, every entry answered once, no starving or stalled
-       entry, error flags, no offer of a held entry, head reported for the
-       first line of an ID
+       entry, a waiting entry that leaves in the cycle after its
+       predecessor, error flags, no offer of a held entry, head reported
+       for the first line of an ID
      - ``bw_rob_order`` (``rob_order2``)
      - 2 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 2 s (5 s)
+     - 1 s (4 s)
    * - As above
      - ``bw_rob_order`` (``rob_order3``)
      - 3 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 17 s (21 s)
+     - 17 s (32 s)
    * - As above
      - ``bw_rob_order`` (``rob_order4_one_id``)
      - 4 entries, 1 ID
      - abc pdr
      - unbounded
      - proved
-     - 48 s (52 s)
+     - 62 s (78 s)
    * - As above, without same-ID order
      - ``bw_rob_order`` (``rob_order4``)
      - 4 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 21 s (24 s)
+     - 20 s (34 s)
    * - Same-ID order
      - ``bw_rob_order`` (``rob_order4_order``)
      - 4 entries, 2 IDs
      - abc bmc3
      - bounded, 16 cycles
      - no failure
-     - 7 s (12 s)
+     - 12 s (17 s)
    * - No write-back entry allocated or counted free before its B
      - ``bw_writeback`` (``writeback``)
      - 16 entries, 2 MSHRs, 4 lines
@@ -163,14 +164,13 @@ time while a synthesis run ended beside it on the shared build machine
 (8 cores, load average 3 to 5). The reach of the tag pipeline bound is the
 longest job, at 139 seconds of processor time.
 
-The reorder rows come from the harness of commit ``d802bfd`` on the RTL of
-commit ``c5f0aeb``, which registers the answers and leaves before they reach
-the entry flags. Only the five jobs of the reorder harness were run there,
-five at a time through their targets of the make fragment (``make -j5
-build/formal/JOB.pass``), while a synthesis run shared the machine (load
-average 5 to 7). All five passed in 52 seconds of wall time. ``make formal``
-within ``.ci/run`` on commit ``d1ca4cc``, which has the same harness and RTL,
-passed all 18 jobs in 256 seconds.
+The reorder rows come from the harness and RTL of commit ``6b368b1``, in
+which a waiting entry leaves in the cycle after its predecessor. Only the
+five jobs of the reorder harness were run there, two at a time (``make
+formal FORMAL_JOBS_LIST="rob_order2 rob_order3 rob_order4 rob_order4_one_id
+rob_order4_order" FORMAL_JOBS=2``), while a synthesis run of the flat top
+shared the machine. All five passed in 110 seconds of wall time. The other jobs of
+``make formal`` were not run on that commit.
 
 The in-flight count row comes from ``make formal FORMAL_JOBS=2`` on commit
 ``aea09c7``, with cost weighted by queue depth, which passed all 17 jobs in
@@ -282,19 +282,23 @@ following at every cycle:
   ``ENTRIES`` cycles in which the unit takes an entry, so every entry is
   answered exactly once.
 - While a linked entry whose answer arrived two or more cycles before has
-  no older entry of its ID that is live or left in the cycle before, some
-  entry is ready (``select_valid``, ``a_ready_when_eligible``). The unit
-  registers each answer and each leave before they reach the entry flags,
-  so an entry is ready at the earliest two cycles after its answer and two
-  cycles after its predecessor left. The bound above counts only cycles in
+  no older live entry of its ID, some entry is ready (``select_valid``,
+  ``a_ready_when_eligible``). The unit registers each answer before it
+  reaches the entry flags, so an entry is ready at the earliest two cycles
+  after its answer. An entry whose predecessor left in the cycle before
+  counts as eligible, although its wait flag is still set. The bound above counts only cycles in
   which an entry is taken, so without this property an entry that waits on
   a predecessor that has already left, or whose answer was lost, would stall
   the unit unnoticed.
+- When such an entry's older entry of its ID left in the cycle before and
+  the RAM stage can take an entry, an entry leaves in that cycle
+  (``a_leave_behind_leave``). A same-ID chain that waits in the RAM
+  therefore leaves at one entry per cycle.
 - A line that arrives for a linked entry with no older live entry of its ID
   finds ``query_head`` high (``a_head_when_first``). This includes the cycle
   after the predecessor left, in which the entry's wait flag is still set
   and the unit compares the predecessor with the registered leave
-  (``query_released``). Without it, the lines of an in-order same-ID stream
+  (``released``). Without it, the lines of an in-order same-ID stream
   would all go through the RAM, which no order property notices.
 - The error flag in the record of a selected entry, and of the entry held in
   the RAM stage, is set exactly when the entry was allocated in error or an
@@ -353,24 +357,35 @@ the loaded machine. An unbounded run of the order properties at 4 entries
 with both IDs (abc pdr) was stopped after 15 minutes without an answer, on
 the harness that still held answers back for three cycles.
 
-As a check that ``a_head_when_first`` sees a head reported too late, the
-four unbounded jobs were run on a copy of the tree outside the repository
-with a deliberate test bug.
+As a check that the properties see a head reported or an entry made ready
+too late, the five reorder jobs were run on copies of commit ``6b368b1``
+outside the repository, each with one deliberate test bug. The bounded job
+``rob_order4_order`` checks only same-ID order, which neither bug breaks,
+and passed with both.
 
 .. list-table::
    :header-rows: 1
 
    * - Deliberate test bug
      - Result
-   * - ``query_released`` tied to 0, so an entry is at the head only once
-       its wait flag is low
+   * - ``query_head`` leaves out the release, so an arriving line finds its
+       entry at the head only once its wait flag is low
      - ``a_head_when_first`` fails at step 6 in ``rob_order2``,
        ``rob_order3``, ``rob_order4`` and ``rob_order4_one_id``
+   * - ``ready`` leaves out the release (``linked_q & done_q & ~wait_q``),
+       so a waiting entry is picked only once its wait flag is low
+     - ``a_leave_behind_leave`` and ``a_ready_when_eligible`` fail at step
+       6 in ``rob_order2``, ``rob_order3``, ``rob_order4`` and
+       ``rob_order4_one_id``
 
-In the shortest case, entry 0 is allocated in error and entry 1 of the same
-ID behind it. Entry 0 is selected in the cycle in which entry 1 joins, and
-the line of entry 1 arrives in the next cycle, while its wait flag is still
-set.
+In the shortest case of the first bug, entry 0 is allocated in error and
+entry 1 of the same ID behind it. Entry 0 is selected in the cycle in which
+entry 1 joins, and the line of entry 1 arrives in the next cycle, while its
+wait flag is still set. In the shortest case of the second, entry 0 is
+allocated in error and entry 1 of the same ID behind it, whose line arrives
+while the R register is busy and goes to the RAM. Entry 0 is selected at
+step 5, and at step 6 entry 1 is linked, complete and released, but no
+entry is ready.
 
 At 3 entries the index field of an answer can hold 3, which names no entry.
 The harness must keep the arriving index below ``ENTRIES``, because an index
@@ -957,6 +972,10 @@ Checkers in simulation
      - ``bw_rob_order_chk``: ``a_select_answered``, ``a_bypass_unanswered``,
        ``a_select_in_order``, ``a_bypass_in_order``, ``a_no_starving``,
        ``a_two_leaves_differ``, ``a_offer_not_held``
+   * - A complete waiting entry is selectable in the cycle after its
+       predecessor left, and selected while waiting in no other cycle
+     - ``bw_rob_order_chk``: ``a_ready_behind_leave``,
+       ``a_select_behind_leave``
    * - No answer in the allocation cycle (assumed by the reorder proof)
      - ``bw_rob_order_chk``: ``a_answer_after_alloc``
    * - No write-back entry freed before its B
