@@ -63,6 +63,10 @@ module bw_rob_order
   logic left_bypass_q;
   logic [INDEX_W-1:0] left_select_index_q;
   logic [INDEX_W-1:0] left_query_index_q;
+  logic late_select_q;
+  logic late_bypass_q;
+  logic [INDEX_W-1:0] late_select_index_q;
+  logic [INDEX_W-1:0] late_query_index_q;
 
   logic [ENTRIES-1:0] join_hot_q;
   rob_info_t join_info_q;
@@ -158,7 +162,7 @@ module bw_rob_order
     end
   end
 
-  // Note the entries that left, for the live flags a cycle later
+  // Note the entries that left, for the entry flags a cycle later
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       left_select_q <= 1'b0;
@@ -174,11 +178,29 @@ module bw_rob_order
     left_query_index_q  <= query_index;
   end
 
-  // Clear the live flag of an ID whose tail left in the cycle before
+  // Pass the leaves on to the tail live flags a cycle later still. The compares against the tail of
+  // every ID would otherwise load the registers that release waiting entries, which feed the pick.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_select_q <= 1'b0;
+      late_bypass_q <= 1'b0;
+    end else begin
+      late_select_q <= left_select_q;
+      late_bypass_q <= left_bypass_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    late_select_index_q <= left_select_index_q;
+    late_query_index_q  <= left_query_index_q;
+  end
+
+  // Clear the live flag of an ID whose tail left two cycles before. The clear lands before the
+  // entry can be linked again, which takes at least three cycles after a leave.
   always_comb begin
     for (int unsigned i = 0; i < NUM_IDS; i++) begin
-      tail_left[i] = (left_select_q && left_select_index_q == tail_q[i])
-          || (left_bypass_q && left_query_index_q == tail_q[i]);
+      tail_left[i] = (late_select_q && late_select_index_q == tail_q[i])
+          || (late_bypass_q && late_query_index_q == tail_q[i]);
     end
   end
 
@@ -196,10 +218,12 @@ module bw_rob_order
     end
   end
 
-  // Find the tail. A tail that left in the cycle before is not yet off its live flag, and one that
-  // leaves in this cycle does not count either, because its successor would miss the leave.
+  // Find the tail. A tail that left in the two cycles before is not yet off its live flag, and one
+  // that leaves in this cycle does not count either, because its successor would miss the leave.
   assign link_tail = tail_q[link_info_q.id];
   assign link_behind = tail_live_q[link_info_q.id]
+      && !(late_select_q && late_select_index_q == link_tail)
+      && !(late_bypass_q && late_query_index_q == link_tail)
       && !(left_select_q && left_select_index_q == link_tail)
       && !(left_bypass_q && left_query_index_q == link_tail)
       && !(select_leave && select_index == link_tail)
