@@ -72,6 +72,8 @@ module bw_rob_order
   rob_info_t join_info_q;
   logic [INDEX_W-1:0] join_tail_q;
   logic join_behind_q;
+  logic [ENTRIES-1:0] released_select;
+  logic [ENTRIES-1:0] released_bypass;
   logic [ENTRIES-1:0] released;
 
   logic answer_q;
@@ -79,6 +81,10 @@ module bw_rob_order
   logic answer_err_q;
 
   logic [ENTRIES-1:0] ready;
+  logic [ENTRIES-1:0] behind_select;
+  logic [ENTRIES-1:0] behind_bypass;
+  logic [ENTRIES-1:0] behind_hot;
+  logic [ENTRIES-1:0] round_robin_hot;
   logic [ENTRIES-1:0] priority_q;
   logic [ENTRIES-1:0] ready_upper;
   logic [ENTRIES-1:0] upper_first;
@@ -275,16 +281,18 @@ module bw_rob_order
   end
 
   // Release the successors of the entries that left in the cycle before
-  // A released entry is ready at once and its wait flag clears at the end of the cycle. A joining
-  // entry takes the wait decided by the link step, which counts the tail's leaves up to the link
-  // cycle, and a later leave of the tail is compared here against the predecessor that the join
-  // writes.
+  // A released entry may be picked at once and its wait flag clears at the end of the cycle. A
+  // joining entry takes the wait decided by the link step, which counts the tail's leaves up to the
+  // link cycle, and a later leave of the tail is compared here against the predecessor that the
+  // join writes.
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      released[e] = (left_select_q && prev_q[e] == left_select_index_q)
-          || (left_bypass_q && prev_q[e] == left_query_index_q);
+      released_select[e] = left_select_q && prev_q[e] == left_select_index_q;
+      released_bypass[e] = left_bypass_q && prev_q[e] == left_query_index_q;
     end
   end
+
+  assign released = released_select | released_bypass;
 
   // Decode the registered answer and bypass leave
   always_comb begin
@@ -354,11 +362,14 @@ module bw_rob_order
     end
   end
 
-  // Pick among complete entries at the head of their ID
+  // Find the complete entries at the head of their ID
   // A release counts only for a linked entry whose wait flag is set, and such an entry's prev_q
   // names its live predecessor, whose index is not offered again before that release. A free or
-  // joining entry may compare high against a stale prev_q, but its linked flag is low.
-  assign ready = linked_q & done_q & (~wait_q | released);
+  // joining entry may compare high against a stale prev_q, but its linked flag is low. Each leave
+  // therefore releases at most one entry, so behind_select and behind_bypass are one-hot or empty.
+  assign ready = linked_q & done_q & ~wait_q;
+  assign behind_select = linked_q & done_q & wait_q & released_select;
+  assign behind_bypass = linked_q & done_q & wait_q & released_bypass;
 
   // Select round robin from a priority mask of the entries at or after the start, one register per
   // entry. The entry flags are cleared from the one-hot pick, because a start index decoded to every
@@ -366,7 +377,13 @@ module bw_rob_order
   assign ready_upper = ready & priority_q;
   assign upper_first = ready_upper & (~ready_upper + 1'b1);
   assign lower_first = ready & (~ready + 1'b1);
-  assign select_hot = (|ready_upper) ? upper_first : lower_first;
+  assign round_robin_hot = (|ready_upper) ? upper_first : lower_first;
+
+  // Take a released entry only while no other entry is ready. This keeps the release compare out of
+  // the round-robin pick and costs the released entry at most that one cycle, after which it is
+  // ready like any other. The start stays where it was.
+  assign behind_hot = (|behind_select) ? behind_select : behind_bypass;
+  assign select_hot = (|ready) ? round_robin_hot : behind_hot;
 
   for (genvar b = 0; b < INDEX_W; b++) begin : g_encode
     logic [ENTRIES-1:0] has_bit;
@@ -386,7 +403,7 @@ module bw_rob_order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       priority_q <= '1;
-    end else if (select_leave) begin
+    end else if (select_leave && |ready) begin
       priority_q <= priority_next;
     end
   end
@@ -400,7 +417,7 @@ module bw_rob_order
     end
   end
 
-  assign select_valid = |ready;
+  assign select_valid = |{ready, behind_select, behind_bypass};
   assign select_entry = ROB_W'(select_index);
   assign select_info = rob_info_t'(select_bits);
   assign held_info = info_q[held_index];
