@@ -68,35 +68,35 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - 1 s (4 s)
+     - 2 s (2 s)
    * - As above
      - ``bw_rob_order`` (``rob_order3``)
      - 3 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 17 s (32 s)
+     - 45 s (48 s)
    * - As above
      - ``bw_rob_order`` (``rob_order4_one_id``)
      - 4 entries, 1 ID
      - abc pdr
      - unbounded
      - proved
-     - 62 s (78 s)
+     - 194 s (199 s)
    * - As above, without same-ID order
      - ``bw_rob_order`` (``rob_order4``)
      - 4 entries, 2 IDs
      - abc pdr
      - unbounded
      - proved
-     - 20 s (34 s)
+     - 131 s (138 s)
    * - Same-ID order
      - ``bw_rob_order`` (``rob_order4_order``)
      - 4 entries, 2 IDs
      - abc bmc3
      - bounded, 16 cycles
      - no failure
-     - 12 s (17 s)
+     - 16 s (18 s)
    * - No write-back entry allocated or counted free before its B
      - ``bw_writeback`` (``writeback``)
      - 16 entries, 2 MSHRs, 4 lines
@@ -164,12 +164,12 @@ time while a synthesis run ended beside it on the shared build machine
 (8 cores, load average 3 to 5). The reach of the tag pipeline bound is the
 longest job, at 139 seconds of processor time.
 
-The reorder rows come from the harness and RTL of commit ``6b368b1``, in
-which a waiting entry leaves in the cycle after its predecessor. Only the
+The reorder rows come from the harness and RTL of commit ``7f5ef97``, in
+which a waiting entry can leave in the cycle after its predecessor. Only the
 five jobs of the reorder harness were run there, two at a time (``make
 formal FORMAL_JOBS_LIST="rob_order2 rob_order3 rob_order4 rob_order4_one_id
-rob_order4_order" FORMAL_JOBS=2``), while a synthesis run of the flat top
-shared the machine. All five passed in 110 seconds of wall time. The other jobs of
+rob_order4_order" FORMAL_JOBS=2``), while top-level tests shared the
+machine. All five passed in 248 seconds of wall time. The other jobs of
 ``make formal`` were not run on that commit.
 
 The in-flight count row comes from ``make formal FORMAL_JOBS=2`` on commit
@@ -358,7 +358,7 @@ with both IDs (abc pdr) was stopped after 15 minutes without an answer, on
 the harness that still held answers back for three cycles.
 
 As a check that the properties see a head reported or an entry made ready
-too late, the five reorder jobs were run on copies of commit ``6b368b1``
+too late, the five reorder jobs were run on copies of commit ``7f5ef97``
 outside the repository, each with one deliberate test bug. The bounded job
 ``rob_order4_order`` checks only same-ID order, which neither bug breaks,
 and passed with both.
@@ -372,8 +372,9 @@ and passed with both.
        entry at the head only once its wait flag is low
      - ``a_head_when_first`` fails at step 6 in ``rob_order2``,
        ``rob_order3``, ``rob_order4`` and ``rob_order4_one_id``
-   * - ``ready`` leaves out the release (``linked_q & done_q & ~wait_q``),
-       so a waiting entry is picked only once its wait flag is low
+   * - the released entries are never taken (``behind_select`` and
+       ``behind_bypass`` tied to zero), so a waiting entry is picked only
+       once its wait flag is low
      - ``a_leave_behind_leave`` and ``a_ready_when_eligible`` fail at step
        6 in ``rob_order2``, ``rob_order3``, ``rob_order4`` and
        ``rob_order4_one_id``
