@@ -38,7 +38,8 @@ module bw_cost_chk
     input logic         [ QUEUE_COUNT_W-1:0] queue_count,
     input logic                              head_pending,
     input logic                              cs_on,
-    input logic         [        PART_W-1:0] fill_ctrl,
+    input logic                              fill_scope,
+    input logic         [        PART_W-1:0] fill_part,
     input logic         [        CTRL_W-1:0] fill_index,
     input count_t                            fill_thresh,
     input logic                              fill_cs_on,
@@ -109,7 +110,7 @@ module bw_cost_chk
   // Take the controller from the scope, and keep every index within the controllers
   a_fill_controller :
   assert property (@(posedge clk) disable iff (checks_off)
-      fill_ctrl == (thresh_scope ? commit_part : '0));
+      fill_scope == thresh_scope && fill_part == commit_part);
 
   a_commit_part_in_range :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -117,7 +118,7 @@ module bw_cost_chk
 
   a_fill_index_matches :
   assert property (@(posedge clk) disable iff (checks_off)
-      commit_valid |-> 32'(fill_index) == 32'(fill_ctrl));
+      commit_valid |-> 32'(fill_index) == 32'(thresh_scope ? commit_part : '0));
 
   a_end_index_valid :
   assert property (@(posedge clk) disable iff (checks_off) end_valid |-> 32'(end_ctrl) < NUM_PARTS);
@@ -293,7 +294,8 @@ bind bw_cost bw_cost_chk #(
     .queue_count   (queue_count_q),
     .head_pending  (queue_q[0].pending),
     .cs_on         (cs_on),
-    .fill_ctrl     (fill_ctrl),
+    .fill_scope    (u_period.fill_scope),
+    .fill_part     (u_period.fill_part),
     .fill_index    (u_period.fill_index),
     .fill_thresh   (u_period.fill_thresh),
     .fill_cs_on    (fill_cs_on),

@@ -19,7 +19,7 @@ module bw_cost_period_fv
     input logic thresh_scope,
     input logic thresh_restart,
     input logic [PART_W-1:0] thresh_select,
-    input logic [PART_W-1:0] fill_ctrl,
+    input logic [PART_W-1:0] fill_part,
     input logic train_valid,
     input logic train_high,
     input count_t train_delta
@@ -58,7 +58,8 @@ module bw_cost_period_fv
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg           (cfg),
-      .fill_ctrl     (fill_ctrl),
+      .fill_scope    (thresh_scope),
+      .fill_part     (fill_part),
       .train_valid   (train_valid),
       .train_high    (train_high),
       .train_delta   (train_delta),
@@ -103,14 +104,13 @@ module bw_cost_period_fv
   end
 
   // Environment: the register block refuses a select, a partition and a period outside their
-  // ranges and the reserved mode, and in slice scope the cost unit gives controller 0
+  // ranges and the reserved mode, and the cost unit gives the scope of the commit cycle
   always_comb begin
     if (!started_q) begin
       assume (!rst_n);
     end
     assume (32'(thresh_select) < NUM_PARTS);
-    assume (32'(fill_ctrl) < NUM_PARTS);
-    assume (thresh_scope || fill_ctrl == '0);
+    assume (32'(fill_part) < NUM_PARTS);
     assume (32'(period_log2) >= PERIOD_LOG2_MIN && 32'(period_log2) <= PERIOD_LOG2_MAX);
     assume (mode != policy_mode_e'(2'd3));
     if (past_valid_q && thresh_scope != past_scope_q) begin
@@ -147,7 +147,7 @@ module bw_cost_period_fv
                               u_period.fill_thresh <= thresh_hi);
         a_read_live : assert (thresh >= thresh_lo && thresh <= thresh_hi);
       end
-      if (thresh_scope && fill_ctrl == thresh_select) begin
+      if (thresh_scope && fill_part == thresh_select) begin
         a_read_is_fill : assert (thresh == u_period.fill_thresh && cs_on == fill_cs_on);
       end
       if (end_limits_ordered) begin

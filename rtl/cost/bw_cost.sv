@@ -137,16 +137,12 @@ module bw_cost #(
   logic [HIST_WORD_W-1:0] new_word;
   count_t threshold_base;
   logic fill_cs_on;
-  logic [PART_W-1:0] fill_ctrl;
 
   assign head_word_addr = queue_q[0].word_addr;
   assign head_lane = queue_q[0].lane;
   assign head_word = queue_q[0].word;
   assign head_counter = head_word[head_lane*COST_W+:COST_W];
   assign delta = cls.commit.now - cls.commit.snapshot;
-
-  // Take the fill's controller from its miss entry's partition in partition scope
-  assign fill_ctrl = cfg.thresh_scope ? cls.commit.part : '0;
 
   // Compare the weighted delta against the clamped threshold without building it first (lo <= hi).
   // The issued sum still takes the raw delta.
@@ -179,7 +175,8 @@ module bw_cost #(
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg           (cfg),
-      .fill_ctrl     (fill_ctrl),
+      .fill_scope    (cfg.thresh_scope),
+      .fill_part     (cls.commit.part),
       .train_valid   (cls.commit_valid && cls.commit.kind == FK_TRAIN),
       .train_high    (below_threshold),
       .train_delta   (delta),

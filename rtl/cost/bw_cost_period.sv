@@ -8,7 +8,8 @@ module bw_cost_period
     input  logic              clk,
     input  logic              rst_n,
     input  cfg_t              cfg,
-    input  logic [PART_W-1:0] fill_ctrl,
+    input  logic              fill_scope,
+    input  logic [PART_W-1:0] fill_part,
     input  logic              train_valid,
     input  logic              train_high,
     input  count_t            train_delta,
@@ -87,31 +88,39 @@ module bw_cost_period
   assign unused_cfg = ^{cfg.qdepth_weight, cfg.io_high, cfg.stash_en, cfg.way_mask, cfg.part_map};
 
   // Leave the partition bits above the controller index, which the partition map keeps zero
-  logic unused_ctrl;
-  assign unused_ctrl = ^fill_ctrl;
+  logic unused_part;
+  assign unused_part = ^fill_part;
 
-  // Pick the fill's controller and the one shown in the readback
+  // Index the controllers by the fill's partition and by THRESH_SELECT
+  // Each per-controller value is read at these indices alone, and the scope then picks that
+  // value or controller 0's.
+  ctrl_t part_index;
+  ctrl_t select_index;
   ctrl_t fill_index;
-  ctrl_t read_index;
 
-  assign fill_index = ctrl_t'(fill_ctrl);
-  assign read_index = cfg.thresh_scope ? ctrl_t'(cfg.thresh_select) : '0;
+  assign part_index = ctrl_t'(fill_part);
+  assign select_index = ctrl_t'(cfg.thresh_select);
+  assign fill_index = fill_scope ? part_index : '0;
 
   // Apply a restart or a pending THRESH_INIT load ahead of the register
   logic init_bypass;
+  count_t part_stored;
   count_t fill_stored;
 
   assign init_bypass = cfg.thresh_restart || cfg.thresh_load;
 
-  assign fill_stored = 32'(fill_index) < NUM_PARTS ? threshold_q[fill_index] : '0;
+  assign part_stored = 32'(part_index) < NUM_PARTS ? threshold_q[part_index] : '0;
+  assign fill_stored = fill_scope ? part_stored : threshold_q[0];
   assign threshold_base = init_bypass ? cfg.thresh_init : fill_stored;
 
   // Select the effective on/off state, a restart turns the automatic state on
   logic fill_auto_on;
   logic read_auto_on;
 
-  assign fill_auto_on = cfg.thresh_restart || (32'(fill_index) < NUM_PARTS && auto_on_q[fill_index]);
-  assign read_auto_on = cfg.thresh_restart || (32'(read_index) < NUM_PARTS && auto_on_q[read_index]);
+  assign fill_auto_on = cfg.thresh_restart ||
+      (fill_scope ? 32'(part_index) < NUM_PARTS && auto_on_q[part_index] : auto_on_q[0]);
+  assign read_auto_on = cfg.thresh_restart ||
+      (cfg.thresh_scope ? 32'(select_index) < NUM_PARTS && auto_on_q[select_index] : auto_on_q[0]);
 
   always_comb begin
     case (cfg.mode)
@@ -132,10 +141,12 @@ module bw_cost_period
 
   // Clamp into the limits every cycle
   count_t fill_thresh;
+  count_t select_stored;
   count_t read_stored;
   count_t read_base;
 
-  assign read_stored = 32'(read_index) < NUM_PARTS ? threshold_q[read_index] : '0;
+  assign select_stored = 32'(select_index) < NUM_PARTS ? threshold_q[select_index] : '0;
+  assign read_stored = cfg.thresh_scope ? select_stored : threshold_q[0];
   assign read_base = init_bypass ? cfg.thresh_init : read_stored;
 
   always_comb begin
@@ -161,14 +172,20 @@ module bw_cost_period
   // Detect the fill that closes its controller's period
   // A restart clears every count, so the first fill after it never closes a period.
   logic fill_ending;
+  period_count_t part_count;
+  period_count_t part_high;
   period_count_t fill_count;
+  period_count_t fill_high;
   period_count_t fill_count_next;
   period_count_t fill_high_next;
 
   assign fill_ending = end_q && end_ctrl_q == fill_index;
-  assign fill_count = 32'(fill_index) < NUM_PARTS ? period_count_q[fill_index] : '0;
+  assign part_count = 32'(part_index) < NUM_PARTS ? period_count_q[part_index] : '0;
+  assign part_high = 32'(part_index) < NUM_PARTS ? high_count_q[part_index] : '0;
+  assign fill_count = fill_scope ? part_count : period_count_q[0];
+  assign fill_high = fill_scope ? part_high : high_count_q[0];
   assign fill_count_next = fill_count + 1'b1;
-  assign fill_high_next = (32'(fill_index) < NUM_PARTS ? high_count_q[fill_index] : '0) + 1'b1;
+  assign fill_high_next = fill_high + 1'b1;
   assign period_last = train_valid && !fill_ending && !cfg.thresh_restart &&
       fill_count >= (period_count_t'(1) << cfg.period_log2) - period_count_t'(1);
 
@@ -280,11 +297,13 @@ module bw_cost_period
   end
 
   // Turn the fill controller's average window into sum bounds ahead of its period end
+  logic [AVG_W-1:0] part_average;
   logic [AVG_W-1:0] fill_average;
   logic [AVG_W:0] lower_average;
   logic [AVG_W:0] upper_average;
 
-  assign fill_average = 32'(fill_index) < NUM_PARTS ? old_average_q[fill_index] : '0;
+  assign part_average = 32'(part_index) < NUM_PARTS ? old_average_q[part_index] : '0;
+  assign fill_average = fill_scope ? part_average : old_average_q[0];
 
   always_comb begin
     lower_average = {1'b0, fill_average} - (AVG_W + 1)'(cfg.tolerance);
