@@ -5,7 +5,7 @@ import random
 
 import cocotb
 
-from llc_agents import Txn
+from llc_agents import TestbenchError, Txn
 from llc_defs import BURST_INCR, LINE_BYTES
 from llc_env import PART_MAP_PER_REG, LlcEnv
 from llc_stimulus import Stimulus
@@ -15,7 +15,10 @@ SCALE = float(os.environ.get("BW_TB_SCALE", "1"))
 LATENCY_TARGET = 12
 HIT_THROUGHPUT_TARGET = 0.90
 STREAM_TARGET = 0.85
+B_RATE_TARGET = 0.90
 MEMORY_LATENCY = 100
+B_LATENCY = 10
+ONE_ID_LINES = 384
 WEIGHT = 16
 
 
@@ -46,6 +49,24 @@ async def start_env(dut, scope, weight=0):
 
 def scope_name(scope, weight=0):
     return (", partition scope" if scope else "") + (f", weight {weight}" if weight else "")
+
+
+def steady_rate(cycles, lanes):
+    """Events per lane and cycle between the 10% and 90% points of the events, away from ramp and tail."""
+    cycles = sorted(cycles)
+    first = cycles[len(cycles) // 10]
+    last = cycles[len(cycles) * 9 // 10]
+    count = sum(1 for cycle in cycles if first <= cycle < last)
+    window = max(1, last - first)
+    return count / (lanes * window), count, window
+
+
+def r_beat_cycles(txns):
+    return [cycle for txn in txns for cycle, _, _, _ in txn.read_beats]
+
+
+def b_cycles(txns):
+    return [txn.done_cycle for txn in txns]
 
 
 async def preload(env, stim, lines):
@@ -128,14 +149,7 @@ async def hit_throughput(env, beats_per_read):
     await env.drain()
     reads = [txn for txn in env.txns if not txn.write and txn.accept_cycle is not None
              and txn.accept_cycle >= start_cycle]
-    beat_cycles = sorted(cycle for txn in reads for cycle, _, _, _ in txn.read_beats)
-
-    # Measure the middle of the run, away from the ramp and the tail
-    first = beat_cycles[len(beat_cycles) // 10]
-    last = beat_cycles[len(beat_cycles) * 9 // 10]
-    beats = sum(1 for cycle in beat_cycles if first <= cycle < last)
-    window = max(1, last - first)
-    fraction = beats / (4 * window)
+    fraction, beats, window = steady_rate(r_beat_cycles(reads), 4)
     await env.end()
     return fraction, beats, window
 
@@ -173,6 +187,101 @@ async def read_hit_throughput_single_beat(dut):
     env.log.info("read-hit throughput, single-beat reads: %.1f%% of 4 x 256 bits per cycle (%d beats in %d cycles), "
                  "target %.0f%%", 100 * fraction, beats, window, 100 * HIT_THROUGHPUT_TARGET)
     assert fraction >= HIT_THROUGHPUT_TARGET, f"single-beat read-hit throughput {100 * fraction:.1f}% below target"
+
+
+async def start_one_id(dut, salt):
+    """Start with a fixed memory latency and the same number of resident lines in every slice."""
+    env = LlcEnv(dut)
+    env.watchdog_cycles = 3000
+    await env.start()
+    rng = random.Random(env.seed + salt)
+    stim = Stimulus(env, rng)
+    for mem in env.mems:
+        mem.read_latency = MEMORY_LATENCY
+        mem.read_jitter = 0
+        mem.interleave = False
+        mem.write_latency = B_LATENCY
+        mem.write_jitter = 0
+
+    # Make lines of every slice resident with full-line writes
+    per_slice = ONE_ID_LINES // env.slices
+    lines = [line for s in range(env.slices)
+             for line in env.lines_in_slice(s, per_slice, start=0xB80000 + 0x10000 * s)]
+    await preload(env, stim, lines)
+    env.log.info("%d lines resident, %d in each of the %d slices", len(lines), per_slice, env.slices)
+    return env, rng, stim, lines
+
+
+def expect_hits(txns, what):
+    """Fail as a testbench fault when a request did not hit, because the figure then measures something else."""
+    for txn in txns:
+        records = [record for record in txn.commits if record["outcome_name"] != "replay"]
+        outcome = records[-1]["outcome_name"] if records else "no commit"
+        if outcome != "hit":
+            raise TestbenchError(f"{what}: {txn.describe()} accepted in cycle {txn.accept_cycle} committed as "
+                                 f"{outcome}, not as a hit")
+
+
+def port_rates(env, streams, cycles_of, header):
+    """Log the steady rate of each port against one per cycle and return the figures."""
+    rates = [steady_rate(cycles_of(stream), 1) for stream in streams]
+    report(env, [f"port {port}: {100 * fraction:.1f}% ({count} in {window} cycles)"
+                 for port, (fraction, count, window) in enumerate(rates)], header)
+    return rates
+
+
+@cocotb.test()
+async def read_hit_throughput_single_beat_one_id(dut):
+    env, rng, _, lines = await start_one_id(dut, 45)
+
+    # Keep every port busy with single-beat reads of random resident lines, ID 0 on every read
+    per_port = max(64, int(600 * SCALE))
+    streams = [[] for _ in range(4)]
+    for index in range(per_port):
+        for port in range(4):
+            addr = rng.choice(lines) * LINE_BYTES + 32 * rng.randrange(2)
+            txn = Txn(False, addr, 0, 5, BURST_INCR, id=0, user=(4 * index + port) % 64)
+            streams[port].append(env.send(port, txn))
+    await env.drain()
+    reads = [txn for stream in streams for txn in stream]
+    expect_hits(reads, "single-beat reads with one ID")
+
+    # Measure R beats of all four ports against four per cycle
+    port_rates(env, streams, r_beat_cycles, "single-beat reads with ID 0, R beats per cycle over the steady part")
+    fraction, beats, window = steady_rate(r_beat_cycles(reads), 4)
+    env.log.info("read-hit throughput, single-beat reads with one ID per port: %.1f%% of 4 x 256 bits per cycle "
+                 "(%d beats in %d cycles), target %.0f%%", 100 * fraction, beats, window,
+                 100 * HIT_THROUGHPUT_TARGET)
+    await env.end()
+    assert fraction >= HIT_THROUGHPUT_TARGET, \
+        f"single-beat read-hit throughput with one ID per port {100 * fraction:.1f}% below target"
+
+
+@cocotb.test()
+async def write_hit_responses_one_id(dut):
+    env, rng, stim, lines = await start_one_id(dut, 47)
+
+    # Keep every port busy with single-beat writes of random resident lines, every strobe set, ID 0
+    per_port = max(64, int(600 * SCALE))
+    streams = [[] for _ in range(4)]
+    for index in range(per_port):
+        for port in range(4):
+            shape = (32 * rng.randrange(2), 0, 5, BURST_INCR)
+            txn = stim.burst(rng.choice(lines), True, shape, 0, (4 * index + port) % 64)
+            streams[port].append(env.send(port, txn))
+    await env.drain()
+    writes = [txn for stream in streams for txn in stream]
+    expect_hits(writes, "single-beat writes with one ID")
+
+    # Measure Bs of each port against one per cycle
+    rates = port_rates(env, streams, b_cycles, "single-beat writes with ID 0, Bs per cycle over the steady part")
+    worst = min(fraction for fraction, _, _ in rates)
+    fraction, count, window = steady_rate(b_cycles(writes), 4)
+    env.log.info("write-hit responses, single-beat writes with one ID per port: %.1f%% of one B per port and "
+                 "cycle (%d Bs in %d cycles), worst port %.1f%%, target %.0f%% on every port", 100 * fraction,
+                 count, window, 100 * worst, 100 * B_RATE_TARGET)
+    await env.end()
+    assert worst >= B_RATE_TARGET, f"B rate with one ID per port {100 * worst:.1f}% on the worst port, below target"
 
 
 async def streaming_misses(dut, scope, weight=0):
