@@ -275,15 +275,15 @@ async def same_id_chain_drains_from_the_reorder_ram(dut):
             env.log.info("single-beat chain on port %d, ID %#x: beat of the miss in cycle %d, %d hits in cycles %d to "
                          "%d, %.2f cycles per burst, largest step %d", port, miss.id, miss.done_cycle, len(hits),
                          firsts[0], firsts[-1], (firsts[-1] - firsts[0]) / (len(firsts) - 1), max(steps))
-            if max(steps) > 2:
-                index = next(index for index, step in enumerate(steps) if step > 2)
+            if max(steps) > 1:
+                index = next(index for index, step in enumerate(steps) if step > 1)
                 failures.append(f"single-beat chain on port {port}, ID {miss.id:#x}: bursts in cycles "
                                 f"{firsts[index]} and {firsts[index + 1]}")
     env.log.info("single-beat chains: %.2f cycles per burst over %d steps, smallest step %d, largest %d",
                  sum(spacings) / len(spacings), len(spacings), min(spacings), max(spacings))
     await env.end()
     expect(not failures, "same-ID read chains waiting in the reorder RAM behind a miss, RREADY high",
-           "no gap between 64-byte bursts and a single-beat burst at least every two cycles", "; ".join(failures))
+           "no gap between 64-byte bursts and a single-beat burst in every cycle", "; ".join(failures))
 
 
 def follower(env, stim, rng, kind, hit_lines, fresh, ident, user):
@@ -375,14 +375,14 @@ async def same_id_write_responses_in_order(dut):
                      "cycle %d, then %d Bs (%d SLVERR) in cycles %d to %d, steps %s", port, ident, replays,
                      head_answer, head.done_cycle, len(chain), slverr, cycles[1], cycles[-1],
                      " ".join(str(step) for step in steps))
-        wrong = [index for index, step in enumerate(steps) if step != 2]
+        wrong = [index for index, step in enumerate(steps) if step != 1]
         if wrong:
             failures.append(f"port {port}, ID {ident:#x}: Bs in cycles {cycles[wrong[0]]} and "
                             f"{cycles[wrong[0] + 1]}")
     env.log.info("B chains: %.2f cycles per B over %d steps, smallest step %d, largest %d",
                  sum(spacings) / len(spacings), len(spacings), min(spacings), max(spacings))
     await env.end()
-    expect(not failures, "same-ID B chains waiting behind a replayed write, BREADY high", "one B every two cycles",
+    expect(not failures, "same-ID B chains waiting behind a replayed write, BREADY high", "one B in every cycle",
            "; ".join(failures))
 
 
