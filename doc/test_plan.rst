@@ -102,11 +102,11 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
    * - top_same_id.same_id_chain_drains_from_the_reorder_ram
      - default, min, odd
      - 100-cycle memory, and on one port at a time and then on all four, a read of a new line followed by 24 (16 on four ports) same-ID hits of the other slices (of the one slice on min), first as 64-byte reads and then as single-beat reads, RREADY high
-     - every hit answered by its slice at least 8 cycles before the miss, so that the hits wait in the reorder RAM, then no idle cycle between the beats of the 64-byte hits and at most two cycles from one single-beat burst to the next, data and order (scoreboard). The idle cycles between the miss and the first hit are logged
+     - every hit answered by its slice at least 8 cycles before the miss, so that the hits wait in the reorder RAM, then no idle cycle between the beats of the 64-byte hits and one single-beat burst in every cycle, data and order (scoreboard). The idle cycles between the miss and the first hit are logged. Runs in about 10 seconds on default and 3 seconds on min and odd
    * - top_same_id.same_id_write_responses_in_order
      - default, min, odd
      - on port 0 with slice 0 and on port 3 with the last slice, reads of new lines into every way of one set with a 300-cycle memory, a partial write into that set, which replays for want of an eligible way, and 16 writes with its ID behind it: full-line, single-beat and partial-word hits, full-line misses and unsupported bursts spread over every slice
-     - the head replays and every write behind it is answered by its slice at least 8 cycles before it, B order and BRESP per ID (scoreboard), and with BREADY high the Bs from the head's on are exactly two cycles apart
+     - the head replays and every write behind it is answered by its slice at least 8 cycles before it, B order and BRESP per ID (scoreboard), and with BREADY high the Bs from the head's on leave in consecutive cycles, one B per cycle. Runs in about 9 seconds on default and 3 seconds on min and odd
    * - top_same_id.random_same_id_mix
      - default, min, odd
      - 480 requests (times ``BW_TB_SCALE``) with one ID on ports 0 and 1 and two IDs on ports 2 and 3: single-beat, 64-byte, other supported and unsupported bursts, reads and writes of resident lines, of two crowded sets per slice and of new lines, memory latency of 10 to 130 cycles with interleaved R, random R and B ready
@@ -271,6 +271,14 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
      - default
      - as above with 32-byte reads
      - at least 90%
+   * - top_perf.read_hit_throughput_single_beat_one_id
+     - default
+     - 384 resident lines, 48 in each slice, written whole first, 100-cycle memory with Bs 10 cycles after the last W beat, then 600 single-beat reads (``ARLEN`` 0, ``ARSIZE`` 5, INCR) of random resident lines per port, offered back to back with ``ARID`` 0 on every read, RREADY high
+     - every read hits, and R beats at least 90% of 4 per cycle between the 10% and 90% points of the beats. The rate of each port is logged. Runs in about 15 seconds
+   * - top_perf.write_hit_responses_one_id
+     - default
+     - as above with 600 single-beat writes (``AWLEN`` 0, ``AWSIZE`` 5, every strobe) per port with ``AWID`` 0 on every write, BREADY high
+     - every write hits, and on every port the Bs reach at least 90% of one per cycle between the 10% and 90% points of the port's Bs. The rate of all four ports together is logged. Runs in about 13 seconds
    * - top_perf.streaming_misses_every_slice
      - default
      - 600 new lines per slice, one slice at a time, 100-cycle memory
