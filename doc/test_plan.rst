@@ -274,7 +274,7 @@ Every test runs through ``dv/tests/test_top.py`` (one simulator run per test, on
    * - top_perf.read_hit_throughput_single_beat_one_id
      - default
      - 384 resident lines, 48 in each slice, written whole first, 100-cycle memory with Bs 10 cycles after the last W beat, then 600 single-beat reads (``ARLEN`` 0, ``ARSIZE`` 5, INCR) of random resident lines per port, offered back to back with ``ARID`` 0 on every read, RREADY high
-     - every read hits, and R beats at least 90% of 4 per cycle between the 10% and 90% points of the beats. The rate of each port is logged. Runs in about 15 seconds
+     - every read hits, and R beats at least 90% of 4 per cycle between the 10% and 90% points of the beats. The rate of each port is logged. Runs in 10 to 15 seconds
    * - top_perf.write_hit_responses_one_id
      - default
      - as above with 600 single-beat writes (``AWLEN`` 0, ``AWSIZE`` 5, every strobe) per port with ``AWID`` 0 on every write, BREADY high
