@@ -1246,11 +1246,13 @@ writes the entry's state from registers, with the entry as a one-hot vector.
 An entry is ready when it is linked, complete and no longer waiting for its
 predecessor, and one ready entry leaves per cycle, round-robin.
 
-Answers and bypass leaves reach the entry flags through registers, and a
-waiting entry is released from registered copies of the leaves. A decode of
-an index that is fresh from the pick or from the crossbar to all 128 entries
-does not fit in a cycle of the flat top. The flags therefore change as
-follows.
+Answers and bypass leaves reach the entry flags through registers, because a
+decode of an index that is fresh from the pick or from the crossbar to all
+128 entries does not fit in a cycle of the flat top. A waiting entry is
+released when its predecessor matches a registered copy of a leave index
+(``released``). The compare clears the wait flag at the end of the cycle, and
+the pick already counts it in that cycle (``ready``), so the entry need not
+wait for its flag to clear. The flags therefore change as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1266,17 +1268,16 @@ follows.
      - The entry is freed at the end of cycle t + 1. It is not complete, so it
        cannot be selected in between.
    * - An entry leaves by either path
-     - Its successor stops waiting at the end of cycle t + 1, so it can be
-       selected from cycle t + 2. A line that arrives for the successor in
-       cycle t + 1 counts as at the head and may bypass.
+     - Its successor can be selected from cycle t + 1, and its wait flag
+       clears at the end of cycle t + 1. A line that arrives for the
+       successor in cycle t + 1 counts as at the head and may bypass.
 
 A same-ID stream that arrives in order therefore bypasses at one burst per
-cycle. A same-ID chain that waits in the RAM drains at one entry every two
-cycles, which costs no R bandwidth for 64-byte reads, whose bursts take two
-beats, but halves the rate of a chain of single-beat reads or of B responses
-of one ID. An entry in error is complete as soon as it is linked. An answer
-can arrive at any cycle after allocation, also before the entry is linked.
-The join sets the done flag only for an entry in error and leaves it as it
+cycle. The pick takes a same-ID chain that waits in the RAM, and a chain of
+B responses of one ID, at one entry per cycle, so a chain of single-beat reads
+or of B responses uses every cycle in which the master is ready. An entry in
+error is complete as soon as it is linked. An answer can arrive at any cycle
+after allocation, also before the entry is linked. The join sets the done flag only for an entry in error and leaves it as it
 is otherwise, and an error answer that reaches the entries in the first link
 cycle is carried into the record that the join writes.
 
@@ -1719,10 +1720,6 @@ Known limitations
   whose ID waits again is taken as the answer, and the real answer is then
   dropped and logged (interface specification, section "Unexpected memory
   responses").
-* A chain of single-beat reads of one ID that waits in the read reorder RAM,
-  and a chain of write responses of one ID, leave at one every two cycles,
-  because a waiting entry is released a cycle after its predecessor leaves
-  (section "Response path").
 * A range of line ops has one op in flight between the engine and the
   slices, so a slice that does not take its op holds the range for every
   slice. Line ops therefore run at most one per cycle for the whole block.
