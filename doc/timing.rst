@@ -8,8 +8,9 @@ clock ``clk`` of 2222 ps (450 MHz), 50 ps of uncertainty for setup and
 port. The constraints set a limit of 32 loads and a slew of 320 ps, the cell
 library's own limit, on every net, so that synthesis buffers nets of high
 fan-out instead of leaving them to the layout's repair. Synthesis still
-leaves a few nets above the slew limit (section "Results"). The synthesis timer reports setup only. The port delays count from
-the clock at the clock pin of one register of the block (``-reference_pin``),
+leaves a few nets above the slew limit (section "Results"). The synthesis
+timer reports setup only. The port delays count from the clock at the clock
+pin of one register of the block (``-reference_pin``),
 which the synthesis timer reads as the ideal clock itself, so synthesis
 times the ports as against registers on the same ideal clock. The method and
 its reason are given in the document "Layout and netlist checks", section
@@ -91,8 +92,9 @@ changing), and ``SYNTH_THREADS`` sets the thread count (4 by default).
 
 On commit ``8f1d159``, ``make synth SYNTH_THREADS=4`` took 14.3 minutes of
 wall-clock time on a machine that ran a layout beside it. On commit
-``84f7619`` the flat ``llc`` peaked at 14.6 GiB of resident memory. You need a machine with about 16 GB free for it,
-and should not start it beside another large run.
+``84f7619`` the flat ``llc`` peaked at 14.6 GiB of resident memory. You need
+a machine with about 16 GB free for it, and should not start it beside
+another large run.
 
 Each unit writes its netlist, cell and area reports, the worst paths and the
 log to ``build/synth/<unit>/``. Units listed in ``syn/stages.txt`` also get
@@ -109,19 +111,20 @@ wire loads estimated from the cell area. This figure is called the worst
 slack below. Synthesis also prints its own estimate of the layout, which adds
 the clock tree, port buffers and repair buffers. It is listed as the estimate.
 
-The synthesis aims at 80% of the period, and every net that feeds four or more
-register or macro data pins gets a buffer tree in the netlist. Aimed at the
-full period, the estimate met the clock while the worst slack of the netlist
-fell 93 to 269 ps short. The clock in the constraints is never changed.
+The synthesis aims at 80% of the period, because the estimate can meet the
+clock where the worst slack of the netlist does not. Every net that feeds four
+or more register or macro data pins gets a buffer tree in the netlist. The
+clock in the constraints is never changed.
 Neither figure includes placed wires, so the layout at the slow and fast
 corners remains the sign-off.
 
 Results
 -------
 
-``make synth SYNTH_THREADS=4`` ran on commit ``8f1d159``. The target fails,
-because the flat top misses 450 MHz by 49.4 ps and the 256 KiB slice by
-9.6 ps. Every other unit meets it. Area includes the macros.
+The table gives ``make synth SYNTH_THREADS=4`` on commit ``8f1d159``. The
+target fails, because the flat top misses 450 MHz by 49.4 ps and the 256 KiB
+slice by 9.6 ps, and both misses are listed as known issues. Every other unit
+meets the clock. Area includes the macros.
 
 .. list-table::
    :header-rows: 1
@@ -224,18 +227,15 @@ same paths by +424.0 ps. The worst path of ``slice_256k`` runs from the
 threshold scope bit of the configuration (``cfg_q[517]``) into the lower
 bound of the average window (``u_cost.u_period.lower_bound_q[27]``) over 40
 cells, where an ``INVx1`` drives 32 loads at 436 ps (section "Threshold
-controllers").
+controllers"). The flat top's worst slack also moves with changes in units
+away from its worst paths, so each figure holds for its own commit only
+(known issues).
 
 The reorder units' entry flags take answers and leaves from registers
 (microarchitecture guide, section "Response path"). In the flat top the
 worst paths into them have +535.6 ps (``done_q``), +562.2 ps (``linked_q``),
 +535.2 ps (``busy_q``) and +1,297.6 ps (``wait_q``), from the stage lines
 ``rob_done``, ``rob_linked``, ``rob_busy`` and ``rob_wait``.
-
-Without the slew limit, ``make synth-llc`` on commit ``c5f0aeb`` reported
-−319.0 ps for the flat top, on slice paths from stage O into the write data
-of the tag RAMs and from ``m_axi_rid`` into the read window. The miss of the
-flat top and of the 256 KiB slice is listed as a known issue.
 
 The stage lines of ``syn/stages.txt`` time the paths of the queue depth
 weighting and of stage D in ``slice_256k``.
