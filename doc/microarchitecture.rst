@@ -919,21 +919,23 @@ bits of controller state, against 111 before.
 A slice commits at most one fill per cycle, so one update datapath serves
 every controller. The controller index of a fill is its miss entry's
 partition (``cls.commit.part``) in partition scope and 0 in slice scope. In
-the commit cycle this index selects the stored threshold, the automatic CS
-state, the period count, the high-cost count and the previous average of the
-fill's controller. One incrementer for each count writes the selected entry.
+the commit cycle the stored threshold, the automatic CS state, the period
+count, the high-cost count and the previous average of the fill's controller
+are selected. One incrementer for each count writes the selected entry.
 The issued sum is added one cycle behind the commit, as before, and the
 delta register carries the controller index with it.
 
 The threshold and CS state are selected in the commit cycle, not ahead of
-it. The index comes from stage D's registered fill fields and the scope from
-the registered configuration, so the selection adds one multiplexer level in
-front of the existing compare. The clamp into ``THRESH_LIMITS``, the forced
-modes and the scope are applied in the same cycle, so a fill that waited in
-the pipeline always uses the settings of its commit cycle. The path into the
-average window bounds is the worst path of the 256 KiB slice in synthesis,
-and its layout meets the clock (timing guide, section "Threshold
-controllers", and layout guide, section "Results").
+it. The values of the fill's partition are read by stage D's registered fill
+fields, and the scope bit of the registered configuration then picks between
+them and the values of controller 0. The scope bit therefore reaches only the
+last multiplexer level in front of the existing compare, not the reads. The
+clamp into ``THRESH_LIMITS``, the forced modes and the scope are applied in
+the same cycle, so a fill that waited in the pipeline always uses the
+settings of its commit cycle. The path into the average window bounds is the
+worst path of the 256 KiB slice in synthesis, and its layout meets the
+clock (timing guide, section "Threshold controllers", and layout guide,
+section "Results").
 
 The end pipeline is the same two stages as before. Each stage carries the
 index of its controller: ``end_ctrl_q`` with the captured step inputs, and
