@@ -826,8 +826,9 @@ and each is proved equal to the design.
      - the register block masks the fault vector with the built ways, and
        it is the only reader of the vector
 
-The controller index of ``bw_cost_period`` is a free input in these proofs,
-so they also cover indices that name no controller. The view of M074 masks
+The fill's partition and the threshold scope are free inputs of
+``bw_cost_period`` in these proofs, so they also cover partitions that name
+no controller. The view of M074 masks
 the fault vector as ``bw_regs_ways`` does before ``WAY_FAULT`` and
 ``IRQ_STATUS`` bit 6. The ``rtl`` method fails on it, because that method
 compares every internal signal by name, and the unmasked vector inside the

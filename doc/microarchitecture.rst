@@ -1243,7 +1243,8 @@ in the handshake cycle. One cycle after allocation, it links the new entry
 behind the youngest live entry of the same ID (one tail pointer and one live
 flag per ID). Linking takes two cycles. The first looks up the tail, makes
 the new entry the tail, and decides whether the new entry waits. A tail that
-leaves in that cycle or the cycle before does not count. The second cycle
+left in that cycle or in the two cycles before does not count, because the
+live flag of its ID clears two cycles after the leave. The second cycle
 writes the entry's state from registers, with the entry as a one-hot vector.
 An entry is ready when it is linked, complete and no longer waiting for its
 predecessor, and one ready entry leaves per cycle, round-robin.
@@ -1252,9 +1253,13 @@ Answers and bypass leaves reach the entry flags through registers, because a
 decode of an index that is fresh from the pick or from the crossbar to all
 128 entries does not fit in a cycle of the flat top. A waiting entry is
 released when its predecessor matches a registered copy of a leave index
-(``released``). The compare clears the wait flag at the end of the cycle, and
-the pick already counts it in that cycle (``ready``), so the entry need not
-wait for its flag to clear. The flags therefore change as follows.
+(``released``), and the compare clears the wait flag at the end of that
+cycle. In the same cycle a released entry that is complete can already be
+picked, but only when no entry with a clear wait flag is ready. This keeps the
+compare out of the round-robin pick. A released entry that is passed over is
+ready like any other from the next cycle, and the round-robin start does not
+move for a released pick. A leave releases at most one entry. The flags
+therefore change as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1270,18 +1275,21 @@ wait for its flag to clear. The flags therefore change as follows.
      - The entry is freed at the end of cycle t + 1. It is not complete, so it
        cannot be selected in between.
    * - An entry leaves by either path
-     - Its successor can be selected from cycle t + 1, and its wait flag
-       clears at the end of cycle t + 1. A line that arrives for the
-       successor in cycle t + 1 counts as at the head and may bypass.
+     - Its successor can be selected in cycle t + 1 if no other entry is
+       ready, and from cycle t + 2 in any case. Its wait flag clears at the
+       end of cycle t + 1. A line that arrives for the successor in cycle
+       t + 1 counts as at the head and may bypass.
 
 A same-ID stream that arrives in order therefore bypasses at one burst per
-cycle. The pick takes a same-ID chain that waits in the RAM, and a chain of
-B responses of one ID, at one entry per cycle, so a chain of single-beat reads
-or of B responses uses every cycle in which the master is ready. An entry in
-error is complete as soon as it is linked. An answer can arrive at any cycle
-after allocation, also before the entry is linked. The join sets the done flag only for an entry in error and leaves it as it
-is otherwise, and an error answer that reaches the entries in the first link
-cycle is carried into the record that the join writes.
+cycle. A same-ID chain that waits in the RAM, and a chain of B responses of
+one ID, leave at one entry per cycle, and whenever another entry is ready the
+unit takes that one instead, so the unit offers an entry in every cycle in which one
+is complete at the head of its ID. An entry in error is complete as soon as
+it is linked. An answer can arrive at any cycle after allocation, also
+before the entry is linked. The join sets the done flag only for an entry in
+error and leaves it as it is otherwise, and an error answer that reaches the
+entries in the first link cycle is carried into the record that the join
+writes.
 
 Read lines go into a 1R1W RAM of 128 lines. A line whose entry is already at
 the head of its ID bypasses that RAM and loads the R register directly, when
