@@ -90,9 +90,9 @@ changing), and ``SYNTH_THREADS`` sets the thread count (4 by default).
      - ``bw_cost``
      - 16 partitions, 16,384 history entries
 
-On commit ``8f1d159``, ``make synth SYNTH_THREADS=4`` took 14.3 minutes of
-wall-clock time on a machine that ran a layout beside it. On commit
-``84f7619`` the flat ``llc`` peaked at 14.6 GiB of resident memory. You need
+On commit ``8163edb``, ``make synth SYNTH_THREADS=4`` took 15.5 minutes of
+wall-clock time while other jobs shared the machine, and the flat ``llc``
+peaked at 14.8 GiB of resident memory. You need
 a machine with about 16 GB free for it, and should not start it beside
 another large run.
 
@@ -121,10 +121,9 @@ corners remains the sign-off.
 Results
 -------
 
-The table gives ``make synth SYNTH_THREADS=4`` on commit ``8f1d159``. The
-target fails, because the flat top misses 450 MHz by 49.4 ps and the 256 KiB
-slice by 9.6 ps, and both misses are listed as known issues. Every other unit
-meets the clock. Area includes the macros.
+The table gives ``make synth SYNTH_THREADS=4`` on commit ``8163edb``. Every
+unit meets 450 MHz, the flat top with +29.8 ps and the 256 KiB slice with
++14.1 ps of slack, and the target passes. Area includes the macros.
 
 .. list-table::
    :header-rows: 1
@@ -138,37 +137,37 @@ meets the clock. Area includes the macros.
      - Estimate (ps)
      - Register to register (ps)
    * - ``llc``
-     - 3,395,028
+     - 3,405,066
      - 3,072
-     - 7,984,721
-     - −49.4
-     - −11,747.9
-     - −4
-     - +28.6
+     - 7,985,255
+     - +29.8
+     - 0
+     - +203
+     - +29.8
    * - ``top_shell``
-     - 310,677
+     - 314,664
      - 64
-     - 57,883
-     - +181.5
+     - 58,124
+     - +141.4
      - 0
      - +445
-     - +288.0
+     - +239.5
    * - ``slice``
-     - 387,304
+     - 385,254
      - 376
-     - 990,761
-     - +127.9
+     - 990,609
+     - +128.8
      - 0
-     - +333
-     - +154.2
+     - +354
+     - +128.8
    * - ``slice_256k``
-     - 403,143
+     - 402,254
      - 436
-     - 204,199
-     - −9.6
-     - −85.6
-     - +210
-     - −9.6
+     - 204,110
+     - +14.1
+     - 0
+     - +261
+     - +14.1
    * - ``ingress``
      - 7,312
      - 0
@@ -178,13 +177,13 @@ meets the clock. Area includes the macros.
      - +469
      - +788.0
    * - ``resp``
-     - 55,216
+     - 56,484
      - 16
-     - 11,285
-     - +375.0
+     - 11,342
+     - +400.3
      - 0
-     - +484
-     - +375.0
+     - +454
+     - +421.9
    * - ``rsp_xbar``
      - 3,404
      - 0
@@ -210,35 +209,40 @@ meets the clock. Area includes the macros.
      - +447
      - +427.6
    * - ``cost``
-     - 11,499
+     - 11,331
      - 8
-     - 3,521
-     - +213.9
+     - 3,517
+     - +118.4
      - 0
-     - +171
-     - +308.9
+     - +184
+     - +255.2
 
-Every path between registers of the flat top meets the clock, with +28.6 ps
-on the worst. The flat top's misses are all input paths, from the AR fields
-of port 2 (``s_axi_arlen[16]``) into the ingress request register
-``g_port[2].u_ingress.req_q``, over 27 cells, on which an ``INVx1`` drives 32
-loads at a slew of 374 ps. The ingress built alone meets the clock on the
-same paths by +424.0 ps. The worst path of ``slice_256k`` runs from the
-threshold scope bit of the configuration (``cfg_q[517]``) into the lower
-bound of the average window (``u_cost.u_period.lower_bound_q[27]``) over 40
-cells, where an ``INVx1`` drives 32 loads at 436 ps (section "Threshold
-controllers"). The flat top's worst slack also moves with changes in units
-away from its worst paths, so each figure holds for its own commit only
-(known issues).
+The worst path of the flat top runs between registers of the read reorder unit
+of port 1, from the index of the entry that left in the cycle before
+(``g_port[1].u_resp.u_rd_order.left_select_index_q[0]``) into
+``join_behind_q``, the link step's check that the tail of the ID is still in
+the unit, over 26 cells. The index register drives 31 loads at a slew of
+390 ps, and two ``INVx1`` behind it drive 27 and 26 loads at 305 and 358 ps.
+The response unit built alone has +523.4 ps on every path into the same
+register (stage line ``rob_lookup``). The worst path of ``slice_256k`` runs from the
+threshold scope bit of the configuration into the lower bound of the average
+window (section "Threshold controllers"). The flat top's worst slack also
+moves with changes in units away from its worst paths, so each figure holds
+for its own commit only (known issues).
 
 The reorder units' entry flags take answers and leaves from registers
-(microarchitecture guide, section "Response path"). In the flat top the
-worst paths into them have +535.6 ps (``done_q``), +562.2 ps (``linked_q``),
-+535.2 ps (``busy_q``) and +1,297.6 ps (``wait_q``), from the stage lines
-``rob_done``, ``rob_linked``, ``rob_busy`` and ``rob_wait``.
+(microarchitecture guide, section "Response path"). The pick takes a
+released waiting entry only when no other entry is ready, so the compare of
+the registered leave against each entry's predecessor reaches the flags
+through that choice and not through the round-robin pick. In the flat top
+the worst paths into the flags start at that leave index
+(``g_port[2].u_resp.u_rd_order.left_select_index_q[0]``) and have +345.8 ps
+(``done_q``), +373.7 ps (``linked_q``), +353.5 ps (``busy_q``) and
++1,074.8 ps (``wait_q``), from the stage lines ``rob_done``, ``rob_linked``,
+``rob_busy`` and ``rob_wait``.
 
 The stage lines of ``syn/stages.txt`` time the paths of the queue depth
-weighting and of stage D in ``slice_256k``.
+weighting, of stage D and of the average window bounds in ``slice_256k``.
 
 .. list-table::
    :header-rows: 1
@@ -248,32 +252,47 @@ weighting and of stage D in ``slice_256k``.
      - Slack (ps)
    * - ``qdepth_count``
      - memory ``rid`` input into the in-flight count
-     - +368.8
+     - +359.2
    * - ``qdepth_discount``
      - depth register of stage T into the discount
-     - +702.5
+     - +710.8
    * - ``qdepth_weighted``
      - discount of stage C into the weighted delta of stage D
-     - +970.6
+     - +940.3
    * - ``qdepth_classify``
      - weighted delta into the cost unit's queue
-     - +736.5
+     - +784.5
    * - ``tag_stage_d``
      - stage D's op into the lower bound of the average window
-       (``u_cost.u_period.lower_bound_q[27]``)
-     - +88.1
+       (``u_cost.u_period.lower_bound_q[7]``)
+     - +34.4
+   * - ``cost_lower_bound``
+     - threshold scope bit (``cfg_q[517]``) into the lower bound of the
+       average window
+     - +14.1
+   * - ``cost_upper_bound``
+     - threshold scope bit (``cfg_q[517]``) into the upper bound of the
+       average window
+     - +36.6
 
 Threshold controllers
 ---------------------
 
 The threshold controllers select the fill's controller in the commit cycle
-(microarchitecture guide, section "Threshold controllers"). The path from the
-threshold scope bit of the configuration (``cfg_q[517]``) into the average
-window bounds is the worst path of ``slice_256k`` in ``make synth`` on commit
-``8f1d159``, at −9.6 ps over 40 cells. The default slice has +127.9 ps on its
-worst path, and the cost unit built alone +213.9 ps into the same bound, from
-``cfg[517]``. Paths from stage D's registers into the bounds have +88.1 ps in
-``slice_256k`` (stage line ``tag_stage_d``).
+(microarchitecture guide, section "Threshold controllers"). The values of
+the fill's partition are read first, and the threshold scope bit picks
+between them and those of controller 0. The path from that bit
+(``cfg_q[517]``) through the pick and the window arithmetic into the lower
+bound of the average window (``u_cost.u_period.lower_bound_q[7]``) is the
+worst path of ``slice_256k`` in ``make synth`` on commit ``8163edb``, with
++14.1 ps over 35 cells. One ``INVx1`` on it drives 32 loads at a slew of
+428 ps. The stage lines ``cost_upper_bound`` and ``tag_stage_d`` (section
+"Results") give the path into the upper bound and the paths from stage D's
+registers. The default slice has +128.8 ps on its worst path, from a bit of
+the period length (``cfg_q[539]``) into the threshold kept at the period end
+(``u_cost.u_period.live_end_q[4]``). The cost unit built alone has
++118.4 ps, from the input ``cls.commit[4]`` into
+``u_period.limit_hi_end_q[5]``.
 
 Not run
 -------
