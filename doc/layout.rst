@@ -545,9 +545,9 @@ two checks alone on an existing netlist with ``make netlist-reset`` and
   commit records are tied to zero and the scoreboard is off. The flat memory
   check of every read stays on.
 
-``make netlist SYNTH_THREADS=4`` passed on commit ``8f1d159`` in 1.7 minutes
-of wall-clock time, beside the layout of the same commit. The logs of this
-run do not record its peak memory.
+``make netlist SYNTH_THREADS=4`` passed on commit ``8163edb`` in 3.1 minutes
+of wall-clock time, beside the layout of the same commit, with a peak of
+6.4 GiB resident.
 
 .. list-table::
    :header-rows: 1
@@ -556,15 +556,15 @@ run do not record its peak memory.
      - Result
      - Make target
    * - Synthesis of ``llc_min``
-     - 520,598 cells, 116,789 of them registers, 133,116.0 um\ :sup:`2`,
-       worst slack +209.2 ps
+     - 527,088 cells, 116,881 of them registers, 133,462.3 um\ :sup:`2`,
+       worst slack +303.0 ps
      - ``make synth-llc_min``
    * - Control outputs known after reset from x
      - passed, every control output known in all 400 cycles
      - ``make netlist-reset``
    * - ``top_basic.smoke_every_port_and_slice``
      - passed (4 writes, 5 reads, 1 memory read, 741 ns of simulated time)
-       in 55 s
+       in 81 s
      - ``make netlist-top``
 
 An ID, address or data output may be x while its valid is low. At the end the
