@@ -66,7 +66,7 @@ macro LEF and Liberty files are listed in ``ADDITIONAL_LEFS`` and
      - ``WC`` (SS, 0.63 V, 100 C) and ``BC`` (FF, 0.77 V, 25 C)
    * - Core
      - 709.9 um square in a die of 712 um, set in the settings
-       (``CORE_AREA``, ``DIE_AREA``), 40% used after synthesis
+       (``CORE_AREA``, ``DIE_AREA``), 41% used after synthesis
    * - Placement density
      - 0.70
    * - Data macros
@@ -144,8 +144,8 @@ and once the tree is built the timer propagates it with its skew at each
 corner. Hold keeps 5% of the tree's insertion delay for the variation between
 two registers that the timer does not model, because no derate is set. The
 tree reaches its last sinks about 1,100 ps after the clock port at the slow
-corner and about 610 ps after it at the fast corner, which gives 55 ps and
-31 ps (section "Results" gives the measured arrivals). The flow reads the constraints once and times both corners with them,
+corner and about 590 ps after it at the fast corner, which gives 55 ps and
+29 ps (section "Results" gives the measured arrivals). The flow reads the constraints once and times both corners with them,
 so 55 ps applies at both, and the fast corner gets more hold buffers than its
 own tree asks for. The sign-off report checks the rule on the routed layout
 (see "Sign-off checks").
@@ -166,8 +166,8 @@ the propagated arrival at the reference pin, at the slow corner from the
 slow corner's tree and at the fast corner from the fast one. Neither corner
 pads the inputs for a tree that it does not have, and setup at the ports is
 judged against the tree at each corner. A virtual clock with a fixed source
-latency cannot do this, because the tree reaches the registers 380 to 630 ps
-after the port at the fast corner and 610 to 1,030 ps after it at the slow
+latency cannot do this, because the tree reaches the registers 340 to 590 ps
+after the port at the fast corner and 550 to 970 ps after it at the slow
 one.
 
 The reference register must drive an output port, because a register whose
@@ -255,59 +255,59 @@ Results
 -------
 
 ``make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4`` passed
-on commit ``8f1d159`` in 10.8 minutes of wall-clock time. For part of that
-time the machine also ran ``make netlist``, smaller simulations and a soak run
-on 2 jobs. Detailed routing took the most memory, with a peak of 7.5 GiB
-resident. The sign-off figures are those that ``make pnr-report`` printed at
-the end of the run. The stage figures come from the flow's logs of the same
-run, at the slow corner unless a row says otherwise.
+on commit ``8163edb`` in 18.5 minutes of wall-clock time. For part of that
+time the machine also ran ``make netlist`` and other jobs. Detailed routing
+took the most memory, with a peak of 7.5 GiB resident. The sign-off figures
+are those that ``make pnr-report`` printed at the end of the run. The stage
+figures come from the flow's logs of the same run, at the slow corner unless
+a row says otherwise.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Target
-     - Commit ``8f1d159``
+     - Commit ``8163edb``
      - Make target
    * - Synthesis of the slice, worst slack, cells, area
      - 0 or more
-     - −9.6 ps, 403,143 cells (84,891 registers), 204,199 um\ :sup:`2`
+     - +14.1 ps, 402,254 cells (84,891 registers), 204,110 um\ :sup:`2`
      - ``make synth-slice_256k`` (within ``make pnr``)
    * - Instances at the floorplan, utilization after detailed placement
      - none
-     - 387,215, 42.6%
+     - 386,218, 42.5%
      - ``make pnr`` (flow log)
    * - Clock tree after its synthesis, estimated wires
      - none
-     - 747.4 to 1,136.5 ps of latency, 389.1 ps of skew, 5,603 clock
+     - 706.5 to 1,074.2 ps of latency, 367.7 ps of skew, 5,911 clock
        buffers
      - ``make pnr`` (flow log)
    * - Setup after the clock tree and its repair, estimated wires (ps)
      - none
-     - −222.0 (1,178 endpoints)
+     - −62.3 (4 endpoints)
      - ``make pnr`` (flow log)
    * - Hold endpoints under uncertainty and margin, then hold buffers added
      - none
-     - 82,735 and 110,811 after the clock tree, 32,095 and 57,539 after
+     - 82,703 and 110,834 after the clock tree, 29,898 and 53,991 after
        global routing
      - ``make pnr`` (flow log)
    * - Global routing overflow
      - none left
-     - 373,406 tracks on 135,410 gcell edges at first, 1,547 on 1,425 edges
-       after the extra iterations and 1,330 on 1,285 edges after the
-       repairs, none short of tracks
+     - 291,992 tracks on 116,285 gcell edges at first, 59 on 58 edges after
+       the extra iterations and 67 on 67 edges after the repairs, none short
+       of tracks
      - ``make pnr`` (flow log)
    * - Setup after global routing and its repair (ps)
      - 0 or more
-     - −12.5 (7 endpoints)
+     - +18.8 (no failing endpoint)
      - ``make pnr`` (flow log)
    * - Router DRC violations
      - 0
-     - 0 (39,887 after the first pass)
+     - 0 (38,983 after the first pass)
      - ``make pnr-report``
    * - Nets routed, unrouted
      - every net
-     - 646,135, 0
+     - 634,787, 0
      - ``make pnr-report``
    * - DRC violations of the filled layout
      - 0
@@ -315,22 +315,22 @@ run, at the slow corner unless a row says otherwise.
      - ``make pnr-report``
    * - Setup slack at sign-off, slow and fast corner (ps)
      - 0 or more
-     - +70.7, +471.4
+     - +58.4, +544.2
      - ``make pnr-report``
    * - Hold slack at sign-off, slow and fast corner (ps)
      - 0 or more
-     - +26.0, +20.1
+     - +44.7, +7.9
      - ``make pnr-report``
    * - Clock arrival at sign-off, slow corner (ps)
      - none
-     - 610.1 to 1,023.3
+     - 554.6 to 969.3
      - ``make pnr-report``
    * - Clock arrival at sign-off, fast corner (ps)
      - none
-     - 380.3 to 612.0
+     - 337.1 to 586.6
      - ``make pnr-report``
    * - Hold uncertainty on the worst hold path, slow and fast corner (ps)
-     - 5% of the last clock arrival (51.2, 30.6) or more
+     - 5% of the last clock arrival (48.5, 29.3) or more
      - 55.0, 55.0
      - ``make pnr-report``
    * - Port delays
@@ -346,43 +346,44 @@ run, at the slow corner unless a row says otherwise.
      - propagated, propagated
      - ``make pnr-report``
 
-Every sign-off target is met. Two targets before sign-off are missed. The
-synthesis of the slice misses the clock by 9.6 ps, as the timing guide
-(section "Results") describes, and setup after global routing and its repair
-ends at −12.5 ps on 7 endpoints. The filled layout takes 228,726
-um\ :sup:`2`, 45% of the core.
+Every target is met. The overflow that global routing leaves lies within the
+free tracks of each edge, so no edge is short of tracks. The filled layout
+takes 227,617 um\ :sup:`2`, 45% of the core.
 
 The worst setup path at the slow corner runs from
-``u_pipe.u_back.m_res[141]`` into a data macro of way 1 (+70.7 ps), and at
-the fast corner from the input ``maint.valid`` to the output ``maint.ready``
-(+471.4 ps). At both corners the worst hold path runs from the input
-``maint.cfg[97]`` into ``u_pipe.u_lookup.maint_cfg_q[97]``, with +26.0 ps at
-the slow corner and +20.1 ps at the fast corner.
+``u_pipe.u_lookup.d_early_row[71]`` into ``u_writeback.wait_q[2]``
+(+58.4 ps), and at the fast corner from the input ``maint.valid`` to the
+output ``maint.ready`` (+544.2 ps). The worst hold path at the slow corner
+runs from a data macro of way 7 into ``u_pipe.u_back.o_code[122]``
+(+44.7 ps), and at the fast corner from the input ``way_power[41]`` into
+``u_pipe.u_lookup.c_lookup[9]`` (+7.9 ps).
 
-The clock reaches its sinks 610.1 to 1,023.3 ps after the port at the slow
-corner, a spread of 413.2 ps, and 380.3 to 612.0 ps after it at the fast
-corner, a spread of 231.7 ps. Clock tree synthesis builds paths of 15 to 28
-levels from the port to the sinks. The cause of the spread and its cost in
-margin were not studied.
+The clock reaches its sinks 554.6 to 969.3 ps after the port at the slow
+corner, a spread of 414.7 ps, and 337.1 to 586.6 ps after it at the fast
+corner, a spread of 249.5 ps. Clock tree synthesis builds paths of up to 28
+levels from the port to the sinks, and the paths to two registers differ by
+up to 25 cells. The cause of the spread and its cost in margin were not
+studied.
 
 Hold repair
 ~~~~~~~~~~~
 
-The hold repair adds 168,350 buffers to a slice of 84,891 registers:
-110,811 after the clock tree and 57,539 after global routing. It aims at
+The hold repair adds 164,825 buffers to a slice of 84,891 registers:
+110,834 after the clock tree and 53,991 after global routing. It aims at
 105 ps at both corners, the uncertainty of 55 ps and its margin of 50 ps.
-Before the repair after the clock tree 82,735 endpoints lay under that, and
-32,095 before the repair after global routing.
+Before the repair after the clock tree 82,703 endpoints lay under that, and
+29,898 before the repair after global routing.
 
-The repair after the clock tree stops at its buffer limit (110,815), with
-the worst hold slack still at −60.3 ps, so the repair after global routing
-carries the rest and leaves +48.9 ps on the global routes. With the estimated
-wires after clock tree synthesis the latest clock arrival is 1,136.5 ps, and
-5% of it is 56.8 ps, more than the 55 ps of hold uncertainty. The rule holds
-at sign-off, where 5% of the last arrival is 51.2 ps at the slow corner. The
-uncertainty at the fast corner is 24.4 ps above that corner's own rule.
-Which endpoints take the buffers, and how many buffers an uncertainty of each
-corner's own would save, were not measured.
+The repair after the clock tree stops at its buffer limit (110,868), with
+the worst hold slack still at −51.0 ps, so the repair after global routing
+carries the rest and reaches +50.0 ps on the global routes. With the
+estimated wires after clock tree synthesis the latest clock arrival is
+1,074.2 ps, and 5% of it is 53.7 ps, so the 55 ps of hold uncertainty keep
+to the rule there by 1.3 ps. At sign-off 5% of the last arrival is 48.5 ps at the slow
+corner and 29.3 ps at the fast corner, so the uncertainty at the fast corner
+is 25.7 ps above that corner's own rule. Which endpoints take the buffers,
+and how many buffers an uncertainty of each corner's own would save, were
+not measured.
 
 Register file macros
 ~~~~~~~~~~~~~~~~~~~~
@@ -607,7 +608,7 @@ The following were not run, and their results are not known:
 * Simulation of the routed netlist, and of the synthesized 256 KiB slice.
 * Any other top-level test on a netlist.
 * A second seed of the layout, so how much of its hold margin at the fast
-  corner (+20.1 ps) is luck is not known.
+  corner (+7.9 ps) is luck is not known.
 * A hold uncertainty of each corner's own. The flow reads one set of
   constraints for both corners, so the fast corner carries the slow corner's
   55 ps.
