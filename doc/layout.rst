@@ -495,12 +495,11 @@ The proofs rest on these assumptions:
 * The slice has one clock, so no clock crossing is checked.
 
 ``make equiv SYNTH_OUT=build/synth_pnr EQUIV_JOBS=2`` passed on commit
-``8f1d159`` in about one minute, with all 35 jobs proved on the synthesis that
-the layout read. Synthesis writes the 16 data RAM wrappers as 14 netlist
-modules, because ways 9 and 12 share one module and ways 13 and 14 another,
-so 14 jobs prove the data RAM wrappers. The 16 tag RAM wrappers share one
-module and one job. The ``cost`` job proves the cost unit with its threshold
-controllers.
+``8163edb`` in 1.4 minutes, with all 37 jobs proved on the synthesis that the
+layout read. Synthesis writes each of the 16 data RAM wrappers as a netlist
+module of its own, so 16 jobs prove the data RAM wrappers. The 16 tag RAM
+wrappers share one module and one job. The ``cost`` job proves the cost unit
+with its threshold controllers.
 
 .. list-table::
    :header-rows: 1
@@ -509,13 +508,13 @@ controllers.
      - Time (s)
      - Peak memory (GB)
    * - ``layout``
-     - 16
+     - 26
      - 1.8
    * - ``flat``
-     - 8
-     - 1.4
+     - 16
+     - 1.3
    * - ``fill_buf``, the longest unit job
-     - 20
+     - 31
      - 1.1
 
 Three changed copies of job inputs were run by hand to see that a job can
