@@ -486,14 +486,46 @@ layout and timing guides give the current figures.
        line whose predecessor left in the cycle before still counts as at
        the head, so an in-order stream of one ID keeps bypassing. The
        constraints set the library's slew limit of 320 ps on every net.
-     - ``make synth`` on commit ``8f1d159``, where the paths into the entry
-       flags of the flat top have +535.2 ps or more (stage lines
-       ``rob_wait``, ``rob_done``, ``rob_linked`` and ``rob_busy``) and the
-       flat top still misses by 49.4 ps on input paths of the ingress
-       (known issues). On commit ``d1ca4cc``, the reorder proofs of ``make
+     - ``make synth`` on commit ``8163edb``, where the flat top meets the
+       clock by +29.8 ps and the paths into the entry flags have +345.8 ps
+       or more (stage lines ``rob_wait``, ``rob_done``, ``rob_linked`` and
+       ``rob_busy``). On commit ``f0f5b98``, the reorder proofs of ``make
        formal``, with ``a_head_when_first`` for the bypass after a leave, and
        ``make test``, with ``top_same_id`` on the min, odd and default builds
        and the cover point ``c_bypass_behind_leave``.
+   * - With the registered release, a waiting entry could be picked only in
+       the second cycle after its predecessor left. Four ports of
+       single-beat read hits of one ID a port reached 50% of peak, and a
+       chain of B responses of one ID left at one every two cycles.
+     - medium
+     - A released entry that is complete is picked in the cycle of its
+       release when no entry with a clear wait flag is ready, so the compare
+       stays out of the round-robin pick. The live flag of an ID clears two
+       cycles after its tail left, and the link step counts leaves of the
+       two cycles before, so the per-ID compares load other registers than
+       the release.
+     - On commit ``f0f5b98``, ``top_perf::read_hit_throughput_single_beat_one_id``
+       (99.3%) and ``top_perf::write_hit_responses_one_id`` (98.9%, target
+       90% on every port), and ``top_same_id`` on the min, odd and default
+       builds, which requires single-beat chains and B chains of one ID to
+       leave one a cycle (all four fail on commit ``e0d8065`` at 50%). The
+       reorder proofs of ``make formal`` with ``a_leave_behind_leave`` and
+       ``a_ready_when_eligible``, which fail at step 6 on a copy with the old
+       pick, and the cover point ``c_select_behind_leave``.
+   * - Under the slew limit the 256 KiB slice missed 450 MHz by 9.6 ps, from
+       the threshold scope bit through the controller index into the lower
+       bound of the average window, where one ``INVx1`` drove 32 loads.
+     - medium
+     - Each per-controller value of the cost unit is read by the fill's
+       partition, and the scope then picks it or controller 0's value, so
+       the scope no longer gates the index ahead of the 16-way reads.
+       Behaviour is unchanged.
+     - ``make synth`` on commit ``8163edb``: the 256 KiB slice meets the
+       clock by +14.1 ps, with the new stage lines ``cost_lower_bound``
+       (+14.1 ps) and ``cost_upper_bound`` (+36.6 ps). The tests of
+       ``top_cost``, ``top_cost_cores``, ``top_partition``, ``top_qdepth``
+       and ``top_thresh`` in ``make test``, and the cost proofs of ``make
+       formal``.
    * - The flat top missed 450 MHz by 111.7 ps from ``penable`` into the
        uncorrectable data count of the error log (29 failing endpoints),
        because the clear of a count went through its adder and saturation.

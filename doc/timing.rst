@@ -286,7 +286,8 @@ between them and those of controller 0. The path from that bit
 bound of the average window (``u_cost.u_period.lower_bound_q[7]``) is the
 worst path of ``slice_256k`` in ``make synth`` on commit ``8163edb``, with
 +14.1 ps over 35 cells. One ``INVx1`` on it drives 32 loads at a slew of
-428 ps. The stage lines ``cost_upper_bound`` and ``tag_stage_d`` (section
+428 ps, because synthesis folds the late scope pick of the RTL back into the
+selects of the average multiplexer (known issues). The stage lines ``cost_upper_bound`` and ``tag_stage_d`` (section
 "Results") give the path into the upper bound and the paths from stage D's
 registers. The default slice has +128.8 ps on its worst path, from a bit of
 the period length (``cfg_q[539]``) into the threshold kept at the period end

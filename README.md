@@ -82,15 +82,13 @@ versions and the tool that runs each step.
 
 The last release is 1.4, tagged `v1.4` on commit `6699ca5`, which adds cost
 weighted by downstream queue depth to release 1.3 (`v1.3`, commit
-`f438d88`). The current main is not a release, for two reasons. `make synth`
-fails, because the flat top misses 450 MHz by 49.4 ps and the 256 KiB slice
-by 9.6 ps (known issues), and background ECC scrubbing, the last item of the
-requirements' later work, is not built.
+`f438d88`). The current main is not a release, because background ECC
+scrubbing, the last item of the requirements' later work, is not built.
 
-On commit `8f1d159`, `make pnr`, `make equiv` and `make netlist` passed.
-`.ci/run` passed on a clean clone of commit `d1ca4cc`, which adds tests and
-a cover point, with an empty HOME in 21.5 minutes. Later commits change
-documents and comments only.
+On commit `8163edb`, `make synth` (every unit meets 450 MHz), `make pnr`,
+`make equiv` and `make netlist` passed. `.ci/run` passed on a clean clone of
+commit `f0f5b98`, whose RTL is that of `8163edb`, with an empty HOME. Later
+commits change documents only.
 
 ## Make targets
 
@@ -131,38 +129,40 @@ netlist checks) explain the synthesis and layout figures.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Idle read-hit latency, AR handshake to first R beat, every port and slice | at most 12 cycles | 10 cycles (commit `c5f0aeb`) | `make test` |
-| Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% (commit `c5f0aeb`) | `make test` |
-| Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.6% (commit `c5f0aeb`) | `make test` |
-| Streaming misses, every slice | 85% of the memory R peak | 87.0% (commit `c5f0aeb`) | `make test` |
-| Idle read-hit latency in partition scope | at most 12 cycles | 10 cycles (commit `c5f0aeb`) | `make test` |
-| Read-hit throughput in partition scope, 64-byte reads | 90% | 100.0% (commit `c5f0aeb`) | `make test` |
-| Streaming misses in partition scope, every slice | 85% of the memory R peak | 87.0% (commit `c5f0aeb`) | `make test` |
-| Idle read-hit latency at `QDEPTH_WEIGHT` 16 | at most 12 cycles | 10 cycles (commit `c5f0aeb`) | `make test` |
-| Read-hit throughput at `QDEPTH_WEIGHT` 16, 64-byte reads | 90% | 100.0% (commit `c5f0aeb`) | `make test` |
-| Streaming misses at `QDEPTH_WEIGHT` 16, every slice | 85% of the memory R peak | 87.0% (commit `c5f0aeb`) | `make test` |
-| CI run on 8 cores, clean clone, empty HOME | at most 30 minutes | passed in 21.5 minutes, alone on the machine (commit `d1ca4cc`) | `.ci/run` |
-| Lint of every build | no warning without a waiver and its reason | passed in 3.0 minutes (commit `d1ca4cc`) | `make lint` |
-| Elaboration of every build | no latch, loop, undriven or multiply driven net | passed in 0.2 minutes (commit `d1ca4cc`) | `make elab` |
-| Unit, model and top-level tests | every test passes | 1,254 passed, 5 skipped, in 21.2 minutes (commit `d1ca4cc`) | `make test` |
-| Line coverage of `rtl/`, whole suite | at least 90% | 97.3% (604 of 621 points, commit `d1ca4cc`) | `make test coverage-report` |
-| Branch coverage of `rtl/`, whole suite | at least 90% | 96.0% (776 of 808 points, commit `d1ca4cc`) | `make test coverage-report` |
-| Cover points of the test plan | every one hit, also in its own test on every build it runs on | 84 of 84 (commit `d1ca4cc`) | `make test coverage-report` |
-| Formal proofs | every proof passes | 18 passed in 4.3 minutes (commit `d1ca4cc`) | `make formal` |
-| Four-state runs, CI subset | every run as expected | 34 of 34 in 6.1 minutes (commit `d1ca4cc`) | `make four-state` |
-| Mutants | every row killed or proved equal, at most two waived | 83 rows: 63 killed, 18 proved equal, 2 waived, in 12.5 minutes (commit `d1ca4cc`) | `make mutants` (as `mutant-rows` and `mutant-check` in `make ci`) |
+| Idle read-hit latency, AR handshake to first R beat, every port and slice | at most 12 cycles | 10 cycles (commit `f0f5b98`) | `make test` |
+| Read-hit throughput, uniform addresses, 64-byte reads | 90% of 4 x 256 bits per cycle | 100.0% (commit `f0f5b98`) | `make test` |
+| Read-hit throughput, uniform addresses, single-beat reads | 90% | 99.7% (commit `f0f5b98`) | `make test` |
+| Read-hit throughput, uniform addresses, single-beat reads of one ID a port | 90% | 99.3% (commit `f0f5b98`) | `make test` |
+| Write responses, uniform addresses, single-beat write hits of one ID a port | 90% of one B a port and cycle | 98.9%, worst port 98.8% (commit `f0f5b98`) | `make test` |
+| Streaming misses, every slice | 85% of the memory R peak | 87.0% (commit `f0f5b98`) | `make test` |
+| Idle read-hit latency in partition scope | at most 12 cycles | 10 cycles (commit `f0f5b98`) | `make test` |
+| Read-hit throughput in partition scope, 64-byte reads | 90% | 100.0% (commit `f0f5b98`) | `make test` |
+| Streaming misses in partition scope, every slice | 85% of the memory R peak | 87.0% (commit `f0f5b98`) | `make test` |
+| Idle read-hit latency at `QDEPTH_WEIGHT` 16 | at most 12 cycles | 10 cycles (commit `f0f5b98`) | `make test` |
+| Read-hit throughput at `QDEPTH_WEIGHT` 16, 64-byte reads | 90% | 100.0% (commit `f0f5b98`) | `make test` |
+| Streaming misses at `QDEPTH_WEIGHT` 16, every slice | 85% of the memory R peak | 87.0% (commit `f0f5b98`) | `make test` |
+| CI run on 8 cores, clean clone, empty HOME | at most 30 minutes | passed in 34.5 minutes beside the synthesis, layout and netlist runs, so the time is not a measure of CI alone (commit `f0f5b98`) | `.ci/run` |
+| Lint of every build | no warning without a waiver and its reason | passed in 7.4 minutes (commit `f0f5b98`) | `make lint` |
+| Elaboration of every build | no latch, loop, undriven or multiply driven net | passed in 0.3 minutes (commit `f0f5b98`) | `make elab` |
+| Unit, model and top-level tests | every test passes | 1,256 passed, 5 skipped, in 34.1 minutes (commit `f0f5b98`) | `make test` |
+| Line coverage of `rtl/`, whole suite | at least 90% | 97.3% (606 of 623 points, commit `f0f5b98`) | `make test coverage-report` |
+| Branch coverage of `rtl/`, whole suite | at least 90% | 96.5% (795 of 824 points, commit `f0f5b98`) | `make test coverage-report` |
+| Cover points of the test plan | every one hit, also in its own test on every build it runs on | 86 of 86 (commit `f0f5b98`) | `make test coverage-report` |
+| Formal proofs | every proof passes | 18 passed in 9.5 minutes (commit `f0f5b98`) | `make formal` |
+| Four-state runs, CI subset | every run as expected | 34 of 34 in 9.5 minutes (commit `f0f5b98`) | `make four-state` |
+| Mutants | every row killed or proved equal, at most two waived | 83 rows: 63 killed, 18 proved equal, 2 waived, in 21.9 minutes (commit `f0f5b98`) | `make mutants` (as `mutant-rows` and `mutant-check` in `make ci`) |
 | Soak, every test of the soak list, seeds 1 to 4 at scale 2 on the min, odd, mid, max and default builds | no failure | 480 runs, 628,787 transactions, none failed, 67.7 minutes (RTL of release 1.3, commit `ebdc1bc`) | `make soak JOBS=2 SOAK_SEEDS=1-4 SOAK_SCALE=2 SOAK_BUILDS=min,odd,mid,max,default SOAK_TIMEOUT=2400` |
 | Soak, `top_qdepth.random_traffic_with_weights`, `top_basic.random_mix_with_backpressure` and `top_thresh.random_traffic_over_every_partition`, seeds 1 to 4 at scale 2 on every build | no failure | 60 runs, 146,400 transactions, none failed, 11.0 minutes (commit `1275d07`, RTL of `6699ca5`) | `make soak JOBS=6 SOAK_TESTS=top_qdepth.random_traffic_with_weights,top_basic.random_mix_with_backpressure,top_thresh.random_traffic_over_every_partition SOAK_SEEDS=1-4 SOAK_SCALE=2 SOAK_BUILDS=min,odd,mid,max,default SOAK_TIMEOUT=2400` |
-| Clock, slow corner, synthesized flat default build | 450 MHz (2,222 ps) | missed by 49.4 ps on input paths, +28.6 ps between registers (commit `8f1d159`) | `make synth-llc` (within `make synth SYNTH_THREADS=4`) |
-| Clock, slow corner, synthesized default slice | 450 MHz (2,222 ps) | met, worst slack +127.9 ps (commit `8f1d159`) | `make synth-slice` (within `make synth SYNTH_THREADS=4`) |
-| Clock, slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | missed by 9.6 ps (commit `8f1d159`) | `make synth-slice_256k` (within `make synth` and `make pnr`) |
-| Clock, slow corner, every other synthesized unit | 450 MHz (2,222 ps) | met, from +181.5 ps (top without slices) to +538.1 ps (response crossbar) (commit `8f1d159`) | `make synth SYNTH_THREADS=4` |
-| Setup, 256 KiB slice layout, extracted wires | 450 MHz at both corners | met, +70.7 ps slow and +471.4 ps fast (commit `8f1d159`) | `make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4` |
-| Hold, 256 KiB slice layout, extracted wires | no negative slack at either corner, with 5% of the clock tree as uncertainty | met, +26.0 ps slow and +20.1 ps fast, with 55 ps of uncertainty at both (commit `8f1d159`) | `make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4` |
-| Routed 256 KiB slice | every net routed, no DRC violation | met, 646,135 nets routed, 0 router violations and 0 in the filled layout, no unconstrained endpoint (commit `8f1d159`) | `make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4` |
-| Routed netlist equal to the RTL | proved | proved, 35 jobs (commit `8f1d159`) | `make equiv SYNTH_OUT=build/synth_pnr EQUIV_JOBS=2` |
-| Control outputs known after reset from x, min build netlist | every cycle | passed, 400 cycles (commit `8f1d159`) | `make netlist-reset` (within `make netlist SYNTH_THREADS=4`) |
-| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed in 55 s (commit `8f1d159`) | `make netlist-top` (within `make netlist SYNTH_THREADS=4`) |
+| Clock, slow corner, synthesized flat default build | 450 MHz (2,222 ps) | met, worst slack +29.8 ps, between registers (commit `8163edb`) | `make synth-llc` (within `make synth SYNTH_THREADS=4`) |
+| Clock, slow corner, synthesized default slice | 450 MHz (2,222 ps) | met, worst slack +128.8 ps (commit `8163edb`) | `make synth-slice` (within `make synth SYNTH_THREADS=4`) |
+| Clock, slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +14.1 ps (commit `8163edb`) | `make synth-slice_256k` (within `make synth` and `make pnr`) |
+| Clock, slow corner, every other synthesized unit | 450 MHz (2,222 ps) | met, from +118.4 ps (cost unit) to +538.1 ps (response crossbar) (commit `8163edb`) | `make synth SYNTH_THREADS=4` |
+| Setup, 256 KiB slice layout, extracted wires | 450 MHz at both corners | met, +58.4 ps slow and +544.2 ps fast (commit `8163edb`) | `make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4` |
+| Hold, 256 KiB slice layout, extracted wires | no negative slack at either corner, with 5% of the clock tree as uncertainty | met, +44.7 ps slow and +7.9 ps fast, with 55 ps of uncertainty at both (commit `8163edb`) | `make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4` |
+| Routed 256 KiB slice | every net routed, no DRC violation | met, 634,787 nets routed, 0 router violations and 0 in the filled layout, no unconstrained endpoint (commit `8163edb`) | `make pnr SYNTH_OUT=build/synth_pnr SYNTH_THREADS=4 PNR_THREADS=4` |
+| Routed netlist equal to the RTL | proved | proved, 37 jobs (commit `8163edb`) | `make equiv SYNTH_OUT=build/synth_pnr EQUIV_JOBS=2` |
+| Control outputs known after reset from x, min build netlist | every cycle | passed, 400 cycles (commit `8163edb`) | `make netlist-reset` (within `make netlist SYNTH_THREADS=4`) |
+| `top_basic.smoke_every_port_and_slice` on the min build netlist | passes | passed in 81 s (commit `8163edb`) | `make netlist-top` (within `make netlist SYNTH_THREADS=4`) |
 
 The five skipped tests are reset values of the register header that depend
 on the build or on the power-good pins (test plan, section "Register
