@@ -364,9 +364,10 @@ module bw_rob_order
 
   // Find the complete entries at the head of their ID
   // A release counts only for a linked entry whose wait flag is set, and such an entry's prev_q
-  // names its live predecessor, whose index is not offered again before that release. A free or
-  // joining entry may compare high against a stale prev_q, but its linked flag is low. Each leave
-  // therefore releases at most one entry, so behind_select and behind_bypass are one-hot or empty.
+  // names the predecessor it waits for, whose index is not offered again before that release. A
+  // free or joining entry may compare high against a stale prev_q, but its linked flag is low. Each
+  // leave therefore releases at most one entry, so behind_select and behind_bypass are one-hot or
+  // empty.
   assign ready = linked_q & done_q & ~wait_q;
   assign behind_select = linked_q & done_q & wait_q & released_select;
   assign behind_bypass = linked_q & done_q & wait_q & released_bypass;

@@ -88,7 +88,7 @@ scrubbing, the last item of the requirements' later work, is not built.
 On commit `8163edb`, `make synth` (every unit meets 450 MHz), `make pnr`,
 `make equiv` and `make netlist` passed. `.ci/run` passed on a clean clone of
 commit `f0f5b98`, whose RTL is that of `8163edb`, with an empty HOME. Later
-commits change documents only.
+commits change documents and comments only.
 
 ## Make targets
 
