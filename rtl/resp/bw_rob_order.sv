@@ -63,19 +63,28 @@ module bw_rob_order
   logic left_bypass_q;
   logic [INDEX_W-1:0] left_select_index_q;
   logic [INDEX_W-1:0] left_query_index_q;
+  logic late_select_q;
+  logic late_bypass_q;
+  logic [INDEX_W-1:0] late_select_index_q;
+  logic [INDEX_W-1:0] late_query_index_q;
 
   logic [ENTRIES-1:0] join_hot_q;
   rob_info_t join_info_q;
   logic [INDEX_W-1:0] join_tail_q;
   logic join_behind_q;
+  logic [ENTRIES-1:0] released_select;
+  logic [ENTRIES-1:0] released_bypass;
   logic [ENTRIES-1:0] released;
-  logic query_released;
 
   logic answer_q;
   logic [INDEX_W-1:0] answer_index_q;
   logic answer_err_q;
 
   logic [ENTRIES-1:0] ready;
+  logic [ENTRIES-1:0] behind_select;
+  logic [ENTRIES-1:0] behind_bypass;
+  logic [ENTRIES-1:0] behind_hot;
+  logic [ENTRIES-1:0] round_robin_hot;
   logic [ENTRIES-1:0] priority_q;
   logic [ENTRIES-1:0] ready_upper;
   logic [ENTRIES-1:0] upper_first;
@@ -159,7 +168,7 @@ module bw_rob_order
     end
   end
 
-  // Note the entries that left, for the live flags a cycle later
+  // Note the entries that left, for the entry flags a cycle later
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       left_select_q <= 1'b0;
@@ -175,11 +184,29 @@ module bw_rob_order
     left_query_index_q  <= query_index;
   end
 
-  // Clear the live flag of an ID whose tail left in the cycle before
+  // Pass the leaves on to the tail live flags a cycle later still. The compares against the tail of
+  // every ID would otherwise load the registers that release waiting entries, which feed the pick.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_select_q <= 1'b0;
+      late_bypass_q <= 1'b0;
+    end else begin
+      late_select_q <= left_select_q;
+      late_bypass_q <= left_bypass_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    late_select_index_q <= left_select_index_q;
+    late_query_index_q  <= left_query_index_q;
+  end
+
+  // Clear the live flag of an ID whose tail left two cycles before. The clear lands before the
+  // entry can be linked again, which takes at least three cycles after a leave.
   always_comb begin
     for (int unsigned i = 0; i < NUM_IDS; i++) begin
-      tail_left[i] = (left_select_q && left_select_index_q == tail_q[i])
-          || (left_bypass_q && left_query_index_q == tail_q[i]);
+      tail_left[i] = (late_select_q && late_select_index_q == tail_q[i])
+          || (late_bypass_q && late_query_index_q == tail_q[i]);
     end
   end
 
@@ -197,10 +224,12 @@ module bw_rob_order
     end
   end
 
-  // Find the tail. A tail that left in the cycle before is not yet off its live flag, and one that
-  // leaves in this cycle does not count either, because its successor would miss the leave.
+  // Find the tail. A tail that left in the two cycles before is not yet off its live flag, and one
+  // that leaves in this cycle does not count either, because its successor would miss the leave.
   assign link_tail = tail_q[link_info_q.id];
   assign link_behind = tail_live_q[link_info_q.id]
+      && !(late_select_q && late_select_index_q == link_tail)
+      && !(late_bypass_q && late_query_index_q == link_tail)
       && !(left_select_q && left_select_index_q == link_tail)
       && !(left_bypass_q && left_query_index_q == link_tail)
       && !(select_leave && select_index == link_tail)
@@ -251,18 +280,19 @@ module bw_rob_order
     end
   end
 
-  // Release the successors of the entries that left in the cycle before, from registered copies of
-  // the leaves. Comparing each predecessor with the pick of the same cycle put the round-robin
-  // pick, its encode and a compare at every entry on one path. A successor is therefore selectable
-  // from the second cycle after its predecessor left. A joining entry takes the wait decided by the
-  // link step, which already counts the tail's leaves up to the link cycle, and a later leave of
-  // the tail is compared here against the predecessor that the join writes.
+  // Release the successors of the entries that left in the cycle before
+  // A released entry may be picked at once and its wait flag clears at the end of the cycle. A
+  // joining entry takes the wait decided by the link step, which counts the tail's leaves up to the
+  // link cycle, and a later leave of the tail is compared here against the predecessor that the
+  // join writes.
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      released[e] = (left_select_q && prev_q[e] == left_select_index_q)
-          || (left_bypass_q && prev_q[e] == left_query_index_q);
+      released_select[e] = left_select_q && prev_q[e] == left_select_index_q;
+      released_bypass[e] = left_bypass_q && prev_q[e] == left_query_index_q;
     end
   end
+
+  assign released = released_select | released_bypass;
 
   // Decode the registered answer and bypass leave
   always_comb begin
@@ -332,8 +362,15 @@ module bw_rob_order
     end
   end
 
-  // Pick among complete entries at the head of their ID
+  // Find the complete entries at the head of their ID
+  // A release counts only for a linked entry whose wait flag is set, and such an entry's prev_q
+  // names the predecessor it waits for, whose index is not offered again before that release. A
+  // free or joining entry may compare high against a stale prev_q, but its linked flag is low. Each
+  // leave therefore releases at most one entry, so behind_select and behind_bypass are one-hot or
+  // empty.
   assign ready = linked_q & done_q & ~wait_q;
+  assign behind_select = linked_q & done_q & wait_q & released_select;
+  assign behind_bypass = linked_q & done_q & wait_q & released_bypass;
 
   // Select round robin from a priority mask of the entries at or after the start, one register per
   // entry. The entry flags are cleared from the one-hot pick, because a start index decoded to every
@@ -341,7 +378,13 @@ module bw_rob_order
   assign ready_upper = ready & priority_q;
   assign upper_first = ready_upper & (~ready_upper + 1'b1);
   assign lower_first = ready & (~ready + 1'b1);
-  assign select_hot = (|ready_upper) ? upper_first : lower_first;
+  assign round_robin_hot = (|ready_upper) ? upper_first : lower_first;
+
+  // Take a released entry only while no other entry is ready. This keeps the release compare out of
+  // the round-robin pick and costs the released entry at most that one cycle, after which it is
+  // ready like any other. The start stays where it was.
+  assign behind_hot = (|behind_select) ? behind_select : behind_bypass;
+  assign select_hot = (|ready) ? round_robin_hot : behind_hot;
 
   for (genvar b = 0; b < INDEX_W; b++) begin : g_encode
     logic [ENTRIES-1:0] has_bit;
@@ -361,7 +404,7 @@ module bw_rob_order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       priority_q <= '1;
-    end else if (select_leave) begin
+    end else if (select_leave && |ready) begin
       priority_q <= priority_next;
     end
   end
@@ -375,17 +418,13 @@ module bw_rob_order
     end
   end
 
-  assign select_valid = |ready;
+  assign select_valid = |{ready, behind_select, behind_bypass};
   assign select_entry = ROB_W'(select_index);
   assign select_info = rob_info_t'(select_bits);
   assign held_info = info_q[held_index];
 
-  // Report whether an arriving line may go straight out. An entry whose predecessor left in the
-  // cycle before is at the head although its wait flag clears only in this cycle, so that a
-  // same-ID stream in order keeps bypassing. This compares the one predecessor read by the index.
-  assign query_released = (left_select_q && prev_q[query_index] == left_select_index_q)
-      || (left_bypass_q && prev_q[query_index] == left_query_index_q);
-  assign query_head = linked_q[query_index] && (!wait_q[query_index] || query_released);
+  // Report whether an arriving line may go straight out
+  assign query_head = linked_q[query_index] && (!wait_q[query_index] || released[query_index]);
   assign query_info = info_q[query_index];
 
 endmodule
