@@ -2738,8 +2738,8 @@ same settings with ``JOBS=6`` and ``SOAK_TESTS`` naming
 ``top_qdepth.random_traffic_with_weights``,
 ``top_basic.random_mix_with_backpressure`` and
 ``top_thresh.random_traffic_over_every_partition`` ran 60 runs, 146,400
-transactions in 11.0 minutes, and all passed. On the RTL with registered
-reorder flags (commit ``d1ca4cc``), ``make soak JOBS=2 SOAK_SEEDS=1-2
+transactions in 11.0 minutes, and all passed. On the current RTL (commit
+``f0f5b98``), ``make soak JOBS=6 SOAK_SEEDS=1-2
 SOAK_SCALE=2 SOAK_BUILDS=min,odd,default SOAK_TIMEOUT=2400`` with
 ``SOAK_TESTS`` naming ``top_basic.random_mix_with_backpressure``,
 ``top_order.same_id_over_slices_keeps_order``,
@@ -2747,7 +2747,7 @@ SOAK_SCALE=2 SOAK_BUILDS=min,odd,default SOAK_TIMEOUT=2400`` with
 ``top_errors.random_traffic_with_memory_errors``,
 ``top_same_id.random_same_id_mix``,
 ``top_hazards.random_traffic_with_late_write_responses`` and
-``top_reset.reset_in_mid_traffic`` ran 42 runs, 71,609 transactions in 14.4
+``top_reset.reset_in_mid_traffic`` ran 42 runs, 71,494 transactions in 13.0
 minutes, and all passed. The other tests of the list, and the mid and max
 builds, have not run in a soak on this RTL. The runs below are older.
 

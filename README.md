@@ -153,6 +153,7 @@ netlist checks) explain the synthesis and layout figures.
 | Mutants | every row killed or proved equal, at most two waived | 83 rows: 63 killed, 18 proved equal, 2 waived, in 21.9 minutes (commit `f0f5b98`) | `make mutants` (as `mutant-rows` and `mutant-check` in `make ci`) |
 | Soak, every test of the soak list, seeds 1 to 4 at scale 2 on the min, odd, mid, max and default builds | no failure | 480 runs, 628,787 transactions, none failed, 67.7 minutes (RTL of release 1.3, commit `ebdc1bc`) | `make soak JOBS=2 SOAK_SEEDS=1-4 SOAK_SCALE=2 SOAK_BUILDS=min,odd,mid,max,default SOAK_TIMEOUT=2400` |
 | Soak, `top_qdepth.random_traffic_with_weights`, `top_basic.random_mix_with_backpressure` and `top_thresh.random_traffic_over_every_partition`, seeds 1 to 4 at scale 2 on every build | no failure | 60 runs, 146,400 transactions, none failed, 11.0 minutes (commit `1275d07`, RTL of `6699ca5`) | `make soak JOBS=6 SOAK_TESTS=top_qdepth.random_traffic_with_weights,top_basic.random_mix_with_backpressure,top_thresh.random_traffic_over_every_partition SOAK_SEEDS=1-4 SOAK_SCALE=2 SOAK_BUILDS=min,odd,mid,max,default SOAK_TIMEOUT=2400` |
+| Soak, `top_basic.random_mix_with_backpressure` and six other random tests (test plan, section "Soak run"), seeds 1 and 2 at scale 2 on the min, odd and default builds | no failure | 42 runs, 71,494 transactions, none failed, 13.0 minutes (commit `f0f5b98`) | `make soak JOBS=6 SOAK_TESTS=... SOAK_SEEDS=1-2 SOAK_SCALE=2 SOAK_BUILDS=min,odd,default SOAK_TIMEOUT=2400` |
 | Clock, slow corner, synthesized flat default build | 450 MHz (2,222 ps) | met, worst slack +29.8 ps, between registers (commit `8163edb`) | `make synth-llc` (within `make synth SYNTH_THREADS=4`) |
 | Clock, slow corner, synthesized default slice | 450 MHz (2,222 ps) | met, worst slack +128.8 ps (commit `8163edb`) | `make synth-slice` (within `make synth SYNTH_THREADS=4`) |
 | Clock, slow corner, synthesized 256 KiB slice | 450 MHz (2,222 ps) | met, worst slack +14.1 ps (commit `8163edb`) | `make synth-slice_256k` (within `make synth` and `make pnr`) |
