@@ -2723,7 +2723,8 @@ other traffic, but their length is fixed by the period count and
      - 480 requests
 
 The last two tests joined the list last and have run only in the soak of
-commit ``d1ca4cc`` below.
+commit ``f0f5b98`` below, and in one on earlier RTL (commit ``d1ca4cc``, 42
+runs, none failed).
 
 Results
 ~~~~~~~
