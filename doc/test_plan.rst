@@ -2180,13 +2180,11 @@ in 21.5 minutes on 8 cores with nothing else running. The table gives each
 target's wall time in that run. The installs took 10 s, because the system
 packages were already present. A clean run of commit ``fcc64bb`` on the same
 machine took 43.8 minutes, and the cause of the difference is not known.
-On commit ``f0f5b98``, which adds the one-ID throughput tests and the
+On commit ``10509ff``, which adds the one-ID throughput tests and the
 reorder and cost changes, ``.ci/run`` passed on a clean clone with an empty
-HOME in 34.5 minutes while ``make synth``, ``make pnr`` and ``make netlist``
-of the same RTL ran beside it, so that time does not measure CI alone. In
-that run ``test`` took 34.1 minutes (1,256 passed, 5 skipped),
-``mutant-rows`` 21.9, ``formal`` 9.5 (18 proofs), ``four-state`` 9.5 (34 of
-34), ``lint`` 7.4 and ``elab`` 0.3.
+HOME in 27.6 minutes, alone on 8 cores. In that run ``test`` took 27.2
+minutes (1,256 passed, 5 skipped), ``mutant-rows`` 15.6, ``formal`` 6.3 (18
+proofs), ``four-state`` 6.7 (34 of 34), ``lint`` 3.9 and ``elab`` 0.2.
 
 .. list-table:: Targets of ``.ci/run`` on commit ``d1ca4cc``, 8 cores
    :header-rows: 1

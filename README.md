@@ -87,8 +87,8 @@ scrubbing, the last item of the requirements' later work, is not built.
 
 On commit `8163edb`, `make synth` (every unit meets 450 MHz), `make pnr`,
 `make equiv` and `make netlist` passed. `.ci/run` passed on a clean clone of
-commit `f0f5b98`, whose RTL is that of `8163edb`, with an empty HOME. Later
-commits change documents and comments only.
+commit `10509ff`, whose RTL differs from that of `8163edb` in one comment,
+with an empty HOME. Later commits change documents only.
 
 ## Make targets
 
@@ -141,16 +141,16 @@ netlist checks) explain the synthesis and layout figures.
 | Idle read-hit latency at `QDEPTH_WEIGHT` 16 | at most 12 cycles | 10 cycles (commit `f0f5b98`) | `make test` |
 | Read-hit throughput at `QDEPTH_WEIGHT` 16, 64-byte reads | 90% | 100.0% (commit `f0f5b98`) | `make test` |
 | Streaming misses at `QDEPTH_WEIGHT` 16, every slice | 85% of the memory R peak | 87.0% (commit `f0f5b98`) | `make test` |
-| CI run on 8 cores, clean clone, empty HOME | at most 30 minutes | passed in 34.5 minutes beside the synthesis, layout and netlist runs, so the time is not a measure of CI alone (commit `f0f5b98`) | `.ci/run` |
-| Lint of every build | no warning without a waiver and its reason | passed in 7.4 minutes (commit `f0f5b98`) | `make lint` |
-| Elaboration of every build | no latch, loop, undriven or multiply driven net | passed in 0.3 minutes (commit `f0f5b98`) | `make elab` |
-| Unit, model and top-level tests | every test passes | 1,256 passed, 5 skipped, in 34.1 minutes (commit `f0f5b98`) | `make test` |
-| Line coverage of `rtl/`, whole suite | at least 90% | 97.3% (606 of 623 points, commit `f0f5b98`) | `make test coverage-report` |
-| Branch coverage of `rtl/`, whole suite | at least 90% | 96.5% (795 of 824 points, commit `f0f5b98`) | `make test coverage-report` |
-| Cover points of the test plan | every one hit, also in its own test on every build it runs on | 86 of 86 (commit `f0f5b98`) | `make test coverage-report` |
-| Formal proofs | every proof passes | 18 passed in 9.5 minutes (commit `f0f5b98`) | `make formal` |
-| Four-state runs, CI subset | every run as expected | 34 of 34 in 9.5 minutes (commit `f0f5b98`) | `make four-state` |
-| Mutants | every row killed or proved equal, at most two waived | 83 rows: 63 killed, 18 proved equal, 2 waived, in 21.9 minutes (commit `f0f5b98`) | `make mutants` (as `mutant-rows` and `mutant-check` in `make ci`) |
+| CI run on 8 cores, clean clone, empty HOME | at most 30 minutes | passed in 27.6 minutes, alone on the machine (commit `10509ff`) | `.ci/run` |
+| Lint of every build | no warning without a waiver and its reason | passed in 3.9 minutes (commit `10509ff`) | `make lint` |
+| Elaboration of every build | no latch, loop, undriven or multiply driven net | passed in 0.2 minutes (commit `10509ff`) | `make elab` |
+| Unit, model and top-level tests | every test passes | 1,256 passed, 5 skipped, in 27.2 minutes (commit `10509ff`) | `make test` |
+| Line coverage of `rtl/`, whole suite | at least 90% | 97.3% (606 of 623 points, commit `10509ff`) | `make test coverage-report` |
+| Branch coverage of `rtl/`, whole suite | at least 90% | 96.5% (795 of 824 points, commit `10509ff`) | `make test coverage-report` |
+| Cover points of the test plan | every one hit, also in its own test on every build it runs on | 86 of 86 (commit `10509ff`) | `make test coverage-report` |
+| Formal proofs | every proof passes | 18 passed in 6.3 minutes (commit `10509ff`) | `make formal` |
+| Four-state runs, CI subset | every run as expected | 34 of 34 in 6.7 minutes (commit `10509ff`) | `make four-state` |
+| Mutants | every row killed or proved equal, at most two waived | 83 rows: 63 killed, 18 proved equal, 2 waived, in 15.6 minutes (commit `10509ff`) | `make mutants` (as `mutant-rows` and `mutant-check` in `make ci`) |
 | Soak, every test of the soak list, seeds 1 to 4 at scale 2 on the min, odd, mid, max and default builds | no failure | 480 runs, 628,787 transactions, none failed, 67.7 minutes (RTL of release 1.3, commit `ebdc1bc`) | `make soak JOBS=2 SOAK_SEEDS=1-4 SOAK_SCALE=2 SOAK_BUILDS=min,odd,mid,max,default SOAK_TIMEOUT=2400` |
 | Soak, `top_qdepth.random_traffic_with_weights`, `top_basic.random_mix_with_backpressure` and `top_thresh.random_traffic_over_every_partition`, seeds 1 to 4 at scale 2 on every build | no failure | 60 runs, 146,400 transactions, none failed, 11.0 minutes (commit `1275d07`, RTL of `6699ca5`) | `make soak JOBS=6 SOAK_TESTS=top_qdepth.random_traffic_with_weights,top_basic.random_mix_with_backpressure,top_thresh.random_traffic_over_every_partition SOAK_SEEDS=1-4 SOAK_SCALE=2 SOAK_BUILDS=min,odd,mid,max,default SOAK_TIMEOUT=2400` |
 | Soak, `top_basic.random_mix_with_backpressure` and six other random tests (test plan, section "Soak run"), seeds 1 and 2 at scale 2 on the min, odd and default builds | no failure | 42 runs, 71,494 transactions, none failed, 13.0 minutes (commit `f0f5b98`) | `make soak JOBS=6 SOAK_TESTS=... SOAK_SEEDS=1-2 SOAK_SCALE=2 SOAK_BUILDS=min,odd,default SOAK_TIMEOUT=2400` |
